@@ -1,0 +1,1407 @@
+Cahaba-GNSS interface specification
+===================================
+
+This note specifies what is seen at the ports and registers of ``chb_top``.
+It is written so that a reference model and tests can be built from it alone.
+Where two requests can meet on one address or resource, the outcome is given,
+or the order is stated to be free.
+
+All multi-bit fields are little-endian. Signed values are two's complement.
+"Sample index" always means the 48-bit index defined in `Sample index`_.
+``>>>`` is an arithmetic shift right, ``floor`` rounds towards minus infinity.
+
+
+Builds and parameters
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default build
+     - Minimal build
+     - Meaning
+   * - ``NUM_STREAMS``
+     - 2
+     - 1
+     - Antenna streams (rings, front-end paths)
+   * - ``HAS_ITF``
+     - 1
+     - 0
+     - Pulse blanking and notch filters
+   * - ``HAS_LOOP``
+     - 1
+     - 0
+     - Hardware tracking loops
+
+Registers of an absent unit read as zero and ignore writes. The ``BUILD``
+register reports the options.
+
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``i_core_clk``
+     - in
+     - 1
+     - 
+     - Core clock, 400 MHz
+   * - ``i_core_rst_n``
+     - in
+     - 1
+     - core
+     - Synchronous active-low core reset
+   * - ``i_smp_clk``
+     - in
+     - 1
+     - 
+     - Sample clock, up to 65.4704 MHz, asynchronous to the core clock
+   * - ``i_smp_rst_n``
+     - in
+     - 1
+     - smp
+     - Synchronous active-low sample-domain reset
+   * - ``i_smp_i``
+     - in
+     - ``NUM_STREAMS`` x 8
+     - smp
+     - Per stream: I sample (complex mode) or first real sample (real-IF mode), signed
+   * - ``i_smp_q``
+     - in
+     - ``NUM_STREAMS`` x 8
+     - smp
+     - Per stream: Q sample (complex mode) or second real sample (real-IF mode), signed
+   * - ``o_smp_run``
+     - out
+     - 1
+     - smp
+     - High while the front end takes samples (see `Sample index`_)
+   * - ``i_time_mark``
+     - in
+     - 1
+     - async
+     - Time-mark input, rising edge is timestamped
+   * - ``o_pps``
+     - out
+     - 1
+     - core
+     - Pulse-per-second output
+   * - ``o_irq``
+     - out
+     - 1
+     - core
+     - Level interrupt
+   * - ``i_axil_*`` / ``o_axil_*``
+     - 
+     - 
+     - core
+     - AXI4-Lite slave: 17-bit byte address, 32-bit data
+   * - ``o_axi_*`` / ``i_axi_*``
+     - 
+     - 
+     - core
+     - AXI4 write-only master: 40-bit address, 64-bit data
+
+The AXI4-Lite slave has the channels AW (``awvalid``, ``awready``,
+``awaddr[16:0]``, ``awprot[2:0]``), W (``wvalid``, ``wready``,
+``wdata[31:0]``, ``wstrb[3:0]``), B (``bvalid``, ``bready``, ``bresp[1:0]``),
+AR (``arvalid``, ``arready``, ``araddr[16:0]``, ``arprot[2:0]``) and R
+(``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``). Inputs are named
+``i_axil_<signal>`` and outputs ``o_axil_<signal>``.
+
+The AXI4 master has the channels AW (``awvalid``, ``awready``, ``awid[3:0]``,
+``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``,
+``awcache[3:0]``, ``awprot[2:0]``), W (``wvalid``, ``wready``,
+``wdata[63:0]``, ``wstrb[7:0]``, ``wlast``) and B (``bvalid``, ``bready``,
+``bid[3:0]``, ``bresp[1:0]``), named ``o_axi_<signal>`` and
+``i_axi_<signal>`` by direction. It has no read channels. ``awid`` is always
+zero, ``awsize`` is 3, ``awburst`` is INCR, ``awcache`` is 0011 and
+``awprot`` is 000. Every ``wstrb`` is all ones.
+
+
+Clocks and resets
+-----------------
+
+Each clock domain has its own synchronous reset. No port accepts a transfer
+while the logic behind it is in reset.
+
+* Core reset (``i_core_rst_n`` low). The AXI4-Lite slave holds ``awready``,
+  ``wready`` and ``arready`` low and ``bvalid`` and ``rvalid`` low. The AXI4
+  master holds ``awvalid`` and ``wvalid`` low. Every register returns to its
+  reset value, so the front end is disabled, every channel is idle and the
+  time base is invalid. A transfer in flight on either AXI port is abandoned.
+  The integrator must quiesce the block before a core reset (see
+  `Quiesce and idle`_) and reset the interconnect port with the core.
+* First access after core reset. The slave accepts an AXI4-Lite request in
+  the first cycle after ``i_core_rst_n`` is sampled high, and answers it as it
+  would any other.
+* Sample-domain reset alone (``i_smp_rst_n`` low while the core runs). The
+  front end ignores its sample inputs and ``o_smp_run`` is low. The core sees
+  a stream break (see `Stream break and restart`_) within 16 core cycles after
+  the reset is sampled, and the front end stays out of service until
+  ``FE_STATUS.ready`` is set again.
+
+Stream break and restart
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stream break happens when ``FE_CTRL.enable`` is cleared while running, when
+a sample-domain reset is seen, or when the core is reset (which clears the
+enable). On a break the core:
+
+* stops every channel (state idle) and sets ``CH_STATUS.break`` on each
+  channel that was armed or active, with no dump for the open integration;
+* aborts an acquisition in progress with the stream-break error;
+* marks the time base invalid (``STATUS.time_valid`` = 0), closes open
+  measurement epochs without a record and disarms the PPS;
+* sets ``IRQ_STATUS.stream_break``.
+
+The front end then runs an acknowledged stop sequence. The core requests a
+stop of the sample side, the sample side stops writing, clears its sample
+index and both sides of the sample FIFO are reset together, and the sample
+side acknowledges. Only then is ``FE_STATUS.ready`` set. ``FE_CTRL.enable``
+is a level: while it is 1 and ``FE_STATUS.ready`` is 1 the front end starts,
+so a host that clears and sets the enable within a few cycles gets a full
+break and restart, never a missed one. A new run always starts at sample
+index 0.
+
+
+Sample index
+------------
+
+The sample index counts front-end output samples since the front end last
+started. Sample ``n`` is the one taken at the ``n``-th rising edge of
+``i_smp_clk`` (counting from 0) at which ``o_smp_run`` is high. ``o_smp_run``
+stays high until the next stream break, so sample ``n`` is taken ``n`` clock
+periods after sample 0. In real-IF mode that edge takes two input samples and
+yields one output sample (see `Front end`_). The instant of sample ``n`` is
+that rising edge.
+
+Both streams share the index. Ring word ``w`` of either stream holds samples
+``16w`` to ``16w+15``. Every internal latency is compensated so that the
+ring, the correlator, the measurement epochs and the PPS use the same index.
+
+
+Front end
+---------
+
+Per stream the front end produces one complex 4-bit sample per index.
+
+Input modes (``FE_CTRL.mode``, changed only while ``FE_STATUS.running`` is 0;
+a write while running is ignored):
+
+* Complex (0). ``u_I = 128 * i_smp_i``, ``u_Q = 128 * i_smp_q``.
+* Real IF (1). Input samples ``x[2m] = i_smp_i`` and ``x[2m+1] = i_smp_q`` of
+  edge ``m``. The IF NCO phase ``phi`` (32 bits, 0 at start) advances by
+  ``FE_IF_STEP`` after every input sample, so ``x[k]`` uses
+  ``phi[k] = k * FE_IF_STEP mod 2^32``. With ``t = phi[k][31:28]``,
+  ``z[k] = (x[k] * C[t], -x[k] * S[t])`` where
+  ``C[t] = round(127 * cos(2 pi (t + 0.5) / 16))`` and
+  ``S[t] = round(127 * sin(2 pi (t + 0.5) / 16))`` (round half away from
+  zero). The half-band filter and 2:1 decimation give
+  ``u[m] = (sum_{i=0..6} h[i] * z[2m+1-i] + 16) >>> 5`` per component, with
+  ``h = [-1, 0, 9, 16, 9, 0, -1]`` and ``z[k] = 0`` for ``k < 0``.
+
+DC removal, per component, with ``k = FE_DC_SHIFT`` (0 to 15) and a 32-bit
+signed accumulator ``a`` reset to 0 at start:
+``d = u - (a >>> 16)``; then, if ``k > 0``, ``a = a + ((d * 2^16) >>> k)``.
+With ``k = 0`` the accumulator stays 0 and ``d = u``.
+
+Gain and requantization, per component, with ``g = FE_GAIN`` (12-bit
+unsigned): ``p = d * g``, ``q = clamp((p + 2^19) >>> 20, -8, 7)``. With
+``g = 512`` a full-scale 8-bit input maps to about ``+-4``.
+
+The ring sample is ``{q_Q[3:0], q_I[3:0]}``: byte ``j`` of a 128-bit ring word
+(bits ``8j+7:8j``) is sample ``16w+j`` with I in the low nibble.
+
+AGC histogram, per stream. Over each window of ``2^FE_HIST_CFG.log2_window``
+samples (10 to 20), aligned to multiples of the window in the sample index,
+eight counters count the components (I and Q both) with magnitude
+``min(|q|, 7)`` equal to 0 to 7. At the end of each window the counts are
+copied to ``FE_HIST[s][0..7]`` and ``FE_HIST_SEQ`` increments; the copy is
+consistent (all eight counters of one window), and ``IRQ_STATUS.hist``
+is set.
+
+On-the-fly settings. ``FE_GAIN``, ``FE_DC_SHIFT`` and ``FE_HIST_CFG`` are
+shadow registers. Writing 1 to ``FE_APPLY`` copies all shadows into the
+sample domain, where they take effect at the next sample index that is a
+multiple of 16 and at least 64 samples after the write is accepted.
+``FE_STATUS.apply_pending`` is 1 from the write until the settings have taken
+effect. ``FE_APPLIED_IDX`` then holds the first sample index processed with
+the new settings and ``IRQ_STATUS.fe_applied`` is set. A write to
+``FE_APPLY`` while a previous apply is pending is ignored. The DC accumulator
+is not cleared by an apply. Settings are reset to their reset values at every
+start of the front end.
+
+While running the front end never drops a sample. The sample FIFO into the
+core domain holds 16 words, which is sufficient because the ring writer is
+never stalled for more than two core cycles.
+
+
+Sample ring
+-----------
+
+Per stream a ring of 4,096 words. Word ``w`` is stored at ring address
+``w mod 4096``. ``RING_WR_WORD`` (read-only) counts the words written since
+the front end started. Word ``w`` is held while
+``RING_WR_WORD - 4096 <= w < RING_WR_WORD``. A reader that reads word ``w``
+after word ``w + 4096`` was written gets an overrun, never stale data.
+
+
+Channels
+--------
+
+The block has 64 channels. Each processes one stream and has a code
+generator, a carrier NCO, a code NCO and six complex correlators.
+
+Channel states are idle, armed (a start is pending) and active. A channel's
+code configuration (``CH_CFG`` to ``CH_SPACING``) may be written only while
+it is idle; a write while armed or active is ignored and sets
+``CH_STATUS.cfg_ignored``.
+
+Per-sample recurrences
+~~~~~~~~~~~~~~~~~~~~~~
+
+A channel started at sample ``S`` processes samples ``S, S+1, ...`` until a
+stop. For each processed sample ``n`` it holds:
+
+* carrier phase ``c[n]``, 64 bits: the upper 32 bits are the signed cycle
+  count, the lower 32 bits the fraction of a cycle. ``c[S]`` = start phase
+  (fraction) with cycle count 0. ``c[n+1] = c[n] + sext64(R_c[n])`` modulo
+  2^64, with ``R_c`` the signed 32-bit carrier rate in cycles per sample times
+  2^32.
+* code phase ``p[n]``, 46 bits (14 integer, 32 fraction chips), with
+  ``0 <= p[n] < L * 2^32`` for code length ``L``. ``p[S]`` = start code phase.
+  ``p[n+1] = p[n] + R_p[n]``, and if that reaches ``L * 2^32`` it wraps by
+  subtracting ``L * 2^32``. ``R_p`` is the unsigned code rate in chips per
+  sample times 2^32, at most ``2^30`` (0.25 chip per sample).
+* a code epoch at sample ``n+1`` whenever ``p`` wraps between ``n`` and
+  ``n+1``. The code-period count ``K`` increments there. ``K[S] = 0``.
+* secondary index ``j``: set from the start command, and at each code epoch
+  ``j = (j + 1) mod SL`` for secondary length ``SL``.
+
+A rate update at sample ``U`` changes ``R_c[n]`` and ``R_p[n]`` for
+``n >= U``. Phases are therefore exactly the initial phase plus the sum of
+the rates in force over the elapsed samples.
+
+Codes
+~~~~~
+
+Chip value bit 0 stands for +1 and bit 1 for -1. The channel's composite chip
+stream ``b[i]``, for the unwrapped chip count ``i`` since the code phase 0 of
+the start period, is the primary chip XOR the secondary bit of its period.
+
+* Gold code (``CH_CFG.mode`` = 0). Two 14-bit Fibonacci LFSRs ``G1`` and
+  ``G2``. For each chip, with state ``s``: the output is
+  ``parity(s & OUT)``, then ``s = {s[12:0], parity(s & FB)}``. Both reload
+  their ``INIT`` state at chip 0 of every period. The primary chip is
+  ``out1 XOR out2``. For GPS C/A PRN ``k``: ``G1``: FB = 0x204 (stages 3 and
+  10, stage ``x`` at bit ``x-1``), OUT = 0x200, INIT = 0x3FF; ``G2``:
+  FB = 0x3A6 (stages 2, 3, 6, 8, 9, 10), OUT = the two phase-selector stages
+  of PRN ``k``, INIT = 0x3FF; ``L`` = 1023.
+* Memory code (``CH_CFG.mode`` = 1). Chip ``x`` of the period is bit
+  ``x mod 32`` of code-RAM word ``CH_MEM.base + floor(x / 32)``.
+* Secondary code (``CH_CFG.sec_en``). Bit ``j`` is bit ``j mod 32`` of
+  code-RAM word ``CH_SEC.base + floor(j / 32)``. The secondary length ``SL``
+  (1 to 1,024) is a start parameter (``CMD_CODE``), like ``L``, so ``j``
+  counts modulo ``SL`` with or without ``sec_en``. Without ``sec_en`` the
+  secondary bit is 0.
+
+Legal code lengths ``L`` are 64 to 16,383. The code RAM holds 8,192 words of
+32 bits.
+
+Replicas and taps
+~~~~~~~~~~~~~~~~~
+
+For lane sample ``n`` let ``P = floor(p_u[n] / 2^17)`` be the code phase in
+units of 2^-15 chip, where ``p_u`` is the code phase unwrapped into the chip
+count ``i`` of `Codes`_. With spacing ``s = CH_SPACING`` (2^-15 chip, clamped
+to 1,638 to 32,768 on write) the five taps ``k = -2..2`` (VE, E, P, L, VL)
+are at ``T_k = P + k * s``. Tap ``k`` uses chip ``b[floor(T_k / 2^15)]`` and
+the half-chip bit ``h_k = T_k[14]``. Its replica bit is
+``b[floor(T_k / 2^15)] XOR (CH_CFG.boc_en AND h_k)``, so the BOC(1,1)
+subcarrier is +1 in the first half of every chip and -1 in the second.
+
+The noise tap uses the noise bit of the prompt chip ``floor(T_0 / 2^15)``.
+The noise sequence comes from a 15-bit LFSR per channel, loaded at start with
+``15'h7FFF XOR ch`` for the state of chip ``floor(p[S] / 2^32) - 3``, and
+stepped once per chip in chip order, never reloaded. For state ``r`` the
+noise bit of that chip is ``r[14]`` and the next state is
+``{r[13:0], r[14] XOR r[13]}``.
+
+Carrier replica, from the top three bits ``f = c[n][31:29]`` of the phase
+fraction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``f``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - cos
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+     - 1
+     - 2
+   * - sin
+     - 1
+     - 2
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+
+The carrier wipe-off of ring sample ``(q_I, q_Q)`` is
+``I' = q_I * cos + q_Q * sin`` and ``Q' = q_Q * cos - q_I * sin``. Tap ``k``
+adds ``+-I'`` and ``+-Q'`` (minus where the replica bit is 1) to its I and Q
+accumulators.
+
+Correlators and dumps
+~~~~~~~~~~~~~~~~~~~~~
+
+Twelve 32-bit signed accumulators per channel (VE, E, P, L, VL and noise, I
+and Q). They cannot overflow within the legal settings (at most 32 per sample
+and fewer than 2^26 samples). Every processed sample belongs to the
+integration that contains it by the prompt code epoch. An integration closes
+at the ``N``-th code epoch after it began, where ``N`` (1 to 20,
+``int_len``) comes from the start command or the last update that set it.
+The dump record carries the accumulators and the epoch sample that closed it
+(the first sample of the next integration).
+
+The first integration after a start begins at the start sample and is marked
+``first``. A stop discards the open integration and produces no dump, so
+dumps match code epochs one to one. An update with ``restart`` set discards
+the open integration at its sample, clears the accumulators there and starts
+counting ``N`` code epochs afresh from it; the next dump has the
+``restarted`` flag.
+
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+For a measurement epoch at sample ``E``, every channel active at ``E``
+(started at or before ``E`` and not stopped at or before ``E``) latches
+``p[E]``, ``K[E]``, ``j[E]``, ``c[E]`` as defined above (the values used for
+sample ``E``).
+
+
+Commands
+--------
+
+Every command that changes a channel names a sample index. A command is
+applied exactly at its sample, or refused with a reason. It is never applied
+at another sample.
+
+The host arms a command by writing the payload registers ``CMD_*`` and then
+``CMD_ISSUE`` with the channel and the operation. The AXI4-Lite write
+response of ``CMD_ISSUE`` is returned after the command has been judged, and
+``CMD_RESULT`` then holds the outcome. The acquisition handoff arms starts
+and the loop engine arms updates through internal ports that follow the same
+rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Code
+     - Payload used
+   * - start
+     - 1
+     - ``CMD_IDX``, ``CMD_CARR_PHASE``, ``CMD_CARR_RATE``, ``CMD_CODE_PHASE``,
+       ``CMD_CODE_RATE``, ``CMD_CODE``, ``CMD_INT``
+   * - stop
+     - 2
+     - ``CMD_IDX``
+   * - update
+     - 3
+     - ``CMD_IDX``, ``CMD_CARR_RATE``, ``CMD_CODE_RATE``, ``CMD_INT``
+   * - cancel
+     - 4
+     - none
+
+Each channel has a control slot for start and stop, and an update queue of two
+entries. The owner of a channel (``CH_CFG.owner``: 0 host, 1 loop engine) is
+chosen while the channel is idle. The control slot is written by the host or
+the acquisition handoff whatever the owner. The update queue is written by the
+owner only.
+
+The scheduled-through index ``T`` of a channel is the last sample of the last
+block already chosen for a run, or, while no block has been chosen since the
+start was armed, the start sample minus one. Commands are judged against
+``T`` at arm time. A run applies only commands that were armed before it was
+chosen, so any command accepted is applied at its sample.
+
+A command is judged by the first rule that fails, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Condition for acceptance
+   * - 9
+     - ``stream``
+     - The front end is running and the time base is valid, and the channel's
+       stream exists in this build.
+   * - 11
+     - ``range``
+     - Code rate at most ``2^30``, code phase below ``L * 2^32``, ``L`` from
+       64 to 16,383, ``int_len`` from 1 to 20.
+   * - 6
+     - ``owner``
+     - Update: the writer is the channel's owner.
+   * - 10
+     - ``stale``
+     - Update from the loop engine: its generation equals the channel's.
+   * - 7
+     - ``state``
+     - Start: the channel is idle. Stop and update: the channel is armed or
+       active. Cancel: the control slot holds a command not yet in a chosen
+       run.
+   * - 4
+     - ``slot_full``
+     - Start and stop: the control slot is empty.
+   * - 5
+     - ``queue_full``
+     - Update: the queue has a free entry.
+   * - 8
+     - ``order``
+     - Update: later than every queued update, later than a pending start,
+       and earlier than a pending stop.
+   * - 1
+     - ``late``
+     - Stop and update: the sample is later than ``T``.
+   * - 2
+     - ``start_old``
+     - Start: ``CMD_IDX >= 16 * (RING_WR_WORD - 4096 + 8)``.
+   * - 3
+     - ``start_epoch``
+     - Start: ``CMD_IDX`` is later than the last completed measurement epoch.
+
+Outcome code 0 is ``accepted``. A refusal sets the matching bit of
+``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
+
+* Two updates in one block are both applied at their own samples.
+* A stop wins over pending updates. When a stop is accepted, queued updates at
+  or after its sample are removed, their number is reported in
+  ``CMD_RESULT.discarded`` and added to ``CH_STATUS.discarded``. When a stop
+  is applied the queue is emptied.
+* Cancel removes a pending start or stop from the control slot if it is not
+  yet in a chosen run. A cancelled start leaves the channel idle and empties
+  its update queue. ``CMD_RESULT`` reports accepted (cancelled) or ``state``
+  (nothing to cancel, or too late).
+* Each accepted start increments the channel's 4-bit generation, which dumps
+  carry. An update from the loop engine carries the generation of the dump it
+  was computed from and is refused as ``stale`` if that differs.
+* An update at the same sample as a code epoch takes effect for that sample.
+  A start, a stop, two updates, a code epoch and a measurement latch can all
+  fall in one block, on any lane including lane 15.
+
+Arms from the host, the acquisition handoff and the loop engine in the same
+cycle are judged one after another in a free order, each against the state
+left by the one before.
+
+Loop-owned channels
+~~~~~~~~~~~~~~~~~~~
+
+With ``LOOP_DELAY`` = ``D`` samples, the loop engine arms the update computed
+from a dump closed at sample ``X`` for sample ``X + D``. ``D`` must be at
+least 128 and shorter than the channel's integration, checked when either is
+written (a start or update whose ``int_len`` periods are not longer than
+``D`` samples on a loop-owned channel is refused as ``range``). The scheduler
+never runs a loop-owned channel past ``X + D - 1`` before that update is
+armed, and it limits each run of a loop-owned channel to ``D / 16`` blocks,
+so the update is never late.
+
+
+Measurement epochs
+------------------
+
+With ``TIME_CTRL.epoch_en`` set, epoch ``k`` falls on sample
+``E_k = EPOCH_FIRST + k * EPOCH_PER_INT + floor(k * EPOCH_PER_NUM / EPOCH_PER_DEN)``.
+The hardware steps a remainder ``r`` (0 at ``k = 0``): ``r = r + NUM``, and
+if ``r >= DEN`` then ``r = r - DEN`` and the step is ``INT + 1``. Legal
+settings are ``NUM < DEN``, ``DEN >= 1`` and a period of 1 to 1,000 ms worth
+of samples (``INT`` from 16 to 2^26). The settings are written while
+``epoch_en`` is 0.
+
+At most two epochs are open. An epoch opens when a slot is free and its
+sample lies beyond every block written to the ring. An epoch completes when
+every channel has passed it (idle, armed for a later start, or processed
+``E``) and every latch for it has been written. A complete epoch produces one
+measurement record in the measurement ring, in epoch order. An epoch that
+cannot open because both slots are busy when the ring writer reaches it is
+lost: ``TIME_STATUS.meas_overruns`` increments and ``IRQ_STATUS.meas_overrun``
+is set. ``TIME_EPOCH_DONE`` holds the sample of the last completed epoch.
+
+
+Time base, PPS and time mark
+----------------------------
+
+``TIME_NOW`` reads the live sample index. Reading ``TIME_NOW_LO`` latches
+``TIME_NOW_HI`` and ``TIME_FRAC``. ``TIME_FRAC`` is the sub-sample phase in
+2^-16 samples, derived from ``TIME_SUB_STEP`` (core period over sample period
+times 2^32) with the synchronizer latency compensated. ``STATUS.time_valid``
+is 1 from the first sample after a start until the next stream break.
+
+PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises within one core cycle of the
+instant of receiver time ``PPS_NEXT`` (sample index plus ``PPS_NEXT_FRAC``
+2^-16 samples) and stays high for ``PPS_WIDTH`` core cycles. After each edge
+``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
+``PPS_PERIOD_FRAC`` 2^-16 samples and ``IRQ_STATUS.pps`` is set. A
+``PPS_NEXT`` already in the past when ``pps_en`` is set raises no edge
+until the next period that lies in the future.
+
+Time mark. A rising edge of ``i_time_mark`` (high and low each for at least
+three core cycles) is timestamped with the sample index and 2^-16 fraction of
+the instant of the edge, within two core cycles. The stamp goes to
+``TMARK_IDX`` and ``TMARK_FRAC``, a time-mark record is written to the
+measurement ring, and ``IRQ_STATUS.time_mark`` is set. A second edge before
+the host reads ``TMARK_IDX_LO`` sets ``TMARK_STATUS.overflow`` and is still
+recorded in the ring.
+
+
+Memory rings and records
+------------------------
+
+The AXI4 master writes records into two rings in memory: the tracking ring
+(dump and loop records) and the measurement ring (epoch, acquisition result
+and time-mark records). Each ring has ``BASE`` (8-byte aligned), ``SIZE_LOG2``
+(12 to 24 bytes, so 4 KiB to 16 MiB), a hardware write offset ``WR`` and a
+host read offset ``RD``, both byte offsets and multiples of 8.
+
+* A record is written at ``WR``, wrapping at the end of the ring. Its bursts
+  never cross a 4 KiB boundary or the ring end, and are at most 16 beats.
+* ``WR`` advances by the record length only after every burst of the record
+  has returned OKAY. The host sees whole records only.
+* A record is dropped if ``(WR - RD) mod SIZE + length > SIZE - 8``. Dropped
+  records are counted in ``DROPS`` and set the sticky ``STATUS.dropped`` and
+  ``IRQ_STATUS.ring_drop``. Ring sequence numbers (16 bits per ring) count
+  every record produced, so drops show as gaps.
+* On an error response (SLVERR or DECERR) to any burst of a record, the
+  header is written again, as a lost-record marker of the same length, once
+  every burst of the record has its response. If that write returns OKAY,
+  ``WR`` advances over the marker. If it fails, the ring freezes: ``WR`` stays,
+  ``STATUS.fatal`` is set, and later records for the ring are dropped and
+  counted until the ring is disabled and enabled again. Every error response
+  sets ``STATUS.axi_error`` and ``IRQ_STATUS.axi_error``.
+* ``RING_CTRL.enable`` 0 to 1 clears ``WR`` and the sequence number. Records
+  for a disabled ring are dropped and counted.
+* A watermark interrupt (``IRQ_STATUS.trk_wm`` or ``meas_wm``) is set when,
+  after ``WR`` advances, the used space ``(WR - RD) mod SIZE`` is at least
+  ``WATERMARK``.
+
+When both rings have a record ready the master alternates between them,
+record by record. Within the measurement ring, records produced in one cycle
+are written in the order epoch, time mark, acquisition result.
+
+Record header (first 64-bit word of every record):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - type: 0x01 dump, 0x02 epoch, 0x03 acquisition result, 0x04 time
+       mark, 0x05 loop, 0xFF lost-record marker
+   * - 19:8
+     - length in 64-bit words, header included
+   * - 31:20
+     - reserved, 0
+   * - 47:32
+     - ring sequence number
+   * - 63:48
+     - type-specific (for a marker, 7:0 of it is the lost record's type)
+
+Dump record (type 0x01, 10 words):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 53:48
+     - channel
+   * - 0
+     - 57:54
+     - generation
+   * - 0
+     - 58
+     - first (first integration after a start)
+   * - 0
+     - 59
+     - restarted
+   * - 0
+     - 60
+     - stream
+   * - 1
+     - 47:0
+     - epoch sample that closed the integration
+   * - 1
+     - 63:48
+     - channel dump sequence number, reset at start
+   * - 2
+     - 31:0
+     - code-period count ``K`` at the closing epoch
+   * - 2
+     - 41:32
+     - secondary index ``j`` at the closing epoch
+   * - 2
+     - 46:42
+     - ``int_len`` of this integration
+   * - 3
+     - 31:0
+     - carrier rate in force at the closing epoch
+   * - 3
+     - 63:32
+     - code rate in force at the closing epoch
+   * - 4 to 9
+     - 31:0, 63:32
+     - I, Q of VE, E, P, L, VL, noise (word 4 VE to word 9 noise)
+
+Epoch record (type 0x02, 2 + 3 x 64 = 194 words). Header bits 63:48 hold the
+number of valid entries. Word 1: bits 47:0 the epoch sample ``E``, bits
+63:48 the epoch number ``k`` modulo 2^16. Then an entry of three words per
+channel, in channel order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 45:0
+     - code phase ``p[E]``
+   * - 0
+     - 46
+     - valid (channel active at ``E``)
+   * - 0
+     - 47
+     - stream
+   * - 0
+     - 51:48
+     - generation
+   * - 0
+     - 63:54
+     - secondary index ``j[E]``
+   * - 1
+     - 31:0
+     - code-period count ``K[E]``
+   * - 1
+     - 63:32
+     - carrier cycle count ``c[E][63:32]``
+   * - 2
+     - 31:0
+     - carrier phase fraction ``c[E][31:0]``
+   * - 2
+     - 63:32
+     - reserved, 0
+
+An invalid entry is all zero.
+
+Time-mark record (type 0x04, 2 words): header bit 48 is the overflow flag;
+word 1 bits 47:0 the sample index, 63:48 the fraction.
+
+Acquisition result record (type 0x03, 6 words): header bits 53:48 the
+handoff channel, bit 54 handoff armed, bit 55 detected. Word 1: capture
+first sample (47:0). Word 2: code phase at the capture's first sample, 14.32
+chips (45:0). Word 3: Doppler in carrier-rate units (31:0), pass count (39:32),
+Doppler bin (45:40), start phase (47:46). Word 4: peak (31:0), second peak
+(63:32). Word 5: noise mean (31:0), exponent (39:32).
+
+Loop record (type 0x05, 4 words): header bits 53:48 channel, 57:54
+generation, 58 phase lock, 59 code lock, 60 update refused. Word 1: the dump
+sample ``X`` (47:0). Word 2: new carrier rate (31:0), new code rate (63:32).
+Word 3: C/N0 estimate in 2^-8 dB-Hz (15:0), bit-sync offset (20:16), bit sync
+valid (21), secondary sync valid (22), discriminator outputs clipped (23).
+
+Lost-record marker (type 0xFF): the header of the lost record with its type
+replaced and its length and sequence number kept.
+
+
+Quiesce and idle
+----------------
+
+``CTRL.quiesce`` = 1 stops new records from entering the master (records
+produced meanwhile are dropped and counted), lets the master finish every
+burst it has started and collect every write response. ``STATUS.idle`` is 1
+when quiesce is set and the master has nothing outstanding.
+
+
+Interrupts
+----------
+
+``o_irq = |(IRQ_STATUS & IRQ_ENABLE)``. ``IRQ_STATUS`` bits are set by events
+and cleared by writing 1. An event in the same cycle as the clearing write
+leaves its bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``cmd_refused``
+     - A command was refused
+   * - 1
+     - ``chan_overrun``
+     - A channel was stopped by a ring overrun
+   * - 2
+     - ``trk_wm``
+     - Tracking ring at its watermark
+   * - 3
+     - ``meas_wm``
+     - Measurement ring at its watermark
+   * - 4
+     - ``ring_drop``
+     - A record was dropped
+   * - 5
+     - ``axi_error``
+     - An error response
+   * - 6
+     - ``ring_fatal``
+     - A ring froze
+   * - 7
+     - ``meas_overrun``
+     - A measurement epoch was lost
+   * - 8
+     - ``stream_break``
+     - A stream break
+   * - 9
+     - ``fe_applied``
+     - Front-end settings took effect
+   * - 10
+     - ``hist``
+     - A histogram window completed
+   * - 11
+     - ``time_mark``
+     - A time mark was stamped
+   * - 12
+     - ``pps``
+     - A PPS edge
+   * - 13
+     - ``acq_done``
+     - An acquisition finished
+   * - 14
+     - ``acq_error``
+     - An acquisition was refused or aborted
+   * - 15
+     - ``loop``
+     - A loop update was refused
+
+
+Shared resources
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Requests that meet
+     - Outcome
+   * - Code RAM
+     - correlator refill, acquisition replica, host access
+     - Fixed priority in that order; a host access waits at most 64 cycles
+   * - Code RAM word
+     - host write to a code a running channel uses
+     - Takes effect whenever the channel next reads that word; the outcome is
+       not defined, so write only codes of idle channels
+   * - Code RAM word
+     - host write into a memory code held in the spectrum cache
+     - The cache slot is invalidated before the write is acknowledged
+   * - Channel update queue
+     - host and loop engine
+     - Only the owner is accepted; the other is refused as ``owner``
+   * - Control slot
+     - host and acquisition handoff in one cycle
+     - Judged one after the other in a free order; the second finds the slot
+       full
+   * - Run already chosen
+     - command armed for a sample inside it
+     - Refused as ``late`` (its sample is not later than ``T``)
+   * - Measurement ring
+     - epoch, time-mark and acquisition result records in one cycle
+     - Written in that order
+   * - Master
+     - both rings ready
+     - Record-by-record alternation
+   * - ``IRQ_STATUS`` bit
+     - event and clearing write in one cycle
+     - Bit stays set
+   * - ``CH_CFG`` and friends
+     - write while the channel is armed or active
+     - Ignored, ``CH_STATUS.cfg_ignored``
+
+
+Register map
+------------
+
+Byte addresses. Registers are 32 bits, accessed as whole words (``wstrb``
+other than all ones is treated as all ones). Unlisted addresses read 0 and
+ignore writes, with an OKAY response. Reset values are 0 unless given.
+Access: RW read-write, RO read-only, W1C write 1 to clear, WO write-only
+(reads 0).
+
+Global (0x0000)
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43484247
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - 1:0 ``NUM_STREAMS``, 2 ``HAS_ITF``, 3 ``HAS_LOOP``, 4 acquisition
+       present, 15:8 number of channels (64)
+   * - 0x00C
+     - ``CTRL``
+     - RW
+     - 0 ``quiesce``
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0 ``idle``, 1 ``time_valid``, 2 ``fe_running``, 3 ``fe_ready``
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - see `Interrupts`_
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - as ``IRQ_STATUS``
+   * - 0x030
+     - ``REFUSED_LO``
+     - RO
+     - channels 31:0 with a refusal bit set in ``CH_STATUS``
+   * - 0x034
+     - ``REFUSED_HI``
+     - RO
+     - channels 63:32
+
+Front end (0x0100)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x100
+     - ``FE_CTRL``
+     - RW
+     - 0 ``enable``, 1 ``mode``
+   * - 0x104
+     - ``FE_STATUS``
+     - RO
+     - 0 ``running``, 1 ``ready``, 2 ``apply_pending``
+   * - 0x108
+     - ``FE_IF_STEP``
+     - RW
+     - 31:0 IF NCO step per input sample
+   * - 0x10C
+     - ``FE_APPLY``
+     - WO
+     - 0 apply the shadow settings
+   * - 0x110
+     - ``FE_GAIN0``
+     - RW
+     - 11:0 gain of stream 0, reset 512
+   * - 0x114
+     - ``FE_GAIN1``
+     - RW
+     - 11:0 gain of stream 1, reset 512
+   * - 0x118
+     - ``FE_DC_SHIFT``
+     - RW
+     - 3:0 stream 0, 7:4 stream 1, reset 0x88
+   * - 0x11C
+     - ``FE_HIST_CFG``
+     - RW
+     - 4:0 ``log2_window`` (10 to 20, clamped), reset 16
+   * - 0x120
+     - ``FE_APPLIED_IDX_LO``
+     - RO
+     - 31:0 of the sample index of the last apply
+   * - 0x124
+     - ``FE_APPLIED_IDX_HI``
+     - RO
+     - 15:0, bits 47:32
+   * - 0x128
+     - ``FE_HIST_SEQ``
+     - RO
+     - windows completed since start
+   * - 0x12C
+     - ``RING_WR_WORD_LO``
+     - RO
+     - 31:0 of the ring write word count
+   * - 0x130
+     - ``RING_WR_WORD_HI``
+     - RO
+     - 11:0, bits 43:32
+   * - 0x134
+     - ``RING_OVERRUNS``
+     - RO
+     - reader overruns (correlator and acquisition), saturating
+   * - 0x140
+     - ``FE_HIST0[0..7]``
+     - RO
+     - 0x140 + 4b: stream 0 count of magnitude ``b``
+   * - 0x160
+     - ``FE_HIST1[0..7]``
+     - RO
+     - 0x160 + 4b: stream 1
+
+Interference (0x0200, default build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x200
+     - ``ITF_CTRL``
+     - RW
+     - 0 blanking enable, 1 notch 0 enable, 2 notch 1 enable
+   * - 0x204
+     - ``ITF_BLANK``
+     - RW
+     - 7:0 magnitude threshold, 23:8 hold in samples
+   * - 0x208
+     - ``ITF_NOTCH_MU``
+     - RW
+     - 3:0 adaptation shift of notch 0, 7:4 of notch 1, 15:8 pole radius
+   * - 0x210
+     - ``ITF_NOTCH_FREQ0``
+     - RO
+     - frequency estimate of notch 0, cycles per sample times 2^32
+   * - 0x214
+     - ``ITF_NOTCH_FREQ1``
+     - RO
+     - notch 1
+   * - 0x218
+     - ``ITF_BLANKED``
+     - RO
+     - samples blanked, saturating
+
+Time (0x0300)
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x300
+     - ``TIME_CTRL``
+     - RW
+     - 0 ``epoch_en``, 1 ``pps_en``
+   * - 0x304
+     - ``TIME_STATUS``
+     - RO
+     - 15:0 ``meas_overruns``, 17:16 open epochs
+   * - 0x308
+     - ``EPOCH_FIRST_LO``
+     - RW
+     - 31:0 of ``EPOCH_FIRST``
+   * - 0x30C
+     - ``EPOCH_FIRST_HI``
+     - RW
+     - 15:0
+   * - 0x310
+     - ``EPOCH_PER_INT``
+     - RW
+     - 31:0, reset 65470
+   * - 0x314
+     - ``EPOCH_PER_FRAC``
+     - RW
+     - 15:0 ``NUM``, 31:16 ``DEN``, reset ``DEN`` 5, ``NUM`` 2
+   * - 0x318
+     - ``TIME_EPOCH_DONE_LO``
+     - RO
+     - 31:0 of the last completed epoch sample
+   * - 0x31C
+     - ``TIME_EPOCH_DONE_HI``
+     - RO
+     - 15:0, bit 31 set while no epoch has completed since start
+   * - 0x320
+     - ``TIME_NOW_LO``
+     - RO
+     - live sample index 31:0, latches the next two
+   * - 0x324
+     - ``TIME_NOW_HI``
+     - RO
+     - 15:0
+   * - 0x328
+     - ``TIME_FRAC``
+     - RO
+     - 15:0 sub-sample phase
+   * - 0x32C
+     - ``TIME_SUB_STEP``
+     - RW
+     - core period over sample period times 2^32, reset 0x29E6A76A
+       (65.4704 MHz over 400 MHz)
+   * - 0x330
+     - ``PPS_NEXT_LO``
+     - RW
+     - 31:0
+   * - 0x334
+     - ``PPS_NEXT_HI``
+     - RW
+     - 15:0 bits 47:32, 31:16 ``PPS_NEXT_FRAC``
+   * - 0x338
+     - ``PPS_PERIOD_INT``
+     - RW
+     - 31:0, reset 65470400
+   * - 0x33C
+     - ``PPS_PERIOD_FRAC``
+     - RW
+     - 15:0
+   * - 0x340
+     - ``PPS_WIDTH``
+     - RW
+     - 25:0 core cycles, reset 40000000
+   * - 0x344
+     - ``TMARK_IDX_LO``
+     - RO
+     - 31:0, a read clears ``TMARK_STATUS.valid``
+   * - 0x348
+     - ``TMARK_IDX_HI``
+     - RO
+     - 15:0 bits 47:32, 31:16 fraction
+   * - 0x34C
+     - ``TMARK_STATUS``
+     - RO
+     - 0 ``valid``, 1 ``overflow`` (cleared by reading ``TMARK_IDX_LO``)
+
+Rings and master (0x0400)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tracking ring at 0x400, measurement ring at 0x440, same layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - ``RING_CTRL``
+     - RW
+     - 0 ``enable``, 12:8 ``SIZE_LOG2`` (12 to 24, clamped)
+   * - +0x04
+     - ``RING_BASE_LO``
+     - RW
+     - 31:3 (2:0 read 0)
+   * - +0x08
+     - ``RING_BASE_HI``
+     - RW
+     - 7:0, address bits 39:32
+   * - +0x0C
+     - ``RING_WR``
+     - RO
+     - write offset
+   * - +0x10
+     - ``RING_RD``
+     - RW
+     - read offset (bits 2:0 ignored)
+   * - +0x14
+     - ``RING_WATERMARK``
+     - RW
+     - bytes
+   * - +0x18
+     - ``RING_DROPS``
+     - RO
+     - records dropped, saturating, cleared by enable 0 to 1
+   * - +0x1C
+     - ``RING_STATUS``
+     - RO/W1C
+     - 0 ``dropped``, 1 ``axi_error``, 2 ``fatal`` (RO, cleared by enable
+       0 to 1)
+
+Scheduler statistics (0x0500)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x500
+     - ``SCHED_MIN_RUN``
+     - RW
+     - 6:0 minimum run in blocks for a caught-up channel, reset 8
+   * - 0x504
+     - ``STAT_CTRL``
+     - WO
+     - 0 clear the statistics
+   * - 0x508
+     - ``STAT_CYCLES``
+     - RO
+     - core cycles since clear (saturating)
+   * - 0x50C
+     - ``STAT_BUSY``
+     - RO
+     - cycles in which a block issued
+   * - 0x510
+     - ``STAT_RUNS``
+     - RO
+     - runs started
+   * - 0x520
+     - ``STAT_RUN_HIST[0..6]``
+     - RO
+     - 0x520 + 4b: runs of length in bin ``b``: 1, 2-3, 4-7, 8-15, 16-31,
+       32-63, 64
+   * - 0x540
+     - ``LOOP_DELAY``
+     - RW
+     - 15:0 samples, reset 1024 (loop engine)
+
+Commands (0x0600)
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x600
+     - ``CMD_IDX_LO``
+     - RW
+     - sample index 31:0
+   * - 0x604
+     - ``CMD_IDX_HI``
+     - RW
+     - 15:0
+   * - 0x608
+     - ``CMD_CARR_PHASE``
+     - RW
+     - start carrier phase fraction
+   * - 0x60C
+     - ``CMD_CARR_RATE``
+     - RW
+     - signed carrier rate
+   * - 0x610
+     - ``CMD_CODE_PHASE_FRAC``
+     - RW
+     - start code phase fraction
+   * - 0x614
+     - ``CMD_CODE_PHASE_INT``
+     - RW
+     - 13:0 start code phase integer chips, 25:16 start secondary index
+   * - 0x618
+     - ``CMD_CODE_RATE``
+     - RW
+     - code rate
+   * - 0x61C
+     - ``CMD_CODE``
+     - RW
+     - 13:0 code length ``L``, 16 stream, 29:20 secondary length ``SL``
+       minus 1
+   * - 0x620
+     - ``CMD_INT``
+     - RW
+     - 4:0 ``int_len``, 8 ``set_int`` (update: take ``int_len``), 9
+       ``restart`` (update)
+   * - 0x624
+     - ``CMD_ISSUE``
+     - WO
+     - 5:0 channel, 10:8 op
+   * - 0x628
+     - ``CMD_RESULT``
+     - RO
+     - 3:0 outcome code, 5:4 discarded updates, 13:8 channel, 18:16 op,
+       31 valid
+
+Acquisition (0x0700)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x700
+     - ``ACQ_CTRL``
+     - WO
+     - 0 start, 1 abort, 2 flush spectrum cache
+   * - 0x704
+     - ``ACQ_STATUS``
+     - RO
+     - 0 busy, 7:4 error (1 refused size, 2 ring overrun, 3 stream break,
+       4 aborted), 8 detected
+   * - 0x708
+     - ``ACQ_CAP_IDX_LO``
+     - RW
+     - capture first sample 31:0
+   * - 0x70C
+     - ``ACQ_CAP_IDX_HI``
+     - RW
+     - 15:0
+   * - 0x710
+     - ``ACQ_CODE``
+     - RW
+     - 5:0 channel whose code settings are used, 8 stream, 10:9 bins per
+       period (0 1,024, 1 2,048, 2 4,096)
+   * - 0x714
+     - ``ACQ_DOPP_START``
+     - RW
+     - signed carrier rate of Doppler bin 0
+   * - 0x718
+     - ``ACQ_DOPP_STEP``
+     - RW
+     - signed carrier-rate step
+   * - 0x71C
+     - ``ACQ_SEARCH``
+     - RW
+     - 6:0 Doppler count (1 to 64), 9:8 phases minus 1, 15:12 coherent
+       periods (1 to 10), 23:16 non-coherent count
+   * - 0x720
+     - ``ACQ_CHIP_RATE``
+     - RW
+     - code rate of the capture in chips per sample times 2^32
+   * - 0x724
+     - ``ACQ_THRESH``
+     - RW
+     - 15:0 threshold over mean in 2^-8, 19:16 M, 23:20 N (reset M 3, N 5)
+   * - 0x728
+     - ``ACQ_HANDOFF``
+     - RW
+     - 5:0 channel, 8 enable, 31:16 handoff lead in blocks
+   * - 0x730
+     - ``ACQ_RESULT[0..5]``
+     - RO
+     - the last result record's words 0 to 5 as 32-bit halves
+
+Loop engine (0x0800, default build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per channel ``ch`` at 0x0800 + 0x10 * ``ch``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x0
+     - ``LOOP_CFG``
+     - RW
+     - 1:0 carrier order (2 or 3), 2 FLL assist, 3 coherent DLL, 4 code
+       order 2, 11:8 prompt-mean length (1 to 15, reset 10)
+   * - +0x4
+     - ``LOOP_KC``
+     - RW
+     - carrier loop coefficients, three signed 10-bit shifts-and-gains
+   * - +0x8
+     - ``LOOP_KD``
+     - RW
+     - code loop coefficients
+   * - +0xC
+     - ``LOOP_STATUS``
+     - RO
+     - lock flags, C/N0 estimate
+
+Channels (0x2000)
+~~~~~~~~~~~~~~~~~
+
+Per channel ``ch`` at 0x2000 + 0x20 * ``ch``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - ``CH_CFG``
+     - RW
+     - 0 ``mode`` (0 Gold, 1 memory), 1 ``sec_en``, 2 ``boc_en``, 3
+       ``owner`` (reads 0 without the loop engine)
+   * - +0x04
+     - ``CH_G1``
+     - RW
+     - 13:0 FB, 29:16 INIT
+   * - +0x08
+     - ``CH_G2``
+     - RW
+     - 13:0 FB, 29:16 INIT
+   * - +0x0C
+     - ``CH_GOUT``
+     - RW
+     - 13:0 OUT of G1, 29:16 OUT of G2
+   * - +0x10
+     - ``CH_MEM``
+     - RW
+     - 12:0 ``base`` word of a memory code
+   * - +0x14
+     - ``CH_SEC``
+     - RW
+     - 12:0 ``base`` word of a secondary code
+   * - +0x18
+     - ``CH_SPACING``
+     - RW
+     - 15:0 spacing in 2^-15 chip, reset 16384
+   * - +0x1C
+     - ``CH_STATUS``
+     - RO/W1C
+     - 1:0 state (0 idle, 1 armed, 2 active), 5:2 generation (RO); W1C
+       sticky: 18:8 ``refused``, one bit per reason code 1 to 11 (bit 7 + code),
+       24 ``overrun``, 25 ``break``, 26 ``cfg_ignored``, 29:27
+       ``discarded`` (saturating count)
+
+Code RAM window (0x10000)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+0x10000 to 0x17FFF maps the 8,192 words of the code RAM. Reads and writes
+complete after the arbitration in `Shared resources`_.
