@@ -532,6 +532,36 @@ armed, and it limits each run of a loop-owned channel to ``D / 16`` blocks,
 so the update is never late.
 
 
+Loop engine
+~~~~~~~~~~~
+
+The loop engine (default build) takes the dumps of loop-owned channels in
+arrival order. Its code discriminator is normalized by a running mean over the
+last ``LOOP_CFG`` prompt-mean length dumps (10 by default):
+
+* coherent: ``sign(I_P) * (I_E - I_L)`` divided by the mean of ``|I_P|``;
+* non-coherent: ``(I_E^2 + Q_E^2) - (I_L^2 + Q_L^2)`` divided by the mean of
+  ``I_P^2 + Q_P^2``.
+
+A dump with ``first`` set clears the channel's history and loads the loop
+integrators from the rates in the dump. Each result is armed as an update for
+the dump's epoch sample plus ``LOOP_DELAY``, with the dump's generation, and
+a loop record follows in the tracking ring.
+
+Acquisition
+~~~~~~~~~~~
+
+One search runs at a time over a capture read from the ring starting at
+``ACQ_CAP_IDX``. A request whose coherent periods times non-coherent count
+does not fit in the 20 ms capture is refused. The spectrum cache holds eight
+code spectra tagged by channel settings and FFT size; a host write into a
+cached memory code's words invalidates its slot before the write is
+acknowledged, and ``ACQ_CTRL`` bit 2 flushes the cache. A capture overtaken by
+the ring writer aborts with the ring-overrun error and leaves tracking alone.
+With a handoff enabled, a detection arms a start on ``ACQ_HANDOFF.channel``
+for a sample ``lead`` blocks after the result, with the code phase
+extrapolated to that sample.
+
 Measurement epochs
 ------------------
 

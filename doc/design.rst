@@ -1,0 +1,180 @@
+Cahaba-GNSS design description
+==============================
+
+The block is one correlator shared by 64 channels that runs behind real time.
+Samples are written once into a ring per stream, and the correlator reads
+them back a block of 16 samples per cycle, visiting the channels in runs. All
+time in the block is a 48-bit sample index kept by one counter in the sample
+domain, and every command that changes a channel names the sample at which it
+takes effect. doc/interface.rst specifies the ports and registers. This note
+covers how the units are built.
+
+.. code-block:: text
+
+    smp_clk                 |  core_clk (400 MHz)
+                            |
+    pins --> chb_fe (sample path) --async FIFO--> chb_buf (rings, 16 banks/stream)
+                            |                       |   corr read   ^ acq read
+                            |      chb_sched --blk--> chb_corr <---> chb_code (code RAM)
+                            |        ^  ^  pf        |  dumps  latches
+                            |        |  +------------+-----+     |
+                            |   commands, epochs   chb_host <---- chb_time (epochs, PPS, mark)
+                            |                      AXI4-Lite slave, AXI4 record master
+    chb_time (tick counter) |
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+     - State
+   * - ``chb_fe``
+     - Sample path, sample index, sample FIFO, restart sequence
+     - Built
+   * - ``chb_buf``
+     - Rings, bank arbitration, overrun checks
+     - Built
+   * - ``chb_sched``
+     - Channel states, command judge, run choice, issue
+     - Built
+   * - ``chb_code``
+     - Code generators, code RAM, code windows and taps
+     - Built
+   * - ``chb_corr``
+     - NCOs, wipe-off, correlators, dumps, measurement latches
+     - Built
+   * - ``chb_time``
+     - Live time, measurement epochs, PPS, time mark
+     - Built
+   * - ``chb_host``
+     - Registers, record formatting, memory rings, interrupts
+     - Built
+   * - ``chb_itf``
+     - Pulse blanking and notch filters
+     - Not built
+   * - ``chb_acq``, ``chb_fft``, ``chb_det``
+     - Acquisition
+     - Not built
+   * - ``chb_loop``
+     - Tracking loops
+     - Not built
+
+Units that are not built answer their register range with zeros through
+``chb_reg_null``, and their ports into the built units are held idle in
+``chb_top``.
+
+Tracking pipeline
+-----------------
+
+The scheduler issues one block per cycle as a ``blk_t``. A block carries the
+channel, the ring word and every event that falls inside it: a start with its
+payload, a stop, up to two rate updates and a measurement latch, each with its
+lane. The scheduler chooses the next run while the current one issues and
+sends a prefetch to the correlator and the code generator at least
+``PF_LEAD`` cycles ahead. Both keep the context of the running channel in
+registers, load the prefetched context on the first block of a run and write
+it back after the last. A channel is prefetched again only after both
+write-backs have been reported.
+
+The correlator computes the lane phases feed-forward from the block-start
+phases, the rates and the event lanes. Only the block-to-block phase updates
+are one-cycle recurrences, and each is a single add of a precomputed
+increment (with a parallel add-minus-length and select for the code phase).
+It reads the ring word and asks the code generator for the taps of all 16
+lanes, both at fixed latencies (``BUF_RD_LAT``, ``CODE_LAT``), so nothing in
+the pipeline stalls. Lane products are summed by adder trees per tap and
+component, split at the prompt code epoch.
+
+The code generator keeps per channel a window of 16 composite chips whose
+element 3 is the prompt chip at block start. It shifts the window by the
+chips the block consumed (at most four) and appends chips from the LFSR pair
+(four steps a cycle) or from a memory-code word buffer. A start is prepared
+off the throughput path by a prime engine that steps the LFSRs to the start
+chip before the scheduler may run the channel.
+
+Issue is credit-based. A block is issued only when the host's dump queue has
+room for every dump the blocks inside the correlator can produce.
+
+Commands
+--------
+
+The scheduler keeps, per channel in flops, the state, position, the
+scheduled-through index, the control slot and the two-entry update queue.
+Commands from the host, the acquisition handoff and the loop engine are
+judged one at a time against the scheduled-through index. A run includes only
+commands armed before it was chosen, so a command is applied exactly at its
+sample or refused.
+
+Clock crossings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Wrapper
+   * - Sample words into the core
+     - ``chb_async_fifo`` (gray pointers, 16 words)
+   * - Stop request and acknowledge of the restart sequence
+     - ``chb_sync_bit`` level handshake
+   * - Front-end settings and histogram snapshots
+     - ``chb_sync_data``
+   * - Sample-domain reset state into the core
+     - ``chb_sync_bit``
+   * - Sample tick counter into the time base
+     - gray code through ``chb_sync_bit``
+   * - Time-mark input
+     - ``chb_sync_bit``
+
+Memories
+--------
+
+Every array over 4,096 bits sits behind ``chb_ram_sp`` or ``chb_ram_1r1w``,
+which map onto the ASAP7 fakeram and fakeregfile macros in synthesis and are
+behavioural in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Wrapper
+   * - Sample ring
+     - 16 banks of 256 x 128 per stream
+     - ``chb_ram_sp``
+   * - Code RAM
+     - 8,192 x 32
+     - ``chb_ram_sp``
+   * - Correlator context
+     - 64 entries
+     - ``chb_ram_sp``
+   * - Code context
+     - 64 entries
+     - ``chb_ram_sp``
+   * - Epoch slots
+     - 2 x 64 entries
+     - ``chb_ram_1r1w``
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Arithmetic
+   * - Correlator occupancy at most 70%
+     - 64 channels at 65.4704 Msps need 261.9 million blocks a second, 65.5%
+       of 400 MHz. Runs are chosen and prefetched while the previous run
+       issues, so a change of channel costs no cycle in steady state.
+   * - Context RAM port
+     - A caught-up channel runs only once it lags by the minimum run (8
+       blocks), so each single-port context RAM sees one read and one write
+       per run of at least 8 cycles.
+   * - Timing at 2.5 ns
+     - The one-cycle recurrences are a 64-bit carrier add, a 46-bit code add
+       with a parallel modulo subtract, the window shift and the four-step
+       LFSR.

@@ -1,0 +1,171 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it, working concrete cases through it. A second reading of the plan
+against the requirements added cases R1 to R6. Each row gives the failing
+case, its severity, the fix that is now in the specification or the design,
+and the test or run that covers it. "Not built" means the unit is not in this
+release; the rule is in doc/interface.rst and the case is in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A measurement epoch on lane 15 of the last channel to reach it. The
+       channel's position passes the epoch at issue, the epoch is declared
+       complete, and the latch still in the pipeline lands in a freed slot.
+     - high
+     - An epoch completes only when every progress index is past it and the
+       latches written equal the latches issued for its slot.
+     - ``tb_time`` (completion waits for the written count);
+       top-level ``epoch_lane15``
+   * - 2
+     - An update armed for a sample inside a run already chosen is accepted
+       against the position, never applied, and jams the queue.
+     - high
+     - Commands are judged against the scheduled-through index, and a run
+       applies only commands armed before it was chosen.
+     - ``tb_sched`` (arming at every offset from the scheduled-through
+       index, inside the issuing run)
+   * - 3
+     - A loop-owned channel cannot be handed off to or stopped, and a stop
+       meets a full mailbox.
+     - high
+     - A control slot for start and stop written by host or handoff, a
+       two-entry update queue for the owner, stop wins over pending updates.
+     - ``tb_sched`` (stop meets pending updates, owner refusal); handoff
+       not built
+   * - 4
+     - A reused channel's first loop update runs from the previous
+       satellite's state.
+     - high
+     - Dumps carry the rates in force and a first-after-start flag, and the
+       loop clears its history on that flag.
+     - ``tb_corr_code`` checks the flag and rates in every dump; loop not
+       built
+   * - 5
+     - Disabling the front end to change gain drops samples, so ring index,
+       tick counter and PPS drift apart.
+     - high
+     - One sample counter in the sample domain carried with each word,
+       gain and DC shift changed on the fly at a word boundary, disable is a
+       stream break.
+     - ``tb_fe`` (apply at the reported index, bit-exact); top-level
+       ``gain_change``
+   * - 6
+     - A rewritten memory code or a changed FFT size hits the spectrum cache
+       on an old tag.
+     - high
+     - Tags include code settings and FFT size, host writes into a cached
+       code invalidate the slot, and a flush command.
+     - Not built (acquisition)
+   * - 7
+     - An error response on the second burst of a record publishes a valid
+       header over a stale body.
+     - high
+     - Whole-record publish after every response is OKAY, lost-record
+       marker on error, ring freeze if the marker fails.
+     - ``tb_host`` (error on every beat position); top-level
+       ``axi_errors``
+   * - 8
+     - A core reset with an AXI access half done hangs the host or sends
+       stale beats to a new address.
+     - high
+     - Quiesce bit and idle status, quiesce before a core reset, the
+       interconnect port reset with the core.
+     - ``tb_host`` (quiesce, first access after reset); top-level
+       ``core_reset``
+   * - 9
+     - At low sample rates the loop delay exceeds the dump period and every
+       second update is refused.
+     - medium
+     - The scheduler holds a loop-owned channel at its last dump plus the
+       delay until the update is armed, and the delay must be shorter than
+       the integration.
+     - ``tb_sched`` (loop stand-in, hold); loop not built
+   * - 10
+     - M-of-N dwells on new captures start at arbitrary samples, so the code
+       bin moves between dwells.
+     - high
+     - New captures start a whole number of code periods after the first,
+       with the decimator phase carried over, and oversize requests are
+       refused.
+     - Not built (acquisition)
+   * - 11
+     - With every channel caught up, one-block runs need two context
+       accesses a cycle and the correlator saturates.
+     - high
+     - A minimum run before a caught-up channel is runnable, and channels in
+       flight masked at the minimum tree.
+     - ``tb_sched`` (64 caught-up channels); top-level ``throughput``
+   * - 12
+     - The acquisition budget left out the capture time.
+     - high
+     - The capture starts behind the writer and reads the stored part at
+       ring speed; the cold spectrum is built during the capture.
+     - Not built (acquisition)
+   * - 13
+     - Read-modify-write memories of the acquisition path need two accesses
+       a cycle on one port.
+     - medium
+     - Each such memory is split into two single-port banks.
+     - Not built (acquisition)
+   * - 14
+     - A window held only ahead of the prompt has lost the chips the late
+       taps need at 1-chip spacing.
+     - high
+     - The window is anchored three chips behind the prompt chip.
+     - ``tb_code`` and ``tb_corr_code`` at 1-chip spacing, every tap
+   * - R1
+     - The coherent code discriminator divided by mean prompt power has a
+       gain that changes with signal level, and a data bit reverses it.
+     - high
+     - Coherent mode takes ``sign(I_P) * (I_E - I_L)`` over the running
+       mean of ``|I_P|``, non-coherent mode ``|E|^2 - |L|^2`` over the
+       running mean of ``|P|^2``.
+     - Rule in doc/interface.rst; loop not built
+   * - R2
+     - A loop-owned channel with a backlog runs past a new dump's update
+       sample, the update is refused as late, and the hold never releases.
+     - high
+     - Runs of a loop-owned channel are at most ``LOOP_DELAY / 16`` blocks,
+       and the channel is chosen again only after the run's dumps are known.
+     - ``tb_sched`` (loop-owned channel started 100 blocks in the past)
+   * - R3
+     - A loop result for a stopped satellite is applied to the next start on
+       the same channel.
+     - high
+     - A 4-bit generation per start, carried by dumps and loop updates; a
+       loop update of another generation is refused as stale, and a stop
+       empties the queue.
+     - ``tb_sched`` (stale update refused)
+   * - R4
+     - A short enable low time or a one-cycle core reset is missed by the
+       sample domain, and the FIFO pointers disagree after a reset of one
+       side.
+     - high
+     - An acknowledged stop sequence resets both FIFO sides and the index
+       before ``FE_STATUS.ready`` allows a new start.
+     - ``tb_fe`` (short enable pulse, one-cycle core reset, sample reset
+       alone)
+   * - R5
+     - Two accepted updates in one block, of which the correlator applies
+       one.
+     - high
+     - A block carries two updates, each applied at its own lane with three
+       rate segments.
+     - ``tb_corr_code`` and ``tb_sched`` (two updates in one block)
+   * - R6
+     - A start armed for a far-future sample fills the slot and cannot be
+       withdrawn.
+     - medium
+     - A cancel command removes a pending start or stop not yet in a chosen
+       run.
+     - ``tb_sched`` (cancel)
