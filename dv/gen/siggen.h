@@ -1,0 +1,109 @@
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+namespace chb {
+namespace gen {
+
+constexpr double kL1Hz = 1575.42e6;
+constexpr double kChipHz = 1.023e6;
+
+struct Satellite {
+  // Code: GPS C/A PRN (prn > 0) or the chips given (0 = +1, 1 = -1)
+  int prn = 1;
+  std::vector<uint8_t> chips;
+  std::vector<uint8_t> secondary; // one bit per code period, empty for none
+  bool boc = false;                // BOC(1,1) subcarrier
+  double chip_hz = kChipHz;        // nominal chipping rate
+  double carrier_hz = kL1Hz;       // nominal carrier, ties code Doppler to carrier
+
+  double code_phase = 0.0;    // chips at sample 0
+  double carr_phase = 0.0;    // cycles at sample 0
+  double doppler_hz = 0.0;    // at sample 0
+  double doppler_rate = 0.0;  // Hz/s
+  double cn0_dbhz = 45.0;
+  double amplitude = -1.0;    // overrides cn0_dbhz when >= 0 (LSB of the 8-bit input)
+
+  // Data bits of bit_periods code periods each; edges fall on code epochs
+  // counted from data_offset periods before code phase 0 of sample 0
+  std::vector<uint8_t> data;  // empty: no data modulation
+  uint32_t bit_periods = 20;
+  int64_t data_offset = 0;
+};
+
+struct Tone {
+  double freq_hz = 0.0;  // offset from the centre (complex) or absolute (real IF)
+  double amplitude = 0.0;
+  double phase = 0.0;    // cycles
+};
+
+// Rectangular pulses of constant amplitude, first at start, repeated every
+// period samples (0: once)
+struct Pulse {
+  uint64_t start = 0;
+  uint64_t length = 0;
+  uint64_t period = 0;
+  double amplitude = 0.0;
+};
+
+struct GenConfig {
+  double fs = 65.4704e6;      // sample-clock rate (output samples per second)
+  bool real_if = false;       // two real samples per clock at 2 fs
+  double if_hz = 0.0;         // real IF centre frequency
+  double noise_sigma = 8.0;   // per component (complex) or per real sample, 8-bit LSB
+  uint64_t seed = 1;
+  double carrier_offset = 0.0; // extra carrier phase in cycles (second antenna)
+};
+
+struct Edge {
+  int8_t i = 0;
+  int8_t q = 0;
+};
+
+class SigGen {
+ public:
+  explicit SigGen(const GenConfig& cfg);
+  void add(const Satellite& sat);
+  void add(const Tone& tone);
+  void add(const Pulse& pulse);
+  const GenConfig& config() const { return cfg_; }
+
+  // Next count clock edges
+  std::vector<Edge> generate(uint64_t count);
+  uint64_t position() const { return pos_; }
+
+  // Truth at output sample n (instant of clock edge n)
+  double code_phase(size_t sat, double n) const;  // unwrapped chips
+  double carr_phase(size_t sat, double n) const;  // cycles, Doppler only (no IF)
+  double doppler(size_t sat, double n) const;     // Hz
+  double amplitude(size_t sat) const;
+  // NCO words for the interface: cycles per sample times 2^32
+  int32_t carr_rate_word(size_t sat, double n) const;
+  uint32_t code_rate_word(size_t sat, double n) const;
+  uint32_t carr_phase_word(size_t sat, double n) const; // fraction of a cycle times 2^32
+  uint64_t code_phase_word(size_t sat, double n, uint32_t length) const; // 14.32 modulo L
+
+  // Chips of one C/A period of PRN 1..32 (0 = +1, 1 = -1)
+  static std::vector<uint8_t> ca_code(int prn);
+  static std::vector<uint8_t> random_code(uint32_t length, uint64_t seed);
+  static int8_t quantize(double v); // round, clip to -128..127
+
+ private:
+  double real_value(double t_input, double* q) const;
+  double chip_value(const Satellite& sat, const std::vector<uint8_t>& code, double chips) const;
+
+  GenConfig cfg_;
+  std::vector<Satellite> sats_;
+  std::vector<std::vector<uint8_t>> codes_;
+  std::vector<double> amp_;
+  std::vector<Tone> tones_;
+  std::vector<Pulse> pulses_;
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> normal_{0.0, 1.0};
+  uint64_t pos_ = 0;
+};
+
+}  // namespace gen
+}  // namespace chb

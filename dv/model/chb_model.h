@@ -1,0 +1,446 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace chb {
+
+// BUILD CONSTANTS
+constexpr int kChannels = 64;
+constexpr int kMaxStreams = 2;
+constexpr uint64_t kRingWords = 4096;
+constexpr uint32_t kCodeRamWords = 8192;
+constexpr uint64_t kIndexMask = (uint64_t(1) << 48) - 1;
+constexpr uint64_t kNever = ~uint64_t(0);
+
+struct BuildConfig {
+  int num_streams = 2;
+  bool has_itf = true;
+  bool has_loop = true;
+};
+
+// Readings of points the interface document leaves open. The defaults are the
+// readings listed in the verification notes; a test may flip one to see
+// whether a mismatch comes from the reading or from the design.
+struct ModelOptions {
+  bool close_with_old_int_len = true;   // set_int at an epoch sample acts on the next integration
+  bool dump_rates_after_update = true;  // dump rates are those used for the closing sample
+  bool stop_at_epoch_dumps = false;     // a stop at an epoch sample suppresses that dump
+  bool close_when_count_exceeds = true; // count >= int_len closes after a shortening set_int
+};
+
+// FRONT END
+
+struct FeSettings {
+  uint32_t gain = 512;     // 12 bits
+  uint32_t dc_shift = 8;   // 0..15
+  uint32_t hist_log2 = 16; // clamped to 10..20
+};
+
+struct HistWindow {
+  uint64_t last_sample = 0; // last sample index of the window
+  uint32_t seq = 0;         // FE_HIST_SEQ after this window
+  std::array<uint32_t, 8> count{};
+};
+
+struct RingWord {
+  uint64_t lo = 0; // bytes 0..7, samples 16w..16w+7
+  uint64_t hi = 0; // bytes 8..15
+};
+
+// One stream of the front end, bit-exact. Fed one sample-clock edge at a time.
+class FrontEnd {
+ public:
+  void start(bool real_if, uint32_t if_step);
+  void schedule_apply(uint64_t index, const FeSettings& settings);
+  uint8_t step(int8_t in_i, int8_t in_q); // returns ring byte {q_Q, q_I}
+  uint64_t index() const { return index_; }
+  const std::vector<HistWindow>& hist() const { return hist_; }
+  const FeSettings& settings() const { return cur_; }
+
+  // Single-stage helpers, exposed for self-tests
+  static int32_t if_cos(int t); // C[t]
+  static int32_t if_sin(int t); // S[t]
+  static int32_t requant(int32_t d, uint32_t gain);
+
+  int32_t last_u_i = 0; // decimator outputs of the last step
+  int32_t last_u_q = 0;
+
+ private:
+  void downconvert(int8_t x, int32_t& zi, int32_t& zq);
+  int32_t dc_remove(int comp, int32_t u);
+
+  bool real_if_ = false;
+  uint32_t if_step_ = 0;
+  uint32_t phi_ = 0;
+  uint64_t index_ = 0;
+  std::array<int32_t, 7> z_i_{};
+  std::array<int32_t, 7> z_q_{};
+  std::array<int32_t, 2> dc_acc_{};
+  FeSettings cur_;
+  std::map<uint64_t, FeSettings> pending_;
+  std::array<uint32_t, 8> count_{};
+  uint32_t seq_ = 0;
+  std::vector<HistWindow> hist_;
+};
+
+bool ring_word_held(uint64_t w, uint64_t ring_wr_word);
+
+// CHANNEL CONFIGURATION AND CODES
+
+struct ChannelConfig {
+  uint32_t mode = 0; // 0 Gold, 1 memory
+  bool sec_en = false;
+  bool boc_en = false;
+  uint32_t owner = 0; // 0 host, 1 loop engine
+  uint32_t g1_fb = 0, g1_init = 0, g1_out = 0;
+  uint32_t g2_fb = 0, g2_init = 0, g2_out = 0;
+  uint32_t mem_base = 0;
+  uint32_t sec_base = 0;
+  uint32_t spacing = 16384;
+
+  // Register-level write of CH_CFG..CH_SPACING (offset 0x00..0x18), with
+  // the spacing clamp; returns the register value a read gives back.
+  uint32_t write(uint32_t offset, uint32_t value, bool has_loop);
+  uint32_t read(uint32_t offset) const;
+  void set_gps_ca(int prn); // Gold mode with C/A taps of PRN 1..32
+};
+
+// G2 output taps of GPS C/A PRN 1..32 (stage x at bit x-1)
+uint32_t ca_g2_out(int prn);
+// Primary chips of one period (0 = +1, 1 = -1)
+std::vector<uint8_t> gold_code(const ChannelConfig& cfg, uint32_t length);
+std::vector<uint8_t> memory_code(const std::vector<uint32_t>& ram, uint32_t base, uint32_t length);
+
+// COMMANDS
+
+enum Op : uint32_t { kOpStart = 1, kOpStop = 2, kOpUpdate = 3, kOpCancel = 4 };
+enum Source : uint32_t { kSrcHost = 0, kSrcAcq = 1, kSrcLoop = 2 };
+enum Outcome : uint32_t {
+  kAccepted = 0,
+  kLate = 1,
+  kStartOld = 2,
+  kStartEpoch = 3,
+  kSlotFull = 4,
+  kQueueFull = 5,
+  kOwner = 6,
+  kState = 7,
+  kOrder = 8,
+  kStream = 9,
+  kStale = 10,
+  kRange = 11,
+};
+const char* outcome_name(uint32_t code);
+
+// Registers CMD_IDX_LO (0x600) to CMD_INT (0x620), as written to the design
+struct CommandRegs {
+  uint32_t idx_lo = 0, idx_hi = 0;
+  uint32_t carr_phase = 0, carr_rate = 0;
+  uint32_t code_phase_frac = 0, code_phase_int = 0;
+  uint32_t code_rate = 0, code = 0, integ = 0;
+  uint32_t reg(int word) const; // word 0..8 = offset 0x600 + 4*word
+};
+
+struct Command {
+  uint32_t op = kOpStart;
+  int channel = 0;
+  uint32_t source = kSrcHost;
+  uint64_t idx = 0;
+  uint32_t carr_phase = 0;
+  int32_t carr_rate = 0;
+  uint64_t code_phase = 0;  // 14.32 chips
+  uint32_t sec_index = 0;   // start secondary index
+  uint32_t code_rate = 0;
+  uint32_t code_len = 0;    // L
+  uint32_t stream = 0;
+  uint32_t sec_len = 1;     // SL, 1..1024
+  uint32_t int_len = 1;
+  bool set_int = false;
+  bool restart = false;
+  uint32_t generation = 0;  // loop-engine updates only
+
+  static Command decode(const CommandRegs& regs, uint32_t issue, uint32_t source = kSrcHost);
+  CommandRegs encode() const;
+  uint32_t issue_word() const; // CMD_ISSUE value
+};
+
+// What the harness knows about the block at the time of judgement. Values
+// that may move while the command is judged are given as bounds.
+struct JudgeContext {
+  bool fe_running = true;
+  bool time_valid = true;
+  uint64_t ring_wr_word_min = 0;
+  uint64_t ring_wr_word_max = 0;
+  bool epoch_done_valid = false; // an epoch has completed since start
+  uint64_t epoch_done_min = 0;
+  uint64_t epoch_done_max = 0;
+  uint32_t loop_delay = 1024;
+  uint64_t sched_through_max = kNever; // upper bound on T, kNever if unknown
+};
+
+struct Verdict {
+  uint32_t allowed = 0;   // bit c set if outcome c is possible
+  uint32_t discarded = 0; // CMD_RESULT.discarded if a stop is accepted
+  bool fixed() const { return allowed && !(allowed & (allowed - 1)); }
+  bool allows(uint32_t code) const { return (allowed >> code) & 1; }
+};
+
+// CMD_RESULT layout
+uint32_t cmd_result_word(uint32_t outcome, uint32_t discarded, int channel, uint32_t op);
+
+// RECORDS
+
+struct Dump {
+  int channel = 0;
+  uint32_t stream = 0;
+  uint32_t generation = 0;
+  bool first = false;
+  bool restarted = false;
+  uint64_t epoch_sample = 0;
+  uint32_t seq = 0; // channel dump sequence number (16 bits)
+  uint32_t code_periods = 0; // K
+  uint32_t sec_index = 0;    // j
+  uint32_t int_len = 0;
+  int32_t carr_rate = 0;
+  uint32_t code_rate = 0;
+  std::array<int32_t, 12> acc{}; // VE, E, P, L, VL, noise; I then Q of each
+};
+
+struct EpochEntry {
+  bool valid = false;
+  uint32_t stream = 0;
+  uint32_t generation = 0;
+  uint64_t code_phase = 0;   // p[E]
+  uint32_t code_periods = 0; // K[E]
+  uint32_t sec_index = 0;    // j[E]
+  uint64_t carr_phase = 0;   // c[E], 64 bits
+};
+
+struct Epoch {
+  uint64_t k = 0;
+  uint64_t sample = 0;
+  std::array<EpochEntry, kChannels> entry{};
+  uint32_t valid_count() const;
+};
+
+enum RecordType : uint32_t {
+  kRecDump = 0x01,
+  kRecEpoch = 0x02,
+  kRecAcq = 0x03,
+  kRecTimeMark = 0x04,
+  kRecLoop = 0x05,
+  kRecLost = 0xFF,
+};
+
+uint64_t record_header(uint32_t type, uint32_t length, uint32_t ring_seq, uint32_t specific);
+std::vector<uint64_t> dump_record(const Dump& dump, uint32_t ring_seq);
+std::vector<uint64_t> epoch_record(const Epoch& epoch, uint32_t ring_seq);
+std::vector<uint64_t> time_mark_record(uint64_t index, uint32_t frac, bool overflow, uint32_t ring_seq);
+uint64_t lost_marker(uint64_t header);
+uint32_t record_type(uint64_t header);
+uint32_t record_length(uint64_t header);
+uint32_t record_seq(uint64_t header);
+bool decode_dump(const std::vector<uint64_t>& words, Dump& dump);
+
+// Memory ring as the host sees it: offsets, drops, sequence numbers and the
+// words memory must hold. Records are offered in the order the master takes
+// them.
+class RecordRing {
+ public:
+  void configure(uint64_t base, uint32_t size_log2); // size_log2 clamped to 12..24
+  void enable();  // 0 to 1: WR, sequence and drops cleared
+  void disable();
+  void set_rd(uint32_t rd) { rd_ = rd & ~7u; }
+  void set_quiesce(bool on) { quiesce_ = on; }
+
+  // A record enters the ring. The header's sequence field is filled in.
+  // Returns true if written, false if dropped. error: one burst of it will
+  // get an error response; marker_error: the marker write fails as well.
+  bool produce(std::vector<uint64_t> words, bool error = false, bool marker_error = false);
+
+  uint32_t wr() const { return wr_; }
+  uint32_t rd() const { return rd_; }
+  uint32_t size() const { return 1u << size_log2_; }
+  uint32_t seq() const { return seq_; }
+  uint32_t drops() const { return drops_; }
+  bool fatal() const { return fatal_; }
+  bool used_at_least(uint32_t watermark) const;
+  // Expected words by byte offset; error records leave their body unknown
+  const std::map<uint32_t, uint64_t>& image() const { return image_; }
+  bool known(uint32_t offset) const { return image_.count(offset) != 0; }
+  uint64_t address(uint32_t offset) const { return base_ + offset; }
+
+  static bool burst_legal(uint64_t addr, uint32_t beats, uint64_t ring_base, uint32_t ring_size);
+
+ private:
+  uint64_t base_ = 0;
+  uint32_t size_log2_ = 12;
+  bool enabled_ = false;
+  bool quiesce_ = false;
+  bool fatal_ = false;
+  uint32_t wr_ = 0, rd_ = 0, seq_ = 0, drops_ = 0;
+  std::map<uint32_t, uint64_t> image_;
+};
+
+// MEASUREMENT EPOCHS
+
+struct EpochConfig {
+  uint64_t first = 0;
+  uint32_t per_int = 65470;
+  uint32_t num = 2;
+  uint32_t den = 5;
+};
+
+// Steps E_k with the remainder as the hardware does
+class EpochStepper {
+ public:
+  explicit EpochStepper(const EpochConfig& cfg = EpochConfig());
+  uint64_t k() const { return k_; }
+  uint64_t sample() const { return sample_; }
+  void next();
+  static uint64_t sample_of(const EpochConfig& cfg, uint64_t k); // closed form
+
+ private:
+  EpochConfig cfg_;
+  uint64_t k_ = 0;
+  uint64_t sample_ = 0;
+  uint32_t rem_ = 0;
+};
+
+// TIME BASE
+
+// Rising edges of i_smp_clk with o_smp_run high, in simulated time (any unit):
+// edge n is the instant of sample n.
+class SampleClock {
+ public:
+  void add_edge(double t) { edges_.push_back(t); }
+  void uniform(double t0, double period, uint64_t count);
+  uint64_t edges() const { return edges_.size(); }
+  double instant(uint64_t index, uint32_t frac16) const;  // receiver time to instant
+  bool stamp(double t, uint64_t& index, uint32_t& frac16) const; // instant to receiver time
+
+ private:
+  std::vector<double> edges_;
+};
+
+struct ReceiverTime {
+  uint64_t index = 0;
+  uint32_t frac = 0; // 2^-16 samples
+  bool operator<(const ReceiverTime& o) const { return index != o.index ? index < o.index : frac < o.frac; }
+};
+
+// PPS edges from PPS_NEXT onwards, skipping those before the enable instant
+std::vector<ReceiverTime> pps_times(ReceiverTime next, uint32_t period_int, uint32_t period_frac,
+                                    const SampleClock& clock, double enable_time, double until_time);
+
+// THE BLOCK
+
+struct ChannelView {
+  uint32_t state = 0; // 0 idle, 1 armed, 2 active, as the model applies commands
+  uint32_t generation = 0;
+  uint32_t stream = 0;
+  uint64_t next_sample = 0; // next sample the model processes
+  uint64_t carr_phase = 0;  // c[next_sample]
+  uint64_t code_phase = 0;  // p[next_sample]
+  uint32_t code_periods = 0;
+  uint32_t sec_index = 0;
+  int32_t carr_rate = 0;
+  uint32_t code_rate = 0;
+  std::array<int32_t, 12> acc{};
+};
+
+class ChannelModel; // per-channel recurrences, private to the model
+
+class Model {
+ public:
+  explicit Model(const BuildConfig& build = BuildConfig(), const ModelOptions& options = ModelOptions());
+  ~Model();
+  Model(const Model&) = delete;
+  Model& operator=(const Model&) = delete;
+
+  const BuildConfig& build() const { return build_; }
+  ModelOptions& options() { return options_; }
+
+  // Front end. fe_start begins a run at sample 0 (stream break and restart
+  // included). Inputs are stored and processed when the model advances, so
+  // fe_apply may be told after the samples it affects were pushed, as long
+  // as the model has not advanced past them.
+  void fe_start(bool real_if, uint32_t if_step);
+  void fe_input(const int8_t* in_i, const int8_t* in_q); // one edge, one value per stream
+  void fe_apply(const FeSettings* settings, uint64_t applied_index); // per stream
+  uint64_t inputs() const { return inputs_; }
+  uint64_t fe_processed() const { return fe_done_; }
+  uint8_t ring_sample(int stream, uint64_t index);
+  RingWord ring_word(int stream, uint64_t word);
+  const std::vector<HistWindow>& hist(int stream);
+  uint64_t ring_words_complete() const { return fe_done_ / 16; }
+
+  // Code RAM image (the harness writes the same words to the design)
+  void write_code_ram(uint32_t addr, uint32_t data);
+  uint32_t code_ram(uint32_t addr) const { return code_ram_[addr % kCodeRamWords]; }
+
+  // Channel configuration, written by the harness while the channel is idle
+  void set_channel_config(int ch, const ChannelConfig& cfg);
+  const ChannelConfig& channel_config(int ch) const;
+
+  // Commands. judge() predicts the outcome; commit() checks the outcome the
+  // design reported and takes an accepted command in. commit returns false
+  // (and fills why) if the design's outcome is not allowed.
+  Verdict judge(const Command& cmd, const JudgeContext& ctx) const;
+  bool commit(const Command& cmd, const JudgeContext& ctx, uint32_t outcome, uint32_t discarded,
+              std::string* why = nullptr);
+  // Take an accepted command in without judging (design reported accepted)
+  void accept(const Command& cmd);
+  // Lower bound on the channel's scheduled-through index learned by the
+  // harness (a dump closed at X means the design has run through X - 1)
+  void note_progress(int ch, uint64_t sample);
+  // The design stopped a channel by a ring overrun after processing sample
+  // last; the model treats it as a stop at last + 1
+  void force_stop(int ch, uint64_t last);
+  // Stream break: every channel idle, epochs closed, FE stopped
+  void stream_break();
+
+  // Measurement epochs, latched as the model advances
+  void set_epochs(const EpochConfig& cfg, bool enable);
+  const std::map<uint64_t, Epoch>& epochs() const { return epochs_; }
+  bool epoch(uint64_t k, Epoch& out) const;
+
+  // Advance every channel through sample last_sample (inclusive). The
+  // harness calls this only when every command for a sample up to last_sample
+  // has been committed. Requires inputs through last_sample.
+  void advance_to(uint64_t last_sample);
+  uint64_t advanced() const { return advanced_; } // next sample to process
+
+  // Dumps produced so far, in order of closing sample then channel
+  std::vector<Dump> take_dumps();
+  const std::deque<Dump>& pending_dumps() const { return dumps_; }
+  ChannelView channel(int ch) const;
+
+ private:
+  void fe_run_to(uint64_t last_sample);
+
+  BuildConfig build_;
+  ModelOptions options_;
+  std::vector<uint32_t> code_ram_;
+  std::array<FrontEnd, kMaxStreams> fe_;
+  std::array<std::vector<int8_t>, kMaxStreams> raw_i_, raw_q_;
+  std::array<std::vector<uint8_t>, kMaxStreams> samples_;
+  uint64_t inputs_ = 0;
+  uint64_t fe_done_ = 0;
+  bool fe_running_ = false;
+  std::array<ChannelConfig, kChannels> cfg_;
+  std::array<std::unique_ptr<ChannelModel>, kChannels> ch_;
+  uint64_t advanced_ = 0;
+  bool epoch_en_ = false;
+  EpochConfig epoch_cfg_;
+  EpochStepper epoch_step_;
+  std::map<uint64_t, Epoch> epochs_;
+  std::deque<Dump> dumps_;
+};
+
+}  // namespace chb
