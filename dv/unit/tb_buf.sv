@@ -1,0 +1,427 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import chb_pkg::*;
+
+  localparam int NUM_STREAMS = 2;
+  localparam longint SEED = 64'h5EED_B0F0_0000_0017;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WORD_GAP_MIN = 97;  // one word per 16 samples at 65.4704 MHz
+  localparam int WORD_GAP_MAX = 98;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  logic i_break = 1'b0;
+  logic i_word_vld = 1'b0;
+  widx_t i_word_idx = '0;
+  logic [NUM_STREAMS-1:0][WORD_W-1:0] i_word = '0;
+  widx_t o_wr_word;
+  ring_rd_t i_corr_rd = '0;
+  ring_rsp_t o_corr_rsp;
+  ring_rd_t i_acq_rd = '0;
+  logic o_acq_rd_ready;
+  ring_rsp_t o_acq_rsp;
+  logic [31:0] o_overruns;
+
+  always #1.25 i_clk = !i_clk;
+
+  chb_buf #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_break       (i_break),
+      .i_word_vld    (i_word_vld),
+      .i_word_idx    (i_word_idx),
+      .i_word        (i_word),
+      .o_wr_word     (o_wr_word),
+      .i_corr_rd     (i_corr_rd),
+      .o_corr_rsp    (o_corr_rsp),
+      .i_acq_rd      (i_acq_rd),
+      .o_acq_rd_ready(o_acq_rd_ready),
+      .o_acq_rsp     (o_acq_rsp),
+      .o_overruns    (o_overruns)
+  );
+
+  // RANDOM SOURCE
+  longint unsigned rng_state = SEED;
+
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned pick(input int unsigned range);
+    return int'(next_random() % longint'(range));
+  endfunction
+
+  // Word contents depend on the run, the stream and the index, so a word of an
+  // earlier lap or run never matches.
+  function automatic ring_word_t word_data(input int run, input int stream, input longint word);
+    longint unsigned hash;
+    ring_word_t data;
+    hash = longint'(run) * 64'h9E37_79B9_7F4A_7C15 ^ word * 64'hC2B2_AE3D_27D4_EB4F
+           ^ longint'(stream) * 64'h1656_67B1_9E37_79F9;
+    for (int part = 0; part < WORD_W / 64; part++) begin
+      hash ^= hash >> 29;
+      hash *= 64'hBF58_476D_1CE4_E5B9;
+      hash ^= hash >> 32;
+      data[part*64+:64] = hash;
+    end
+    return data;
+  endfunction
+
+  // TESTBENCH STATE
+  longint cycle = 0;
+  int run_id = 0;  // bumped at every break and reset
+  longint delivered = 0;  // words given to the ring in this run
+  longint delivered_at[$];  // cycle of each delivery not yet counted
+  longint next_word_cycle = 0;
+  bit writer_on = 1'b0;
+  longint wr_word_seen = 0;
+  longint wr_word_prev = 0;
+  int errors = 0;
+  longint expected_overruns = 0;
+  longint checked_ok[2] = '{0, 0};
+  longint checked_overrun[2] = '{0, 0};
+  int acq_accepts = 0;
+  int acq_waits = 0;
+
+  typedef struct {
+    longint issue;  // cycle in which the request was presented or accepted
+    int     run;
+    logic   stream;
+    longint word;
+    bit     ok_known;
+    bit     ok;
+  } read_t;
+
+  read_t corr_q[$];
+  read_t acq_q[$];
+
+  // Traffic modes
+  typedef enum int {
+    READ_NORMAL,
+    READ_LAGGING,
+    READ_MIXED
+  } read_mode_e;
+  read_mode_e corr_mode = READ_NORMAL;
+  read_mode_e acq_mode = READ_NORMAL;
+  bit corr_on = 1'b0;
+  bit acq_on = 1'b0;
+  bit acq_future = 1'b0;
+
+  int corr_left = 0;
+  longint corr_word = 0;
+  bit corr_started_last = 1'b0;
+  logic corr_stream = 1'b0;
+  longint acq_word = 0;
+  bit first_reads = 1'b0;
+  bit break_request = 1'b0;
+
+  function automatic bit held(input longint count, input longint word);
+    return word < count && word >= count - RING_WORDS;
+  endfunction
+
+  function automatic longint clamp_low(input longint value);
+    return value < 0 ? 0 : value;
+  endfunction
+
+  // DRIVER AND CHECKER
+  // Every edge the block below sees the outputs of the cycle that just ended
+  // and drives the inputs of the next one.
+  task automatic check_response(input string name, input int which, ref read_t queue[$],
+                                input ring_rsp_t rsp);
+    read_t expect_read;
+    if (queue.size() != 0 && queue[0].issue + BUF_RD_LAT == cycle - 1) begin
+      expect_read = queue.pop_front();
+      if (!rsp.vld) begin
+        $error("%s: no answer to word %0d issued in cycle %0d", name, expect_read.word,
+               expect_read.issue);
+        errors++;
+      end else if (!expect_read.ok_known) begin
+        $error("%s: access count of word %0d was never seen", name, expect_read.word);
+        errors++;
+      end else if (rsp.ok != expect_read.ok) begin
+        $error("%s: word %0d ok %0b, expected %0b (count at access)", name, expect_read.word,
+               rsp.ok, expect_read.ok);
+        errors++;
+      end else if (rsp.ok && rsp.data !== word_data(
+                     expect_read.run, int'(expect_read.stream), expect_read.word
+                 )) begin
+        $error("%s: word %0d returned wrong data", name, expect_read.word);
+        errors++;
+      end else if (!rsp.ok && rsp.data !== '0) begin
+        $error("%s: overrun on word %0d returned data", name, expect_read.word);
+        errors++;
+      end else if (rsp.ok) begin
+        checked_ok[which]++;
+      end else begin
+        checked_overrun[which]++;
+      end
+      if (rsp.vld && !rsp.ok) begin
+        expected_overruns++;
+      end
+    end else if (rsp.vld) begin
+      $error("%s: answer without a request in cycle %0d", name, cycle - 1);
+      errors++;
+    end
+  endtask
+
+  task automatic note_access_count(ref read_t queue[$]);
+    foreach (queue[index]) begin
+      if (queue[index].issue + 1 == cycle - 1) begin
+        queue[index].ok = held(wr_word_seen, queue[index].word)
+                          && (NUM_STREAMS > 1 || !queue[index].stream);
+        queue[index].ok_known = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic longint choose_word(input read_mode_e mode, input int length);
+    longint low;
+    longint high;
+    read_mode_e use_mode;
+    use_mode = mode == READ_MIXED ? (pick(4) == 0 ? READ_LAGGING : READ_NORMAL) : mode;
+    if (use_mode == READ_NORMAL) begin
+      low  = clamp_low(wr_word_seen - RING_WORDS + 16);
+      high = wr_word_seen - length;
+    end else begin
+      low  = clamp_low(wr_word_seen - RING_WORDS - 200);
+      high = clamp_low(wr_word_seen - RING_WORDS + 8);
+    end
+    if (high < low) begin
+      return -1;
+    end
+    return low + longint'(pick(int'(high - low + 1)));
+  endfunction
+
+  task automatic restart_run();
+    run_id++;
+    delivered = 0;
+    delivered_at.delete();
+    next_word_cycle = cycle + 2;
+    corr_left = 0;
+    acq_word = 0;
+    wr_word_prev = 0;
+  endtask
+
+  always @(posedge i_clk) begin
+    read_t request;
+    longint start;
+    int length;
+
+    // OUTPUTS OF THE CYCLE JUST ENDED
+    if (i_rst_n) begin
+      wr_word_seen = longint'(o_wr_word);
+      note_access_count(corr_q);
+      note_access_count(acq_q);
+      check_response("corr", 0, corr_q, o_corr_rsp);
+      check_response("acq", 1, acq_q, o_acq_rsp);
+
+      if (i_acq_rd.vld && o_acq_rd_ready) begin
+        request = '{cycle - 1, run_id, i_acq_rd.stream, longint'(i_acq_rd.word), 1'b0, 1'b0};
+        acq_q.push_back(request);
+        acq_accepts++;
+      end else if (i_acq_rd.vld) begin
+        acq_waits++;
+      end
+
+      if (longint'(o_overruns) != expected_overruns) begin
+        $error("overrun count %0d, expected %0d", o_overruns, expected_overruns);
+        errors++;
+        expected_overruns = longint'(o_overruns);
+      end
+
+      if (!i_break) begin
+        if (wr_word_seen != wr_word_prev && wr_word_seen != wr_word_prev + 1) begin
+          $error("write count jumped from %0d to %0d", wr_word_prev, wr_word_seen);
+          errors++;
+        end
+        if (wr_word_seen > delivered) begin
+          $error("write count %0d ahead of the %0d words delivered", wr_word_seen, delivered);
+          errors++;
+        end
+        while (delivered_at.size() != 0 && wr_word_seen > delivered - delivered_at.size()) begin
+          void'(delivered_at.pop_front());
+        end
+        if (delivered_at.size() != 0 && cycle - delivered_at[0] > 8) begin
+          $error("word %0d not in the ring 8 cycles after delivery",
+                 delivered - delivered_at.size());
+          errors++;
+          void'(delivered_at.pop_front());
+        end
+        wr_word_prev = wr_word_seen;
+      end
+    end else begin
+      corr_q.delete();
+      acq_q.delete();
+      expected_overruns = 0;
+      restart_run();
+    end
+
+    // INPUTS OF THE NEXT CYCLE
+    i_word_vld <= 1'b0;
+    i_break    <= break_request;
+    if (break_request) begin
+      // Reads already judged keep their count; the break only resets the count
+      // for later accesses.
+      restart_run();
+      break_request = 1'b0;
+    end else if (writer_on && cycle >= next_word_cycle) begin
+      i_word_vld <= 1'b1;
+      i_word_idx <= widx_t'(delivered);
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        i_word[stream] <= word_data(run_id, stream, delivered);
+      end
+      delivered_at.push_back(cycle);
+      delivered++;
+      next_word_cycle = cycle + WORD_GAP_MIN + pick(WORD_GAP_MAX - WORD_GAP_MIN + 1);
+    end
+
+    // Correlator runs: consecutive words, back to back, at most one start in
+    // two cycles.
+    i_corr_rd.vld <= 1'b0;
+    if (first_reads) begin
+      i_corr_rd <= '{1'b1, 1'b0, '0};
+      corr_q.push_back('{cycle, run_id, 1'b0, 0, 1'b0, 1'b0});
+      corr_started_last = 1'b1;
+    end else if (corr_on && corr_left > 0) begin
+      i_corr_rd <= '{1'b1, corr_stream, widx_t'(corr_word)};
+      corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0});
+      corr_word++;
+      corr_left--;
+      corr_started_last = 1'b0;
+    end else if (corr_on && !corr_started_last && pick(8) != 0) begin
+      length = 1 + pick(64);
+      start  = choose_word(corr_mode, length);
+      if (start >= 0) begin
+        corr_stream = 1'(pick(NUM_STREAMS));
+        i_corr_rd <= '{1'b1, corr_stream, widx_t'(start)};
+        corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0});
+        corr_word = start + 1;
+        corr_left = length - 1;
+        corr_started_last = 1'b1;
+      end else begin
+        corr_started_last = 1'b0;
+      end
+    end else begin
+      corr_started_last = 1'b0;
+    end
+
+    // Acquisition reader: holds a request until it is taken.
+    if (first_reads) begin
+      i_acq_rd <= '{1'b1, 1'b1, '0};
+      first_reads = 1'b0;
+    end else if (!(i_acq_rd.vld && !o_acq_rd_ready && i_rst_n)) begin
+      i_acq_rd.vld <= 1'b0;
+      if (acq_on && pick(4) != 0) begin
+        if (acq_mode != READ_NORMAL && pick(8) == 0) begin
+          start = choose_word(READ_LAGGING, 1);
+          if (start >= 0) begin
+            acq_word = start;
+          end
+        end else if (acq_future && pick(16) == 0) begin
+          acq_word = wr_word_seen + 2 + pick(8);
+        end else if (acq_word >= wr_word_seen || acq_word < wr_word_seen - RING_WORDS + 64) begin
+          acq_word = clamp_low(wr_word_seen - RING_WORDS + 64 + pick(512));
+        end
+        if (acq_word < wr_word_seen || acq_future) begin
+          i_acq_rd <= '{1'b1, 1'(pick(NUM_STREAMS)), widx_t'(acq_word)};
+          acq_word++;
+        end
+      end
+    end
+
+    cycle++;
+  end
+
+  // PHASES
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(posedge i_clk);
+  endtask
+
+  task automatic core_reset(input int length);
+    @(posedge i_clk);
+    i_rst_n <= 1'b0;
+    repeat (length) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+  endtask
+
+  task automatic stream_break();
+    break_request = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  initial begin
+    $display("tb_buf: seed %h", SEED);
+    // First cycle after reset: both readers ask for word 0 before anything is
+    // written.
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    first_reads = 1'b1;
+    wait_cycles(8);
+    corr_on = 1'b1;
+    acq_on = 1'b1;
+    if (checked_overrun[0] != 1 || checked_overrun[1] != 1) begin
+      $error("first reads after reset were not answered as overruns");
+      errors++;
+    end
+
+    // Fill and steady traffic at the real word rate
+    writer_on = 1'b1;
+    wait_cycles(longint'(RING_WORDS + 1200) * WORD_GAP_MIN);
+    $display("tb_buf: steady traffic done, %0d words", delivered);
+
+    // Lagging readers past the ring depth
+    corr_mode = READ_MIXED;
+    acq_mode  = READ_MIXED;
+    acq_future = 1'b1;
+    wait_cycles(600 * WORD_GAP_MIN);
+    corr_mode = READ_LAGGING;
+    acq_mode  = READ_LAGGING;
+    wait_cycles(100 * WORD_GAP_MIN);
+    $display("tb_buf: overrun traffic done, %0d overruns", expected_overruns);
+
+    // Stream break in mid-traffic
+    corr_mode = READ_MIXED;
+    acq_mode  = READ_MIXED;
+    acq_future = 1'b0;
+    stream_break();
+    wait_cycles(400 * WORD_GAP_MIN);
+
+    // Core reset in mid-traffic, one cycle and longer, and a read in the first
+    // cycle after it
+    core_reset(1);
+    first_reads = 1'b1;
+    wait_cycles(300 * WORD_GAP_MIN);
+    core_reset(5);
+    wait_cycles(300 * WORD_GAP_MIN);
+    writer_on = 1'b0;
+    corr_on = 1'b0;
+    acq_on = 1'b0;
+    wait_cycles(16);
+
+    $display("tb_buf: corr %0d ok %0d overrun, acq %0d ok %0d overrun, acq waited %0d of %0d",
+             checked_ok[0], checked_overrun[0], checked_ok[1], checked_overrun[1], acq_waits,
+             acq_accepts);
+    if (checked_ok[0] < 100000 || checked_overrun[0] < 1000 || checked_ok[1] < 10000
+        || checked_overrun[1] < 100) begin
+      $error("too few checked reads");
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_buf: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge i_clk);
+    $fatal(1, "tb_buf: watchdog expired");
+  end
+
+endmodule

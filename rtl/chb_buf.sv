@@ -1,0 +1,290 @@
+// Per-stream sample rings with staged writes, priority correlator reads and overrun checks.
+module chb_buf
+  import chb_pkg::*;
+#(
+    parameter int NUM_STREAMS = 2,
+    parameter int STAGE_DEPTH = 4
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_break,
+    input  logic                                    i_word_vld,
+    input  widx_t                                   i_word_idx,
+    input  logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
+    output widx_t                                   o_wr_word,
+    input  ring_rd_t                                i_corr_rd,
+    output ring_rsp_t                               o_corr_rsp,
+    input  ring_rd_t                                i_acq_rd,
+    output logic                                    o_acq_rd_ready,
+    output ring_rsp_t                               o_acq_rsp,
+    output logic      [           31:0]             o_overruns
+);
+
+  localparam int BANK_W = $clog2(RING_BANKS);
+  localparam int ROW_W = RING_AW - BANK_W;
+  localparam int STAGE_W = WIDX_W + NUM_STREAMS * WORD_W;
+  localparam int COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam widx_t RING_SPAN = widx_t'(RING_WORDS);
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  // Word w is held while count - RING_WORDS <= w < count.
+  function automatic logic word_held(input widx_t count, input widx_t word);
+    widx_t age;
+    age = count - word;
+    return age != '0 && age <= RING_SPAN;
+  endfunction
+
+  function automatic logic stream_present(input logic stream);
+    return NUM_STREAMS > 1 || !stream;
+  endfunction
+
+  // WRITE STAGING
+  logic                                stage_rst_n;
+  logic                                stage_ready;
+  logic                                stage_vld;
+  logic  [    STAGE_W-1:0]             stage_in;
+  logic  [    STAGE_W-1:0]             stage_out;
+  logic  [    COUNT_W-1:0]             stage_count;
+  widx_t                               stage_idx;
+  logic  [NUM_STREAMS-1:0][WORD_W-1:0] stage_word;
+  logic                                write_go;
+
+  assign stage_rst_n = i_rst_n && !i_break;
+  assign stage_in    = {i_word_idx, i_word};
+
+  chb_fifo #(
+      .WIDTH(STAGE_W),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(stage_rst_n),
+      .i_valid(i_word_vld),
+      .o_ready(stage_ready),
+      .i_data (stage_in),
+      .o_valid(stage_vld),
+      .i_ready(write_go),
+      .o_data (stage_out),
+      .o_count(stage_count)
+  );
+
+  assign {stage_idx, stage_word} = stage_out;
+
+  // ARBITRATION
+  // Requests are judged one cycle ahead of the RAM access. The correlator
+  // always wins its bank, the writer takes its bank when the correlator leaves
+  // it free, and the acquisition reader gets any bank that is left.
+  widx_t write_count_r;  // words whose RAM write has been granted
+  widx_t wr_word_r;  // words already in the RAM
+  logic  write_blocked;
+  logic  acq_blocked;
+  logic  acq_take;
+  bank_t corr_bank;
+  bank_t acq_bank;
+  bank_t write_bank;
+
+  assign corr_bank = i_corr_rd.word[BANK_W-1:0];
+  assign acq_bank = i_acq_rd.word[BANK_W-1:0];
+  assign write_bank = stage_idx[BANK_W-1:0];
+  assign write_blocked = i_corr_rd.vld && corr_bank == write_bank;
+  assign write_go = i_rst_n && !i_break && stage_vld && !write_blocked;
+
+  assign acq_blocked = (i_corr_rd.vld && i_corr_rd.stream == i_acq_rd.stream
+                        && corr_bank == acq_bank) || (write_go && write_bank == acq_bank);
+  assign o_acq_rd_ready = i_rst_n && !acq_blocked;
+  assign acq_take = i_acq_rd.vld && o_acq_rd_ready;
+
+  // ACCESS STAGE
+  // The overrun check uses the count at the access, which is write_count_r
+  // here: the RAM write granted in this cycle lands in another bank.
+  logic                                access_corr_r;
+  logic                                access_corr_ok_r;
+  logic                                access_corr_stream_r;
+  bank_t                               access_corr_bank_r;
+  row_t                                access_corr_row_r;
+  logic                                access_acq_r;
+  logic                                access_acq_ok_r;
+  logic                                access_acq_stream_r;
+  bank_t                               access_acq_bank_r;
+  row_t                                access_acq_row_r;
+  logic                                access_wr_r;
+  bank_t                               access_wr_bank_r;
+  row_t                                access_wr_row_r;
+  logic  [NUM_STREAMS-1:0][WORD_W-1:0] access_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_corr_r <= 1'b0;
+      access_acq_r  <= 1'b0;
+      access_wr_r   <= 1'b0;
+      write_count_r <= '0;
+      wr_word_r     <= '0;
+    end else begin
+      access_corr_r <= i_corr_rd.vld;
+      access_acq_r  <= acq_take;
+      access_wr_r   <= write_go;
+      if (i_break) begin
+        write_count_r <= '0;
+        wr_word_r     <= '0;
+      end else begin
+        if (write_go) begin
+          write_count_r <= stage_idx + 1'b1;
+        end
+        wr_word_r <= write_count_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    access_corr_ok_r <= !i_break && stream_present(
+        i_corr_rd.stream
+    ) && word_held(
+        write_count_r, i_corr_rd.word
+    );
+    access_corr_stream_r <= i_corr_rd.stream;
+    access_corr_bank_r <= corr_bank;
+    access_corr_row_r <= i_corr_rd.word[RING_AW-1:BANK_W];
+    access_acq_ok_r <= !i_break && stream_present(
+        i_acq_rd.stream
+    ) && word_held(
+        write_count_r, i_acq_rd.word
+    );
+    access_acq_stream_r <= i_acq_rd.stream;
+    access_acq_bank_r <= acq_bank;
+    access_acq_row_r <= i_acq_rd.word[RING_AW-1:BANK_W];
+    access_wr_bank_r <= write_bank;
+    access_wr_row_r <= stage_idx[RING_AW-1:BANK_W];
+    access_wr_data_r <= stage_word;
+  end
+
+  assign o_wr_word = wr_word_r;
+
+  // RINGS
+  ring_word_t corr_data[NUM_STREAMS];
+  ring_word_t acq_data [NUM_STREAMS];
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_ring
+    chb_buf_ring #(
+        .BANK_W(BANK_W),
+        .ROW_W (ROW_W)
+    ) u_ring (
+        .i_clk      (i_clk),
+        .i_corr_en  (access_corr_r && access_corr_stream_r == 1'(stream)),
+        .i_corr_bank(access_corr_bank_r),
+        .i_corr_row (access_corr_row_r),
+        .i_acq_en   (access_acq_r && access_acq_stream_r == 1'(stream)),
+        .i_acq_bank (access_acq_bank_r),
+        .i_acq_row  (access_acq_row_r),
+        .i_wr_en    (access_wr_r),
+        .i_wr_bank  (access_wr_bank_r),
+        .i_wr_row   (access_wr_row_r),
+        .i_wr_data  (access_wr_data_r[stream]),
+        .o_corr_data(corr_data[stream]),
+        .o_acq_data (acq_data[stream])
+    );
+  end
+
+  // DATA STAGE
+  logic data_corr_r;
+  logic data_corr_ok_r;
+  logic data_corr_stream_r;
+  logic data_acq_r;
+  logic data_acq_ok_r;
+  logic data_acq_stream_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_corr_r <= 1'b0;
+      data_acq_r  <= 1'b0;
+    end else begin
+      data_corr_r <= access_corr_r;
+      data_acq_r  <= access_acq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_corr_ok_r     <= access_corr_ok_r;
+    data_corr_stream_r <= access_corr_stream_r;
+    data_acq_ok_r      <= access_acq_ok_r;
+    data_acq_stream_r  <= access_acq_stream_r;
+  end
+
+  // RESPONSES
+  // A word that failed the check is answered with zeros, never with what the
+  // bank holds.
+  ring_rsp_t corr_rsp_r;
+  ring_rsp_t acq_rsp_r;
+  logic [1:0] overrun_add;
+  logic [31:0] overruns_r;
+  logic [32:0] overruns_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_rsp_r.vld <= 1'b0;
+      corr_rsp_r.ok  <= 1'b0;
+      acq_rsp_r.vld  <= 1'b0;
+      acq_rsp_r.ok   <= 1'b0;
+    end else begin
+      corr_rsp_r.vld <= data_corr_r;
+      corr_rsp_r.ok  <= data_corr_r && data_corr_ok_r;
+      acq_rsp_r.vld  <= data_acq_r;
+      acq_rsp_r.ok   <= data_acq_r && data_acq_ok_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    corr_rsp_r.data <= data_corr_ok_r ? corr_data[data_corr_stream_r] : '0;
+    acq_rsp_r.data  <= data_acq_ok_r ? acq_data[data_acq_stream_r] : '0;
+  end
+
+  assign o_corr_rsp = corr_rsp_r;
+  assign o_acq_rsp = acq_rsp_r;
+
+  // OVERRUN COUNT
+  assign overrun_add = 2'(data_corr_r && !data_corr_ok_r) + 2'(data_acq_r && !data_acq_ok_r);
+  assign overruns_sum = {1'b0, overruns_r} + 33'(overrun_add);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overruns_r <= '0;
+    end else if (overruns_sum[32]) begin
+      overruns_r <= '1;
+    end else begin
+      overruns_r <= overruns_sum[31:0];
+    end
+  end
+
+  assign o_overruns = overruns_r;
+
+  // ASSERTIONS
+  stage_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_vld && !i_break |-> stage_ready);
+
+  stage_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_go |-> stage_idx == write_count_r);
+
+  stage_count_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(stage_count));
+
+  write_not_blocked_long :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)
+      stage_vld && !write_go ##1 stage_vld && !write_go |=> write_go || i_break);
+
+  acq_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)
+      i_acq_rd.vld && !o_acq_rd_ready |=> i_acq_rd.vld && $stable(
+      i_acq_rd.word
+  ) && $stable(
+      i_acq_rd.stream
+  ));
+
+  wr_word_behind_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break) wr_word_r <= write_count_r);
+
+  response_without_stale_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_corr_rsp.vld && !o_corr_rsp.ok |-> o_corr_rsp.data == '0)
+      and (o_acq_rsp.vld && !o_acq_rsp.ok |-> o_acq_rsp.data == '0));
+
+endmodule

@@ -1,0 +1,82 @@
+// Sample ring of one stream in sixteen single-port banks interleaved by word address.
+module chb_buf_ring
+  import chb_pkg::*;
+#(
+    parameter  int BANK_W = 4,
+    parameter  int ROW_W  = 8,
+    localparam int BANKS  = 1 << BANK_W
+) (
+    input  logic                    i_clk,
+    input  logic                    i_corr_en,
+    input  logic       [BANK_W-1:0] i_corr_bank,
+    input  logic       [ ROW_W-1:0] i_corr_row,
+    input  logic                    i_acq_en,
+    input  logic       [BANK_W-1:0] i_acq_bank,
+    input  logic       [ ROW_W-1:0] i_acq_row,
+    input  logic                    i_wr_en,
+    input  logic       [BANK_W-1:0] i_wr_bank,
+    input  logic       [ ROW_W-1:0] i_wr_row,
+    input  ring_word_t              i_wr_data,
+    output ring_word_t              o_corr_data,
+    output ring_word_t              o_acq_data
+);
+
+  ring_word_t              bank_rdata  [BANKS];
+  logic       [ BANKS-1:0] corr_hit;
+  logic       [ BANKS-1:0] acq_hit;
+  logic       [ BANKS-1:0] wr_hit;
+  logic       [BANK_W-1:0] corr_bank_r;
+  logic       [BANK_W-1:0] acq_bank_r;
+
+  // BANKS
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [ROW_W-1:0] addr;
+
+    assign corr_hit[bank] = i_corr_en && i_corr_bank == BANK_W'(bank);
+    assign acq_hit[bank]  = i_acq_en && i_acq_bank == BANK_W'(bank);
+    assign wr_hit[bank]   = i_wr_en && i_wr_bank == BANK_W'(bank);
+
+    always_comb begin
+      if (wr_hit[bank]) begin
+        addr = i_wr_row;
+      end else if (corr_hit[bank]) begin
+        addr = i_corr_row;
+      end else begin
+        addr = i_acq_row;
+      end
+    end
+
+    chb_ram_sp #(
+        .DEPTH(1 << ROW_W),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (corr_hit[bank] || acq_hit[bank] || wr_hit[bank]),
+        .i_we   (wr_hit[bank]),
+        .i_addr (addr),
+        .i_wdata(i_wr_data),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // READ SELECT
+  // The bank numbers are kept only to pick the answer, so they need no reset.
+  always_ff @(posedge i_clk) begin
+    if (i_corr_en) begin
+      corr_bank_r <= i_corr_bank;
+    end
+    if (i_acq_en) begin
+      acq_bank_r <= i_acq_bank;
+    end
+  end
+
+  assign o_corr_data = bank_rdata[corr_bank_r];
+  assign o_acq_data  = bank_rdata[acq_bank_r];
+
+  // ASSERTIONS
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_check
+    one_access_per_bank :
+    assert property (@(posedge i_clk) $onehot0({corr_hit[bank], acq_hit[bank], wr_hit[bank]}));
+  end
+
+endmodule
