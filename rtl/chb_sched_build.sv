@@ -1,0 +1,214 @@
+// Run builder: validates the tree's candidate, sizes its run and commits it with a prefetch.
+module chb_sched_build
+  import chb_pkg::*;
+  import chb_sched_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_break,
+    input  logic                      i_cand_vld,
+    input  chan_t                     i_cand_chan,
+    input  chan_view_t [NUM_CHAN-1:0] i_view,
+    input  logic       [NUM_CHAN-1:0] i_loop_owned,
+    input  widx_t                     i_wr_word,
+    input  logic       [   RUN_W-1:0] i_min_run,
+    input  logic       [   RUN_W-1:0] i_loop_cap,
+    input  logic                      i_judge_busy,
+    input  chan_t                     i_judge_chan,
+    input  logic                      i_next_free,   // the issuer can take a run this cycle
+    output logic                      o_lock_vld,
+    output chan_t                     o_lock_chan,
+    output commit_t                   o_commit,
+    output logic                      o_run_vld,
+    output run_t                      o_run,
+    output chan_evt_t                 o_pf
+);
+
+  // STAGE VALIDS
+  logic b1_r, b2_r, b3_r;
+  chan_t chan_r;
+
+  // B0: TAKE A CANDIDATE
+  logic  take;
+  assign take = i_cand_vld && !b1_r && !b2_r && !b3_r && !i_break
+      && !i_view[i_cand_chan].busy && !(i_judge_busy && i_judge_chan == i_cand_chan);
+
+  // only the fields the run needs are kept
+  typedef struct packed {
+    ch_state_e   st;
+    widx_t       pos;
+    slot_op_e    slot_op;
+    sidx_t       slot_idx;
+    logic        slot_chosen;
+    logic [1:0]  q_vld;
+    sidx_t [1:0] q_idx;
+    logic        q_head;
+    logic        stream;
+    logic        hold_vld;
+    widx_t       hold_word;
+    logic        primed;
+    logic        busy;
+  } snap_t;
+
+  snap_t view_r;
+  logic  loop_r;
+  widx_t wr_r;
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      chan_r <= i_cand_chan;
+      view_r <= '{
+          st: i_view[i_cand_chan].st,
+          pos: i_view[i_cand_chan].pos,
+          slot_op: i_view[i_cand_chan].slot_op,
+          slot_idx: i_view[i_cand_chan].slot_idx,
+          slot_chosen: i_view[i_cand_chan].slot_chosen,
+          q_vld: i_view[i_cand_chan].q_vld,
+          q_idx: i_view[i_cand_chan].q_idx,
+          q_head: i_view[i_cand_chan].q_head,
+          stream: i_view[i_cand_chan].stream,
+          hold_vld: i_view[i_cand_chan].hold_vld,
+          hold_word: i_view[i_cand_chan].hold_word,
+          primed: i_view[i_cand_chan].primed,
+          busy: i_view[i_cand_chan].busy
+      };
+      loop_r <= i_loop_owned[i_cand_chan];
+      wr_r <= i_wr_word;
+    end
+  end
+
+  // B1: DISTANCES FROM THE POSITION
+  logic [LAG_W-1:0] lag_r, stop_d_r, hold_d_r;
+  logic [1:0][LAG_W-1:0] upd_d_r;
+  logic [1:0] upd_p_r;
+  logic [1:0] upd_entry_r;
+  logic ok_r;
+  always_ff @(posedge i_clk) begin
+    lag_r    <= word_dist(wr_r, view_r.pos);
+    stop_d_r <= word_dist(view_r.slot_idx[SIDX_W-1:LANE_W], view_r.pos);
+    hold_d_r <= word_dist(view_r.hold_word, view_r.pos);
+    for (int k = 0; k < 2; k++) begin
+      logic entry;
+      entry = view_r.q_head ^ k[0];
+      upd_entry_r[k] <= entry;
+      upd_p_r[k] <= view_r.q_vld[entry];
+      upd_d_r[k] <= word_dist(view_r.q_idx[entry][SIDX_W-1:LANE_W], view_r.pos);
+    end
+    ok_r <= !view_r.busy && (view_r.st == CH_ACTIVE || (view_r.st == CH_ARMED && view_r.primed));
+  end
+
+  // B2: RUN LENGTH AND EVENTS
+  logic stop_p, hold_p, start_p;
+  assign stop_p  = view_r.slot_op == SLOT_STOP && !view_r.slot_chosen;
+  assign start_p = view_r.st == CH_ARMED && view_r.slot_op == SLOT_START;
+  assign hold_p  = view_r.hold_vld;
+
+  logic [LAG_W-1:0] avail;
+  logic run_ok, overrun;
+  always_comb begin
+    logic stop_in_lag;
+    avail = lag_r;
+    if (avail > LAG_W'(RUN_MAX)) avail = LAG_W'(RUN_MAX);
+    if (loop_r && avail > LAG_W'(i_loop_cap)) avail = LAG_W'(i_loop_cap);
+    if (hold_p && avail > hold_d_r) avail = hold_d_r;
+    if (stop_p && avail > stop_d_r) avail = stop_d_r + 1'b1;
+    stop_in_lag = stop_p && stop_d_r < lag_r;
+    overrun = lag_r > LAG_W'(OVERRUN_LAG);
+    run_ok = avail != '0 && (lag_r >= LAG_W'(i_min_run) || stop_in_lag);
+  end
+
+  run_t run_nxt;
+  logic [1:0] q_chosen;
+  always_comb begin
+    run_nxt = '0;
+    q_chosen = '0;
+    run_nxt.chan = chan_r;
+    run_nxt.stream = view_r.stream;
+    run_nxt.word = view_r.pos;
+    run_nxt.len = RUN_W'(avail);
+    run_nxt.active = view_r.st == CH_ACTIVE;
+    run_nxt.start_vld = start_p;
+    run_nxt.start_lane = view_r.slot_idx[LANE_W-1:0];
+    run_nxt.stop_vld = stop_p && stop_d_r < avail;
+    run_nxt.stop_ofs = OFS_W6'(stop_d_r);
+    run_nxt.stop_lane = view_r.slot_idx[LANE_W-1:0];
+    for (int k = 0; k < 2; k++) begin
+      run_nxt.upd_vld[k]   = upd_p_r[k] && upd_d_r[k] < avail;
+      run_nxt.upd_ofs[k]   = OFS_W6'(upd_d_r[k]);
+      run_nxt.upd_lane[k]  = view_r.q_idx[upd_entry_r[k]][LANE_W-1:0];
+      run_nxt.upd_entry[k] = upd_entry_r[k];
+      if (run_nxt.upd_vld[k]) q_chosen[upd_entry_r[k]] = 1'b1;
+    end
+  end
+
+  run_t run_r;
+  logic overrun_r;
+  logic [1:0] q_chosen_r;
+  always_ff @(posedge i_clk) begin
+    if (b2_r) begin
+      run_r      <= run_nxt;
+      overrun_r  <= overrun;
+      q_chosen_r <= q_chosen;
+    end
+  end
+
+  // B3: COMMIT WHEN THE ISSUER HAS ROOM
+  logic commit;
+  assign commit = b3_r && !i_break && (overrun_r || i_next_free);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_r <= 1'b0;
+      b2_r <= 1'b0;
+      b3_r <= 1'b0;
+    end else begin
+      b1_r <= take;
+      b2_r <= b1_r && !i_break;
+      if (i_break) b3_r <= 1'b0;
+      else if (b2_r) b3_r <= ok_r && (overrun || run_ok);
+      else if (commit) b3_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_commit = '0;
+    o_commit.vld = commit;
+    o_commit.overrun = overrun_r;
+    o_commit.chan = run_r.chan;
+    o_commit.pos = run_r.word + WIDX_W'(run_r.len);
+    o_commit.slot_chosen = run_r.start_vld || run_r.stop_vld;
+    o_commit.q_chosen = overrun_r ? 2'b00 : q_chosen_r;
+  end
+  assign o_run_vld = commit && !overrun_r;
+  assign o_run = run_r;
+
+  chan_evt_t pf_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pf_r <= '0;
+    else pf_r <= '{vld: o_run_vld, chan: run_r.chan};
+  end
+  assign o_pf = pf_r;
+
+  assign o_lock_vld = take || b1_r || b2_r || b3_r;
+  assign o_lock_chan = take ? i_cand_chan : chan_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  run_length_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_vld |-> o_run.len != '0 && o_run.len <= RUN_W'(RUN_MAX));
+  no_prefetch_in_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> !i_view[o_run.chan].busy);
+  stop_ends_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_vld && o_run.stop_vld |-> RUN_W'(o_run.stop_ofs) == o_run.len - 1'b1);
+  start_in_first_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_vld && o_run.start_vld |-> i_view[o_run.chan].slot_idx[SIDX_W-1:LANE_W] == o_run.word);
+  run_within_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> o_commit.pos <= i_wr_word);
+  run_within_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_vld && i_view[o_run.chan].hold_vld |-> o_commit.pos <= i_view[o_run.chan].hold_word);
+`endif
+
+endmodule

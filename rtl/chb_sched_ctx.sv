@@ -1,0 +1,271 @@
+// Per-channel command and position state of the scheduler, held in flops.
+module chb_sched_ctx
+  import chb_pkg::*;
+  import chb_sched_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_break,
+    input  logic                      i_has_loop,
+    input  logic       [NUM_CHAN-1:0] i_owner,
+    input  logic       [        15:0] i_loop_delay,
+    input  judge_wr_t                 i_judge,
+    input  commit_t                   i_commit,
+    input  apply_t                    i_apply,
+    input  chan_evt_t                 i_corr_retire,
+    input  chan_evt_t                 i_code_retire,
+    input  chan_evt_t                 i_prime_take,   // prime read for sending
+    input  chan_evt_t                 i_prime_done,
+    input  chan_evt_t                 i_overrun,
+    input  dump_evt_t                 i_dump_evt,
+    output chan_view_t [NUM_CHAN-1:0] o_view,
+    output sidx_t      [NUM_CHAN-1:0] o_prog,
+    output logic       [NUM_CHAN-1:0] o_prime_pend,
+    output logic       [NUM_CHAN-1:0] o_overrun_set,
+    output logic       [NUM_CHAN-1:0] o_break_set
+);
+
+  // STATE
+  ch_state_e                        st_r          [NUM_CHAN];
+  widx_t                            pos_r         [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      any_chosen_r;
+  slot_op_e                         slot_op_r     [NUM_CHAN];
+  sidx_t                            slot_idx_r    [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      slot_chosen_r;
+  logic      [   NUM_CHAN-1:0][1:0] q_vld_r;
+  sidx_t     [   NUM_CHAN-1:0][1:0] q_idx_r;
+  logic      [   NUM_CHAN-1:0][1:0] q_chosen_r;
+  logic      [   NUM_CHAN-1:0]      q_head_r;
+  gen_t                             gen_r         [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      stream_r;
+  logic      [ CODE_INT_W-1:0]      code_len_r    [NUM_CHAN];
+  logic      [  INT_LEN_W-1:0]      int_len_r     [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      hold_vld_r;
+  widx_t                            hold_word_r   [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      prime_pend_r;
+  logic      [PRIME_OUT_W-1:0]      prime_out_r   [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      corr_busy_r;
+  logic      [   NUM_CHAN-1:0]      code_busy_r;
+  sidx_t                            prog_r        [NUM_CHAN];
+
+  // DUMP HOLD
+  widx_t                            hold_word;
+  assign hold_word = WIDX_W'((i_dump_evt.epoch_idx + SIDX_W'(i_loop_delay)) >> LANE_W);
+
+  // OVERRUN STOPS
+  logic [NUM_CHAN-1:0] overrun_stop;
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      overrun_stop[c] = (i_commit.vld && i_commit.overrun && i_commit.chan == chan_t'(c))
+          || (i_overrun.vld && i_overrun.chan == chan_t'(c) && st_r[c] == CH_ACTIVE);
+    end
+  end
+  assign o_overrun_set = i_break ? '0 : overrun_stop;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) o_break_set[c] = i_break && st_r[c] != CH_IDLE;
+  end
+
+  // UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        st_r[c]        <= CH_IDLE;
+        pos_r[c]       <= '0;
+        slot_op_r[c]   <= SLOT_NONE;
+        slot_idx_r[c]  <= '0;
+        gen_r[c]       <= '0;
+        code_len_r[c]  <= '0;
+        int_len_r[c]   <= '0;
+        hold_word_r[c] <= '0;
+        prime_out_r[c] <= '0;
+        prog_r[c]      <= '1;
+      end
+      any_chosen_r  <= '0;
+      slot_chosen_r <= '0;
+      q_vld_r       <= '0;
+      q_idx_r       <= '0;
+      q_chosen_r    <= '0;
+      q_head_r      <= '0;
+      stream_r      <= '0;
+      hold_vld_r    <= '0;
+      prime_pend_r  <= '0;
+      corr_busy_r   <= '0;
+      code_busy_r   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        automatic logic judge_here = i_judge.vld && i_judge.chan == chan_t'(c);
+        automatic logic commit_here = i_commit.vld && i_commit.chan == chan_t'(c);
+        automatic logic apply_here = i_apply.vld && i_apply.chan == chan_t'(c);
+        automatic logic stop_all = i_break || overrun_stop[c];
+        automatic
+        logic
+        apply_start = apply_here && i_apply.start && slot_chosen_r[c] && slot_op_r[c] == SLOT_START;
+        automatic
+        logic
+        apply_stop = apply_here && i_apply.stop && slot_chosen_r[c] && slot_op_r[c] == SLOT_STOP;
+
+        // judge
+        if (judge_here && i_judge.start) begin
+          st_r[c]          <= CH_ARMED;
+          pos_r[c]         <= i_judge.idx[SIDX_W-1:LANE_W];
+          any_chosen_r[c]  <= 1'b0;
+          slot_op_r[c]     <= SLOT_START;
+          slot_idx_r[c]    <= i_judge.idx;
+          slot_chosen_r[c] <= 1'b0;
+          gen_r[c]         <= gen_r[c] + 1'b1;
+          stream_r[c]      <= i_judge.stream;
+          code_len_r[c]    <= i_judge.code_len;
+          int_len_r[c]     <= i_judge.int_len;
+          hold_vld_r[c]    <= 1'b0;
+          prime_pend_r[c]  <= 1'b1;
+          prog_r[c]        <= i_judge.idx;
+        end
+        if (judge_here && i_judge.stop) begin
+          slot_op_r[c]     <= SLOT_STOP;
+          slot_idx_r[c]    <= i_judge.idx;
+          slot_chosen_r[c] <= 1'b0;
+        end
+        if (judge_here && i_judge.update) begin
+          q_idx_r[c][i_judge.upd_entry] <= i_judge.idx;
+          if (i_judge.set_int) int_len_r[c] <= i_judge.int_len;
+        end
+        if (judge_here && i_judge.cancel) begin
+          slot_op_r[c] <= SLOT_NONE;
+          if (i_judge.cancel_start) begin
+            st_r[c]         <= CH_IDLE;
+            prime_pend_r[c] <= 1'b0;
+            prog_r[c]       <= '1;
+          end
+        end
+        if (judge_here && i_judge.hold_release) hold_vld_r[c] <= 1'b0;
+
+        // update queue valid bits, merged from judge and issue
+        begin
+          automatic logic [1:0] q_set = '0;
+          automatic logic [1:0] q_clr = '0;
+          if (judge_here && i_judge.update) q_set[i_judge.upd_entry] = 1'b1;
+          if (judge_here) q_clr = q_clr | i_judge.q_remove;
+          if (judge_here && i_judge.cancel_start) q_clr = 2'b11;
+          if (apply_here) q_clr = q_clr | (i_apply.q_clear & q_chosen_r[c]);
+          if (apply_stop || stop_all) q_clr = 2'b11;
+          q_vld_r[c] <= (q_vld_r[c] | q_set) & ~q_clr;
+          q_chosen_r[c] <= (q_chosen_r[c] | (commit_here ? i_commit.q_chosen : 2'b00))
+              & ~q_clr & ~q_set;
+          if (apply_here && i_apply.q_toggle && |(i_apply.q_clear & q_chosen_r[c]))
+            q_head_r[c] <= ~q_head_r[c];
+        end
+
+        // builder
+        if (commit_here && !i_commit.overrun) begin
+          pos_r[c]        <= i_commit.pos;
+          any_chosen_r[c] <= 1'b1;
+          if (i_commit.slot_chosen) slot_chosen_r[c] <= 1'b1;
+          corr_busy_r[c] <= 1'b1;
+          code_busy_r[c] <= 1'b1;
+        end
+
+        // issue
+        if (apply_here && st_r[c] != CH_IDLE && !(judge_here && i_judge.start))
+          prog_r[c] <= i_apply.prog;
+        if (apply_start) begin
+          st_r[c]          <= CH_ACTIVE;
+          slot_op_r[c]     <= SLOT_NONE;
+          slot_chosen_r[c] <= 1'b0;
+        end
+        if (apply_stop) begin
+          st_r[c]          <= CH_IDLE;
+          slot_op_r[c]     <= SLOT_NONE;
+          slot_chosen_r[c] <= 1'b0;
+          hold_vld_r[c]    <= 1'b0;
+          prog_r[c]        <= '1;
+        end
+
+        // retire
+        if (i_corr_retire.vld && i_corr_retire.chan == chan_t'(c)) corr_busy_r[c] <= 1'b0;
+        if (i_code_retire.vld && i_code_retire.chan == chan_t'(c)) code_busy_r[c] <= 1'b0;
+
+        // prime
+        if (i_prime_take.vld && i_prime_take.chan == chan_t'(c) && !(judge_here && i_judge.start))
+          prime_pend_r[c] <= 1'b0;
+        prime_out_r[c] <= prime_out_r[c]
+            + PRIME_OUT_W'(i_prime_take.vld && i_prime_take.chan == chan_t'(c))
+            - PRIME_OUT_W'(i_prime_done.vld && i_prime_done.chan == chan_t'(c));
+
+        // dump hold of a loop-owned channel
+        if (i_dump_evt.vld && i_dump_evt.chan == chan_t'(c) && i_has_loop && i_owner[c]
+            && st_r[c] == CH_ACTIVE && i_dump_evt.gen == gen_r[c]) begin
+          hold_vld_r[c]  <= 1'b1;
+          hold_word_r[c] <= hold_word;
+        end
+
+        // break and overrun stops win over everything above
+        if (stop_all) begin
+          st_r[c]          <= CH_IDLE;
+          slot_op_r[c]     <= SLOT_NONE;
+          slot_chosen_r[c] <= 1'b0;
+          hold_vld_r[c]    <= 1'b0;
+          prime_pend_r[c]  <= 1'b0;
+          prog_r[c]        <= '1;
+        end
+      end
+    end
+  end
+
+  // VIEW
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      o_view[c].st          = st_r[c];
+      o_view[c].pos         = pos_r[c];
+      o_view[c].any_chosen  = any_chosen_r[c];
+      o_view[c].slot_op     = slot_op_r[c];
+      o_view[c].slot_idx    = slot_idx_r[c];
+      o_view[c].slot_chosen = slot_chosen_r[c];
+      o_view[c].q_vld       = q_vld_r[c];
+      o_view[c].q_idx       = q_idx_r[c];
+      o_view[c].q_chosen    = q_chosen_r[c];
+      o_view[c].q_head      = q_head_r[c];
+      o_view[c].gen         = gen_r[c];
+      o_view[c].stream      = stream_r[c];
+      o_view[c].code_len    = code_len_r[c];
+      o_view[c].int_len     = int_len_r[c];
+      o_view[c].hold_vld    = hold_vld_r[c];
+      o_view[c].hold_word   = hold_word_r[c];
+      o_view[c].primed      = !prime_pend_r[c] && prime_out_r[c] == '0;
+      o_view[c].busy        = corr_busy_r[c] || code_busy_r[c];
+      o_prog[c]             = prog_r[c];
+    end
+  end
+  assign o_prime_pend = prime_pend_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_check
+    retire_of_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_corr_retire.vld && i_corr_retire.chan == chan_t'(c) |-> corr_busy_r[c]);
+    code_retire_of_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_code_retire.vld && i_code_retire.chan == chan_t'(c) |-> code_busy_r[c]);
+    commit_not_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit.vld && i_commit.chan == chan_t'(c) |-> !corr_busy_r[c] && !code_busy_r[c]);
+    positions_advance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit.vld && !i_commit.overrun && i_commit.chan == chan_t'(c)
+        |-> i_commit.pos > pos_r[c]);
+    prime_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_prime_take.vld && i_prime_take.chan == chan_t'(c) |-> prime_out_r[c] != '1);
+    prime_done_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_prime_done.vld && i_prime_done.chan == chan_t'(c) |-> prime_out_r[c] != '0);
+    queue_ordered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        &q_vld_r[c] |-> q_idx_r[c][q_head_r[c]] < q_idx_r[c][~q_head_r[c]]);
+    queue_head_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) q_vld_r[c] != (2'b01 << ~q_head_r[c]));
+  end
+`endif
+
+endmodule

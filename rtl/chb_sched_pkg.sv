@@ -1,0 +1,112 @@
+// Types shared by the scheduler's sub-modules.
+package chb_sched_pkg;
+  import chb_pkg::*;
+
+  // SIZES
+  localparam int RUN_MAX = 64;  // blocks in one run
+  localparam int RUN_W = 7;  // 0 to RUN_MAX
+  localparam int OFS_W6 = 6;  // block offset inside a run
+  localparam int LAG_W = 14;  // saturated lag in words
+  localparam int OVERRUN_LAG = RING_WORDS - START_MARGIN_WORDS;
+  localparam int RUN_DUMPS_MAX = 4;  // dumps one run of 64 blocks can close
+  localparam int PRIME_OUT_W = 2;
+  localparam int DISC_W = 3;
+  localparam int NUM_REASONS = 11;
+  localparam int NUM_BINS = 7;  // run-length histogram
+
+  typedef enum logic [1:0] {
+    SLOT_NONE  = 2'd0,
+    SLOT_START = 2'd1,
+    SLOT_STOP  = 2'd2
+  } slot_op_e;
+
+  // Channel state as the judge and the run builder see it
+  typedef struct packed {
+    ch_state_e             st;
+    widx_t                 pos;          // next word not yet in a chosen run
+    logic                  any_chosen;   // a block was chosen since the start was armed
+    slot_op_e              slot_op;
+    sidx_t                 slot_idx;
+    logic                  slot_chosen;
+    logic [1:0]            q_vld;
+    sidx_t [1:0]           q_idx;
+    logic [1:0]            q_chosen;
+    logic                  q_head;       // entry holding the oldest update
+    gen_t                  gen;
+    logic                  stream;
+    logic [CODE_INT_W-1:0] code_len;
+    logic [INT_LEN_W-1:0]  int_len;
+    logic                  hold_vld;
+    widx_t                 hold_word;    // first word the hold forbids
+    logic                  primed;       // no prime pending or outstanding
+    logic                  busy;         // chosen and not retired by both units
+  } chan_view_t;
+
+  // Judge write-back of one accepted command
+  typedef struct packed {
+    logic                  vld;
+    chan_t                 chan;
+    logic                  start;
+    logic                  stop;
+    logic                  update;
+    logic                  upd_entry;
+    logic                  cancel;
+    logic                  cancel_start;
+    logic [1:0]            q_remove;
+    logic                  hold_release;
+    sidx_t                 idx;
+    logic                  stream;
+    logic [CODE_INT_W-1:0] code_len;
+    logic                  set_int;
+    logic [INT_LEN_W-1:0]  int_len;
+  } judge_wr_t;
+
+  // Run builder commit
+  typedef struct packed {
+    logic       vld;
+    logic       overrun;      // stop the channel instead of running it
+    chan_t      chan;
+    widx_t      pos;          // new position
+    logic       slot_chosen;
+    logic [1:0] q_chosen;
+  } commit_t;
+
+  // Events applied when a block issues
+  typedef struct packed {
+    logic       vld;
+    chan_t      chan;
+    logic       start;
+    logic       stop;
+    logic [1:0] q_clear;
+    logic       q_toggle;
+    sidx_t      prog;
+  } apply_t;
+
+  // A chosen run
+  typedef struct packed {
+    chan_t                  chan;
+    logic                   stream;
+    widx_t                  word;
+    logic [RUN_W-1:0]       len;
+    logic                   active;      // channel active before the first block
+    logic                   start_vld;
+    lane_t                  start_lane;
+    logic                   stop_vld;
+    logic [OFS_W6-1:0]      stop_ofs;
+    lane_t                  stop_lane;
+    logic [1:0]             upd_vld;     // in sample order
+    logic [1:0][OFS_W6-1:0] upd_ofs;
+    lane_t [1:0]            upd_lane;
+    logic [1:0]             upd_entry;
+  } run_t;
+
+  // Saturating difference of two word indices, zero when negative
+  function automatic logic [LAG_W-1:0] word_dist(input widx_t to, input widx_t from);
+    logic [WIDX_W:0] diff;
+    diff = {1'b0, to} - {1'b0, from};
+    if (diff[WIDX_W]) word_dist = '0;
+    else if (|diff[WIDX_W-1:LAG_W]) word_dist = '1;
+    else word_dist = diff[LAG_W-1:0];
+  endfunction
+
+endpackage

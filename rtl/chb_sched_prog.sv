@@ -1,0 +1,63 @@
+// Minimum progress over all channels, for the completion of measurement epochs.
+module chb_sched_prog
+  import chb_pkg::*;
+  import chb_sched_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  sidx_t [NUM_CHAN-1:0] i_prog,
+    input  logic                 i_start_vld,    // a start armed this cycle
+    input  sidx_t                i_start_idx,
+    output sidx_t                o_progress_min
+);
+
+  localparam int LEVELS = $clog2(NUM_CHAN);
+  localparam int HOLD_W = 4;
+  localparam logic [HOLD_W-1:0] HOLD = HOLD_W'(LEVELS + 4);
+
+  function automatic sidx_t min2(input sidx_t a, input sidx_t b);
+    return a < b ? a : b;
+  endfunction
+
+  // MINIMUM TREE, one compare per stage
+  sidx_t lvl_r[LEVELS][NUM_CHAN/2];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LEVELS; l++) begin
+        for (int n = 0; n < NUM_CHAN / 2; n++) lvl_r[l][n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_CHAN / 2; n++) lvl_r[0][n] <= min2(i_prog[2*n], i_prog[2*n+1]);
+      for (int l = 1; l < LEVELS; l++) begin
+        for (int n = 0; n < (NUM_CHAN >> (l + 1)); n++) begin
+          lvl_r[l][n] <= min2(lvl_r[l-1][2*n], lvl_r[l-1][2*n+1]);
+        end
+      end
+    end
+  end
+
+  // RECENT STARTS
+  // A start lowers its channel's progress at once, but the tree shows it only some cycles later,
+  // so the start index is held beside the tree until it has passed through.
+  sidx_t recent_r;
+  logic [HOLD_W-1:0] recent_cnt_r;
+  sidx_t min_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_r     <= '1;
+      recent_cnt_r <= '0;
+      min_r        <= '0;
+    end else begin
+      if (i_start_vld) begin
+        recent_r     <= (recent_cnt_r != '0) ? min2(recent_r, i_start_idx) : i_start_idx;
+        recent_cnt_r <= HOLD;
+      end else if (recent_cnt_r != '0) begin
+        recent_cnt_r <= recent_cnt_r - 1'b1;
+      end
+      min_r <= (recent_cnt_r != '0) ? min2(lvl_r[LEVELS-1][0], recent_r) : lvl_r[LEVELS-1][0];
+    end
+  end
+
+  assign o_progress_min = min_r;
+
+endmodule
