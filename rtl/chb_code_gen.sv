@@ -1,0 +1,118 @@
+// One step of a channel's chip generator: shift the window, append new chips and take a refill.
+module chb_code_gen
+  import chb_pkg::*;
+  import chb_code_pkg::*;
+(
+    input  code_ctx_t              i_ctx,
+    // verilator lint_off UNUSEDSIGNAL
+    // Code-RAM bases, spacing and BOC are used outside the generator.
+    input  code_cfg_t              i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [ ADV_W-1:0] i_advance,
+    input  logic                   i_mem_vld,
+    input  logic      [      31:0] i_mem_data,
+    input  logic [CHUNK_LEN_W-1:0] i_mem_len,
+    input  logic                   i_sec_vld,
+    input  logic      [      31:0] i_sec_data,
+    output code_ctx_t              o_ctx,
+    output logic                   o_mem_underrun,
+    output logic                   o_sec_underrun
+);
+
+  localparam int STEPS = MAX_ADVANCE;
+
+  logic [LFSR_W-1:0] g1_state   [STEPS+1];
+  logic [LFSR_W-1:0] g2_state   [STEPS+1];
+  logic [NOISE_W-1:0] noise_state[STEPS+1];
+  logic [STEPS-1:0] primary;
+  logic [STEPS-1:0] crossed;
+  logic [STEPS-1:0] chips;
+  logic [STEPS-1:0] noise_bits;
+  logic [SEC_W-1:0] sec_idx_next;
+  logic [31:0] sec_nxt_word;
+  logic sec_bit_cur;
+  logic sec_bit_nxt;
+  logic wrapped;
+  logic [CODE_INT_W-1:0] rem_left;
+  logic [FILL_W-1:0] fill_left;
+  logic [31:0] chunk;
+  logic [MBUF_W-1:0] chunk_placed;
+  logic [WIN_CHIPS+STEPS-1:0] win_ext;
+  logic [WIN_CHIPS+STEPS-1:0] noise_ext;
+
+  // SECONDARY BITS
+  assign sec_idx_next = sec_next(i_ctx.sec_idx, i_ctx.sec_len_m1);
+  assign sec_nxt_word = i_sec_vld ? i_sec_data : i_ctx.sec_nxt;
+  assign sec_bit_cur  = i_cfg.sec_en && i_ctx.sec_cur[i_ctx.sec_idx[4:0]];
+  assign sec_bit_nxt  = i_cfg.sec_en && sec_nxt_word[sec_idx_next[4:0]];
+
+  // FOUR CHIPS
+  // The LFSRs reload after the chip at the period end, so rem == i + 1 loads INIT for chip i + 1.
+  assign g1_state[0]    = i_ctx.g1;
+  assign g2_state[0]    = i_ctx.g2;
+  assign noise_state[0] = i_ctx.noise;
+
+  for (genvar i = 0; i < STEPS; i++) begin : g_step
+    logic reload;
+    logic gold;
+
+    assign reload = i_ctx.rem == CODE_INT_W'(i + 1);
+    assign g1_state[i+1] = reload ? i_cfg.init1 : lfsr_step(g1_state[i], i_cfg.fb1);
+    assign g2_state[i+1] = reload ? i_cfg.init2 : lfsr_step(g2_state[i], i_cfg.fb2);
+    assign noise_state[i+1] = noise_step(noise_state[i]);
+
+    assign gold = parity14(g1_state[i] & i_cfg.out1) ^ parity14(g2_state[i] & i_cfg.out2);
+    assign primary[i] = i_cfg.mode ? i_ctx.mbuf[i] : gold;
+    assign crossed[i] = i_ctx.rem <= CODE_INT_W'(i);
+    assign chips[i] = primary[i] ^ (crossed[i] ? sec_bit_nxt : sec_bit_cur);
+    assign noise_bits[i] = noise_state[i][NOISE_W-1];
+  end
+
+  // WINDOW SHIFT
+  assign win_ext   = {chips, i_ctx.win};
+  assign noise_ext = {noise_bits, i_ctx.noise_win};
+
+  // PERIOD COUNT
+  assign wrapped   = CODE_INT_W'(i_advance) >= i_ctx.rem;
+  assign rem_left  = i_ctx.rem - CODE_INT_W'(i_advance);
+
+  // MEMORY-CODE BUFFER
+  assign fill_left = i_ctx.fill - FILL_W'(i_advance);
+  assign chunk = i_mem_len >= CHUNK_LEN_W'(32) ? i_mem_data :
+      i_mem_data & ((32'd1 << i_mem_len) - 32'd1);
+  assign chunk_placed = MBUF_W'(chunk) << fill_left;
+
+  always_comb begin
+    o_ctx = i_ctx;
+
+    o_ctx.win = WIN_CHIPS'(win_ext >> i_advance);
+    o_ctx.noise_win = WIN_CHIPS'(noise_ext >> i_advance);
+    o_ctx.g1 = g1_state[i_advance];
+    o_ctx.g2 = g2_state[i_advance];
+    o_ctx.noise = noise_state[i_advance];
+
+    // period boundary
+    o_ctx.sec_nxt = sec_nxt_word;
+    o_ctx.sec_nxt_vld = i_ctx.sec_nxt_vld || i_sec_vld;
+    o_ctx.sec_pend = i_ctx.sec_pend && !i_sec_vld;
+    if (wrapped) begin
+      o_ctx.rem = rem_left + i_ctx.len;
+      o_ctx.sec_idx = sec_idx_next;
+      o_ctx.sec_cur = sec_nxt_word;
+      o_ctx.sec_nxt_vld = 1'b0;
+    end else begin
+      o_ctx.rem = rem_left;
+    end
+
+    // memory-code chips
+    o_ctx.mem_pend = i_ctx.mem_pend && !i_mem_vld;
+    if (i_cfg.mode) begin
+      o_ctx.mbuf = (i_ctx.mbuf >> i_advance) | (i_mem_vld ? chunk_placed : '0);
+      o_ctx.fill = fill_left + (i_mem_vld ? FILL_W'(i_mem_len) : '0);
+    end
+  end
+
+  assign o_mem_underrun = i_cfg.mode && i_ctx.fill < FILL_W'(i_advance);
+  assign o_sec_underrun = i_cfg.sec_en && wrapped && !i_ctx.sec_nxt_vld && !i_sec_vld;
+
+endmodule

@@ -1,0 +1,94 @@
+// Types and helpers shared by the code generator's sub-modules.
+package chb_code_pkg;
+  import chb_pkg::*;
+
+  // SIZES
+  localparam int MBUF_W = 96;  // memory-code chips held per channel
+  localparam int FILL_W = 7;
+  localparam logic [FILL_W-1:0] REFILL_LEVEL = 7'd64;  // refill when this many chips or fewer are left
+  localparam int ADV_W = $clog2(MAX_ADVANCE + 1);
+  localparam int CHUNK_LEN_W = 6;  // 1 to 32 chips per code-RAM word
+  localparam logic [NOISE_W-1:0] NOISE_SEED = 15'h7FFF;
+
+  // CHANNEL CONFIGURATION
+  typedef struct packed {
+    logic                   mode;  // 0 Gold, 1 memory
+    logic                   sec_en;
+    logic                   boc_en;
+    logic [LFSR_W-1:0]      fb1;
+    logic [LFSR_W-1:0]      init1;
+    logic [LFSR_W-1:0]      fb2;
+    logic [LFSR_W-1:0]      init2;
+    logic [LFSR_W-1:0]      out1;
+    logic [LFSR_W-1:0]      out2;
+    logic [CRAM_AW-1:0]     mem_base;
+    logic [CRAM_AW-1:0]     sec_base;
+    logic [SPACING_W-1:0]   spacing;
+  } code_cfg_t;
+
+  // CHANNEL CODE CONTEXT
+  // Generator fields describe the chip right after the window (window[0] chip plus 16).
+  typedef struct packed {
+    logic [WIN_CHIPS-1:0]  win;
+    logic [WIN_CHIPS-1:0]  noise_win;
+    logic [NOISE_W-1:0]    noise;
+    logic [LFSR_W-1:0]     g1;
+    logic [LFSR_W-1:0]     g2;
+    logic [CODE_INT_W-1:0] rem;  // chips to the period end, 1 to L
+    logic [CODE_INT_W-1:0] len;
+    logic [SEC_W-1:0]      sec_idx;
+    logic [SEC_W-1:0]      sec_len_m1;
+    logic [31:0]           sec_cur;  // word holding bit sec_idx
+    logic [31:0]           sec_nxt;  // word holding bit sec_idx + 1 (mod SL)
+    logic                  sec_nxt_vld;
+    logic                  sec_pend;
+    logic [MBUF_W-1:0]     mbuf;  // bit 0 is the chip right after the window
+    logic [FILL_W-1:0]     fill;
+    logic [CODE_INT_W-1:0] mpos;  // period chip of the next word to read
+    logic                  mem_pend;
+  } code_ctx_t;
+
+  localparam int CTX_W = $bits(code_ctx_t);
+
+  // CODE RAM READ TAGS
+  typedef struct packed {
+    chan_t                  chan;
+    logic                   sec;  // 1 secondary word, 0 memory-code word
+    logic [CHUNK_LEN_W-1:0] len;
+  } fill_tag_t;
+
+  function automatic logic parity14(input logic [LFSR_W-1:0] value);
+    return ^value;
+  endfunction
+
+  function automatic logic [LFSR_W-1:0] lfsr_step(input logic [LFSR_W-1:0] state,
+                                                  input logic [LFSR_W-1:0] feedback);
+    return {state[LFSR_W-2:0], ^(state & feedback)};
+  endfunction
+
+  function automatic logic [NOISE_W-1:0] noise_step(input logic [NOISE_W-1:0] state);
+    return {state[NOISE_W-2:0], state[NOISE_W-1] ^ state[NOISE_W-2]};
+  endfunction
+
+  // Secondary index of the next period
+  function automatic logic [SEC_W-1:0] sec_next(input logic [SEC_W-1:0] index,
+                                                input logic [SEC_W-1:0] len_m1);
+    return index >= len_m1 ? '0 : index + 1'b1;
+  endfunction
+
+  // Chips of the word at period chip pos, which is a multiple of 32
+  function automatic logic [CHUNK_LEN_W-1:0] chunk_len(input logic [CODE_INT_W-1:0] len,
+                                                       input logic [CODE_INT_W-1:0] pos);
+    logic [CODE_INT_W-1:0] left;
+    left = len - pos;
+    return left < CODE_INT_W'(32) ? CHUNK_LEN_W'(left) : CHUNK_LEN_W'(32);
+  endfunction
+
+  function automatic logic [CODE_INT_W-1:0] word_next(input logic [CODE_INT_W-1:0] len,
+                                                      input logic [CODE_INT_W-1:0] pos);
+    logic [CODE_INT_W-1:0] left;
+    left = len - pos;
+    return left <= CODE_INT_W'(32) ? '0 : pos + CODE_INT_W'(32);
+  endfunction
+
+endpackage
