@@ -1,0 +1,124 @@
+// Carrier wipe-off, tap replicas, split lane sums and the accumulator recurrence of the correlator.
+module chb_corr_acc
+  import chb_pkg::*;
+(
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    // mix stage
+    input  logic       [LANES-1:0][              2:0] i_mix_sector,
+    input  ring_word_t                                i_mix_data,
+    // tap stage
+    input  code_taps_t                                i_tap_taps,
+    input  logic       [LANES-1:0]                    i_tap_mask_dump,  // lanes of the closing integration
+    input  logic       [LANES-1:0]                    i_tap_mask_next,  // lanes of the open integration
+    // accumulate stage
+    input  logic                                      i_acc_vld,
+    input  logic                                      i_acc_first,
+    input  logic                                      i_acc_dump_keep,  // dump adds to the stored sums
+    input  logic                                      i_acc_next_keep,  // open sums add to the stored sums
+    input  acc_t       [2*NUM_TAPS-1:0]               i_ctx_acc,
+    output acc_t       [2*NUM_TAPS-1:0]               o_wb_acc,
+    // one stage after the accumulate stage
+    output acc_t       [2*NUM_TAPS-1:0]               o_dump_acc
+);
+
+  localparam int MIX_W = 7;  // wiped-off sample, at most 32 in magnitude
+  localparam int SUM1_W = MIX_W + 1;
+  localparam int SUM3_W = MIX_W + 3;
+  localparam int SUM4_W = MIX_W + 4;
+  localparam int NUM_SUMS = 2 * NUM_TAPS;  // tap and component
+  localparam int SIDES = 2;  // closing and open integration
+
+  // MIX STAGE
+  logic signed [LANES-1:0][MIX_W-1:0] wipe_i_r;
+  logic signed [LANES-1:0][MIX_W-1:0] wipe_q_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < LANES; n++) begin
+      logic signed [MIX_W-1:0] smp_i;
+      logic signed [MIX_W-1:0] smp_q;
+      logic signed [MIX_W-1:0] cos_level;
+      logic signed [MIX_W-1:0] sin_level;
+      smp_i = MIX_W'($signed(i_mix_data[2*SMP_W*n+:SMP_W]));
+      smp_q = MIX_W'($signed(i_mix_data[2*SMP_W*n+SMP_W+:SMP_W]));
+      cos_level = MIX_W'(carr_cos(i_mix_sector[n]));
+      sin_level = MIX_W'(carr_sin(i_mix_sector[n]));
+      wipe_i_r[n] <= smp_i * cos_level + smp_q * sin_level;
+      wipe_q_r[n] <= smp_q * cos_level - smp_i * sin_level;
+    end
+  end
+
+  // TAP STAGE
+  // Sum index 2*tap + component, as in the dump record.
+  logic signed [SUM1_W-1:0] sum1_r[SIDES][NUM_SUMS][LANES/2];
+
+  always_ff @(posedge i_clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int sum = 0; sum < NUM_SUMS; sum++) begin
+        for (int pair = 0; pair < LANES / 2; pair++) begin
+          logic signed [MIX_W-1:0] term[2];
+          for (int half = 0; half < 2; half++) begin
+            int n;
+            logic in_side;
+            n = 2 * pair + half;
+            term[half] = sum[0] ? wipe_q_r[n] : wipe_i_r[n];
+            if (i_tap_taps[n][sum>>1]) begin
+              term[half] = -term[half];
+            end
+            in_side = side == 0 ? i_tap_mask_dump[n] : i_tap_mask_next[n];
+            if (!in_side) begin
+              term[half] = '0;
+            end
+          end
+          sum1_r[side][sum][pair] <= SUM1_W'(term[0]) + SUM1_W'(term[1]);
+        end
+      end
+    end
+  end
+
+  // ADDER TREE
+  logic signed [SUM3_W-1:0] sum3_r[SIDES][NUM_SUMS][2];
+  logic signed [SUM4_W-1:0] sum4_r[SIDES][NUM_SUMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int sum = 0; sum < NUM_SUMS; sum++) begin
+        for (int half = 0; half < 2; half++) begin
+          sum3_r[side][sum][half] <=
+              (SUM3_W'(sum1_r[side][sum][4*half]) + SUM3_W'(sum1_r[side][sum][4*half+1])) +
+              (SUM3_W'(sum1_r[side][sum][4*half+2]) + SUM3_W'(sum1_r[side][sum][4*half+3]));
+        end
+        sum4_r[side][sum] <= SUM4_W'(sum3_r[side][sum][0]) + SUM4_W'(sum3_r[side][sum][1]);
+      end
+    end
+  end
+
+  // ACCUMULATE STAGE
+  acc_t [NUM_SUMS-1:0] acc_r;
+  acc_t [NUM_SUMS-1:0] acc0;
+  acc_t [NUM_SUMS-1:0] acc_next;
+  acc_t [NUM_SUMS-1:0] dump_acc;
+
+  always_comb begin
+    for (int sum = 0; sum < NUM_SUMS; sum++) begin
+      acc0[sum] = i_acc_first ? i_ctx_acc[sum] : acc_r[sum];
+      dump_acc[sum] = (i_acc_dump_keep ? acc0[sum] : '0) + ACC_W'(sum4_r[0][sum]);
+      acc_next[sum] = (i_acc_next_keep ? acc0[sum] : '0) + ACC_W'(sum4_r[1][sum]);
+    end
+  end
+
+  assign o_wb_acc = acc_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else if (i_acc_vld) begin
+      acc_r <= acc_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_dump_acc <= dump_acc;
+  end
+
+endmodule

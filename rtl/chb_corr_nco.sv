@@ -1,0 +1,371 @@
+// Lane rates, lane phases and the per-channel carrier and code phase recurrences of the correlator.
+module chb_corr_nco
+  import chb_pkg::*;
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    // rate stage
+    input  logic                                     i_rate_vld,
+    input  logic                                     i_rate_first,
+    input  logic                                     i_rate_start_vld,
+    input  lane_t                                    i_rate_start_lane,
+    input  logic             [         CARR_W-1:0]   i_rate_start_carr,
+    input  logic             [    CODE_RATE_W-1:0]   i_rate_start_code,
+    input  logic                                     i_rate_stop_vld,
+    input  lane_t                                    i_rate_stop_lane,
+    input  logic             [                1:0]   i_rate_upd_vld,
+    input  lane_t            [                1:0]   i_rate_upd_lane,
+    input  logic             [1:0][    CARR_W-1:0]   i_rate_upd_carr,
+    input  logic             [1:0][CODE_RATE_W-1:0]  i_rate_upd_code,
+    input  logic                                     i_ctx_active,
+    input  logic             [         CARR_W-1:0]   i_ctx_carr_rate,
+    input  logic             [    CODE_RATE_W-1:0]   i_ctx_code_rate,
+    output logic                                     o_wb_active,
+    output logic             [         CARR_W-1:0]   o_wb_carr_rate,
+    output logic             [    CODE_RATE_W-1:0]   o_wb_code_rate,
+    // phase stage
+    input  logic                                     i_phase_vld,
+    input  logic                                     i_phase_first,
+    input  logic                                     i_phase_start_vld,
+    input  logic             [         CARR_W-1:0]   i_phase_start_carr,
+    input  code_ph_t                                 i_phase_start_code,
+    input  logic             [     CODE_INT_W-1:0]   i_phase_start_len,
+    input  lane_t                                    i_phase_latch_lane,
+    input  logic             [ CYC_W+CARR_W-1:0]     i_ctx_carr_phase,
+    input  code_ph_t                                 i_ctx_code_phase,
+    input  logic             [     CODE_INT_W-1:0]   i_ctx_code_len,
+    output logic             [ CYC_W+CARR_W-1:0]     o_wb_carr_phase,
+    output code_ph_t                                 o_wb_code_phase,
+    output logic             [     CODE_INT_W-1:0]   o_wb_code_len,
+    // lane results, one stage after the lane stage
+    output logic             [          LANES-1:0]   o_act,
+    output logic                                     o_epoch_vld,
+    output lane_t                                    o_epoch_lane,
+    output logic             [         CARR_W-1:0]   o_rate0_carr,
+    output logic             [    CODE_RATE_W-1:0]   o_rate0_code,
+    output logic             [LANES-1:0][     2:0]   o_sector,
+    output logic             [LANES-1:0][OFS_W-1:0]  o_ofs,
+    output logic             [$clog2(MAX_ADVANCE+1)-1:0] o_advance,
+    output code_ph_t                                 o_latch_code_phase,
+    output logic             [ CYC_W+CARR_W-1:0]     o_latch_carr
+);
+
+  localparam int CSUM_W = CARR_W + LANE_W;  // signed sum of 16 carrier rates
+  localparam int PSUM_W = CODE_FRAC_W + 3;  // sum of 16 code rates, at most 4 chips
+  localparam int LEVELS = LANE_W;
+  localparam int ADV_W = $clog2(MAX_ADVANCE + 1);
+  localparam int PH_W = CYC_W + CARR_W;
+  localparam int PINT_W = CODE_INT_W + 1;
+
+  typedef logic [LANES-1:0][CSUM_W-1:0] csum_t;
+  typedef logic [LANES-1:0][PSUM_W-1:0] psum_t;
+
+  // Block-level values that ride along the prefix stages
+  typedef struct packed {
+    logic                   active0;
+    logic                   started;
+    logic [LANES-1:0]       act;
+    logic [CARR_W-1:0]      rate0_carr;
+    logic [CODE_RATE_W-1:0] rate0_code;
+  } ride_t;
+
+  // RATE STAGE
+  logic [     CARR_W-1:0] rate0_carr;
+  logic [CODE_RATE_W-1:0] rate0_code;
+  logic                   active0;
+  logic [     CARR_W-1:0] rate_carr_r;
+  logic [CODE_RATE_W-1:0] rate_code_r;
+  logic                   active_r;
+  logic [LANES-1:0][     CARR_W-1:0] lane_carr;
+  logic [LANES-1:0][CODE_RATE_W-1:0] lane_code;
+  logic [          LANES-1:0]        act;
+  logic                              active_next;
+  csum_t                             csum_r     [LEVELS+1];
+  psum_t                             psum_r     [LEVELS+1];
+  ride_t                             ride_r     [LEVELS+1];
+
+  assign rate0_carr = i_rate_first ? i_ctx_carr_rate : rate_carr_r;
+  assign rate0_code = i_rate_first ? i_ctx_code_rate : rate_code_r;
+  assign active0    = i_rate_first ? i_ctx_active : active_r;
+
+  // Rate in force at each lane: the latest event at or before it, updates after a start.
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      lane_carr[n] = rate0_carr;
+      lane_code[n] = rate0_code;
+      if (i_rate_start_vld && n >= int'(i_rate_start_lane)) begin
+        lane_carr[n] = i_rate_start_carr;
+        lane_code[n] = i_rate_start_code;
+      end
+      for (int u = 0; u < 2; u++) begin
+        if (i_rate_upd_vld[u] && n >= int'(i_rate_upd_lane[u]) &&
+            !(i_rate_start_vld && i_rate_start_lane > i_rate_upd_lane[u])) begin
+          lane_carr[n] = i_rate_upd_carr[u];
+          lane_code[n] = i_rate_upd_code[u];
+        end
+      end
+    end
+  end
+
+  // Lane activity
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      if (i_rate_start_vld) begin
+        act[n] = n >= int'(i_rate_start_lane) &&
+            !(i_rate_stop_vld && i_rate_stop_lane >= i_rate_start_lane &&
+              n >= int'(i_rate_stop_lane));
+      end else begin
+        act[n] = active0 && !(i_rate_stop_vld && n >= int'(i_rate_stop_lane));
+      end
+    end
+    if (i_rate_start_vld) begin
+      active_next = !(i_rate_stop_vld && i_rate_stop_lane >= i_rate_start_lane);
+    end else begin
+      active_next = active0 && !i_rate_stop_vld;
+    end
+  end
+
+  assign o_wb_active    = active_next;
+  assign o_wb_carr_rate = lane_carr[LANES-1];
+  assign o_wb_code_rate = lane_code[LANES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_carr_r <= '0;
+      rate_code_r <= '0;
+      active_r    <= 1'b0;
+    end else if (i_rate_vld) begin
+      rate_carr_r <= lane_carr[LANES-1];
+      rate_code_r <= lane_code[LANES-1];
+      active_r    <= active_next;
+    end
+  end
+
+  // Lanes before a start add nothing, so the sums run from the start lane.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < LANES; n++) begin
+      if (i_rate_start_vld && n < int'(i_rate_start_lane)) begin
+        csum_r[0][n] <= '0;
+        psum_r[0][n] <= '0;
+      end else begin
+        csum_r[0][n] <= CSUM_W'($signed(lane_carr[n]));
+        psum_r[0][n] <= PSUM_W'(lane_code[n]);
+      end
+    end
+    ride_r[0].active0    <= active0;
+    ride_r[0].started    <= i_rate_start_vld;
+    ride_r[0].act        <= act;
+    ride_r[0].rate0_carr <= rate0_carr;
+    ride_r[0].rate0_code <= rate0_code;
+  end
+
+  // PREFIX SUMS
+  // One adder level per stage gives inclusive lane sums after LEVELS stages.
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_prefix
+    localparam int SPAN = 1 << (level - 1);
+    always_ff @(posedge i_clk) begin
+      for (int n = 0; n < LANES; n++) begin
+        if (n >= SPAN) begin
+          csum_r[level][n] <= csum_r[level-1][n] + csum_r[level-1][n-SPAN];
+          psum_r[level][n] <= psum_r[level-1][n] + psum_r[level-1][n-SPAN];
+        end else begin
+          csum_r[level][n] <= csum_r[level-1][n];
+          psum_r[level][n] <= psum_r[level-1][n];
+        end
+      end
+      ride_r[level] <= ride_r[level-1];
+    end
+  end
+
+  // PHASE STAGE
+  ride_t ride;
+  logic  [LANES:0][CSUM_W-1:0] carr_ofs;  // rate sum before each lane, lane 16 is the next block
+  logic  [LANES:0][PSUM_W-1:0] code_ofs;
+  logic  [PH_W-1:0] carr_phase_r;
+  code_ph_t         code_phase_r;
+  logic  [CODE_INT_W-1:0] code_len_r;
+  logic  [PH_W-1:0] carr0;
+  code_ph_t         code0;
+  logic  [CODE_INT_W-1:0] len0;
+  logic  [PH_W-1:0] carr_base;
+  code_ph_t         code_base;
+  logic  [CODE_INT_W-1:0] len_base;
+  logic  [PH_W-1:0] carr_next;
+  code_ph_t         code_sum;
+  logic  [CODE_PH_W+1:0] code_less;
+  code_ph_t         code_next;
+
+  assign ride = ride_r[LEVELS];
+
+  always_comb begin
+    carr_ofs[0] = '0;
+    code_ofs[0] = '0;
+    for (int n = 1; n <= LANES; n++) begin
+      carr_ofs[n] = csum_r[LEVELS][n-1];
+      code_ofs[n] = psum_r[LEVELS][n-1];
+    end
+  end
+
+  assign carr0     = i_phase_first ? i_ctx_carr_phase : carr_phase_r;
+  assign code0     = i_phase_first ? i_ctx_code_phase : code_phase_r;
+  assign len0      = i_phase_first ? i_ctx_code_len : code_len_r;
+  assign carr_base = i_phase_start_vld ? {{CYC_W{1'b0}}, i_phase_start_carr} : carr0;
+  assign code_base = i_phase_start_vld ? i_phase_start_code : code0;
+  assign len_base  = i_phase_start_vld ? i_phase_start_len : len0;
+
+  // Only one add sits in each recurrence: the wrap adds the sum less L in parallel and
+  // keeps it when it is not negative.
+  assign carr_next = carr_base + PH_W'($signed(carr_ofs[LANES]));
+  assign code_sum  = code_base + CODE_PH_W'(code_ofs[LANES]);
+  assign code_less = {2'b00, code_base} +
+      ((CODE_PH_W + 2)'(code_ofs[LANES]) - {2'b00, len_base, {CODE_FRAC_W{1'b0}}});
+  assign code_next = code_less[CODE_PH_W+1] ? code_sum : code_less[CODE_PH_W-1:0];
+
+  assign o_wb_carr_phase = carr_next;
+  assign o_wb_code_phase = code_next;
+  assign o_wb_code_len   = len_base;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carr_phase_r <= '0;
+      code_phase_r <= '0;
+      code_len_r   <= '0;
+    end else if (i_phase_vld) begin
+      carr_phase_r <= carr_next;
+      code_phase_r <= code_next;
+      code_len_r   <= len_base;
+    end
+  end
+
+  // Lane phases from the block base
+  logic [LANES:0][CODE_FRAC_W+2:0] lane_code_frac;  // fraction plus whole chips gained
+  logic [LANES-1:0][2:0] sector;
+  logic [PINT_W-1:0] gap;
+  logic [2:0] gap_small;
+  logic epoch_lane0;
+  logic [PSUM_W-1:0] latch_code_ofs;
+  logic [CSUM_W-1:0] latch_carr_ofs;
+  logic [CODE_FRAC_W+2:0] latch_code_frac;
+  logic [CARR_W:0] latch_carr_lo;
+
+  always_comb begin
+    for (int n = 0; n <= LANES; n++) begin
+      lane_code_frac[n] = (CODE_FRAC_W + 3)'(code_base[CODE_FRAC_W-1:0]) + code_ofs[n];
+    end
+    for (int n = 0; n < LANES; n++) begin
+      sector[n] = 3'((carr_base[CARR_W-1:0] + carr_ofs[n][CARR_W-1:0]) >> (CARR_W - 3));
+    end
+  end
+
+  // Whole chips left to the end of the period, at least one
+  assign gap = {1'b0, len_base} - {1'b0, code_base[CODE_PH_W-1:CODE_FRAC_W]};
+  assign gap_small = gap > PINT_W'(7) ? 3'd7 : gap[2:0];
+
+  // A wrap between the previous block and lane 0 leaves the phase below the old rate.
+  assign epoch_lane0 = ride.active0 && !ride.started &&
+      code0 < CODE_PH_W'(ride.rate0_code);
+
+  assign latch_code_ofs = code_ofs[i_phase_latch_lane];
+  assign latch_carr_ofs = carr_ofs[i_phase_latch_lane];
+  assign latch_code_frac = (CODE_FRAC_W + 3)'(code_base[CODE_FRAC_W-1:0]) + latch_code_ofs;
+  assign latch_carr_lo = {1'b0, carr_base[CARR_W-1:0]} + {1'b0, latch_carr_ofs[CARR_W-1:0]};
+
+  // LANE STAGE
+  logic [LANES:0][CODE_FRAC_W+2:0] lane_code_frac_r;
+  logic [LANES-1:0][2:0] sector_r;
+  logic [2:0] gap_small_r;
+  logic epoch_lane0_r;
+  ride_t ride_lane_r;
+  logic [CODE_INT_W-1:0] code_int_r;
+  logic [CODE_INT_W-1:0] len_r;
+  logic [CODE_FRAC_W+2:0] latch_code_frac_r;
+  logic [CARR_W:0] latch_carr_lo_r;
+  logic [CYC_W-1:0] carr_hi_r;
+  logic [CSUM_W-CARR_W-1:0] latch_carr_top_r;
+
+  always_ff @(posedge i_clk) begin
+    lane_code_frac_r  <= lane_code_frac;
+    sector_r          <= sector;
+    gap_small_r       <= gap_small;
+    epoch_lane0_r     <= epoch_lane0;
+    ride_lane_r       <= ride;
+    code_int_r        <= code_base[CODE_PH_W-1:CODE_FRAC_W];
+    len_r             <= len_base;
+    latch_code_frac_r <= latch_code_frac;
+    latch_carr_lo_r   <= latch_carr_lo;
+    carr_hi_r         <= carr_base[PH_W-1:CARR_W];
+    latch_carr_top_r  <= latch_carr_ofs[CSUM_W-1:CARR_W];
+  end
+
+  logic [LANES-1:0] wrapped;
+  logic [LANES-1:0][OFS_W-1:0] ofs;
+  lane_t epoch_lane;
+  logic [PINT_W-1:0] latch_int;
+  logic [CODE_INT_W-1:0] latch_int_less;
+  code_ph_t latch_code;
+  logic [CYC_W-1:0] latch_cycles;
+
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      wrapped[n] = lane_code_frac_r[n][CODE_FRAC_W+2:CODE_FRAC_W] >= gap_small_r;
+      ofs[n] = OFS_W'(WIN_ANCHOR << TAP_FRAC_W) +
+          OFS_W'(lane_code_frac_r[n] >> (CODE_FRAC_W - TAP_FRAC_W));
+    end
+    epoch_lane = '0;
+    for (int n = LANES - 1; n >= 1; n--) begin
+      if (wrapped[n]) begin
+        epoch_lane = lane_t'(n);
+      end
+    end
+  end
+
+  assign latch_int = PINT_W'(code_int_r) +
+      PINT_W'(latch_code_frac_r[CODE_FRAC_W+2:CODE_FRAC_W]);
+  assign latch_int_less = CODE_INT_W'(latch_int - {1'b0, len_r});
+  assign latch_code = {
+    latch_int >= {1'b0, len_r} ? latch_int_less : latch_int[CODE_INT_W-1:0],
+    latch_code_frac_r[CODE_FRAC_W-1:0]
+  };
+  assign latch_cycles = carr_hi_r + CYC_W'($signed(latch_carr_top_r)) +
+      CYC_W'(latch_carr_lo_r[CARR_W]);
+
+  always_ff @(posedge i_clk) begin
+    o_act              <= ride_lane_r.act;
+    o_epoch_vld        <= epoch_lane0_r || wrapped[LANES-1];
+    o_epoch_lane       <= epoch_lane0_r ? '0 : epoch_lane;
+    o_rate0_carr       <= ride_lane_r.rate0_carr;
+    o_rate0_code       <= ride_lane_r.rate0_code;
+    o_sector           <= sector_r;
+    o_ofs              <= ofs;
+    o_advance          <= (ride_lane_r.active0 || ride_lane_r.started) ?
+        ADV_W'(lane_code_frac_r[LANES][CODE_FRAC_W+2:CODE_FRAC_W]) : '0;
+    o_latch_code_phase <= latch_code;
+    o_latch_carr       <= {latch_cycles, latch_carr_lo_r[CARR_W-1:0]};
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  start_rate_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rate_vld && i_rate_start_vld |-> i_rate_start_code <= CODE_RATE_MAX);
+
+  update_rates_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rate_vld |-> (!i_rate_upd_vld[0] || i_rate_upd_code[0] <= CODE_RATE_MAX) &&
+      (!i_rate_upd_vld[1] || i_rate_upd_code[1] <= CODE_RATE_MAX));
+
+  updates_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rate_vld && &i_rate_upd_vld |-> i_rate_upd_lane[0] <= i_rate_upd_lane[1]);
+
+  phase_below_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_phase_vld && (ride.active0 || ride.started) |->
+      code_base[CODE_PH_W-1:CODE_FRAC_W] < len_base);
+
+  length_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_phase_vld && (ride.active0 || ride.started) |-> len_base >= CODE_INT_W'(CODE_LEN_MIN));
+`endif
+
+endmodule
