@@ -32,6 +32,8 @@ struct ModelOptions {
   bool dump_rates_after_update = true;  // dump rates are those used for the closing sample
   bool stop_at_epoch_dumps = false;     // a stop at an epoch sample suppresses that dump
   bool close_when_count_exceeds = true; // count >= int_len closes after a shortening set_int
+  bool runs_only_written_blocks = true; // T never passes the last sample written to the ring
+  bool check_int_len_without_set_int = false; // false: either outcome for a bad int_len without set_int
 };
 
 // FRONT END
@@ -365,6 +367,7 @@ class Model {
 
   const BuildConfig& build() const { return build_; }
   ModelOptions& options() { return options_; }
+  const ModelOptions& const_options() const { return options_; }
 
   // Front end. fe_start begins a run at sample 0 (stream break and restart
   // included). Inputs are stored and processed when the model advances, so
@@ -421,7 +424,12 @@ class Model {
   const std::deque<Dump>& pending_dumps() const { return dumps_; }
   ChannelView channel(int ch) const;
 
+  // Inconsistencies in the harness's use of the model (a command for a sample
+  // the model has already passed, an apply too late, missing inputs)
+  const std::vector<std::string>& errors() const { return errors_; }
+
  private:
+  friend class ChannelModel;
   void fe_run_to(uint64_t last_sample);
 
   BuildConfig build_;
@@ -441,6 +449,8 @@ class Model {
   EpochStepper epoch_step_;
   std::map<uint64_t, Epoch> epochs_;
   std::deque<Dump> dumps_;
+  std::map<uint64_t, uint64_t> epoch_at_; // sample to k
+  std::vector<std::string> errors_;
 };
 
 }  // namespace chb

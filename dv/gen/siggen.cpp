@@ -1,0 +1,195 @@
+#include "siggen.h"
+
+#include <cmath>
+
+namespace chb {
+namespace gen {
+
+namespace {
+
+const uint8_t kCaTaps[32][2] = {
+    {2, 6}, {3, 7}, {4, 8}, {5, 9},  {1, 9}, {2, 10}, {1, 8}, {2, 9},  {3, 10}, {2, 3}, {3, 4},
+    {5, 6}, {6, 7}, {7, 8}, {8, 9},  {9, 10}, {1, 4}, {2, 5}, {3, 6}, {4, 7},  {5, 8}, {6, 9},
+    {1, 3}, {4, 6}, {5, 7}, {6, 8},  {7, 9}, {8, 10}, {1, 6}, {2, 7}, {3, 8},  {4, 9}};
+
+double frac(double x) { return x - std::floor(x); }
+
+}  // namespace
+
+std::vector<uint8_t> SigGen::ca_code(int prn) {
+  // Shift registers in the textbook orientation: stage 1 first
+  int g1[10];
+  int g2[10];
+  for (int i = 0; i < 10; ++i) g1[i] = g2[i] = 1;
+  int a = kCaTaps[(prn - 1) & 31][0] - 1;
+  int b = kCaTaps[(prn - 1) & 31][1] - 1;
+  std::vector<uint8_t> chips(1023);
+  for (int x = 0; x < 1023; ++x) {
+    chips[x] = static_cast<uint8_t>(g1[9] ^ g2[a] ^ g2[b]);
+    int f1 = g1[2] ^ g1[9];
+    int f2 = g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9];
+    for (int i = 9; i > 0; --i) {
+      g1[i] = g1[i - 1];
+      g2[i] = g2[i - 1];
+    }
+    g1[0] = f1;
+    g2[0] = f2;
+  }
+  return chips;
+}
+
+std::vector<uint8_t> SigGen::random_code(uint32_t length, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  std::vector<uint8_t> chips(length);
+  for (uint32_t x = 0; x < length; ++x) chips[x] = static_cast<uint8_t>(rng() >> 63);
+  return chips;
+}
+
+int8_t SigGen::quantize(double v) {
+  long r = std::lround(v);
+  if (r > 127) r = 127;
+  if (r < -128) r = -128;
+  return static_cast<int8_t>(r);
+}
+
+SigGen::SigGen(const GenConfig& cfg) : cfg_(cfg), rng_(cfg.seed) {}
+
+void SigGen::add(const Satellite& sat) {
+  sats_.push_back(sat);
+  codes_.push_back(sat.prn > 0 ? ca_code(sat.prn) : sat.chips);
+  if (codes_.back().empty()) codes_.back().assign(1, 0);
+  double a = sat.amplitude;
+  if (a < 0) {
+    double cn0 = std::pow(10.0, sat.cn0_dbhz / 10.0);
+    if (cfg_.real_if)
+      a = 2.0 * cfg_.noise_sigma * std::sqrt(cn0 / (2.0 * cfg_.fs));
+    else
+      a = cfg_.noise_sigma * std::sqrt(2.0 * cn0 / cfg_.fs);
+  }
+  amp_.push_back(a);
+}
+
+void SigGen::add(const Tone& tone) { tones_.push_back(tone); }
+void SigGen::add(const Pulse& pulse) { pulses_.push_back(pulse); }
+
+double SigGen::amplitude(size_t sat) const { return amp_.at(sat); }
+
+double SigGen::doppler(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  return s.doppler_hz + s.doppler_rate * (n / cfg_.fs);
+}
+
+double SigGen::carr_phase(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  double t = n / cfg_.fs;
+  return s.carr_phase + cfg_.carrier_offset + s.doppler_hz * t + 0.5 * s.doppler_rate * t * t;
+}
+
+double SigGen::code_phase(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  double t = n / cfg_.fs;
+  double doppler_cycles = s.doppler_hz * t + 0.5 * s.doppler_rate * t * t;
+  return s.code_phase + s.chip_hz * t + s.chip_hz / s.carrier_hz * doppler_cycles;
+}
+
+int32_t SigGen::carr_rate_word(size_t sat, double n) const {
+  return static_cast<int32_t>(std::llround(doppler(sat, n) / cfg_.fs * 4294967296.0));
+}
+
+uint32_t SigGen::code_rate_word(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  double rate = s.chip_hz * (1.0 + doppler(sat, n) / s.carrier_hz);
+  return static_cast<uint32_t>(std::llround(rate / cfg_.fs * 4294967296.0));
+}
+
+uint32_t SigGen::carr_phase_word(size_t sat, double n) const {
+  return static_cast<uint32_t>(static_cast<uint64_t>(std::floor(frac(carr_phase(sat, n)) * 4294967296.0)));
+}
+
+uint64_t SigGen::code_phase_word(size_t sat, double n, uint32_t length) const {
+  double chips = std::fmod(code_phase(sat, n), static_cast<double>(length));
+  if (chips < 0) chips += length;
+  uint64_t w = static_cast<uint64_t>(std::floor(chips * 4294967296.0));
+  uint64_t limit = static_cast<uint64_t>(length) << 32;
+  return w >= limit ? w - limit : w;
+}
+
+double SigGen::chip_value(const Satellite& s, const std::vector<uint8_t>& code, double chips) const {
+  double length = static_cast<double>(code.size());
+  double chip_floor = std::floor(chips);
+  int64_t period = static_cast<int64_t>(std::floor(chip_floor / length));
+  int64_t x = static_cast<int64_t>(chip_floor) - period * static_cast<int64_t>(code.size());
+  int bit = code[static_cast<size_t>(x)];
+  if (!s.secondary.empty()) {
+    int64_t n = static_cast<int64_t>(s.secondary.size());
+    bit ^= s.secondary[static_cast<size_t>(((period % n) + n) % n)];
+  }
+  if (!s.data.empty()) {
+    int64_t bit_index = period + s.data_offset;
+    int64_t per = s.bit_periods ? s.bit_periods : 1;
+    bit_index = (bit_index >= 0 ? bit_index : bit_index - per + 1) / per;
+    int64_t n = static_cast<int64_t>(s.data.size());
+    bit ^= s.data[static_cast<size_t>(((bit_index % n) + n) % n)] & 1;
+  }
+  if (s.boc && chips - chip_floor >= 0.5) bit ^= 1;
+  return bit ? -1.0 : 1.0;
+}
+
+// Signal at output-sample time n (complex: both parts; real: q unused)
+double SigGen::real_value(double n, double* q) const {
+  double re = 0.0;
+  double im = 0.0;
+  double t = n / cfg_.fs;
+  for (size_t k = 0; k < sats_.size(); ++k) {
+    double v = amp_[k] * chip_value(sats_[k], codes_[k], code_phase(k, n));
+    double phase = 2.0 * M_PI * (carr_phase(k, n) + (cfg_.real_if ? cfg_.if_hz * t : 0.0));
+    re += v * std::cos(phase);
+    im += v * std::sin(phase);
+  }
+  for (const Tone& tone : tones_) {
+    double phase = 2.0 * M_PI * (tone.phase + tone.freq_hz * t);
+    re += tone.amplitude * std::cos(phase);
+    im += tone.amplitude * std::sin(phase);
+  }
+  uint64_t sample = static_cast<uint64_t>(std::floor(n));
+  for (const Pulse& p : pulses_) {
+    if (sample < p.start) continue;
+    uint64_t off = sample - p.start;
+    if (p.period) off %= p.period;
+    if (off < p.length && (p.period || sample - p.start < p.length)) {
+      re += p.amplitude;
+      im += p.amplitude;
+    }
+  }
+  if (q) *q = im;
+  return re;
+}
+
+std::vector<Edge> SigGen::generate(uint64_t count) {
+  std::vector<Edge> out(count);
+  auto gauss = [&]() {
+    // Box-Muller on raw 64-bit draws, so the sequence does not depend on the library
+    double u1 = (static_cast<double>(rng_() >> 11) + 1.0) * (1.0 / 9007199254740992.0);
+    double u2 = static_cast<double>(rng_() >> 11) * (1.0 / 9007199254740992.0);
+    return std::sqrt(-2.0 * std::log(u1)) * std::cos(2.0 * M_PI * u2);
+  };
+  for (uint64_t e = 0; e < count; ++e) {
+    double n = static_cast<double>(pos_ + e);
+    if (!cfg_.real_if) {
+      double q = 0.0;
+      double i = real_value(n, &q);
+      out[e].i = quantize(i + cfg_.noise_sigma * gauss());
+      out[e].q = quantize(q + cfg_.noise_sigma * gauss());
+    } else {
+      double a = real_value(n, nullptr);
+      double b = real_value(n + 0.5, nullptr);
+      out[e].i = quantize(a + cfg_.noise_sigma * gauss());
+      out[e].q = quantize(b + cfg_.noise_sigma * gauss());
+    }
+  }
+  pos_ += count;
+  return out;
+}
+
+}  // namespace gen
+}  // namespace chb

@@ -1,0 +1,407 @@
+#include <algorithm>
+#include <sstream>
+
+#include "chb_chan.h"
+
+namespace chb {
+
+namespace {
+
+const int kCos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
+const int kSin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
+
+int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  return (a % b != 0 && (a < 0) != (b < 0)) ? q - 1 : q;
+}
+
+int64_t floor_mod(int64_t a, int64_t b) {
+  int64_t r = a % b;
+  return r < 0 ? r + b : r;
+}
+
+int sext4(int v) { return (v & 8) ? (v | ~15) : (v & 15); }
+
+}  // namespace
+
+// CHANNEL
+
+Session* ChannelModel::live() {
+  for (auto it = sessions.rbegin(); it != sessions.rend(); ++it)
+    if (!it->cancelled) return &*it;
+  return nullptr;
+}
+
+const Session* ChannelModel::live() const { return const_cast<ChannelModel*>(this)->live(); }
+
+void ChannelModel::reset_run() {
+  sessions.clear();
+  t_floor = -1;
+  proc_ = 0;
+  started_ = false;
+  next_ = 0;
+  st_ = ChannelState();
+}
+
+bool ChannelModel::processing(const Session* s) const {
+  return started_ && proc_ < sessions.size() && &sessions[proc_] == s;
+}
+
+void ChannelModel::init(const Session& s) {
+  st_ = ChannelState();
+  st_.carr = s.start.carr_phase;
+  st_.code = s.start.code_phase;
+  st_.sec = s.start.sec_index;
+  st_.carr_rate = s.start.carr_rate;
+  st_.code_rate = s.start.code_rate;
+  st_.int_len = s.start.int_len;
+  st_.noise = 0x7FFFu ^ static_cast<uint32_t>(ch_);
+  st_.noise_chip = static_cast<int64_t>(s.start.code_phase >> 32) - 3;
+  next_ = s.start.idx;
+  started_ = true;
+}
+
+uint8_t ChannelModel::chip(const Session& s, int64_t i) const {
+  int64_t length = s.start.code_len;
+  uint8_t b = s.primary[floor_mod(i, length)];
+  if (s.cfg.sec_en) {
+    int64_t period = floor_div(i, length);
+    b ^= s.secondary[floor_mod(static_cast<int64_t>(s.start.sec_index) + period, s.start.sec_len)];
+  }
+  return b;
+}
+
+void ChannelModel::close(const Session& s, uint64_t n, uint32_t int_len, int32_t carr_rate, uint32_t code_rate) {
+  Dump d;
+  d.channel = ch_;
+  d.stream = s.start.stream;
+  d.generation = s.generation;
+  d.first = st_.first;
+  d.restarted = st_.restarted;
+  d.epoch_sample = n;
+  d.seq = st_.seq;
+  d.code_periods = st_.periods;
+  d.sec_index = st_.sec;
+  d.int_len = int_len;
+  d.carr_rate = carr_rate;
+  d.code_rate = code_rate;
+  d.acc = st_.acc;
+  model_.dumps_.push_back(d);
+  st_.acc.fill(0);
+  st_.count = 0;
+  st_.first = false;
+  st_.restarted = false;
+  st_.seq = (st_.seq + 1) & 0xFFFF;
+}
+
+void ChannelModel::process(const Session& s, uint64_t n, std::map<uint64_t, Command>::const_iterator& upd,
+                           std::map<uint64_t, uint64_t>::const_iterator& ep) {
+  const ModelOptions& opt = model_.options_;
+  const Command* u = nullptr;
+  while (upd != s.updates.end() && upd->first < n) ++upd;
+  if (upd != s.updates.end() && upd->first == n) u = &upd->second;
+
+  // code epoch closes the integration
+  int32_t carr_rate = u ? u->carr_rate : st_.carr_rate;
+  uint32_t code_rate = u ? u->code_rate : st_.code_rate;
+  if (st_.epoch) {
+    st_.count++;
+    uint32_t int_len = st_.int_len;
+    if (!opt.close_with_old_int_len && u && u->set_int) int_len = u->int_len;
+    bool done = opt.close_when_count_exceeds ? st_.count >= int_len : st_.count == int_len;
+    if (done) {
+      if (opt.dump_rates_after_update)
+        close(s, n, int_len, carr_rate, code_rate);
+      else
+        close(s, n, int_len, st_.carr_rate, st_.code_rate);
+    }
+  }
+
+  // update at its sample
+  if (u) {
+    st_.carr_rate = u->carr_rate;
+    st_.code_rate = u->code_rate;
+    if (u->set_int) st_.int_len = u->int_len;
+    if (u->restart) {
+      st_.acc.fill(0);
+      st_.count = 0;
+      st_.restarted = true;
+    }
+  }
+
+  // measurement latch
+  while (ep != model_.epoch_at_.end() && ep->first < n) ++ep;
+  if (ep != model_.epoch_at_.end() && ep->first == n) {
+    EpochEntry& e = model_.epochs_[ep->second].entry[ch_];
+    e.valid = true;
+    e.stream = s.start.stream;
+    e.generation = s.generation;
+    e.code_phase = st_.code;
+    e.code_periods = st_.periods;
+    e.sec_index = st_.sec;
+    e.carr_phase = st_.carr;
+  }
+
+  // wipe-off
+  uint8_t byte = model_.samples_[s.start.stream][n];
+  int q_i = sext4(byte & 15);
+  int q_q = sext4(byte >> 4);
+  int f = static_cast<int>((st_.carr >> 29) & 7);
+  int32_t wi = q_i * kCos[f] + q_q * kSin[f];
+  int32_t wq = q_q * kCos[f] - q_i * kSin[f];
+
+  // taps
+  int64_t length = s.start.code_len;
+  int64_t prompt = ((static_cast<int64_t>(st_.periods) * length) << 15) + static_cast<int64_t>(st_.code >> 17);
+  int64_t spacing = s.cfg.spacing;
+  for (int k = -2; k <= 2; ++k) {
+    int64_t t = prompt + k * spacing;
+    int bit = chip(s, t >> 15) ^ (s.cfg.boc_en && ((t >> 14) & 1));
+    st_.acc[2 * (k + 2)] += bit ? -wi : wi;
+    st_.acc[2 * (k + 2) + 1] += bit ? -wq : wq;
+  }
+  int64_t prompt_chip = prompt >> 15;
+  while (st_.noise_chip < prompt_chip) {
+    st_.noise = ((st_.noise << 1) | (((st_.noise >> 14) ^ (st_.noise >> 13)) & 1)) & 0x7FFF;
+    st_.noise_chip++;
+  }
+  int noise_bit = (st_.noise >> 14) & 1;
+  st_.acc[10] += noise_bit ? -wi : wi;
+  st_.acc[11] += noise_bit ? -wq : wq;
+
+  // next sample
+  st_.carr += static_cast<uint64_t>(static_cast<int64_t>(st_.carr_rate));
+  st_.code += st_.code_rate;
+  st_.epoch = false;
+  uint64_t wrap = static_cast<uint64_t>(length) << 32;
+  if (st_.code >= wrap) {
+    st_.code -= wrap;
+    st_.periods++;
+    st_.sec = (st_.sec + 1) % s.start.sec_len;
+    st_.epoch = true;
+  }
+}
+
+void ChannelModel::advance(uint64_t last) {
+  while (proc_ < sessions.size()) {
+    const Session& s = sessions[proc_];
+    if (s.cancelled) {
+      ++proc_;
+      started_ = false;
+      continue;
+    }
+    if (!started_) init(s);
+    uint64_t end = std::min(last + 1, s.stop);
+    if (next_ < end) {
+      auto upd = s.updates.lower_bound(next_);
+      std::map<uint64_t, uint64_t>::const_iterator ep = model_.epoch_at_.lower_bound(next_);
+      for (uint64_t n = next_; n < end; ++n) process(s, n, upd, ep);
+      next_ = end;
+    }
+    if (s.stop != kNever && next_ >= s.stop) {
+      if (model_.options_.stop_at_epoch_dumps && st_.epoch && !s.forced) {
+        st_.count++;
+        if (st_.count >= st_.int_len) close(s, s.stop, st_.int_len, st_.carr_rate, st_.code_rate);
+      }
+      ++proc_;
+      started_ = false;
+      continue;
+    }
+    break;
+  }
+}
+
+void ChannelModel::retract(uint64_t after) {
+  const Session* s = live();
+  if (!s) return;
+  auto& dumps = model_.dumps_;
+  dumps.erase(std::remove_if(dumps.begin(), dumps.end(),
+                             [&](const Dump& d) {
+                               return d.channel == ch_ && d.generation == s->generation && d.epoch_sample > after;
+                             }),
+              dumps.end());
+  for (auto& kv : model_.epochs_) {
+    EpochEntry& e = kv.second.entry[ch_];
+    if (kv.second.sample > after && e.valid && e.generation == s->generation) e = EpochEntry();
+  }
+}
+
+// MODEL
+
+Model::Model(const BuildConfig& build, const ModelOptions& options)
+    : build_(build), options_(options), code_ram_(kCodeRamWords, 0) {
+  if (build_.num_streams < 1) build_.num_streams = 1;
+  if (build_.num_streams > kMaxStreams) build_.num_streams = kMaxStreams;
+  for (int ch = 0; ch < kChannels; ++ch) ch_[ch].reset(new ChannelModel(*this, ch));
+}
+
+Model::~Model() = default;
+
+void Model::fe_start(bool real_if, uint32_t if_step) {
+  for (int s = 0; s < kMaxStreams; ++s) {
+    fe_[s].start(real_if, if_step);
+    raw_i_[s].clear();
+    raw_q_[s].clear();
+    samples_[s].clear();
+  }
+  inputs_ = 0;
+  fe_done_ = 0;
+  advanced_ = 0;
+  fe_running_ = true;
+  epochs_.clear();
+  epoch_at_.clear();
+  epoch_step_ = EpochStepper(epoch_cfg_);
+  for (auto& c : ch_) c->reset_run();
+}
+
+void Model::fe_input(const int8_t* in_i, const int8_t* in_q) {
+  for (int s = 0; s < build_.num_streams; ++s) {
+    raw_i_[s].push_back(in_i[s]);
+    raw_q_[s].push_back(in_q[s]);
+  }
+  ++inputs_;
+}
+
+void Model::fe_apply(const FeSettings* settings, uint64_t applied_index) {
+  if (applied_index < fe_done_) {
+    std::ostringstream msg;
+    msg << "front-end apply at " << applied_index << " after the model processed " << fe_done_ << " samples";
+    errors_.push_back(msg.str());
+  }
+  for (int s = 0; s < build_.num_streams; ++s) fe_[s].schedule_apply(applied_index, settings[s]);
+}
+
+void Model::fe_run_to(uint64_t last) {
+  while (fe_done_ <= last && fe_done_ < inputs_) {
+    for (int s = 0; s < build_.num_streams; ++s)
+      samples_[s].push_back(fe_[s].step(raw_i_[s][fe_done_], raw_q_[s][fe_done_]));
+    ++fe_done_;
+  }
+}
+
+uint8_t Model::ring_sample(int stream, uint64_t index) {
+  fe_run_to(index);
+  if (stream < 0 || stream >= build_.num_streams || index >= fe_done_) return 0;
+  return samples_[stream][index];
+}
+
+RingWord Model::ring_word(int stream, uint64_t word) {
+  RingWord r;
+  for (int j = 0; j < 16; ++j) {
+    uint64_t b = ring_sample(stream, 16 * word + j);
+    if (j < 8)
+      r.lo |= b << (8 * j);
+    else
+      r.hi |= b << (8 * (j - 8));
+  }
+  return r;
+}
+
+const std::vector<HistWindow>& Model::hist(int stream) {
+  if (inputs_) fe_run_to(inputs_ - 1);
+  return fe_[stream < 0 || stream >= kMaxStreams ? 0 : stream].hist();
+}
+
+void Model::write_code_ram(uint32_t addr, uint32_t data) { code_ram_[addr % kCodeRamWords] = data; }
+
+void Model::set_channel_config(int ch, const ChannelConfig& cfg) {
+  cfg_[ch & 63] = cfg;
+  if (!build_.has_loop) cfg_[ch & 63].owner = 0;
+}
+
+const ChannelConfig& Model::channel_config(int ch) const { return cfg_[ch & 63]; }
+
+void Model::set_epochs(const EpochConfig& cfg, bool enable) {
+  epoch_cfg_ = cfg;
+  epoch_en_ = enable;
+  epoch_step_ = EpochStepper(cfg);
+  // epochs already latched stay; later ones follow the new settings
+  while (enable && epoch_step_.sample() < advanced_) epoch_step_.next();
+}
+
+bool Model::epoch(uint64_t k, Epoch& out) const {
+  auto it = epochs_.find(k);
+  if (it == epochs_.end()) return false;
+  out = it->second;
+  return true;
+}
+
+void Model::advance_to(uint64_t last) {
+  fe_run_to(last);
+  if (fe_done_ <= last) {
+    std::ostringstream msg;
+    msg << "advance to " << last << " with inputs through " << (int64_t)fe_done_ - 1;
+    errors_.push_back(msg.str());
+    if (fe_done_ == 0) return;
+    last = fe_done_ - 1;
+  }
+  while (epoch_en_ && epoch_step_.sample() <= last) {
+    Epoch& e = epochs_[epoch_step_.k()];
+    e.k = epoch_step_.k();
+    e.sample = epoch_step_.sample();
+    epoch_at_[e.sample] = e.k;
+    epoch_step_.next();
+  }
+  for (auto& c : ch_) c->advance(last);
+  advanced_ = std::max(advanced_, last + 1);
+}
+
+std::vector<Dump> Model::take_dumps() {
+  std::vector<Dump> out(dumps_.begin(), dumps_.end());
+  dumps_.clear();
+  std::stable_sort(out.begin(), out.end(), [](const Dump& a, const Dump& b) {
+    return a.epoch_sample != b.epoch_sample ? a.epoch_sample < b.epoch_sample : a.channel < b.channel;
+  });
+  return out;
+}
+
+ChannelView Model::channel(int ch) const {
+  const ChannelModel& m = *ch_[ch & 63];
+  ChannelView v;
+  const Session* s = m.live();
+  v.generation = m.generation;
+  if (s) {
+    v.stream = s->start.stream;
+    if (s->forced || m.next_sample() >= s->stop)
+      v.state = 0;
+    else
+      v.state = m.processing(s) && m.next_sample() > s->start.idx ? 2 : 1;
+  }
+  const ChannelState& st = m.state();
+  v.next_sample = m.next_sample();
+  v.carr_phase = st.carr;
+  v.code_phase = st.code;
+  v.code_periods = st.periods;
+  v.sec_index = st.sec;
+  v.carr_rate = st.carr_rate;
+  v.code_rate = st.code_rate;
+  v.acc = st.acc;
+  return v;
+}
+
+void Model::note_progress(int ch, uint64_t sample) {
+  ChannelModel& m = *ch_[ch & 63];
+  m.t_floor = std::max<int64_t>(m.t_floor, static_cast<int64_t>(sample));
+}
+
+void Model::force_stop(int ch, uint64_t last) {
+  ChannelModel& m = *ch_[ch & 63];
+  Session* s = m.live();
+  if (!s) return;
+  s->stop = std::min(s->stop, last + 1);
+  s->forced = true;
+  m.retract(last);
+}
+
+void Model::stream_break() {
+  for (auto& c : ch_) {
+    Session* s = c->live();
+    if (s && s->stop == kNever) {
+      s->stop = c->processing(s) ? c->next_sample() : s->start.idx;
+      s->forced = true;
+    }
+  }
+  fe_running_ = false;
+}
+
+}  // namespace chb

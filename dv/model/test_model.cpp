@@ -1,0 +1,670 @@
+#include <cinttypes>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+
+#include "../gen/siggen.h"
+#include "chb_model.h"
+
+using namespace chb;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const std::string& name, const std::string& detail = "") {
+  if (ok) {
+    ++passed;
+    if (std::getenv("VERBOSE")) std::printf("ok   %s %s\n", name.c_str(), detail.c_str());
+  } else {
+    ++failed;
+    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+std::string fmt(const char* f, double a = 0, double b = 0, double c = 0) {
+  char buf[256];
+  std::snprintf(buf, sizeof buf, f, a, b, c);
+  return buf;
+}
+
+JudgeContext running_context(uint64_t wr_word) {
+  JudgeContext ctx;
+  ctx.ring_wr_word_min = wr_word;
+  ctx.ring_wr_word_max = wr_word;
+  return ctx;
+}
+
+Command start_command(int ch, uint64_t idx, uint32_t length = 1023) {
+  Command c;
+  c.op = kOpStart;
+  c.channel = ch;
+  c.idx = idx;
+  c.code_len = length;
+  c.code_rate = 67108864;  // 1/64 chip per sample
+  c.int_len = 1;
+  c.sec_len = 1;
+  return c;
+}
+
+// CODES
+
+void test_ca_codes() {
+  const uint64_t seed_gold_ca_1 = 0x1;
+  (void)seed_gold_ca_1;
+  ChannelConfig cfg;
+  cfg.set_gps_ca(1);
+  std::vector<uint8_t> prn1 = gold_code(cfg, 1023);
+  std::string first;
+  for (int x = 0; x < 10; ++x) first += char('0' + prn1[x]);
+  check(first == "1100100000", "ca_prn1_first_chips", first);
+
+  for (int prn = 1; prn <= 32; ++prn) {
+    cfg.set_gps_ca(prn);
+    std::vector<uint8_t> a = gold_code(cfg, 1023);
+    std::vector<uint8_t> ref = gen::SigGen::ca_code(prn);
+    check(a == ref, "ca_matches_generator", fmt("prn %g", prn));
+    bool lobes = true;
+    int peak = 0;
+    for (int lag = 0; lag < 1023; ++lag) {
+      int sum = 0;
+      for (int x = 0; x < 1023; ++x) sum += (a[x] ^ a[(x + lag) % 1023]) ? -1 : 1;
+      if (lag == 0)
+        peak = sum;
+      else if (sum != -65 && sum != -1 && sum != 63)
+        lobes = false;
+    }
+    check(peak == 1023 && lobes, "ca_autocorrelation", fmt("prn %g peak %g", prn, peak));
+  }
+}
+
+void test_memory_code() {
+  std::vector<uint32_t> ram(kCodeRamWords, 0);
+  ram[100] = 0x80000001u;
+  ram[101] = 0x2u;
+  std::vector<uint8_t> c = memory_code(ram, 100, 64);
+  check(c[0] == 1 && c[31] == 1 && c[33] == 1 && c[1] == 0 && c[32] == 0, "memory_code_bits");
+}
+
+// EPOCHS
+
+void test_epoch_stepping() {
+  EpochConfig cfg;  // 65,470 2/5 samples
+  cfg.first = 1000;
+  EpochStepper step(cfg);
+  const uint64_t expect_steps[5] = {65470, 65470, 65471, 65470, 65471};
+  bool ok = true;
+  for (int k = 0; k < 5; ++k) {
+    uint64_t before = step.sample();
+    step.next();
+    ok = ok && step.sample() - before == expect_steps[k];
+  }
+  check(ok && step.sample() == 1000 + 327352, "epoch_steps_65470_2_5");
+  bool closed = true;
+  EpochStepper walk(cfg);
+  for (uint64_t k = 0; k < 200000; ++k) {
+    if (walk.sample() != EpochStepper::sample_of(cfg, k)) closed = false;
+    walk.next();
+  }
+  check(closed, "epoch_closed_form");
+  check(EpochStepper::sample_of(cfg, 1000) == 1000 + 65470400, "epoch_one_second");
+}
+
+// FRONT END
+
+void test_fe_basics() {
+  check(FrontEnd::requant(16256, 512) == 7, "requant_full_scale");
+  check(FrontEnd::requant(-16384, 512) == -8, "requant_negative_full_scale");
+  check(FrontEnd::requant(1024, 512) == 1 && FrontEnd::requant(1023, 512) == 0, "requant_half_rounds_up");
+  check(FrontEnd::if_cos(0) == 125 && FrontEnd::if_sin(0) == 25 && FrontEnd::if_cos(4) == -25, "if_table");
+
+  FrontEnd fe;
+  fe.start(false, 0);
+  FeSettings s;
+  s.dc_shift = 0;
+  s.hist_log2 = 10;
+  fe.schedule_apply(0, s);
+  uint8_t b = fe.step(16, -32);  // u = 2048, -4096 at gain 512 gives 1, -2
+  check(b == 0xE1, "ring_byte_packing", fmt("%g", b));
+  for (int n = 1; n < 1024; ++n) fe.step(static_cast<int8_t>(n), static_cast<int8_t>(-n));
+  check(fe.hist().size() == 1 && fe.hist()[0].seq == 1 && fe.hist()[0].last_sample == 1023, "hist_window");
+  uint32_t total = 0;
+  for (uint32_t c : fe.hist()[0].count) total += c;
+  check(total == 2048, "hist_counts_both_components");
+
+  // DC removal converges on a constant input
+  FrontEnd dc;
+  dc.start(false, 0);
+  uint8_t last = 0;
+  for (int n = 0; n < 20000; ++n) last = dc.step(100, -100);
+  check(last == 0, "dc_removal_settles", fmt("%g", last));
+
+  // settings take effect at their index, not before
+  FrontEnd ap;
+  ap.start(false, 0);
+  FeSettings plain;
+  plain.dc_shift = 0;
+  ap.schedule_apply(0, plain);
+  FeSettings g;
+  g.gain = 4095;
+  g.dc_shift = 0;
+  ap.schedule_apply(64, g);
+  bool ok = true;
+  for (int n = 0; n < 128; ++n) {
+    uint8_t v = ap.step(8, 0);
+    int q = v & 15;
+    if (n < 64 && n > 0 && q > 1) ok = false;
+    if (n >= 64 && q != 4) ok = false;
+  }
+  check(ok, "fe_apply_index");
+
+  check(ring_word_held(100, 4196) && !ring_word_held(99, 4196) && !ring_word_held(4196, 4196), "ring_held");
+}
+
+void test_real_if() {
+  const uint64_t seed_real_if = 0x5eed0001;
+  gen::GenConfig gc;
+  gc.real_if = true;
+  gc.if_hz = gc.fs / 2;  // a quarter of the input rate
+  gc.noise_sigma = 2.0;
+  gc.seed = seed_real_if;
+  gen::SigGen gen(gc);
+  gen::Tone tone;
+  double delta = 1.0e6;
+  tone.freq_hz = gc.if_hz + delta;
+  tone.amplitude = 40.0;
+  gen.add(tone);
+  std::vector<gen::Edge> edges = gen.generate(8192);
+
+  FrontEnd fe;
+  fe.start(true, 0x40000000u);
+  std::complex<double> up = 0, down = 0;
+  for (size_t n = 0; n < edges.size(); ++n) {
+    fe.step(edges[n].i, edges[n].q);
+    if (n < 16) continue;
+    std::complex<double> u(fe.last_u_i, fe.last_u_q);
+    double w = 2.0 * M_PI * delta * static_cast<double>(n) / gc.fs;
+    up += u * std::exp(std::complex<double>(0, -w));
+    down += u * std::exp(std::complex<double>(0, w));
+  }
+  double ratio = std::abs(up) / std::max(1.0, std::abs(down));
+  check(ratio > 100.0, "real_if_lands_at_baseband", fmt("ratio %g", ratio));
+  double expect = 40.0 * 127.0 / 2.0 * (edges.size() - 16);
+  double gain = std::abs(up) / expect;
+  check(gain > 0.95 && gain < 1.05, "real_if_gain", fmt("gain %g", gain));
+}
+
+// TRACKING
+
+struct TrackResult {
+  std::vector<Dump> dumps;
+  double amplitude_q = 0;
+};
+
+TrackResult track(const gen::GenConfig& gc, const gen::Satellite& sat, const ChannelConfig& cfg,
+                  const std::vector<uint32_t>& ram, uint32_t length, uint32_t sec_len, uint64_t samples,
+                  uint32_t gain) {
+  gen::SigGen gen(gc);
+  gen.add(sat);
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  FeSettings fs;
+  fs.gain = gain;
+  fs.dc_shift = 0;
+  m.fe_apply(&fs, 0);
+  for (uint32_t a = 0; a < ram.size(); ++a) m.write_code_ram(a, ram[a]);
+  m.set_channel_config(5, cfg);
+  for (const gen::Edge& e : gen.generate(samples)) m.fe_input(&e.i, &e.q);
+
+  uint64_t start = 300;
+  Command c = start_command(5, start, length);
+  c.carr_phase = gen.carr_phase_word(0, start);
+  c.carr_rate = gen.carr_rate_word(0, start);
+  c.code_rate = gen.code_rate_word(0, start);
+  c.code_phase = gen.code_phase_word(0, start, length);
+  c.sec_len = sec_len;
+  c.sec_index = static_cast<uint32_t>(std::floor(gen.code_phase(0, start) / length)) % sec_len;
+  m.accept(c);
+  m.advance_to(samples - 1);
+  TrackResult r;
+  r.dumps = m.take_dumps();
+  r.amplitude_q = gen.amplitude(0) * 128.0 * gain / 1048576.0;
+  return r;
+}
+
+void check_tracked(const TrackResult& r, const std::string& name, double spacing_chips) {
+  if (r.dumps.size() < 2) {
+    check(false, name, "no full integration");
+    return;
+  }
+  const Dump& d = r.dumps[1];
+  double samples = static_cast<double>(d.epoch_sample - r.dumps[0].epoch_sample);
+  double expect = samples * r.amplitude_q * 2.1737;
+  double p = d.acc[4];
+  check(std::fabs(p / expect - 1.0) < 0.1, name + "_prompt",
+        fmt("prompt %g expected %g q %g", p, expect, d.acc[5]));
+  double e = d.acc[2], l = d.acc[6];
+  double side = 1.0 - spacing_chips;
+  check(std::fabs(e - l) < 0.06 * p && std::fabs((e + l) / (2 * p) - side) < 0.08, name + "_early_late",
+        fmt("E %g L %g P %g", e, l, p));
+  check(std::fabs(static_cast<double>(d.acc[10])) < 0.1 * p, name + "_noise_tap", fmt("%g", d.acc[10]));
+  check(d.seq == 1 && !d.first && r.dumps[0].first, name + "_dump_flags");
+}
+
+void test_tracking_ca() {
+  const uint64_t seed_track_ca = 0x7a11ca01;
+  gen::GenConfig gc;
+  gc.seed = seed_track_ca;
+  gc.noise_sigma = 8.0;
+  gen::Satellite sat;
+  sat.prn = 7;
+  sat.code_phase = 412.25;
+  sat.carr_phase = 0.3;
+  sat.doppler_hz = -2345.0;
+  sat.cn0_dbhz = 56.0;
+  ChannelConfig cfg;
+  cfg.set_gps_ca(7);
+  cfg.spacing = 16384;
+  TrackResult r = track(gc, sat, cfg, {}, 1023, 1, 3 * 65470, 2048);
+  check_tracked(r, "track_ca", 0.5);
+}
+
+void test_tracking_memory_boc() {
+  const uint64_t seed_track_mem = 0x7a11b0c1;
+  const uint64_t seed_mem_code = 0xc0de0001;
+  gen::GenConfig gc;
+  gc.seed = seed_track_mem;
+  gc.noise_sigma = 8.0;
+  gen::Satellite sat;
+  sat.prn = 0;
+  sat.chips = gen::SigGen::random_code(4092, seed_mem_code);
+  sat.secondary = {0, 1, 1, 0, 1};
+  sat.boc = true;
+  sat.code_phase = 4092.0 * 3 + 1000.6;
+  sat.doppler_hz = 1500.0;
+  sat.cn0_dbhz = 56.0;
+  std::vector<uint32_t> ram(kCodeRamWords, 0);
+  for (uint32_t x = 0; x < 4092; ++x) ram[200 + x / 32] |= uint32_t(sat.chips[x]) << (x % 32);
+  for (uint32_t j = 0; j < 5; ++j) ram[900] |= uint32_t(sat.secondary[j]) << j;
+  ChannelConfig cfg;
+  cfg.mode = 1;
+  cfg.mem_base = 200;
+  cfg.sec_en = true;
+  cfg.sec_base = 900;
+  cfg.boc_en = true;
+  cfg.spacing = 3277;  // 0.1 chip
+  TrackResult r = track(gc, sat, cfg, ram, 4092, 5, 3 * 261882, 2048);
+  if (r.dumps.size() >= 2) {
+    // BOC(1,1) triangle falls three times as fast as BPSK
+    const Dump& d = r.dumps[1];
+    double p = d.acc[4], e = d.acc[2], l = d.acc[6];
+    double expect = (d.epoch_sample - r.dumps[0].epoch_sample) * r.amplitude_q * 2.1737;
+    check(std::fabs(p / expect - 1.0) < 0.1, "track_boc_prompt", fmt("P %g expected %g", p, expect));
+    check(std::fabs(e - l) < 0.06 * p && std::fabs((e + l) / (2 * p) - 0.7) < 0.08, "track_boc_early_late",
+          fmt("E %g L %g P %g", e, l, p));
+    check(d.sec_index == (r.dumps[0].sec_index + 1) % 5, "track_boc_secondary_index");
+  } else {
+    check(false, "track_boc", "no full integration");
+  }
+}
+
+// EXACT PHASES
+
+void test_phase_sums() {
+  const uint64_t seed_phase_wrap = 0x9a5e0001;
+  std::mt19937_64 rng(seed_phase_wrap);
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t zero = 0;
+  const uint64_t samples = 60000;
+  for (uint64_t n = 0; n < samples; ++n) m.fe_input(&zero, &zero);
+  EpochConfig ec;
+  ec.first = 1000;
+  ec.per_int = 7777;
+  ec.num = 1;
+  ec.den = 3;
+  m.set_epochs(ec, true);
+
+  ChannelConfig cfg;
+  cfg.set_gps_ca(3);
+  m.set_channel_config(9, cfg);
+  Command c = start_command(9, 17, 1023);
+  c.carr_phase = 0x00001000u;
+  c.carr_rate = -123456789;
+  c.code_phase = (uint64_t(1020) << 32) | 0x89ABCDEFu;
+  c.code_rate = 0x3FFFFFFFu;
+  c.sec_len = 7;
+  c.sec_index = 5;
+  m.accept(c);
+
+  std::vector<Command> updates;
+  uint64_t u = 17;
+  for (int i = 0; i < 40; ++i) {
+    u += 1 + rng() % 1500;
+    Command up;
+    up.op = kOpUpdate;
+    up.channel = 9;
+    up.idx = u;
+    up.carr_rate = static_cast<int32_t>(rng()) / 4 - (1 << 29);
+    up.code_rate = static_cast<uint32_t>(rng() % ((1u << 30) + 1));
+    up.int_len = 1;
+    m.accept(up);
+    updates.push_back(up);
+  }
+  m.advance_to(samples - 1);
+
+  // independent sums
+  bool carrier_ok = true, code_ok = true, negative_seen = false;
+  for (const auto& kv : m.epochs()) {
+    const Epoch& e = kv.second;
+    int64_t carr = static_cast<int64_t>(c.carr_phase);
+    uint64_t code = c.code_phase;
+    int32_t rc = c.carr_rate;
+    uint32_t rp = c.code_rate;
+    size_t next = 0;
+    for (uint64_t n = c.idx; n < e.sample; ++n) {
+      if (next < updates.size() && updates[next].idx == n) {
+        rc = updates[next].carr_rate;
+        rp = updates[next].code_rate;
+        ++next;
+      }
+      carr += rc;
+      code += rp;
+    }
+    const EpochEntry& x = e.entry[9];
+    if (!x.valid || x.carr_phase != static_cast<uint64_t>(carr)) carrier_ok = false;
+    if (static_cast<int32_t>(x.carr_phase >> 32) < 0) negative_seen = true;
+    uint64_t unwrapped = x.code_phase + uint64_t(x.code_periods) * (uint64_t(1023) << 32);
+    if (unwrapped != code || x.sec_index != (5 + x.code_periods) % 7) code_ok = false;
+  }
+  check(m.epochs().size() >= 7, "phase_epochs_latched", fmt("%g", m.epochs().size()));
+  check(carrier_ok && negative_seen, "carrier_wrap_negative_exact");
+  check(code_ok, "code_phase_exact");
+
+  // dumps one to one with code epochs
+  std::vector<Dump> dumps = m.take_dumps();
+  ChannelView v = m.channel(9);
+  check(dumps.size() == v.code_periods, "dumps_match_epochs", fmt("%g %g", dumps.size(), v.code_periods));
+  bool seq_ok = true;
+  for (size_t i = 0; i < dumps.size(); ++i)
+    if (dumps[i].seq != i || dumps[i].code_periods != i + 1 || dumps[i].first != (i == 0)) seq_ok = false;
+  check(seq_ok, "dump_sequence_fields");
+}
+
+// INTEGRATION CONTROL
+
+void test_int_len_and_restart() {
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t one = 20;
+  for (int n = 0; n < 40000; ++n) m.fe_input(&one, &one);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(1);
+  m.set_channel_config(0, cfg);
+  Command c = start_command(0, 0, 1023);
+  c.code_rate = 1u << 28;  // 1/16 chip per sample, period 16,368 samples... use L=64
+  c.code_len = 64;         // period 1,024 samples
+  c.int_len = 3;
+  m.accept(c);
+  Command up;
+  up.op = kOpUpdate;
+  up.channel = 0;
+  up.idx = 5000;
+  up.code_rate = 1u << 28;
+  up.int_len = 2;
+  up.set_int = true;
+  up.restart = true;
+  m.accept(up);
+  m.advance_to(20000);
+  std::vector<Dump> d = m.take_dumps();
+  // epochs every 1,024 samples; restart at 5,000 counts 5,120 and 6,144
+  bool ok = d.size() >= 3 && d[0].epoch_sample == 3072 && d[0].int_len == 3 && d[0].first &&
+            d[1].epoch_sample == 6144 && d[1].restarted && d[1].int_len == 2 && !d[1].first &&
+            d[2].epoch_sample == 8192 && !d[2].restarted;
+  check(ok, "int_len_restart", d.size() >= 2 ? fmt("%g %g", d[0].epoch_sample, d[1].epoch_sample) : "");
+}
+
+// COMMAND JUDGE
+
+void test_judge() {
+  Model m(BuildConfig{1, true, true});
+  m.fe_start(false, 0);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(1);
+  m.set_channel_config(3, cfg);
+  JudgeContext ctx = running_context(1000);  // written through sample 15,999
+
+  auto expect = [&](const Command& c, uint32_t code, const std::string& name) {
+    Verdict v = m.judge(c, ctx);
+    check(v.fixed() && v.allows(code), name, fmt("allowed %g", v.allowed));
+    std::string why;
+    m.commit(c, ctx, code, v.discarded, &why);
+  };
+
+  JudgeContext dead = ctx;
+  dead.time_valid = false;
+  check(m.judge(start_command(3, 20000), dead).allowed == 1u << kStream, "judge_stream");
+  Command bad = start_command(3, 20000);
+  bad.code_len = 63;
+  expect(bad, kRange, "judge_range_length");
+  Command s2 = start_command(3, 20000);
+  s2.stream = 1;
+  check(m.judge(s2, ctx).allowed == 1u << kStream, "judge_stream_absent");
+
+  expect(start_command(3, 20000), kAccepted, "judge_start");
+  expect(start_command(3, 30000), kState, "judge_start_busy");
+
+  Command stop;
+  stop.op = kOpStop;
+  stop.channel = 3;
+  stop.idx = 25000;
+  expect(stop, kSlotFull, "judge_stop_while_armed");
+
+  Command up;
+  up.op = kOpUpdate;
+  up.channel = 3;
+  up.code_rate = 1000;
+  up.idx = 19000;
+  expect(up, kOrder, "judge_update_before_start");
+  up.source = kSrcLoop;
+  up.idx = 21000;
+  expect(up, kOwner, "judge_owner");
+  up.source = kSrcHost;
+  expect(up, kAccepted, "judge_update");
+  up.idx = 21500;
+  expect(up, kAccepted, "judge_update_second");
+  up.idx = 22000;
+  expect(up, kQueueFull, "judge_queue_full");
+
+  // later the start was chosen: stop ambiguous only where T is unknown
+  JudgeContext later = running_context(1500);  // through sample 23,999
+  Verdict v = m.judge(stop, later);
+  check(v.allows(kAccepted) && v.allows(kLate) == false && v.allows(kSlotFull), "judge_stop_depends_on_run",
+        fmt("allowed %g", v.allowed));
+  stop.idx = 23000;
+  v = m.judge(stop, later);
+  check(v.allows(kLate) && v.allows(kAccepted) && v.allows(kSlotFull), "judge_late_either",
+        fmt("allowed %g", v.allowed));
+  stop.idx = 24100;
+  later.ring_wr_word_min = later.ring_wr_word_max = 1506;
+  m.note_progress(3, 22000);  // both updates applied
+  v = m.judge(stop, later);
+  check(v.allowed == 1u << kAccepted && v.discarded == 0, "judge_stop_after_progress", fmt("allowed %g", v.allowed));
+  std::string why;
+  check(m.commit(stop, later, kAccepted, 0, &why), "judge_commit_stop", why);
+
+  Command cancel;
+  cancel.op = kOpCancel;
+  cancel.channel = 3;
+  v = m.judge(cancel, later);
+  check(v.allowed == 1u << kAccepted, "judge_cancel_stop", fmt("allowed %g", v.allowed));
+
+  // start_old and start_epoch
+  Command old = start_command(7, 16 * (5000 - 4096 + 8) - 1);
+  m.set_channel_config(7, cfg);
+  JudgeContext far = running_context(5000);
+  check(m.judge(old, far).allowed == 1u << kStartOld, "judge_start_old");
+  old.idx += 1;
+  far.epoch_done_valid = true;
+  far.epoch_done_min = far.epoch_done_max = old.idx;
+  check(m.judge(old, far).allowed == 1u << kStartEpoch, "judge_start_epoch");
+  old.idx += 1;
+  check(m.judge(old, far).allowed == 1u << kAccepted, "judge_start_ok");
+
+  // loop-owned: int_len periods must exceed the loop delay
+  ChannelConfig loop = cfg;
+  loop.owner = 1;
+  m.set_channel_config(8, loop);
+  Command ls = start_command(8, 100000);
+  ls.code_rate = 1u << 30;  // 4,092 samples a period
+  ls.int_len = 1;
+  JudgeContext lc = running_context(6000);
+  lc.loop_delay = 4092;
+  check(m.judge(ls, lc).allowed == 1u << kRange, "judge_loop_delay_range");
+  lc.loop_delay = 4091;
+  check(m.judge(ls, lc).allowed == 1u << kAccepted, "judge_loop_delay_ok");
+
+  check(cmd_result_word(kLate, 2, 3, kOpStop) == 0x80020321u, "cmd_result_layout");
+  CommandRegs r = start_command(3, 0x123456789AULL).encode();
+  Command back = Command::decode(r, start_command(3, 0).issue_word());
+  check(back.idx == 0x123456789AULL && back.code_len == 1023 && back.op == kOpStart && back.channel == 3,
+        "command_regs_round_trip");
+}
+
+// RECORDS AND RINGS
+
+void test_records() {
+  Dump d;
+  d.channel = 63;
+  d.generation = 9;
+  d.first = true;
+  d.stream = 1;
+  d.epoch_sample = 0xABCDEF012345ULL;
+  d.seq = 0xFFFF;
+  d.code_periods = 0xDEADBEEF;
+  d.sec_index = 1023;
+  d.int_len = 20;
+  d.carr_rate = -5;
+  d.code_rate = 1u << 30;
+  for (int i = 0; i < 12; ++i) d.acc[i] = -1000 * i + 7;
+  std::vector<uint64_t> w = dump_record(d, 0x1234);
+  Dump back;
+  bool ok = decode_dump(w, back) && back.channel == 63 && back.generation == 9 && back.first && !back.restarted &&
+            back.stream == 1 && back.epoch_sample == d.epoch_sample && back.seq == 0xFFFF &&
+            back.code_periods == d.code_periods && back.sec_index == 1023 && back.int_len == 20 &&
+            back.carr_rate == -5 && back.acc == d.acc;
+  check(ok, "dump_record_round_trip");
+  check(w[0] == 0x167F123400000A01ULL, "dump_header_bits", fmt("%g", (double)w[0]));
+
+  Epoch e;
+  e.k = 70000;
+  e.sample = 12345;
+  e.entry[2].valid = true;
+  e.entry[2].code_phase = (uint64_t(1) << 46) - 1;
+  e.entry[2].generation = 15;
+  e.entry[2].sec_index = 1023;
+  e.entry[2].carr_phase = 0xFFFFFFFF00000001ULL;
+  std::vector<uint64_t> ew = epoch_record(e, 3);
+  check(ew.size() == 194 && record_length(ew[0]) == 194 && (ew[0] >> 48) == 1 && (ew[1] >> 48) == (70000 & 0xFFFF),
+        "epoch_record_header");
+  check(ew[2 + 6] == 0xFFCF7FFFFFFFFFFFULL && ew[2 + 7] == 0xFFFFFFFF00000000ULL && ew[2 + 8] == 1 && ew[2] == 0,
+        "epoch_entry_bits");
+
+  std::vector<uint64_t> tm = time_mark_record(77, 0x8000, true, 5);
+  check(tm[0] == 0x0001000500000204ULL && tm[1] == (77 | (uint64_t(0x8000) << 48)), "time_mark_record");
+  check(lost_marker(w[0]) == 0x0001123400000AFFULL, "lost_marker");
+
+  // ring drop rule keeps an 8-byte gap
+  RecordRing ring;
+  ring.configure(0x10000, 12);
+  ring.enable();
+  int written = 0;
+  for (int i = 0; i < 60; ++i) written += ring.produce(dump_record(d, 0));
+  check(written == 51 && ring.drops() == 9 && ring.wr() == 4080, "ring_drop_gap", fmt("%g %g", written, ring.wr()));
+  ring.set_rd(800);
+  check(ring.produce(dump_record(d, 0)) && ring.wr() == (4080 + 80) % 4096, "ring_wraps");
+  check(record_seq(ring.image().at(4080)) == 60 && ring.image().count(8) == 1, "ring_seq_counts_drops");
+  check(ring.produce(dump_record(d, 0), true) && ring.image().at(64) == lost_marker(dump_record(d, 61)[0]) &&
+            ring.known(72) == false,
+        "ring_error_marker");
+  check(!ring.produce(dump_record(d, 0), true, true) && ring.fatal() && !ring.produce(time_mark_record(0, 0, 0, 0)),
+        "ring_fatal");
+  check(RecordRing::burst_legal(0x10FF8, 1, 0x10000, 4096) && !RecordRing::burst_legal(0x10FF8, 2, 0x10000, 8192),
+        "burst_4k_rule");
+}
+
+// TIME
+
+void test_time() {
+  SampleClock clk;
+  clk.uniform(1000.0, 15.274, 10000);
+  uint64_t idx;
+  uint32_t frac;
+  bool ok = clk.stamp(clk.instant(1234, 0x4000) + 1e-6, idx, frac) && idx == 1234 && frac == 0x4000;
+  check(ok, "time_stamp_inverse", fmt("%g %g", idx, frac));
+  ReceiverTime next{1000, 0x8000};
+  std::vector<ReceiverTime> p = pps_times(next, 500, 0x4000, clk, clk.instant(1100, 0), clk.instant(3000, 0));
+  check(p.size() == 3 && p[0].index == 1500 && p[0].frac == 0xC000 && p[1].index == 2001 && p[1].frac == 0 &&
+            p[2].index == 2501 && p[2].frac == 0x4000,
+        "pps_skips_past_edges");
+}
+
+// GENERATOR
+
+void test_generator() {
+  const uint64_t seed_gen_repeat = 0x6e6e0001;
+  gen::GenConfig gc;
+  gc.seed = seed_gen_repeat;
+  gen::Satellite sat;
+  sat.prn = 12;
+  sat.doppler_hz = 3000;
+  sat.doppler_rate = 500;
+  sat.data = {0, 1, 1, 0};
+  gen::SigGen a(gc), b(gc);
+  a.add(sat);
+  b.add(sat);
+  std::vector<gen::Edge> x = a.generate(5000), y = b.generate(5000);
+  bool same = true;
+  for (size_t i = 0; i < x.size(); ++i) same = same && x[i].i == y[i].i && x[i].q == y[i].q;
+  check(same, "generator_deterministic");
+  double rate_ratio = a.code_rate_word(0, 1e6) / (1.023e6 / gc.fs * 4294967296.0) - 1.0;
+  check(std::fabs(rate_ratio - a.doppler(0, 1e6) / gen::kL1Hz) < 5e-8, "code_doppler_tied");
+  check(gen::SigGen::quantize(300) == 127 && gen::SigGen::quantize(-300) == -128 && gen::SigGen::quantize(-2.5) == -3,
+        "generator_clip");
+
+  gen::GenConfig pc;
+  pc.noise_sigma = 0;
+  gen::SigGen pg(pc);
+  gen::Pulse pulse;
+  pulse.start = 10;
+  pulse.length = 5;
+  pulse.period = 100;
+  pulse.amplitude = 90;
+  pg.add(pulse);
+  std::vector<gen::Edge> pe = pg.generate(220);
+  check(pe[9].i == 0 && pe[10].i == 90 && pe[14].i == 90 && pe[15].i == 0 && pe[112].q == 90, "generator_pulse");
+}
+
+}  // namespace
+
+int main() {
+  test_ca_codes();
+  test_memory_code();
+  test_epoch_stepping();
+  test_fe_basics();
+  test_real_if();
+  test_tracking_ca();
+  test_tracking_memory_boc();
+  test_phase_sums();
+  test_int_len_and_restart();
+  test_judge();
+  test_records();
+  test_time();
+  test_generator();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
