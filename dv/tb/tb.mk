@@ -17,7 +17,7 @@ TB_PARAMS := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
 TB_STREAMS := 2
 endif
 
-TB_SRCS := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/*.cpp) $(wildcard dv/gen/*.cpp) $(TB_EXTRA_SRCS)
+TB_SRCS := $(filter-out dv/model/test_%.cpp dv/gen/test_%.cpp,$(wildcard dv/tb/*.cpp) $(wildcard dv/model/*.cpp) $(wildcard dv/gen/*.cpp)) $(TB_EXTRA_SRCS)
 TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h) sw/include/chb_regs.h
 TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
   -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/sw/include
@@ -25,15 +25,15 @@ TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
 .PHONY: build test throughput-full
 build: $(TB_DIR)/tb_top
 
-$(TB_DIR)/tb_top: $(TB_SRCS) $(TB_HDRS) $(TB_RTL_F) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
+$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_RTL_F) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) --cc --exe --build -j 0 -O2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module chb_top $(TB_PARAMS) -f $(TB_RTL_F) \
+	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_RTL_F) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
 	  $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 test: $(TB_DIR)/tb_top
-	bash dv/tb/run_tests.sh $(TB_DIR)/tb_top
+	bash dv/tb/run_tests.sh $(TB_DIR)/tb_top dv/tb/tests.list
 
 throughput-full: $(TB_DIR)/tb_top
 	$(TB_DIR)/tb_top --test throughput --length-ms 20

@@ -1,0 +1,612 @@
+#include "tb_bench.h"
+
+#include <algorithm>
+
+namespace tb {
+
+using chb::Command;
+
+// PHASE ARITHMETIC
+
+void PhaseTrack::start(const Command& cmd)
+{
+  started_ = true;
+  start_ = cmd.idx;
+  stop_ = ~0ull;
+  carr0_ = uint64_t(cmd.carr_phase);
+  code0_ = cmd.code_phase;
+  code_len_ = cmd.code_len;
+  sec0_ = cmd.sec_index;
+  sec_len_ = cmd.sec_len ? cmd.sec_len : 1;
+  segments_.assign(1, Segment{cmd.idx, cmd.carr_rate, cmd.code_rate});
+}
+
+void PhaseTrack::update(const Command& cmd)
+{
+  auto at = std::upper_bound(segments_.begin(), segments_.end(), cmd.idx,
+                             [](uint64_t n, const Segment& seg) { return n < seg.from; });
+  segments_.insert(at, Segment{cmd.idx, cmd.carr_rate, cmd.code_rate});
+}
+
+unsigned __int128 PhaseTrack::code_unwrapped(uint64_t n) const
+{
+  unsigned __int128 phase = code0_;
+  for (size_t k = 0; k < segments_.size(); k++) {
+    uint64_t from = segments_[k].from;
+    uint64_t to = k + 1 < segments_.size() ? segments_[k + 1].from : ~0ull;
+    if (n <= from) break;
+    uint64_t span = std::min(n, to) - from;
+    phase += (unsigned __int128)segments_[k].code_rate * span;
+  }
+  return phase;
+}
+
+uint64_t PhaseTrack::carrier(uint64_t n) const
+{
+  uint64_t phase = carr0_;
+  for (size_t k = 0; k < segments_.size(); k++) {
+    uint64_t from = segments_[k].from;
+    uint64_t to = k + 1 < segments_.size() ? segments_[k + 1].from : ~0ull;
+    if (n <= from) break;
+    uint64_t span = std::min(n, to) - from;
+    phase += uint64_t(int64_t(segments_[k].carr_rate)) * span;
+  }
+  return phase;
+}
+
+uint64_t PhaseTrack::code_phase(uint64_t n) const
+{
+  unsigned __int128 period = (unsigned __int128)code_len_ << 32;
+  return uint64_t(code_unwrapped(n) % period);
+}
+
+uint32_t PhaseTrack::periods(uint64_t n) const
+{
+  unsigned __int128 period = (unsigned __int128)code_len_ << 32;
+  return uint32_t(code_unwrapped(n) / period);
+}
+
+// MODEL FEED
+
+// Hands the model exactly what the design sampled at each edge.
+class Bench::Feed : public Agent {
+ public:
+  explicit Feed(Bench& bench) : bench_(bench) {}
+  void pre_smp() override
+  {
+    auto& top = bench_.env.top();
+    bool run = top.o_smp_run && top.i_smp_rst_n;
+    if (run && !running_) bench_.model.fe_start(bench_.real_if_, bench_.if_step_);
+    running_ = run;
+    if (!run) return;
+    int8_t in_i[chb::kMaxStreams] = {}, in_q[chb::kMaxStreams] = {};
+    for (int s = 0; s < NUM_STREAMS; s++) {
+      in_i[s] = int8_t(uint64_t(top.i_smp_i) >> (8 * s));
+      in_q[s] = int8_t(uint64_t(top.i_smp_q) >> (8 * s));
+    }
+    bench_.model.fe_input(in_i, in_q);
+  }
+
+ private:
+  Bench& bench_;
+  bool running_ = false;
+};
+
+namespace {
+chb::BuildConfig build_config()
+{
+  chb::BuildConfig build;
+  build.num_streams = NUM_STREAMS;
+  build.has_itf = NUM_STREAMS == 2;
+  build.has_loop = NUM_STREAMS == 2;
+  return build;
+}
+}  // namespace
+
+Bench::Bench(Env& env_, const chb::gen::GenConfig& gen_cfg)
+    : env(env_), model(build_config()), gen(gen_cfg), feed_(new Feed(*this))
+{
+  env.sim().add(feed_.get());
+  auto buffer = std::make_shared<std::vector<chb::gen::Edge>>();
+  auto pos = std::make_shared<size_t>(0);
+  env.samples().set_source([this, buffer, pos](uint64_t) {
+    if (*pos >= buffer->size()) {
+      *buffer = gen.generate(4096);
+      *pos = 0;
+    }
+    const chb::gen::Edge& edge = (*buffer)[(*pos)++];
+    PinSample sample;
+    // The second stream is the same sky seen by a second antenna: a copy
+    // with its components swapped keeps the streams distinct.
+    for (int s = 0; s < NUM_STREAMS; s++) {
+      sample.i[s] = s ? edge.q : edge.i;
+      sample.q[s] = s ? edge.i : edge.q;
+    }
+    return sample;
+  });
+  env.trk().on_record = [this](const Record& record) { on_trk(record); };
+  env.meas().on_record = [this](const Record& record) { on_meas(record); };
+}
+
+Bench::~Bench() = default;
+
+// BRING-UP
+
+void Bench::bring_up(unsigned trk_log2, unsigned meas_log2)
+{
+  env.reset_all();
+  cmd_shadow_.clear();
+  uint32_t build = env.rd(CHB_BUILD);
+  env.check(env.rd(CHB_ID) == CHB_ID_VALUE, "ID register");
+  env.check(env.rd(CHB_VERSION) == CHB_VERSION_VALUE, "VERSION register");
+  env.check(CHB_FIELD_GET(build, CHB_BUILD_NUM_STREAMS_SHIFT, CHB_BUILD_NUM_STREAMS_MASK) == unsigned(NUM_STREAMS) &&
+                CHB_FIELD_GET(build, CHB_BUILD_NUM_CHAN_SHIFT, CHB_BUILD_NUM_CHAN_MASK) == 64 &&
+                bool(build & CHB_BUILD_HAS_ITF) == (NUM_STREAMS == 2) &&
+                bool(build & CHB_BUILD_HAS_LOOP) == (NUM_STREAMS == 2),
+            strf("BUILD 0x%08x does not match the build", build));
+  env.setup_rings(trk_log2, meas_log2);
+  if (real_if_) env.wr(CHB_FE_IF_STEP, if_step_);
+  env.fe_start(real_if_ ? CHB_FE_CTRL_MODE_REAL_IF : 0);
+}
+
+void Bench::config_channel(int ch, const chb::ChannelConfig& cfg)
+{
+  env.wr(chb_ch_reg(ch, CHB_CH_CFG), cfg.mode | (cfg.sec_en ? CHB_CH_CFG_SEC_EN : 0) |
+                                         (cfg.boc_en ? CHB_CH_CFG_BOC_EN : 0) |
+                                         (cfg.owner ? CHB_CH_CFG_OWNER_LOOP : 0));
+  env.wr(chb_ch_reg(ch, CHB_CH_G1), cfg.g1_fb | (cfg.g1_init << CHB_CH_LFSR_INIT_SHIFT));
+  env.wr(chb_ch_reg(ch, CHB_CH_G2), cfg.g2_fb | (cfg.g2_init << CHB_CH_LFSR_INIT_SHIFT));
+  env.wr(chb_ch_reg(ch, CHB_CH_GOUT), cfg.g1_out | (cfg.g2_out << CHB_CH_GOUT_G2_SHIFT));
+  env.wr(chb_ch_reg(ch, CHB_CH_MEM), cfg.mem_base);
+  env.wr(chb_ch_reg(ch, CHB_CH_SEC), cfg.sec_base);
+  env.wr(chb_ch_reg(ch, CHB_CH_SPACING), cfg.spacing);
+  model.set_channel_config(ch, cfg);
+}
+
+void Bench::config_ca(int ch, int prn)
+{
+  chb::ChannelConfig cfg;
+  cfg.set_gps_ca(prn);
+  config_channel(ch, cfg);
+}
+
+void Bench::write_code_ram(uint32_t addr, uint32_t data)
+{
+  env.wr(chb_cram_word(addr), data);
+  model.write_code_ram(addr, data);
+}
+
+// COMMANDS
+
+void Bench::write_cmd_reg(uint32_t addr, uint32_t value)
+{
+  auto it = cmd_shadow_.find(addr);
+  if (it != cmd_shadow_.end() && it->second == value) return;
+  env.wr(addr, value);
+  cmd_shadow_[addr] = value;
+}
+
+chb::JudgeContext Bench::context_before()
+{
+  chb::JudgeContext ctx;
+  uint32_t status = env.rd(CHB_STATUS);
+  ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
+  ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
+  ctx.ring_wr_word_min = env.ring_wr_word();
+  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+  uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
+  ctx.epoch_done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+  ctx.epoch_done_min = ctx.epoch_done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  return ctx;
+}
+
+uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
+{
+  chb::JudgeContext ctx = context_before();
+
+  write_cmd_reg(CHB_CMD_IDX_LO, uint32_t(cmd.idx));
+  write_cmd_reg(CHB_CMD_IDX_HI, uint32_t(cmd.idx >> 32) & 0xFFFF);
+  if (cmd.op == chb::kOpStart) {
+    write_cmd_reg(CHB_CMD_CARR_PHASE, cmd.carr_phase);
+    write_cmd_reg(CHB_CMD_CODE_PHASE_FRAC, uint32_t(cmd.code_phase));
+    write_cmd_reg(CHB_CMD_CODE_PHASE_INT, (uint32_t(cmd.code_phase >> 32) & CHB_CMD_CODE_PHASE_INT_MASK) |
+                                              ((cmd.sec_index & CHB_CMD_SEC_IDX_MASK) << CHB_CMD_SEC_IDX_SHIFT));
+    write_cmd_reg(CHB_CMD_CODE, chb_cmd_code(cmd.code_len, cmd.stream, cmd.sec_len));
+  }
+  if (cmd.op == chb::kOpStart || cmd.op == chb::kOpUpdate) {
+    write_cmd_reg(CHB_CMD_CARR_RATE, uint32_t(cmd.carr_rate));
+    write_cmd_reg(CHB_CMD_CODE_RATE, cmd.code_rate);
+    write_cmd_reg(CHB_CMD_INT, (cmd.int_len & CHB_CMD_INT_LEN_MASK) | (cmd.set_int ? CHB_CMD_INT_SET : 0) |
+                                   (cmd.restart ? CHB_CMD_INT_RESTART : 0));
+  }
+  CmdResult result = env.issue(cmd.channel, cmd.op);
+
+  ctx.ring_wr_word_max = env.ring_wr_word();
+  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+  uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
+  bool done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+  ctx.epoch_done_max = done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  if (done_valid && !ctx.epoch_done_valid) {
+    ctx.epoch_done_valid = true;
+    ctx.epoch_done_min = 0;
+  }
+
+  if (model.advanced() > cmd.idx && cmd.op != chb::kOpCancel && result.code == chb::kAccepted)
+    env.check(false, strf("harness: channel %d command at %llu accepted after the model ran to %llu (missing hold)",
+                          cmd.channel, (unsigned long long)cmd.idx, (unsigned long long)model.advanced()));
+  std::string why;
+  bool ok = model.commit(cmd, ctx, result.code, result.discarded, &why);
+  env.check(ok, strf("channel %d op %u at %llu: design outcome %u (%s) discarded %u; model: %s", cmd.channel,
+                     cmd.op, (unsigned long long)cmd.idx, result.code, chb::outcome_name(result.code),
+                     result.discarded, why.c_str()));
+  if (result.code == chb::kAccepted) {
+    int ch = cmd.channel;
+    if (cmd.op == chb::kOpStart) {
+      track_[ch].start(cmd);
+      active_[ch] = true;
+      have_k_[ch] = false;
+    } else if (cmd.op == chb::kOpUpdate) {
+      track_[ch].update(cmd);
+    } else if (cmd.op == chb::kOpStop) {
+      track_[ch].stop(cmd.idx);
+    } else if (cmd.op == chb::kOpCancel) {
+      if (model.channel(ch).state == 0) active_[ch] = false;
+    }
+  }
+  if (discarded) *discarded = result.discarded;
+  return result.code;
+}
+
+Command Bench::start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream) const
+{
+  Command cmd;
+  cmd.op = chb::kOpStart;
+  cmd.channel = ch;
+  cmd.idx = sample;
+  cmd.carr_phase = gen.carr_phase_word(sat, double(sample));
+  cmd.carr_rate = gen.carr_rate_word(sat, double(sample));
+  cmd.code_phase = gen.code_phase_word(sat, double(sample), 1023);
+  cmd.code_rate = gen.code_rate_word(sat, double(sample));
+  cmd.code_len = 1023;
+  cmd.stream = stream;
+  cmd.sec_len = 1;
+  cmd.int_len = int_len;
+  return cmd;
+}
+
+Command Bench::update_for(int ch, size_t sat, uint64_t sample) const
+{
+  Command cmd;
+  cmd.op = chb::kOpUpdate;
+  cmd.channel = ch;
+  cmd.idx = sample;
+  cmd.carr_rate = gen.carr_rate_word(sat, double(sample));
+  cmd.code_rate = gen.code_rate_word(sat, double(sample));
+  return cmd;
+}
+
+Command Bench::stop_at(int ch, uint64_t sample)
+{
+  Command cmd;
+  cmd.op = chb::kOpStop;
+  cmd.channel = ch;
+  cmd.idx = sample;
+  return cmd;
+}
+
+void Bench::release(uint64_t sample)
+{
+  auto it = holds_.find(sample);
+  if (it != holds_.end()) holds_.erase(it);
+}
+
+uint64_t Bench::safe_start(uint64_t lead)
+{
+  return now() + lead;
+}
+
+// RUNNING
+
+void Bench::run_to(uint64_t sample)
+{
+  uint64_t next = env.sim().core_cycle() + 4000;
+  while (!env.samples().running() || now() < sample) {
+    env.sim().step();
+    if (env.sim().core_cycle() >= next) {
+      sync();
+      next = env.sim().core_cycle() + 4000;
+    }
+  }
+  sync();
+}
+
+void Bench::run_cycles(uint64_t cycles)
+{
+  uint64_t end = env.sim().core_cycle() + cycles;
+  uint64_t next = env.sim().core_cycle() + 4000;
+  while (env.sim().core_cycle() < end) {
+    env.sim().step();
+    if (env.sim().core_cycle() >= next) {
+      sync();
+      next = env.sim().core_cycle() + 4000;
+    }
+  }
+  sync();
+}
+
+void Bench::sync()
+{
+  if (!paused_) {
+    env.trk().poll();
+    env.meas().poll();
+  }
+  env.collect_ring_errors();
+  if (!expect.allow_gaps)
+    env.check(env.trk().gaps() == 0 && env.meas().gaps() == 0, "sequence gap in a memory ring (record dropped)");
+  match();
+  env.sim().kick();
+}
+
+void Bench::match()
+{
+  uint64_t horizon = model.inputs();
+  if (!holds_.empty()) horizon = std::min(horizon, *holds_.begin());
+  if (horizon > model.advanced()) model.advance_to(horizon - 1);
+  for (auto& dump : model.take_dumps()) model_q_[dump.channel].push_back(dump);
+
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    auto& design = design_q_[ch];
+    auto& expected = model_q_[ch];
+    while (!design.empty() && !expected.empty()) {
+      // Dropped or lost records leave holes in the channel's dump sequence
+      uint32_t seq = uint32_t(design.front().data[1] >> 48);
+      uint64_t sample = design.front().data[1] & chb::kIndexMask;
+      if ((expect.allow_gaps || expect.allow_markers) && (expected.front().seq & 0xFFFF) != seq &&
+          expected.front().epoch_sample < sample) {
+        expected.pop_front();
+        skipped_++;
+        continue;
+      }
+      compare_dump(ch, design.front(), expected.front());
+      design.pop_front();
+      expected.pop_front();
+    }
+    while (!design.empty()) {
+      uint64_t sample = design.front().data[1] & chb::kIndexMask;
+      if (sample >= model.advanced()) break;
+      env.check(false, strf("channel %d: dump closed at %llu that the model does not produce", ch,
+                            (unsigned long long)sample));
+      design.pop_front();
+    }
+  }
+
+  while (!epoch_q_.empty()) {
+    uint64_t sample = epoch_q_.front().data[1] & chb::kIndexMask;
+    if (sample >= model.advanced()) break;
+    compare_epoch(epoch_q_.front());
+    epoch_q_.pop_front();
+  }
+}
+
+// RECORDS
+
+void Bench::on_trk(const Record& record)
+{
+  if (record.type == CHB_REC_DUMP) {
+    int ch = int((record.data[0] >> 48) & 0x3F);
+    design_q_[ch].push_back(record);
+    design_log_[ch].push_back(record);
+    dumps_seen_[ch]++;
+    check_invariants(ch, record);
+  } else if (record.type == CHB_REC_LOST) {
+    env.check(expect.allow_markers, strf("tracking ring: lost-record marker at 0x%x", record.offset));
+    markers_.push_back(record);
+  } else if (record.type == CHB_REC_LOOP && expect.allow_loop) {
+  } else {
+    env.check(false, strf("tracking ring: unexpected record type 0x%02x", record.type));
+  }
+}
+
+void Bench::on_meas(const Record& record)
+{
+  if (record.type == CHB_REC_EPOCH) {
+    epoch_q_.push_back(record);
+  } else if (record.type == CHB_REC_TMARK) {
+    tmarks_.push_back(record);
+  } else if (record.type == CHB_REC_LOST) {
+    env.check(expect.allow_markers, strf("measurement ring: lost-record marker at 0x%x", record.offset));
+    markers_.push_back(record);
+  } else {
+    env.check(false, strf("measurement ring: unexpected record type 0x%02x", record.type));
+  }
+}
+
+void Bench::compare_dump(int ch, const Record& record, const chb::Dump& dump)
+{
+  if (!expect.dumps) return;
+  std::vector<uint64_t> want = chb::dump_record(dump, record.seq);
+  int bad = 0;
+  for (size_t k = 0; k < want.size() && k < record.data.size(); k++) {
+    if (want[k] == record.data[k]) continue;
+    if (bad++ < 4)
+      env.check(false, strf("channel %d dump closed at %llu, word %zu: expected 0x%016llx, seen 0x%016llx", ch,
+                            (unsigned long long)dump.epoch_sample, k, (unsigned long long)want[k],
+                            (unsigned long long)record.data[k]));
+  }
+  dumps_checked_++;
+}
+
+void Bench::check_invariants(int ch, const Record& record)
+{
+  const PhaseTrack& track = track_[ch];
+  uint64_t x = record.data[1] & chb::kIndexMask;
+  uint32_t k = uint32_t(record.data[2]);
+  uint32_t j = uint32_t(record.data[2] >> 32) & 0x3FF;
+  uint32_t int_len = uint32_t(record.data[2] >> 42) & 0x1F;
+  bool first = (record.data[0] >> 58) & 1;
+  bool restarted = (record.data[0] >> 59) & 1;
+
+  // Dumps close on code epochs only, and count int_len periods each
+  env.check(track.epoch_at(x), strf("channel %d: dump closed at %llu, which is no code epoch", ch,
+                                    (unsigned long long)x));
+  env.check(track.periods(x) == k, strf("channel %d: dump at %llu has K %u, phase arithmetic gives %u", ch,
+                                        (unsigned long long)x, k, track.periods(x)));
+  env.check(track.sec_index(x) == j, strf("channel %d: dump at %llu has j %u, phase arithmetic gives %u", ch,
+                                          (unsigned long long)x, j, track.sec_index(x)));
+  if (first && !restarted)
+    env.check(k == int_len, strf("channel %d: first dump at %llu has K %u for int_len %u", ch,
+                                 (unsigned long long)x, k, int_len));
+  else if (have_k_[ch] && !restarted)
+    env.check(k - last_k_[ch] == int_len, strf("channel %d: dump at %llu spans %u periods, int_len %u", ch,
+                                               (unsigned long long)x, k - last_k_[ch], int_len));
+  last_k_[ch] = k;
+  have_k_[ch] = true;
+}
+
+void Bench::compare_epoch(const Record& record)
+{
+  uint64_t sample = record.data[1] & chb::kIndexMask;
+  const chb::Epoch* found = nullptr;
+  for (const auto& entry : model.epochs())
+    if (entry.second.sample == sample) found = &entry.second;
+  if (!found) {
+    env.check(false, strf("epoch record at sample %llu that the model does not produce", (unsigned long long)sample));
+    return;
+  }
+  epochs_checked_++;
+
+  // Independent phase check of every valid entry
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    uint64_t w0 = record.data[2 + 3 * ch], w1 = record.data[3 + 3 * ch], w2 = record.data[4 + 3 * ch];
+    bool valid = (w0 >> 46) & 1;
+    const PhaseTrack& track = track_[ch];
+    if (!valid || !track.active_at(sample)) continue;
+    uint64_t carrier = (w1 & 0xFFFFFFFF00000000ull) | (w2 & 0xFFFFFFFFull);
+    env.check((w0 & ((1ull << 46) - 1)) == track.code_phase(sample) && uint32_t(w1) == track.periods(sample) &&
+                  carrier == track.carrier(sample),
+              strf("epoch %llu channel %d: phases differ from start plus rates times elapsed samples",
+                   (unsigned long long)sample, ch));
+  }
+
+  if (!expect.epochs) return;
+  std::vector<uint64_t> want = chb::epoch_record(*found, record.seq);
+  int bad = 0;
+  for (size_t k = 0; k < want.size() && k < record.data.size(); k++) {
+    if (want[k] == record.data[k]) continue;
+    if (bad++ < 4)
+      env.check(false, strf("epoch %llu word %zu: expected 0x%016llx, seen 0x%016llx", (unsigned long long)sample, k,
+                            (unsigned long long)want[k], (unsigned long long)record.data[k]));
+  }
+}
+
+// EPOCHS, FRONT END, BREAKS
+
+void Bench::set_epochs(const chb::EpochConfig& cfg, bool enable)
+{
+  env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
+  env.wr(CHB_EPOCH_FIRST_LO, uint32_t(cfg.first));
+  env.wr(CHB_EPOCH_FIRST_HI, uint32_t(cfg.first >> 32) & 0xFFFF);
+  env.wr(CHB_EPOCH_PER_INT, cfg.per_int);
+  env.wr(CHB_EPOCH_PER_FRAC, cfg.num | (cfg.den << CHB_EPOCH_PER_DEN_SHIFT));
+  if (enable) env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) | CHB_TIME_CTRL_EPOCH_EN);
+  env.check(model.advanced() <= cfg.first, "harness: epochs enabled after the model passed the first epoch");
+  model.set_epochs(cfg, enable);
+  epochs_on_ = enable;
+  epoch_cfg_ = cfg;
+}
+
+void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings)
+{
+  env.wr(CHB_FE_GAIN0, settings[0].gain);
+  env.wr(CHB_FE_GAIN1, settings[1].gain);
+  env.wr(CHB_FE_DC_SHIFT, settings[0].dc_shift | (settings[1].dc_shift << 4));
+  env.wr(CHB_FE_HIST_CFG, settings[0].hist_log2);
+  uint64_t before = now();
+  hold(before);
+  env.wr(CHB_FE_APPLY, CHB_FE_APPLY_GO);
+  uint64_t after = now();
+  env.sim().wait_until([&] { return !(env.rd(CHB_FE_STATUS) & CHB_FE_STATUS_APPLY_PENDING); }, 50000,
+                       "FE_STATUS.apply_pending to clear");
+  uint64_t applied = env.rd48(CHB_FE_APPLIED_IDX_LO, CHB_FE_APPLIED_IDX_HI);
+  // Next multiple of 16 at least 64 samples after the write; the crossing
+  // into the sample domain may add a few samples.
+  env.check(applied % 16 == 0 && applied >= before + 64 && applied <= after + 64 + 16 + 16,
+            strf("FE_APPLIED_IDX %llu for a write accepted between samples %llu and %llu",
+                 (unsigned long long)applied, (unsigned long long)before, (unsigned long long)after));
+  env.check(model.advanced() <= applied, "harness: model passed the apply sample");
+  std::array<chb::FeSettings, chb::kMaxStreams> per_stream = {settings[0], settings[1]};
+  per_stream[1].hist_log2 = settings[0].hist_log2;
+  model.fe_apply(per_stream.data(), applied);
+  release(before);
+}
+
+void Bench::note_break()
+{
+  // Records closed before the break have been drained by the caller
+  holds_.clear();
+  sync();
+  uint64_t inputs = model.inputs();
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    env.check(design_q_[ch].empty(), strf("channel %d: %zu dumps before the break that the model does not produce", ch,
+                                          design_q_[ch].size()));
+    // Samples still in flight at the break are never processed, so a dump
+    // the model closes near the end of the inputs may be missing.
+    for (const chb::Dump& dump : model_q_[ch]) {
+      if (expect.allow_gaps || dump.epoch_sample + 512 >= inputs) {
+        skipped_++;
+        continue;
+      }
+      env.check(false, strf("channel %d: dump closed at %llu before the break is missing", ch,
+                            (unsigned long long)dump.epoch_sample));
+    }
+    design_q_[ch].clear();
+    model_q_[ch].clear();
+    active_[ch] = false;
+    have_k_[ch] = false;
+  }
+  epoch_q_.clear();
+  model.stream_break();
+}
+
+void Bench::forget_channel(int ch, uint64_t last)
+{
+  model.force_stop(ch, last);
+  track_[ch].stop(last + 1);
+  active_[ch] = false;
+}
+
+void Bench::finish(uint64_t lead)
+{
+  // Stop every channel the model holds as armed or active
+  uint64_t stop = now() + lead;
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    if (model.channel(ch).state == 0) continue;
+    hold(stop);
+    uint32_t outcome = command(stop_at(ch, stop));
+    env.check(outcome == chb::kAccepted, strf("channel %d: closing stop refused (%u)", ch, outcome));
+  }
+  run_to(stop + 64);
+  env.sim().wait_until(
+      [&] {
+        for (int ch = 0; ch < chb::kChannels; ch++)
+          if (active_[ch] && (env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_STATE_MASK) != 0) return false;
+        return true;
+      },
+      2000000, "every channel idle");
+  run_cycles(20000);
+  holds_.clear();
+  sync();
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    env.check(design_q_[ch].empty(), strf("channel %d: %zu dumps the model does not produce", ch, design_q_[ch].size()));
+    if (!model_q_[ch].empty() && (expect.allow_gaps || expect.allow_markers)) {
+      skipped_ += model_q_[ch].size();
+      model_q_[ch].clear();
+    }
+    if (!model_q_[ch].empty())
+      env.check(false, strf("channel %d: %zu dumps missing, first closed at %llu", ch, model_q_[ch].size(),
+                            (unsigned long long)model_q_[ch].front().epoch_sample));
+  }
+  env.check(epoch_q_.empty(), "epoch records left unmatched");
+}
+
+}  // namespace tb

@@ -1,0 +1,151 @@
+#pragma once
+
+#include <array>
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <vector>
+
+#include "chb_model.h"
+#include "siggen.h"
+#include "tb_env.h"
+
+namespace tb {
+
+// Exact phase arithmetic from the accepted commands alone, kept apart from
+// the model: p and c at any sample are the start values plus the sum of the
+// rates in force over the elapsed samples.
+class PhaseTrack {
+ public:
+  void start(const chb::Command& cmd);
+  void update(const chb::Command& cmd);
+  void stop(uint64_t sample) { stop_ = sample; }
+  bool active_at(uint64_t n) const { return started_ && n >= start_ && n < stop_; }
+  // Unwrapped code phase (2^-32 chip) and carrier phase used for sample n
+  unsigned __int128 code_unwrapped(uint64_t n) const;
+  uint64_t carrier(uint64_t n) const;
+  uint64_t code_phase(uint64_t n) const;
+  uint32_t periods(uint64_t n) const;  // K[n]
+  bool epoch_at(uint64_t n) const { return n > start_ && periods(n) != periods(n - 1); }
+  uint32_t code_len() const { return code_len_; }
+  uint64_t start_sample() const { return start_; }
+  uint32_t sec_index(uint64_t n) const { return uint32_t((sec0_ + periods(n)) % sec_len_); }
+
+ private:
+  struct Segment {
+    uint64_t from;
+    int32_t carr_rate;
+    uint32_t code_rate;
+  };
+  bool started_ = false;
+  uint64_t start_ = 0, stop_ = ~0ull;
+  uint64_t carr0_ = 0;
+  uint64_t code0_ = 0;
+  uint32_t code_len_ = 1023, sec0_ = 0, sec_len_ = 1;
+  std::vector<Segment> segments_;
+};
+
+struct Expectations {
+  bool dumps = true;          // every dump checked against the model
+  bool epochs = true;         // every epoch record checked against the model
+  bool allow_markers = false; // lost-record markers may appear
+  bool allow_gaps = false;    // drops may appear
+  bool allow_loop = false;    // loop records may appear
+};
+
+// The model, the generator and the design side by side.
+class Bench {
+ public:
+  Bench(Env& env, const chb::gen::GenConfig& gen);
+  ~Bench();
+
+  Env& env;
+  chb::Model model;
+  chb::gen::SigGen gen;
+  Expectations expect;
+
+  // Bring-up: reset, rings, front end running, time valid
+  void bring_up(unsigned trk_log2 = 16, unsigned meas_log2 = 16);
+  void set_real_if(bool real_if, uint32_t if_step) { real_if_ = real_if; if_step_ = if_step; }
+
+  // Channels
+  void config_channel(int ch, const chb::ChannelConfig& cfg);
+  void config_ca(int ch, int prn);
+  void write_code_ram(uint32_t addr, uint32_t data);
+
+  // Commands, judged by the model against the design's outcome
+  uint32_t command(const chb::Command& cmd, uint32_t* discarded = nullptr);
+  chb::Command start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream = 0) const;
+  chb::Command update_for(int ch, size_t sat, uint64_t sample) const;
+  static chb::Command stop_at(int ch, uint64_t sample);
+
+  // The model runs no further than the lowest held sample minus one
+  void hold(uint64_t sample) { holds_.insert(sample); }
+  void release(uint64_t sample);
+  void release_all() { holds_.clear(); }
+
+  // Time
+  uint64_t now() { return env.samples().taken(); }
+  uint64_t safe_start(uint64_t lead = 4000);
+  void run_to(uint64_t sample);
+  void run_cycles(uint64_t cycles);
+  void sync();  // poll the rings, advance the model, match records
+  void pause_reading(bool paused) { paused_ = paused; }
+
+  // Epochs and front-end settings
+  void set_epochs(const chb::EpochConfig& cfg, bool enable);
+  void fe_apply(const std::array<chb::FeSettings, 2>& settings);
+
+  // Stream break caused by the test
+  void note_break();
+
+  // Stop every channel, drain, and check that nothing is left unmatched
+  void finish(uint64_t lead = 3000);
+
+  // Counters
+  uint64_t dumps_checked() const { return dumps_checked_; }
+  uint64_t epochs_checked() const { return epochs_checked_; }
+  uint64_t dumps_skipped() const { return skipped_; }  // model dumps lost in the rings
+  uint64_t dumps_seen(int ch) const { return dumps_seen_[ch]; }
+  const PhaseTrack& track(int ch) const { return track_[ch]; }
+  std::vector<Record>& tmarks() { return tmarks_; }
+  std::vector<Record>& markers() { return markers_; }
+  std::vector<Record>& design_dumps(int ch) { return design_log_[ch]; }
+  bool channel_active(int ch) const { return active_[ch]; }
+  void forget_channel(int ch, uint64_t last);  // design stopped it (overrun)
+
+ private:
+  class Feed;
+  void on_trk(const Record& record);
+  void on_meas(const Record& record);
+  void match();
+  void compare_dump(int ch, const Record& record, const chb::Dump& dump);
+  void check_invariants(int ch, const Record& record);
+  void compare_epoch(const Record& record);
+  void write_cmd_reg(uint32_t addr, uint32_t value);
+  chb::JudgeContext context_before();
+
+  std::unique_ptr<Feed> feed_;
+  bool real_if_ = false;
+  uint32_t if_step_ = 0;
+  std::multiset<uint64_t> holds_;
+  std::map<uint32_t, uint32_t> cmd_shadow_;
+  std::array<std::deque<Record>, chb::kChannels> design_q_;
+  std::array<std::deque<chb::Dump>, chb::kChannels> model_q_;
+  std::array<std::vector<Record>, chb::kChannels> design_log_;
+  std::array<uint64_t, chb::kChannels> dumps_seen_{};
+  std::array<PhaseTrack, chb::kChannels> track_;
+  std::array<bool, chb::kChannels> active_{};
+  std::array<uint32_t, chb::kChannels> last_k_{};
+  std::array<bool, chb::kChannels> have_k_{};
+  std::deque<Record> epoch_q_;
+  std::vector<Record> tmarks_;
+  std::vector<Record> markers_;
+  uint64_t dumps_checked_ = 0, epochs_checked_ = 0, skipped_ = 0;
+  bool epochs_on_ = false;
+  bool paused_ = false;
+  chb::EpochConfig epoch_cfg_;
+};
+
+}  // namespace tb

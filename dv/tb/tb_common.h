@@ -1,0 +1,73 @@
+#pragma once
+
+#include "tb_bench.h"
+
+namespace tb {
+
+inline chb::gen::GenConfig gen_config(Env& env)
+{
+  chb::gen::GenConfig cfg;
+  cfg.fs = 1e12 / double(env.options().clocks.smp_ps);
+  cfg.noise_sigma = 8.0;
+  cfg.seed = env.options().seed ^ 0x5A5A5A5Aull;
+  return cfg;
+}
+
+inline chb::gen::Satellite satellite(Env& env, int prn, double cn0 = 45.0)
+{
+  chb::gen::Satellite sat;
+  sat.prn = prn;
+  sat.code_phase = double(env.rand(1023 * 64)) / 64.0;
+  sat.carr_phase = double(env.rand(1000)) / 1000.0;
+  sat.doppler_hz = double(int64_t(env.rand(10001)) - 5000);
+  sat.doppler_rate = double(int64_t(env.rand(201)) - 100) * 0.1;
+  sat.cn0_dbhz = cn0;
+  return sat;
+}
+
+// Length of a run in samples: the option if given, else the test's default.
+inline uint64_t run_samples(Env& env, double default_ms)
+{
+  double ms = env.options().length_ms > 0 ? env.options().length_ms : default_ms;
+  return uint64_t(ms * 1e-3 * 1e12 / double(env.options().clocks.smp_ps));
+}
+
+// Start one channel at a sample, with the model held there until it is judged.
+inline uint32_t start_channel(Bench& bench, int ch, size_t sat, uint64_t sample, uint32_t int_len,
+                              uint32_t stream = 0)
+{
+  bench.hold(sample);
+  uint32_t outcome = bench.command(bench.start_for(ch, sat, sample, int_len, stream));
+  bench.release(sample);
+  return outcome;
+}
+
+inline uint32_t issue(Bench& bench, const chb::Command& cmd, uint32_t* discarded = nullptr)
+{
+  bench.hold(cmd.idx);
+  uint32_t outcome = bench.command(cmd, discarded);
+  bench.release(cmd.idx);
+  return outcome;
+}
+
+// Rates near the satellite's, so that the correlators still see it.
+inline chb::Command jittered_update(Bench& bench, int ch, size_t sat, uint64_t sample)
+{
+  chb::Command cmd = bench.update_for(ch, sat, sample);
+  cmd.carr_rate += int32_t(bench.env.rand(2001)) - 1000;
+  cmd.code_rate += uint32_t(bench.env.rand(64));
+  return cmd;
+}
+
+inline unsigned ch_state(Env& env, int ch)
+{
+  return env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_STATE_MASK;
+}
+
+inline void expect_outcome(Env& env, uint32_t seen, uint32_t want, const char* what)
+{
+  env.check(seen == want, strf("%s: outcome %u (%s), expected %u (%s)", what, seen, chb::outcome_name(seen), want,
+                               chb::outcome_name(want)));
+}
+
+}  // namespace tb
