@@ -123,4 +123,6 @@ bool ring_word_held(uint64_t w, uint64_t ring_wr_word) {
   return w < ring_wr_word && w + kRingWords >= ring_wr_word;
 }
 
+uint64_t fe_apply_index(uint64_t write_index) { return (write_index + 64 + 15) / 16 * 16; }
+
 }  // namespace chb

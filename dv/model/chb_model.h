@@ -92,6 +92,8 @@ class FrontEnd {
 };
 
 bool ring_word_held(uint64_t w, uint64_t ring_wr_word);
+// Sample index at which an FE_APPLY accepted at live index write_index takes effect
+uint64_t fe_apply_index(uint64_t write_index);
 
 // CHANNEL CONFIGURATION AND CODES
 

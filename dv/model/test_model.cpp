@@ -312,6 +312,59 @@ void test_tracking_memory_boc() {
   }
 }
 
+// A real-IF satellite through the front end, tracked at baseband. The
+// half-band filter delays the output by one sample and the IF table sits
+// half a step (1/32 cycle) ahead.
+void test_tracking_real_if() {
+  const uint64_t seed_track_if = 0x7a11f001;
+  gen::GenConfig gc;
+  gc.seed = seed_track_if;
+  gc.real_if = true;
+  gc.if_hz = gc.fs / 2;
+  gc.noise_sigma = 8.0;
+  gen::Satellite sat;
+  sat.prn = 19;
+  sat.code_phase = 77.7;
+  sat.carr_phase = 0.6;
+  sat.doppler_hz = 3210.0;
+  sat.cn0_dbhz = 56.0;
+  gen::SigGen gen(gc);
+  gen.add(sat);
+
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(true, 0x40000000u);
+  FeSettings fs;
+  fs.gain = 4095;
+  fs.dc_shift = 0;
+  m.fe_apply(&fs, 0);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(19);
+  m.set_channel_config(1, cfg);
+  const uint64_t samples = 3 * 65470;
+  for (const gen::Edge& e : gen.generate(samples)) m.fe_input(&e.i, &e.q);
+
+  uint64_t start = 500;
+  double truth = static_cast<double>(start) - 1.0;
+  Command c = start_command(1, start, 1023);
+  c.carr_phase = gen.carr_phase_word(0, truth) - (1u << 27);
+  c.carr_rate = gen.carr_rate_word(0, truth);
+  c.code_rate = gen.code_rate_word(0, truth);
+  c.code_phase = gen.code_phase_word(0, truth, 1023);
+  m.accept(c);
+  m.advance_to(samples - 1);
+  std::vector<Dump> d = m.take_dumps();
+  if (d.size() < 2) {
+    check(false, "track_real_if", "no full integration");
+    return;
+  }
+  double amplitude_q = gen.amplitude(0) * 127.0 / 2.0 * 4095.0 / 1048576.0;
+  double expect = (d[1].epoch_sample - d[0].epoch_sample) * amplitude_q * 2.1737;
+  double p = d[1].acc[4], q = d[1].acc[5], e = d[1].acc[2], l = d[1].acc[6];
+  check(std::fabs(p / expect - 1.0) < 0.12 && std::fabs(q) < 0.15 * p, "track_real_if_prompt",
+        fmt("P %g Q %g expected %g", p, q, expect));
+  check(std::fabs(e - l) < 0.08 * p, "track_real_if_early_late", fmt("E %g L %g", e, l));
+}
+
 // EXACT PHASES
 
 void test_phase_sums() {
@@ -426,6 +479,76 @@ void test_int_len_and_restart() {
             d[1].epoch_sample == 6144 && d[1].restarted && d[1].int_len == 2 && !d[1].first &&
             d[2].epoch_sample == 8192 && !d[2].restarted;
   check(ok, "int_len_restart", d.size() >= 2 ? fmt("%g %g", d[0].epoch_sample, d[1].epoch_sample) : "");
+}
+
+void test_latch_validity() {
+  Model m(BuildConfig{2, false, false});
+  m.fe_start(false, 0);
+  int8_t in[2] = {5, -5};
+  for (int n = 0; n < 30000; ++n) m.fe_input(in, in);
+  EpochConfig ec;
+  ec.first = 10000;
+  ec.per_int = 10000;
+  ec.num = 0;
+  ec.den = 1;
+  m.set_epochs(ec, true);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(2);
+  for (int ch = 0; ch < 4; ++ch) m.set_channel_config(ch, cfg);
+  Command a = start_command(0, 10000);  // starts at E
+  Command b = start_command(1, 100);    // stopped at E
+  Command c = start_command(2, 100);    // stopped just after E
+  Command d = start_command(3, 10001);  // starts after E
+  c.stream = 1;
+  for (const Command& x : {a, b, c, d}) m.accept(x);
+  Command stop;
+  stop.op = kOpStop;
+  stop.channel = 1;
+  stop.idx = 10000;
+  m.accept(stop);
+  stop.channel = 2;
+  stop.idx = 10001;
+  m.accept(stop);
+
+  // update on an epoch sample: the dump carries the new rates
+  Command up;
+  up.op = kOpUpdate;
+  up.channel = 0;
+  up.idx = 10000 + 65472;  // past the run; not applied
+  m.accept(up);
+  m.advance_to(29999);
+  Epoch e;
+  bool ok = m.epoch(0, e) && e.entry[0].valid && !e.entry[1].valid && e.entry[2].valid && !e.entry[3].valid &&
+            e.entry[2].stream == 1 && e.valid_count() == 2;
+  check(ok, "latch_validity");
+  check(e.entry[0].code_phase == 0 && e.entry[0].code_periods == 0 && e.entry[0].carr_phase == 0,
+        "latch_at_start_sample");
+  check(m.epoch(1, e) && e.valid_count() == 2 && e.sample == 20000, "latch_second_epoch");
+  check(fe_apply_index(0) == 64 && fe_apply_index(1) == 80 && fe_apply_index(16) == 80, "fe_apply_index");
+}
+
+void test_update_on_epoch() {
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t in = 9;
+  for (int n = 0; n < 5000; ++n) m.fe_input(&in, &in);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(4);
+  m.set_channel_config(0, cfg);
+  Command c = start_command(0, 15, 64);
+  c.code_rate = 1u << 28;  // epochs at 15 + 1,024 k
+  m.accept(c);
+  Command up;
+  up.op = kOpUpdate;
+  up.channel = 0;
+  up.idx = 15 + 1024;  // lane 15 of its block, on the epoch
+  up.carr_rate = -77;
+  up.code_rate = (1u << 28) + 5;
+  m.accept(up);
+  m.advance_to(4999);
+  std::vector<Dump> d = m.take_dumps();
+  check(d.size() >= 2 && d[0].epoch_sample == 1039 && d[0].carr_rate == -77 && d[0].code_rate == (1u << 28) + 5,
+        "update_on_epoch_lane_15");
 }
 
 // COMMAND JUDGE
@@ -659,8 +782,11 @@ int main() {
   test_real_if();
   test_tracking_ca();
   test_tracking_memory_boc();
+  test_tracking_real_if();
   test_phase_sums();
   test_int_len_and_restart();
+  test_latch_validity();
+  test_update_on_epoch();
   test_judge();
   test_records();
   test_time();
