@@ -43,6 +43,12 @@ void ChannelModel::reset_run() {
   st_ = ChannelState();
 }
 
+bool ChannelModel::session_done(size_t index) const {
+  if (index < proc_) return true;
+  if (index > proc_ || index >= sessions.size()) return false;
+  return started_ && sessions[index].stop != kNever && next_ >= sessions[index].stop;
+}
+
 bool ChannelModel::processing(const Session* s) const {
   return started_ && proc_ < sessions.size() && &sessions[proc_] == s;
 }
@@ -362,7 +368,8 @@ ChannelView Model::channel(int ch) const {
   v.generation = m.generation;
   if (s) {
     v.stream = s->start.stream;
-    if (s->forced || m.next_sample() >= s->stop)
+    size_t index = static_cast<size_t>(s - m.sessions.data());
+    if (s->forced || m.session_done(index))
       v.state = 0;
     else
       v.state = m.processing(s) && m.next_sample() > s->start.idx ? 2 : 1;

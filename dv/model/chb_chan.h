@@ -55,6 +55,7 @@ class ChannelModel {
   void advance(uint64_t last);
   void retract(uint64_t after);
   bool processing(const Session* s) const;
+  bool session_done(size_t index) const;
   uint64_t next_sample() const { return next_; }
   const ChannelState& state() const { return st_; }
 

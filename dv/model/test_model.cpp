@@ -551,6 +551,40 @@ void test_update_on_epoch() {
         "update_on_epoch_lane_15");
 }
 
+void test_channel_view() {
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t in = 1;
+  for (int n = 0; n < 2000; ++n) m.fe_input(&in, &in);
+  ChannelConfig cfg;
+  cfg.set_gps_ca(5);
+  m.set_channel_config(4, cfg);
+  m.accept(start_command(4, 100));
+  bool ok = m.channel(4).state == 1 && m.channel(4).generation == 1;
+  m.advance_to(200);
+  ok = ok && m.channel(4).state == 2 && m.channel(4).next_sample == 201;
+  Command stop;
+  stop.op = kOpStop;
+  stop.channel = 4;
+  stop.idx = 500;
+  m.accept(stop);
+  m.advance_to(498);
+  ok = ok && m.channel(4).state == 2;
+  m.advance_to(499);
+  ok = ok && m.channel(4).state == 0;  // sample 500 is never processed
+  m.advance_to(600);
+  ok = ok && m.channel(4).state == 0;
+  m.accept(start_command(4, 1500));
+  ok = ok && m.channel(4).state == 1 && m.channel(4).generation == 2;
+  Command cancel;
+  cancel.op = kOpCancel;
+  cancel.channel = 4;
+  m.accept(cancel);
+  ok = ok && m.channel(4).state == 0 && m.channel(4).generation == 2;
+  m.advance_to(1999);
+  check(ok && m.take_dumps().empty() && m.errors().empty(), "channel_view_states");
+}
+
 // COMMAND JUDGE
 
 void test_judge() {
@@ -787,6 +821,7 @@ int main() {
   test_int_len_and_restart();
   test_latch_validity();
   test_update_on_epoch();
+  test_channel_view();
   test_judge();
   test_records();
   test_time();
