@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+"""Run each mutant of the table on a copy of the tree against its test.
+
+The mutants are deliberate test bugs. A mutant is killed when its test fails
+in simulation (an assertion, a check or the cycle watchdog). A build error is
+reported as such and is no kill.
+"""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+
+
+def run_one(row, timeout):
+    ident, unit, file, line, kind, old, new, test = row
+    copy = WORK / ident
+    shutil.rmtree(copy, ignore_errors=True)
+    for part in ("rtl", "dv/unit", "Makefile", "tools"):
+        source = ROOT / part
+        target = copy / part
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if source.is_dir():
+            shutil.copytree(source, target)
+        elif source.exists():
+            shutil.copy2(source, target)
+    path = copy / file
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(line) - 1
+    if number >= len(lines) or lines[number].split("//")[0].strip() != old:
+        return ident, "line gone"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + new + "\n"
+    path.write_text("".join(lines))
+    build = subprocess.run(["make", "-C", str(copy), f"build-{test}"], capture_output=True, text=True)
+    if build.returncode != 0:
+        return ident, "build error"
+    try:
+        result = subprocess.run(["make", "-C", str(copy), f"run-{test}"], capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "wall-clock time-out (no kill)"
+    return ident, "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="only these units (those whose tests pass)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    rows = [r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines()[1:]]
+    if args.units is not None:
+        rows = [r for r in rows if r[1] in args.units]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = list(pool.map(lambda r: run_one(r, args.timeout), rows))
+    killed = 0
+    for ident, outcome in outcomes:
+        print(f"{ident} {outcome}")
+        killed += outcome == "killed"
+    print(f"mutants: {killed} passed, {len(outcomes) - killed} failed")
+    return 0 if killed == len(outcomes) else 1
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())

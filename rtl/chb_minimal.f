@@ -1,0 +1,50 @@
+rtl/chb_pkg.sv
+rtl/chb_code_pkg.sv
+rtl/chb_sched_pkg.sv
+rtl/common/chb_async_fifo.sv
+rtl/common/chb_clock_gate.sv
+rtl/common/chb_fifo.sv
+rtl/common/chb_ram_1r1w.sv
+rtl/common/chb_ram_sp.sv
+rtl/common/chb_sync_bit.sv
+rtl/common/chb_sync_data.sv
+rtl/common/chb_sync_pulse.sv
+rtl/chb_buf.sv
+rtl/chb_buf_ring.sv
+rtl/chb_code.sv
+rtl/chb_code_arb.sv
+rtl/chb_code_cfg.sv
+rtl/chb_code_gen.sv
+rtl/chb_code_prime.sv
+rtl/chb_code_taps.sv
+rtl/chb_corr.sv
+rtl/chb_corr_acc.sv
+rtl/chb_corr_nco.sv
+rtl/chb_fe.sv
+rtl/chb_fe_core.sv
+rtl/chb_fe_hist.sv
+rtl/chb_fe_path.sv
+rtl/chb_fe_smp.sv
+rtl/chb_host.sv
+rtl/chb_host_axil.sv
+rtl/chb_host_dumpq.sv
+rtl/chb_host_master.sv
+rtl/chb_host_recmux.sv
+rtl/chb_host_regs.sv
+rtl/chb_host_ring.sv
+rtl/chb_reg_null.sv
+rtl/chb_sched.sv
+rtl/chb_sched_build.sv
+rtl/chb_sched_ctx.sv
+rtl/chb_sched_issue.sv
+rtl/chb_sched_judge.sv
+rtl/chb_sched_prog.sv
+rtl/chb_sched_stat.sv
+rtl/chb_sched_tree.sv
+rtl/chb_time.sv
+rtl/chb_time_base.sv
+rtl/chb_time_epoch.sv
+rtl/chb_time_gray.sv
+rtl/chb_time_mark.sv
+rtl/chb_time_pps.sv
+rtl/chb_top.sv
