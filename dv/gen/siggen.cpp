@@ -156,7 +156,7 @@ double SigGen::real_value(double n, double* q) const {
     if (sample < p.start) continue;
     uint64_t off = sample - p.start;
     if (p.period) off %= p.period;
-    if (off < p.length && (p.period || sample - p.start < p.length)) {
+    if (off < p.length) {
       re += p.amplitude;
       im += p.amplitude;
     }

@@ -91,7 +91,7 @@ class SigGen {
   static int8_t quantize(double v); // round, clip to -128..127
 
  private:
-  double real_value(double t_input, double* q) const;
+  double real_value(double n, double* q) const;
   double chip_value(const Satellite& sat, const std::vector<uint8_t>& code, double chips) const;
 
   GenConfig cfg_;

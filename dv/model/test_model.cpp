@@ -54,8 +54,6 @@ Command start_command(int ch, uint64_t idx, uint32_t length = 1023) {
 // CODES
 
 void test_ca_codes() {
-  const uint64_t seed_gold_ca_1 = 0x1;
-  (void)seed_gold_ca_1;
   ChannelConfig cfg;
   cfg.set_gps_ca(1);
   std::vector<uint8_t> prn1 = gold_code(cfg, 1023);
