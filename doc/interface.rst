@@ -212,11 +212,13 @@ a write while running is ignored):
 DC removal, per component, with ``k = FE_DC_SHIFT`` (0 to 15) and a 32-bit
 signed accumulator ``a`` reset to 0 at start:
 ``d = u - (a >>> 16)``; then, if ``k > 0``, ``a = a + ((d * 2^16) >>> k)``.
-With ``k = 0`` the accumulator stays 0 and ``d = u``.
+With ``k = 0`` the accumulator holds its value (0 from a start, so
+``d = u``). The product ``d * 2^16`` is formed at full width and the
+accumulator wraps at 32 bits.
 
 Gain and requantization, per component, with ``g = FE_GAIN`` (12-bit
-unsigned): ``p = d * g``, ``q = clamp((p + 2^19) >>> 20, -8, 7)``. With
-``g = 512`` a full-scale 8-bit input maps to about ``+-4``.
+unsigned): ``p = d * g``, ``q = clamp((p + 2^19) >>> 20, -8, 7)``. In complex mode
+``g = 512`` divides the 8-bit input by 16 with rounding.
 
 The ring sample is ``{q_Q[3:0], q_I[3:0]}``: byte ``j`` of a 128-bit ring word
 (bits ``8j+7:8j``) is sample ``16w+j`` with I in the low nibble.
@@ -237,8 +239,10 @@ multiple of 16 and at least 64 samples after the write is accepted.
 effect. ``FE_APPLIED_IDX`` then holds the first sample index processed with
 the new settings and ``IRQ_STATUS.fe_applied`` is set. A write to
 ``FE_APPLY`` while a previous apply is pending is ignored. The DC accumulator
-is not cleared by an apply. Settings are reset to their reset values at every
-start of the front end.
+is not cleared by an apply. A new histogram window size applied mid-window
+lets counting continue, and the window closes at the next multiple of the new
+size. Settings are reset to their reset values at every start of the front
+end.
 
 While running the front end never drops a sample. The sample FIFO into the
 core domain holds 16 words, which is sufficient because the ring writer is
@@ -329,7 +333,8 @@ the half-chip bit ``h_k = T_k[14]``. Its replica bit is
 ``b[floor(T_k / 2^15)] XOR (CH_CFG.boc_en AND h_k)``, so the BOC(1,1)
 subcarrier is +1 in the first half of every chip and -1 in the second.
 
-The noise tap uses the noise bit of the prompt chip ``floor(T_0 / 2^15)``.
+The noise tap uses the noise bit of the prompt chip ``floor(T_0 / 2^15)``,
+without the BOC subcarrier.
 The noise sequence comes from a 15-bit LFSR per channel, loaded at start with
 ``15'h7FFF XOR ch`` for the state of chip ``floor(p[S] / 2^32) - 3``, and
 stepped once per chip in chip order, never reloaded. For state ``r`` the
@@ -389,7 +394,16 @@ The dump record carries the accumulators and the epoch sample that closed it
 
 The first integration after a start begins at the start sample and is marked
 ``first``. A stop discards the open integration and produces no dump, so
-dumps match code epochs one to one. An update with ``restart`` set discards
+dumps match code epochs one to one. A stop at an epoch sample ``E`` also
+produces no dump for the integration that ``E`` would close, because the
+channel is not active at ``E``.
+
+The dump carries the rates in force for its epoch sample, so an update at
+that sample is included. An update with ``set_int`` at an epoch sample
+applies to the integration that starts there, and the closing integration
+keeps its length. If ``set_int`` makes ``int_len`` no larger than the epochs
+already counted, the integration closes at the next code epoch. A restart
+before the first dump gives a dump with both ``first`` and ``restarted``. An update with ``restart`` set discards
 the open integration at its sample, clears the accumulators there and starts
 counting ``N`` code epochs afresh from it; the next dump has the
 ``restarted`` flag.
@@ -464,7 +478,8 @@ A command is judged by the first rule that fails, in this order:
    * - 11
      - ``range``
      - Code rate at most ``2^30``, code phase below ``L * 2^32``, ``L`` from
-       64 to 16,383, ``int_len`` from 1 to 20.
+       64 to 16,383, start secondary index below ``SL``, and ``int_len``
+       from 1 to 20 on a start or an update with ``set_int``.
    * - 6
      - ``owner``
      - Update: the writer is the channel's owner.
@@ -496,7 +511,10 @@ A command is judged by the first rule that fails, in this order:
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch.
 
-Outcome code 0 is ``accepted``. A refusal sets the matching bit of
+Outcome code 0 is ``accepted``. The control slot is free again once the
+run that contains its command's sample has been chosen, so a stop armed
+while a start is still pending is refused as ``slot_full``. ``T`` never
+passes the last sample written to the ring. A refusal sets the matching bit of
 ``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
 
 * Two updates in one block are both applied at their own samples.
@@ -568,7 +586,8 @@ Measurement epochs
 With ``TIME_CTRL.epoch_en`` set, epoch ``k`` falls on sample
 ``E_k = EPOCH_FIRST + k * EPOCH_PER_INT + floor(k * EPOCH_PER_NUM / EPOCH_PER_DEN)``.
 The hardware steps a remainder ``r`` (0 at ``k = 0``): ``r = r + NUM``, and
-if ``r >= DEN`` then ``r = r - DEN`` and the step is ``INT + 1``. Legal
+if ``r >= DEN`` then ``r = r - DEN`` and the step is ``INT + 1``. After a
+stream break the numbering restarts at ``k = 0`` from ``EPOCH_FIRST``. Legal
 settings are ``NUM < DEN``, ``DEN >= 1`` and a period of 1 to 1,000 ms worth
 of samples (``INT`` from 16 to 2^26). The settings are written while
 ``epoch_en`` is 0.
@@ -767,8 +786,8 @@ sample ``X`` (47:0). Word 2: new carrier rate (31:0), new code rate (63:32).
 Word 3: C/N0 estimate in 2^-8 dB-Hz (15:0), bit-sync offset (20:16), bit sync
 valid (21), secondary sync valid (22), discriminator outputs clipped (23).
 
-Lost-record marker (type 0xFF): the header of the lost record with its type
-replaced and its length and sequence number kept.
+Lost-record marker (type 0xFF): the lost record's length and sequence number,
+with bits 55:48 holding the lost record's type and bits 63:56 zero.
 
 
 Quiesce and idle
