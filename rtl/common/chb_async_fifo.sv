@@ -68,9 +68,12 @@ module chb_async_fifo #(
     end
   end
 
-  always_ff @(posedge i_wr_clk) begin
-    if (wr_push) begin
-      mem_r[wr_binary_r[ADDR_W-1:0]] <= i_wr_data;
+  // One register per entry, so that synthesis keeps the storage in flops at any size.
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge i_wr_clk) begin
+      if (wr_push && wr_binary_r[ADDR_W-1:0] == ADDR_W'(entry)) begin
+        mem_r[entry] <= i_wr_data;
+      end
     end
   end
 

@@ -47,9 +47,12 @@ module chb_fifo #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      mem_r[wr_ptr_r] <= i_data;
+  // One register per entry, so that synthesis keeps the storage in flops at any size.
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge i_clk) begin
+      if (push && wr_ptr_r == PTR_W'(entry)) begin
+        mem_r[entry] <= i_data;
+      end
     end
   end
 

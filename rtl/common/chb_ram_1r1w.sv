@@ -22,7 +22,8 @@ module chb_ram_1r1w #(
 `endif
 
   // MACRO CHOICE
-  // The footprint includes the 2 um placement halo on every side, in um^2.
+  // Kinds in the order of the case below. The area is the LEF footprint with the 2 um placement
+  // halo on every side, in um^2, and the kind with the least total area wins.
   localparam int NUM_KINDS = 3;
   localparam int KIND_DEPTH[NUM_KINDS] = '{32, 64, 128};
   localparam int KIND_WIDTH[NUM_KINDS] = '{46, 64, 64};
@@ -65,10 +66,16 @@ module chb_ram_1r1w #(
     logic [ TILE_ADDR_W-1:0] wr_tile_addr;
     logic [ TILE_ADDR_W-1:0] rd_tile_addr;
     logic [PADDED_WIDTH-1:0] wr_data_padded;
-    logic [PADDED_WIDTH-1:0] rd_data_row    [ROWS];
+    logic [PADDED_WIDTH-1:0] rd_data_row    [1 << ROW_W];
 
-    assign wr_row         = ROW_W'(i_wr_addr >> TILE_ADDR_W);
-    assign rd_row         = ROW_W'(i_rd_addr >> TILE_ADDR_W);
+    if (ROWS > 1) begin : g_rows
+      assign wr_row = i_wr_addr[ADDR_W-1:TILE_ADDR_W];
+      assign rd_row = i_rd_addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
     assign wr_tile_addr   = TILE_ADDR_W'(i_wr_addr);
     assign rd_tile_addr   = TILE_ADDR_W'(i_rd_addr);
     assign wr_data_padded = PADDED_WIDTH'(i_wr_data);
@@ -129,6 +136,10 @@ module chb_ram_1r1w #(
           end
         endcase
       end
+    end
+
+    for (genvar row_index = ROWS; row_index < 1 << ROW_W; row_index++) begin : g_no_row
+      assign rd_data_row[row_index] = '0;
     end
 
     always_ff @(posedge i_clk) begin

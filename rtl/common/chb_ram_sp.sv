@@ -20,7 +20,8 @@ module chb_ram_sp #(
 `endif
 
   // MACRO CHOICE
-  // The footprint includes the 2 um placement halo on every side, in um^2.
+  // Kinds in the order of the case below. The area is the LEF footprint with the 2 um placement
+  // halo on every side, in um^2, and the kind with the least total area wins.
   localparam int NUM_KINDS = 8;
   localparam int KIND_DEPTH[NUM_KINDS] = '{64, 128, 256, 256, 2048, 256, 256, 512};
   localparam int KIND_WIDTH[NUM_KINDS] = '{256, 64, 32, 256, 39, 64, 128, 8};
@@ -61,9 +62,14 @@ module chb_ram_sp #(
     logic [       ROW_W-1:0] read_row_r;
     logic [ TILE_ADDR_W-1:0] tile_addr;
     logic [PADDED_WIDTH-1:0] wdata_padded;
-    logic [PADDED_WIDTH-1:0] rdata_row    [ROWS];
+    logic [PADDED_WIDTH-1:0] rdata_row    [1 << ROW_W];
 
-    assign row          = ROW_W'(i_addr >> TILE_ADDR_W);
+    if (ROWS > 1) begin : g_rows
+      assign row = i_addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
     assign tile_addr    = TILE_ADDR_W'(i_addr);
     assign wdata_padded = PADDED_WIDTH'(i_wdata);
 
@@ -162,6 +168,10 @@ module chb_ram_sp #(
           end
         endcase
       end
+    end
+
+    for (genvar row_index = ROWS; row_index < 1 << ROW_W; row_index++) begin : g_no_row
+      assign rdata_row[row_index] = '0;
     end
 
     // The macros hold rd_out through writes and idle cycles, so only the row select is kept.
