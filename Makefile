@@ -1,0 +1,151 @@
+TOP := chb_top
+BUILDS := default minimal
+PARAMS_default := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
+PARAMS_minimal := -GNUM_STREAMS=1 -GHAS_ITF=0 -GHAS_LOOP=0
+FILES_default := rtl/chb_default.f
+FILES_minimal := rtl/chb_minimal.f
+CLOCK_GATE := chb_clock_gate
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+SEED ?= 1
+TIMESCALE := 1ns/1ps
+VERILATOR_JOBS ?= 2
+
+# SELF-CHECKING TESTS
+# A unit test is dv/unit/<name>.sv (module tb) with its file list dv/unit/<name>.f. It runs
+# under Verilator and again in the simulator, and passes on exit 0 with a line PASS.
+UNIT_TESTS += tb_async_fifo
+UNIT_TESTS += tb_buf
+
+# A top-level test is <build>.<test>, run by the harness of that build (dv/tb/tb.mk).
+TOP_TESTS +=
+
+SIM_TESTS := $(UNIT_TESTS)
+
+RESULTS := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
+  $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
+  $(foreach test,$(TOP_TESTS),build/top/$(test).result)
+
+.PHONY: all ci lint lint-common elab test synth pnr mutants mutants-ci format FORCE
+.PRECIOUS: build/%/tb
+.SECONDEXPANSION:
+
+all: lint elab test
+
+# Lint, elab, test and the mutants run in this order, and every step runs even after a failure.
+ci:
+	@status=0; summary=""; \
+	for step in lint elab test mutants-ci; do \
+	  if $(MAKE) --no-print-directory $$step; then summary="$$summary $$step:ok"; \
+	  else summary="$$summary $$step:FAILED"; status=1; fi; \
+	done; \
+	echo "ci:$$summary"; \
+	exit $$status
+
+# LINT
+check-top-%:
+	@grep -qs 'chb_top\.sv' $(FILES_$*) \
+	  || { echo "$(TOP) is not in $(FILES_$*) yet, so the $* build cannot be checked"; exit 1; }
+
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%: check-top-%
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) rtl/lint/verilator.vlt -f $(FILES_$*)
+
+lint-slang-%: check-top-%
+	$(SLANG) --quiet --top $(TOP) $(PARAMS_$*) -Weverything -Werror -f rtl/lint/slang.f -f $(FILES_$*)
+
+# Every wrapper alone, then the RAM wrappers on the ASAP7 macros at shapes (module.depth.width)
+# that pick each macro.
+COMMON_FILES := $(sort $(wildcard rtl/common/*.sv))
+COMMON_MODULES := $(basename $(notdir $(COMMON_FILES)))
+MACRO_FILES := $(shell cat syn/models/models.f 2>/dev/null)
+MACRO_SHAPES := chb_ram_sp.64.512 chb_ram_sp.128.64 chb_ram_sp.256.32 chb_ram_sp.256.256 \
+  chb_ram_sp.2048.39 chb_ram_sp.256.64 chb_ram_sp.256.128 chb_ram_sp.1024.8 chb_ram_sp.2560.128 \
+  chb_ram_1r1w.32.200 chb_ram_1r1w.64.128 chb_ram_1r1w.128.64 chb_ram_1r1w.600.300
+
+shape_word = $(word $(2),$(subst ., ,$(1)))
+shape_args = -GDEPTH=$(call shape_word,$(1),2) -GWIDTH=$(call shape_word,$(1),3) -DCHB_ASAP7_MACROS
+
+lint-common: $(addprefix lint-common-,$(COMMON_MODULES)) $(addprefix lint-macros-,$(MACRO_SHAPES)) \
+  elab-common
+	@echo "lint-common: every wrapper is clean"
+
+lint-common-%:
+	$(VERILATOR) --lint-only -Wall --top-module $* rtl/lint/verilator.vlt $(COMMON_FILES)
+	$(SLANG) --quiet --top $* -Weverything -Werror -f rtl/lint/slang.f $(COMMON_FILES)
+
+lint-macros-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(call shape_word,$*,1) $(call shape_args,$*) \
+	  rtl/lint/verilator.vlt $(COMMON_FILES) $(MACRO_FILES)
+	$(SLANG) --quiet --top $(call shape_word,$*,1) $(call shape_args,$*) -Weverything -Werror \
+	  -f rtl/lint/slang.f $(COMMON_FILES) $(MACRO_FILES)
+
+# UNIT TESTS
+# The list may hold options (words that start with - or +) beside the files.
+unit_sources = $(filter-out -% +%,$(shell sed -e 's://.*::' $(1) 2>/dev/null))
+
+build-%: build/%/tb ;
+
+build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f)
+	@mkdir -p $(@D)
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
+	  --x-assign unique --x-initial unique --top-module tb -f $< \
+	  --Mdir $(@D)/obj --build-jobs $(VERILATOR_JOBS) -o $(CURDIR)/$@ \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
+
+run-%: build/%/tb FORCE
+	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) > build/$*/run.log 2>&1 \
+	  && grep -qx PASS build/$*/run.log \
+	  || { tail -20 build/$*/run.log; echo "$*: FAIL (build/$*/run.log)"; exit 1; }
+	@echo "$*: PASS"
+
+build/%/verilator.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-$* > $(@D)/verilator.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+build/%/sim.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory sim-$* > $(@D)/sim.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# TOP-LEVEL TESTS
+top_build = $(firstword $(subst ., ,$(1)))
+top_test = $(word 2,$(subst ., ,$(1)))
+
+build/tb/%/harness.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* build > $(@D)/harness.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
+
+build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
+	@mkdir -p $(@D)
+	@harness=build/tb/$(call top_build,$*); \
+	if [ "$$(cat $$harness/harness.status)" = ok ] \
+	  && $$harness/tb_top --test $(call top_test,$*) > build/top/$*.log 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# SUMMARY
+test: $(RESULTS)
+	@passed=0; failed=0; \
+	for result in $(RESULTS); do \
+	  name=$${result#build/}; name=$${name%.result}; \
+	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); echo "PASS $$name"; \
+	  else failed=$$((failed + 1)); echo "FAIL $$name (logs in $$(dirname $$result))"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(shell find rtl -name '*.sv')
+
+# NOT BUILT YET
+pnr mutants mutants-ci:
+	@echo "$@: not built yet"; exit 1
+
+FORCE:
+
+include tools/flow.mk
