@@ -1,0 +1,10 @@
+rtl/chb_pkg.sv
+rtl/common/chb_sync_bit.sv
+rtl/common/chb_sync_data.sv
+rtl/common/chb_async_fifo.sv
+rtl/chb_fe_path.sv
+rtl/chb_fe_hist.sv
+rtl/chb_fe_smp.sv
+rtl/chb_fe_core.sv
+rtl/chb_fe.sv
+dv/unit/tb_fe.sv

@@ -1,0 +1,258 @@
+// Front end: per-stream sample paths in the sample domain and their crossing into the core.
+module chb_fe
+  import chb_pkg::*;
+#(
+    parameter int NUM_STREAMS = 2
+) (
+    input  logic                                   i_core_clk,
+    input  logic                                   i_core_rst_n,
+    input  logic                                   i_smp_clk,
+    input  logic                                   i_smp_rst_n,
+    input  logic     [NUM_STREAMS-1:0][       7:0] i_smp_i,
+    input  logic     [NUM_STREAMS-1:0][       7:0] i_smp_q,
+    output logic                                   o_smp_run,
+    output sidx_t                                  o_smp_cnt,
+    input  reg_req_t                               i_reg,
+    output reg_rsp_t                               o_reg,
+    output logic                                   o_word_vld,
+    output widx_t                                  o_word_idx,
+    output logic     [NUM_STREAMS-1:0][WORD_W-1:0] o_word,
+    output logic                                   o_running,
+    output logic                                   o_ready,
+    output logic                                   o_break,
+    output logic                                   o_irq_applied,
+    output logic                                   o_irq_hist,
+    input  widx_t                                  i_wr_word,
+    input  logic     [           31:0]             i_ring_overruns
+);
+
+  localparam int GAIN_W = 12;
+  localparam int SHIFT_W = 4;
+  localparam int LOG2_W = 5;
+  localparam int HIST_W = 22;  // two components per sample over up to 2^20 samples
+  localparam int BINS = 8;
+  localparam int APPLY_W = NUM_STREAMS * (GAIN_W + SHIFT_W) + LOG2_W;
+  localparam int HIST_DATA_W = NUM_STREAMS * BINS * HIST_W;
+  localparam int FIFO_W = WIDX_W + NUM_STREAMS * WORD_W;
+  localparam int FIFO_ADDR_W = 4;
+
+  // RUN HANDSHAKE
+  logic core_req;
+  logic smp_req;
+  logic smp_ack;
+  logic core_ack;
+  logic smp_alive;
+  logic core_alive;
+
+  chb_sync_bit #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_req (
+      .i_clk  (i_smp_clk),
+      .i_rst_n(i_smp_rst_n),
+      .i_d    (core_req),
+      .o_q    (smp_req)
+  );
+
+  // The acknowledge reads as set while the core leaves reset, so the core
+  // waits for the sample side to show that it has stopped.
+  chb_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_ack (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_d    (smp_ack),
+      .o_q    (core_ack)
+  );
+
+  chb_sync_bit #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_alive (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_d    (smp_alive),
+      .o_q    (core_alive)
+  );
+
+  // SETTINGS TO THE SAMPLE SIDE
+  logic                                apply_vld;
+  logic                                apply_busy;
+  logic [NUM_STREAMS-1:0][ GAIN_W-1:0] apply_gain;
+  logic [NUM_STREAMS-1:0][SHIFT_W-1:0] apply_shift;
+  logic [     LOG2_W-1:0]              apply_log2;
+  logic                                smp_apply_vld;
+  logic [NUM_STREAMS-1:0][ GAIN_W-1:0] smp_apply_gain;
+  logic [NUM_STREAMS-1:0][SHIFT_W-1:0] smp_apply_shift;
+  logic [     LOG2_W-1:0]              smp_apply_log2;
+
+  chb_sync_data #(
+      .WIDTH(APPLY_W)
+  ) u_sync_apply (
+      .i_src_clk  (i_core_clk),
+      .i_src_rst_n(i_core_rst_n),
+      .i_valid    (apply_vld),
+      .i_data     ({apply_gain, apply_shift, apply_log2}),
+      .o_busy     (apply_busy),
+      .i_dst_clk  (i_smp_clk),
+      .i_dst_rst_n(i_smp_rst_n),
+      .o_valid    (smp_apply_vld),
+      .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2})
+  );
+
+  // APPLIED INDEX AND HISTOGRAM TO THE CORE
+  logic                                          smp_applied_vld;
+  sidx_t                                         smp_applied_idx;
+  logic                                          smp_applied_busy;
+  logic                                          core_applied_vld;
+  sidx_t                                         core_applied_idx;
+  logic                                          smp_hist_vld;
+  logic  [NUM_STREAMS-1:0][BINS-1:0][HIST_W-1:0] smp_hist;
+  logic                                          smp_hist_busy;
+  logic                                          core_hist_vld;
+  logic  [NUM_STREAMS-1:0][BINS-1:0][HIST_W-1:0] core_hist;
+
+  chb_sync_data #(
+      .WIDTH(SIDX_W)
+  ) u_sync_applied (
+      .i_src_clk  (i_smp_clk),
+      .i_src_rst_n(i_smp_rst_n),
+      .i_valid    (smp_applied_vld),
+      .i_data     (smp_applied_idx),
+      .o_busy     (smp_applied_busy),
+      .i_dst_clk  (i_core_clk),
+      .i_dst_rst_n(i_core_rst_n),
+      .o_valid    (core_applied_vld),
+      .o_data     (core_applied_idx)
+  );
+
+  chb_sync_data #(
+      .WIDTH(HIST_DATA_W)
+  ) u_sync_hist (
+      .i_src_clk  (i_smp_clk),
+      .i_src_rst_n(i_smp_rst_n),
+      .i_valid    (smp_hist_vld),
+      .i_data     (smp_hist),
+      .o_busy     (smp_hist_busy),
+      .i_dst_clk  (i_core_clk),
+      .i_dst_rst_n(i_core_rst_n),
+      .o_valid    (core_hist_vld),
+      .o_data     (core_hist)
+  );
+
+  // SAMPLE FIFO
+  logic                                fifo_wr_rst_n;
+  logic                                fifo_wr_vld;
+  logic                                fifo_wr_ready;
+  widx_t                               fifo_wr_idx;
+  logic  [NUM_STREAMS-1:0][WORD_W-1:0] fifo_wr_word;
+  logic  [  FIFO_ADDR_W:0]             fifo_wr_level;
+  logic                                fifo_rd_rst_n;
+  logic                                fifo_rd_vld;
+  logic                                fifo_rd_ready;
+  widx_t                               fifo_rd_idx;
+  logic  [NUM_STREAMS-1:0][WORD_W-1:0] fifo_rd_word;
+
+  chb_async_fifo #(
+      .WIDTH (FIFO_W),
+      .ADDR_W(FIFO_ADDR_W)
+  ) u_fifo (
+      .i_wr_clk  (i_smp_clk),
+      .i_wr_rst_n(fifo_wr_rst_n),
+      .i_wr_valid(fifo_wr_vld),
+      .o_wr_ready(fifo_wr_ready),
+      .i_wr_data ({fifo_wr_idx, fifo_wr_word}),
+      .o_wr_level(fifo_wr_level),
+      .i_rd_clk  (i_core_clk),
+      .i_rd_rst_n(fifo_rd_rst_n),
+      .o_rd_valid(fifo_rd_vld),
+      .i_rd_ready(fifo_rd_ready),
+      .o_rd_data ({fifo_rd_idx, fifo_rd_word})
+  );
+
+  // SAMPLE DOMAIN
+  logic        run_mode;
+  logic [31:0] run_step;
+
+  chb_fe_smp #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .GAIN_W     (GAIN_W),
+      .SHIFT_W    (SHIFT_W),
+      .LOG2_W     (LOG2_W),
+      .HIST_W     (HIST_W)
+  ) u_smp (
+      .i_clk         (i_smp_clk),
+      .i_rst_n       (i_smp_rst_n),
+      .i_smp_i       (i_smp_i),
+      .i_smp_q       (i_smp_q),
+      .o_smp_run     (o_smp_run),
+      .o_smp_cnt     (o_smp_cnt),
+      .i_run_req     (smp_req),
+      .o_run_ack     (smp_ack),
+      .o_alive       (smp_alive),
+      .i_mode        (run_mode),
+      .i_if_step     (run_step),
+      .i_apply_vld   (smp_apply_vld),
+      .i_apply_gain  (smp_apply_gain),
+      .i_apply_shift (smp_apply_shift),
+      .i_apply_log2  (smp_apply_log2),
+      .o_applied_vld (smp_applied_vld),
+      .o_applied_idx (smp_applied_idx),
+      .i_applied_busy(smp_applied_busy),
+      .o_hist_vld    (smp_hist_vld),
+      .o_hist        (smp_hist),
+      .i_hist_busy   (smp_hist_busy),
+      .o_fifo_rst_n  (fifo_wr_rst_n),
+      .o_fifo_vld    (fifo_wr_vld),
+      .o_fifo_idx    (fifo_wr_idx),
+      .o_fifo_word   (fifo_wr_word),
+      .i_fifo_ready  (fifo_wr_ready)
+  );
+
+  // CORE DOMAIN
+  chb_fe_core #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .GAIN_W     (GAIN_W),
+      .SHIFT_W    (SHIFT_W),
+      .LOG2_W     (LOG2_W),
+      .HIST_W     (HIST_W)
+  ) u_core (
+      .i_clk          (i_core_clk),
+      .i_rst_n        (i_core_rst_n),
+      .i_reg          (i_reg),
+      .o_reg          (o_reg),
+      .o_run_req      (core_req),
+      .i_run_ack      (core_ack),
+      .i_alive        (core_alive),
+      .o_mode         (run_mode),
+      .o_if_step      (run_step),
+      .o_apply_vld    (apply_vld),
+      .o_apply_gain   (apply_gain),
+      .o_apply_shift  (apply_shift),
+      .o_apply_log2   (apply_log2),
+      .i_apply_busy   (apply_busy),
+      .i_applied_vld  (core_applied_vld),
+      .i_applied_idx  (core_applied_idx),
+      .i_hist_vld     (core_hist_vld),
+      .i_hist         (core_hist),
+      .o_fifo_rst_n   (fifo_rd_rst_n),
+      .i_fifo_vld     (fifo_rd_vld),
+      .i_fifo_idx     (fifo_rd_idx),
+      .i_fifo_word    (fifo_rd_word),
+      .o_fifo_ready   (fifo_rd_ready),
+      .o_word_vld     (o_word_vld),
+      .o_word_idx     (o_word_idx),
+      .o_word         (o_word),
+      .o_running      (o_running),
+      .o_ready        (o_ready),
+      .o_break        (o_break),
+      .o_irq_applied  (o_irq_applied),
+      .o_irq_hist     (o_irq_hist),
+      .i_wr_word      (i_wr_word),
+      .i_ring_overruns(i_ring_overruns)
+  );
+
+  // ASSERTIONS
+  // The core drains the FIFO every cycle, so it never holds more than a few words.
+  fifo_level_low :
+  assert property (@(posedge i_smp_clk) disable iff (!fifo_wr_rst_n) fifo_wr_level <= 5'd4);
+
+endmodule

@@ -1,0 +1,284 @@
+// One stream's sample path: input mixing or half-band decimation, DC removal and requantization.
+module chb_fe_path
+  import chb_pkg::*;
+#(
+    parameter  int GAIN_W  = 12,
+    parameter  int SHIFT_W = 4,
+    localparam int IN_W    = 8,
+    localparam int Q_W     = SMP_W
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,     // clear the state for a new run
+    input  logic                      i_take,      // a sample is taken at this edge
+    input  logic                      i_apply,     // the sample taken carries the new settings
+    input  logic                      i_mode,      // 0 complex, 1 real IF
+    input  logic        [       31:0] i_if_step,
+    input  logic signed [   IN_W-1:0] i_smp_i,
+    input  logic signed [   IN_W-1:0] i_smp_q,
+    input  logic        [ GAIN_W-1:0] i_new_gain,
+    input  logic        [SHIFT_W-1:0] i_new_shift,
+    output logic                      o_valid,
+    output logic                      o_apply,
+    output logic signed [    Q_W-1:0] o_q_i,
+    output logic signed [    Q_W-1:0] o_q_q
+);
+
+  localparam int Z_W = 16;  // mixer product and complex input
+  localparam int U_W = 16;
+  localparam int FIR_W = 21;
+  localparam int DC_W = 32;  // DC accumulator
+  localparam int D_W = U_W + 1;
+  localparam int P_W = D_W + GAIN_W + 1;
+  localparam int STAGES = 7;
+  localparam int QUANT_SHIFT = 20;
+  localparam logic [GAIN_W-1:0] GAIN_RESET = FE_GAIN_RESET;
+  localparam logic [SHIFT_W-1:0] SHIFT_RESET = FE_DC_SHIFT_RESET;
+
+  // IF NCO TABLE
+  // 127 cos and 127 sin at the middle of each of the 16 phase sectors.
+  function automatic logic signed [IN_W-1:0] table_cos(input logic [3:0] sector);
+    case (sector)
+      4'd0, 4'd15: table_cos = 8'sd125;
+      4'd1, 4'd14: table_cos = 8'sd106;
+      4'd2, 4'd13: table_cos = 8'sd71;
+      4'd3, 4'd12: table_cos = 8'sd25;
+      4'd4, 4'd11: table_cos = -8'sd25;
+      4'd5, 4'd10: table_cos = -8'sd71;
+      4'd6, 4'd9: table_cos = -8'sd106;
+      default: table_cos = -8'sd125;
+    endcase
+  endfunction
+
+  function automatic logic signed [IN_W-1:0] table_sin(input logic [3:0] sector);
+    return table_cos(sector - 4'd4);
+  endfunction
+
+  // PIPELINE CONTROL
+  logic [STAGES-1:0] valid_r;
+  logic [STAGES-1:0] apply_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      valid_r <= '0;
+      apply_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_take};
+      apply_r <= {apply_r[STAGES-2:0], i_take && i_apply};
+    end
+  end
+
+  // STAGE 0: INPUT AND NCO
+  logic        [      31:0] phase_even_r;
+  logic        [      31:0] phase_odd_r;
+  logic signed [  IN_W-1:0] in_even_r;
+  logic signed [  IN_W-1:0] in_odd_r;
+  logic        [       3:0] sector_even_r;
+  logic        [       3:0] sector_odd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      phase_even_r <= '0;
+      phase_odd_r  <= i_if_step;
+    end else if (i_take) begin
+      phase_even_r <= phase_even_r + {i_if_step[30:0], 1'b0};
+      phase_odd_r  <= phase_odd_r + {i_if_step[30:0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      in_even_r     <= i_smp_i;
+      in_odd_r      <= i_smp_q;
+      sector_even_r <= phase_even_r[31:28];
+      sector_odd_r  <= phase_odd_r[31:28];
+    end
+  end
+
+  // STAGE 1: MIXER
+  // In complex mode the I and Q products carry 128 times the inputs.
+  logic signed [Z_W-1:0] z_even_i_r;
+  logic signed [Z_W-1:0] z_even_q_r;
+  logic signed [Z_W-1:0] z_odd_i_r;
+  logic signed [Z_W-1:0] z_odd_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0]) begin
+      if (i_mode) begin
+        z_even_i_r <= in_even_r * table_cos(sector_even_r);
+        z_even_q_r <= -(in_even_r * table_sin(sector_even_r));
+        z_odd_i_r  <= in_odd_r * table_cos(sector_odd_r);
+        z_odd_q_r  <= -(in_odd_r * table_sin(sector_odd_r));
+      end else begin
+        z_even_i_r <= Z_W'(in_even_r) <<< 7;
+        z_even_q_r <= Z_W'(in_odd_r) <<< 7;
+        z_odd_i_r  <= '0;
+        z_odd_q_r  <= '0;
+      end
+    end
+  end
+
+  // STAGE 2: HALF-BAND TAPS
+  // The history holds z[2m-1], z[2m-3], z[2m-5] and z[2m-2] while sample m is
+  // in stage 1, and is empty at the start of a run.
+  logic signed [Z_W-1:0] odd1_i_r;
+  logic signed [Z_W-1:0] odd2_i_r;
+  logic signed [Z_W-1:0] odd3_i_r;
+  logic signed [Z_W-1:0] even1_i_r;
+  logic signed [Z_W-1:0] odd1_q_r;
+  logic signed [Z_W-1:0] odd2_q_r;
+  logic signed [Z_W-1:0] odd3_q_r;
+  logic signed [Z_W-1:0] even1_q_r;
+  logic signed [FIR_W-1:0] pair_i_r;
+  logic signed [FIR_W-1:0] pair_q_r;
+  logic signed [FIR_W-1:0] rest_i_r;
+  logic signed [FIR_W-1:0] rest_q_r;
+  logic signed [U_W-1:0] bypass_i_r;
+  logic signed [U_W-1:0] bypass_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      odd1_i_r  <= '0;
+      odd2_i_r  <= '0;
+      odd3_i_r  <= '0;
+      even1_i_r <= '0;
+      odd1_q_r  <= '0;
+      odd2_q_r  <= '0;
+      odd3_q_r  <= '0;
+      even1_q_r <= '0;
+    end else if (valid_r[1]) begin
+      odd1_i_r  <= z_odd_i_r;
+      odd2_i_r  <= odd1_i_r;
+      odd3_i_r  <= odd2_i_r;
+      even1_i_r <= z_even_i_r;
+      odd1_q_r  <= z_odd_q_r;
+      odd2_q_r  <= odd1_q_r;
+      odd3_q_r  <= odd2_q_r;
+      even1_q_r <= z_even_q_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      pair_i_r   <= FIR_W'(odd1_i_r) + FIR_W'(odd2_i_r);
+      pair_q_r   <= FIR_W'(odd1_q_r) + FIR_W'(odd2_q_r);
+      rest_i_r   <= (FIR_W'(even1_i_r) <<< 4) - FIR_W'(z_odd_i_r) - FIR_W'(odd3_i_r);
+      rest_q_r   <= (FIR_W'(even1_q_r) <<< 4) - FIR_W'(z_odd_q_r) - FIR_W'(odd3_q_r);
+      bypass_i_r <= z_even_i_r;
+      bypass_q_r <= z_even_q_r;
+    end
+  end
+
+  // STAGE 3: HALF-BAND SUM
+  logic signed [FIR_W-1:0] sum_i;
+  logic signed [FIR_W-1:0] sum_q;
+  logic signed [  U_W-1:0] u_i_r;
+  logic signed [  U_W-1:0] u_q_r;
+
+  assign sum_i = (pair_i_r <<< 3) + pair_i_r + rest_i_r + FIR_W'(16);
+  assign sum_q = (pair_q_r <<< 3) + pair_q_r + rest_q_r + FIR_W'(16);
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      u_i_r <= i_mode ? U_W'(sum_i >>> 5) : bypass_i_r;
+      u_q_r <= i_mode ? U_W'(sum_q >>> 5) : bypass_q_r;
+    end
+  end
+
+  // STAGE 4: DC REMOVAL
+  logic        [SHIFT_W-1:0] shift_r;
+  logic        [SHIFT_W-1:0] shift;
+  logic signed [  DC_W-1:0] acc_i_r;
+  logic signed [  DC_W-1:0] acc_q_r;
+  logic signed [    D_W-1:0] d_i;
+  logic signed [    D_W-1:0] d_q;
+  logic signed [    D_W-1:0] d_i_r;
+  logic signed [    D_W-1:0] d_q_r;
+  logic signed [   DC_W-1:0] step_i;
+  logic signed [   DC_W-1:0] step_q;
+
+  assign shift  = apply_r[3] ? i_new_shift : shift_r;
+  assign d_i    = D_W'(u_i_r) - D_W'(acc_i_r >>> 16);
+  assign d_q    = D_W'(u_q_r) - D_W'(acc_q_r >>> 16);
+  // (d * 2^16) >>> k is exact for k up to 16, so it is formed as a left shift.
+  assign step_i = DC_W'(d_i) <<< (5'd16 - 5'(shift));
+  assign step_q = DC_W'(d_q) <<< (5'd16 - 5'(shift));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      shift_r <= SHIFT_RESET;
+      acc_i_r <= '0;
+      acc_q_r <= '0;
+    end else if (valid_r[3]) begin
+      shift_r <= shift;
+      if (shift != '0) begin
+        acc_i_r <= acc_i_r + step_i;
+        acc_q_r <= acc_q_r + step_q;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      d_i_r <= d_i;
+      d_q_r <= d_q;
+    end
+  end
+
+  // STAGE 5: GAIN
+  logic        [GAIN_W-1:0] gain_r;
+  logic        [GAIN_W-1:0] gain;
+  logic signed [   P_W-1:0] p_i_r;
+  logic signed [   P_W-1:0] p_q_r;
+
+  assign gain = apply_r[4] ? i_new_gain : gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      gain_r <= GAIN_RESET;
+    end else if (valid_r[4]) begin
+      gain_r <= gain;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      p_i_r <= P_W'(d_i_r) * P_W'(signed'({1'b0, gain}));
+      p_q_r <= P_W'(d_q_r) * P_W'(signed'({1'b0, gain}));
+    end
+  end
+
+  // STAGE 6: REQUANTIZATION
+  function automatic logic signed [Q_W-1:0] requantize(input logic signed [P_W-1:0] product);
+    logic signed [P_W-QUANT_SHIFT-1:0] level;
+    level = (P_W - QUANT_SHIFT)'((product + P_W'(1 << (QUANT_SHIFT - 1))) >>> QUANT_SHIFT);
+    if (level > (P_W - QUANT_SHIFT)'(7)) begin
+      return Q_W'(7);
+    end else if (level < -(P_W - QUANT_SHIFT)'(8)) begin
+      return -Q_W'(8);
+    end else begin
+      return Q_W'(level);
+    end
+  endfunction
+
+  logic signed [Q_W-1:0] q_i_r;
+  logic signed [Q_W-1:0] q_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      q_i_r <= requantize(p_i_r);
+      q_q_r <= requantize(p_q_r);
+    end
+  end
+
+  assign o_valid = valid_r[6];
+  assign o_apply = apply_r[6];
+  assign o_q_i   = q_i_r;
+  assign o_q_q   = q_q_r;
+
+  // ASSERTIONS
+  samples_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      valid_r[0] && !i_take |=> !i_take until_with i_start);
+
+endmodule
