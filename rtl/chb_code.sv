@@ -45,7 +45,7 @@ module chb_code
   end
 
   assign o_reg.vld   = cfg_rsp.vld || host_done;
-  assign o_reg.rdata = cfg_rsp.rdata | host_rdata;
+  assign o_reg.rdata = host_done ? host_rdata : cfg_rsp.rdata;
 
   // CONFIGURATION
   chan_t     pf_cfg_chan;
