@@ -1,0 +1,1294 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import chb_pkg::*;
+
+  localparam longint SEED = 64'h5C4E_D000_0000_0031;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int WORD_STEP = 4;  // one word every 391 / 4 = 97.75 cycles
+  localparam int WORD_PERIOD = 391;
+  localparam int CORR_RETIRE_LAT = 20;
+  localparam int CODE_RETIRE_LAT = 23;
+  localparam int DUMP_LAT = 8;
+  localparam int LATCH_LAT = 10;
+  localparam int OVERRUN_LAT = 5;
+  localparam int PRIME_LAT = 12;
+  localparam int HOST_J1 = 4;  // register response to the judge's read of the channel
+  localparam int PORT_J1 = 3;  // handoff and loop results to the judge's read
+  localparam int MODEL_LAG = 4;
+  localparam int EPOCH_PERIOD = 8000;
+  localparam int HIST = 64;
+  localparam int NUM_BINS_TB = 7;
+  localparam int NUM_REASONS_TB = 11;
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  reg_req_t i_reg = '0;
+  reg_rsp_t o_reg;
+  logic i_fe_running = 1'b1;
+  logic i_break = 1'b0;
+  logic i_time_valid = 1'b1;
+  logic [1:0] i_num_streams = 2'd2;
+  logic i_has_loop = 1'b1;
+  widx_t i_wr_word = '0;
+  logic [NUM_CHAN-1:0] i_owner = '0;
+  chan_evt_t i_cfg_ignored = '0;
+  logic [NUM_CHAN-1:0] o_chan_idle;
+  chan_evt_t o_pf;
+  blk_t o_blk;
+  logic o_prime_vld;
+  prime_t o_prime;
+  logic i_prime_ready = 1'b0;
+  chan_evt_t i_prime_done = '0;
+  chan_evt_t i_corr_retire = '0;
+  chan_evt_t i_code_retire = '0;
+  chan_evt_t i_overrun = '0;
+  dump_evt_t i_dump_evt = '0;
+  logic [6:0] i_dump_free = 7'd32;
+  logic [1:0] i_epoch_vld = '0;
+  sidx_t [1:0] i_epoch_idx = '0;
+  logic [1:0] i_epoch_open = '0;
+  sidx_t i_epoch_done = '0;
+  logic i_epoch_done_vld = 1'b0;
+  sidx_t o_progress_min;
+  logic [1:0][6:0] o_latch_cnt;
+  logic i_hand_vld = 1'b0;
+  arm_t i_hand = '0;
+  logic o_hand_ready;
+  arm_result_t o_hand_result;
+  logic i_loop_vld = 1'b0;
+  arm_t i_loop = '0;
+  logic o_loop_ready;
+  arm_result_t o_loop_result;
+  logic [15:0] o_loop_delay;
+  logic o_irq_refused;
+  logic o_irq_overrun;
+
+  always #1.25 clk = !clk;
+
+  chb_sched dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_reg           (i_reg),
+      .o_reg           (o_reg),
+      .i_fe_running    (i_fe_running),
+      .i_break         (i_break),
+      .i_time_valid    (i_time_valid),
+      .i_num_streams   (i_num_streams),
+      .i_has_loop      (i_has_loop),
+      .i_wr_word       (i_wr_word),
+      .i_owner         (i_owner),
+      .i_cfg_ignored   (i_cfg_ignored),
+      .o_chan_idle     (o_chan_idle),
+      .o_pf            (o_pf),
+      .o_blk           (o_blk),
+      .o_prime_vld     (o_prime_vld),
+      .o_prime         (o_prime),
+      .i_prime_ready   (i_prime_ready),
+      .i_prime_done    (i_prime_done),
+      .i_corr_retire   (i_corr_retire),
+      .i_code_retire   (i_code_retire),
+      .i_overrun       (i_overrun),
+      .i_dump_evt      (i_dump_evt),
+      .i_dump_free     (i_dump_free),
+      .i_epoch_vld     (i_epoch_vld),
+      .i_epoch_idx     (i_epoch_idx),
+      .i_epoch_open    (i_epoch_open),
+      .i_epoch_done    (i_epoch_done),
+      .i_epoch_done_vld(i_epoch_done_vld),
+      .o_progress_min  (o_progress_min),
+      .o_latch_cnt     (o_latch_cnt),
+      .i_hand_vld      (i_hand_vld),
+      .i_hand          (i_hand),
+      .o_hand_ready    (o_hand_ready),
+      .o_hand_result   (o_hand_result),
+      .i_loop_vld      (i_loop_vld),
+      .i_loop          (i_loop),
+      .o_loop_ready    (o_loop_ready),
+      .o_loop_result   (o_loop_result),
+      .o_loop_delay    (o_loop_delay),
+      .o_irq_refused   (o_irq_refused),
+      .o_irq_overrun   (o_irq_overrun)
+  );
+
+  // RANDOM SOURCE
+  longint unsigned rng_state = SEED;
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+  function automatic int pick(input int range);
+    return int'(next_random() % longint'(range));
+  endfunction
+
+  int errors = 0;
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // BENCH CONTROL, set by the sequencer and applied by the bench at the next edge
+  longint cyc = 0;
+  logic ring_burst = 1'b0;
+  logic ring_run = 1'b1;
+  logic [6:0] dump_free_set = 7'd32;
+  logic time_valid_set = 1'b1;
+  logic break_req = 1'b0;
+  int loop_delay = 1024;
+  int loop_wait_min = 100;
+  int loop_wait_span = 500;
+  logic [NUM_CHAN-1:0] dump_period_vld = '0;
+  int dump_period[NUM_CHAN];
+
+  // register access
+  logic reg_busy = 1'b0;
+  logic reg_sent = 1'b0;
+  reg_req_t reg_pend = '0;
+  logic [31:0] reg_rdata;
+  logic host_issue = 1'b0;
+  arm_t host_arm;
+
+  // arm ports
+  arm_t hand_q[$];
+  arm_t loop_q[$];
+  int hand_id_q[$];
+  int loop_id_q[$];
+  cmd_result_e port_res[int];
+  int next_ticket = 1;
+  logic hand_wait = 1'b0;
+  logic loop_wait = 1'b0;
+  typedef struct {
+    longint due;
+    arm_t   arm;
+  } timed_arm_t;
+  timed_arm_t loop_sched_q[$];
+
+  // RESULT LOG
+  int results_seen = 0;
+  arm_result_t last_result;
+  int reason_count[16];
+  int loop_late = 0;
+  int loop_results = 0;
+
+  // REFERENCE MODEL OF THE CHANNELS
+  ch_state_e m_st[NUM_CHAN];
+  bit m_slot_vld[NUM_CHAN];
+  bit m_slot_start[NUM_CHAN];
+  sidx_t m_slot_idx[NUM_CHAN];
+  start_t m_start_pay[NUM_CHAN];
+  sidx_t m_q_idx[NUM_CHAN][$];
+  upd_t m_q_pay[NUM_CHAN][$];
+  gen_t m_gen[NUM_CHAN];
+  bit m_stream[NUM_CHAN];
+  int m_code_len[NUM_CHAN];
+  int m_int_len[NUM_CHAN];
+  longint m_next_word[NUM_CHAN];
+  sidx_t m_start_idx[NUM_CHAN];
+  int m_last_run[NUM_CHAN];
+  int m_dead_run[NUM_CHAN];
+  int m_refused[NUM_CHAN];
+  int m_disc[NUM_CHAN];
+  bit m_overrun_flag[NUM_CHAN];
+  bit m_break_flag[NUM_CHAN];
+  int applied_cmds = 0;
+  int discarded_cmds = 0;
+  int accepted_cmds = 0;
+
+  // runs in prefetch order
+  typedef struct {
+    int     chan;
+    longint pf_cyc;
+    longint word;
+    int     len;
+    bit     done;
+    longint wr_at_pf;
+  } mrun_t;
+  mrun_t runs[$];
+  int run_issue = 0;
+  int run_cur = -1;
+  int run_len_min_seen = 99;
+  int short_runs = 0;
+  bit check_min_run = 1'b0;
+
+  // late decisions that wait for the end of the run they depend on
+  typedef struct {
+    int    run;
+    int    chan;
+    sidx_t idx;
+    bit    late;
+  } defer_t;
+  defer_t defer_q[$];
+  int defer_checked = 0;
+
+  // observed events replayed into the model in cycle order
+  typedef enum int {
+    EV_BLK,
+    EV_OVERRUN,
+    EV_BREAK
+  } ev_kind_e;
+  typedef struct {
+    ev_kind_e    kind;
+    longint      cyc;
+    blk_t        blk;
+    logic [1:0]  ep_vld;
+    sidx_t [1:0] ep_idx;
+    int          chan;
+  } ev_t;
+  ev_t ev_q[$];
+
+  // input histories, by cycle
+  widx_t h_wr[HIST];
+  logic h_fe[HIST];
+  logic h_tv[HIST];
+  sidx_t h_done[HIST];
+  logic h_done_vld[HIST];
+  logic [NUM_CHAN-1:0] h_owner[HIST];
+  logic [1:0] h_ep_vld[HIST];
+  sidx_t [1:0] h_ep_idx[HIST];
+
+  // STAND-IN STATE
+  int wr_acc = 0;
+  widx_t wr_word = 64'd10000;
+  typedef struct {
+    longint due;
+    int     chan;
+  } timed_chan_t;
+  timed_chan_t corr_ret_q[$];
+  timed_chan_t code_ret_q[$];
+  timed_chan_t prime_done_q[$];
+  timed_chan_t overrun_q[$];
+  typedef struct {
+    longint due;
+    int     chan;
+    gen_t   gen;
+    sidx_t  idx;
+  } timed_dump_t;
+  timed_dump_t dump_q[$];
+  typedef struct {
+    longint due;
+    int     slot;
+  } timed_latch_t;
+  timed_latch_t latch_q[$];
+  logic [NUM_CHAN-1:0] overrun_next_run = '0;
+
+  // epoch stand-in
+  sidx_t ep_next = 64'd163000;
+  logic [1:0] ep_open = '0;
+  sidx_t ep_idx[2];
+  int ep_written[2];
+  longint ep_done_cyc[2];
+  sidx_t ep_done_idx = '0;
+  logic ep_done_vld = 1'b0;
+  int epochs_done = 0;
+  typedef struct {
+    sidx_t  idx;
+    longint cyc;
+  } done_t;
+  done_t done_log[$];
+
+  // MODEL HELPERS
+  function automatic longint t_of_run(input int r);
+    return (runs[r].word + runs[r].len) * 16 - 1;
+  endfunction
+
+  function automatic bit loop_owned(input int c, input longint at);
+    return h_owner[at%HIST][c];
+  endfunction
+
+  // rule order of the command table
+  function automatic cmd_result_e model_judge(input int src, input arm_t a, input longint j1,
+                                              output bit defer, output int run_ref);
+    int c;
+    bit owner_loop;
+    bit int_bad;
+    int int_len;
+    int code_len;
+    longint code_rate;
+    longint t_idx;
+    bit t_known;
+    bit late;
+    longint old_limit;
+    c = a.chan;
+    defer = 1'b0;
+    run_ref = -1;
+    owner_loop = loop_owned(c, j1);
+
+    if (!(h_fe[(j1+1)%HIST] && h_tv[(j1+1)%HIST]
+          && (a.op == OP_START ? a.start.stream : m_stream[c]) < i_num_streams))
+      return RES_STREAM;
+
+    if (a.op == OP_START) begin
+      int_len = a.start.int_len;
+      code_len = a.start.code_len;
+      code_rate = a.start.code_rate;
+      int_bad = int_len < 1 || int_len > INT_LEN_MAX;
+      if (code_rate > longint'(CODE_RATE_MAX) || a.start.code_phase[45:32] >= a.start.code_len
+          || code_len < CODE_LEN_MIN || int_bad)
+        return RES_RANGE;
+    end else if (a.op == OP_UPDATE) begin
+      int_len = a.upd.set_int ? int'(a.upd.int_len) : m_int_len[c];
+      code_len = m_code_len[c];
+      code_rate = a.upd.code_rate;
+      int_bad = a.upd.set_int && (a.upd.int_len < 1 || a.upd.int_len > INT_LEN_MAX);
+      if (code_rate > longint'(CODE_RATE_MAX) || int_bad) return RES_RANGE;
+    end else if (a.op != OP_STOP && a.op != OP_CANCEL) begin
+      return RES_RANGE;
+    end
+    if (owner_loop && (a.op == OP_START || a.op == OP_UPDATE)) begin
+      // integration of int_len periods must be longer than the loop delay, in samples
+      if (!(real'(int_len) * real'(code_len) * 4294967296.0 > real'(loop_delay) * real'(code_rate)))
+        return RES_RANGE;
+    end
+
+    if (a.op == OP_UPDATE) begin
+      if (src == 1 || (src == 0 && owner_loop) || (src == 2 && !owner_loop)) return RES_OWNER;
+    end else if (src == 2) begin
+      return RES_OWNER;
+    end
+    if (a.op == OP_UPDATE && src == 2 && a.gen != m_gen[c]) return RES_STALE;
+
+    if (a.op == OP_START && m_st[c] != CH_IDLE) return RES_STATE;
+    if ((a.op == OP_STOP || a.op == OP_UPDATE) && m_st[c] == CH_IDLE) return RES_STATE;
+    if (a.op == OP_CANCEL) begin
+      // the slot command must not be in a chosen run yet
+      if (!m_slot_vld[c]) return RES_STATE;
+      if (m_last_run[c] >= 0) begin
+        int r = m_last_run[c];
+        if (m_slot_start[c]) return RES_STATE;
+        if (runs[r].done) begin
+          if (longint'(m_slot_idx[c]) <= t_of_run(r)) return RES_STATE;
+        end else begin
+          defer = 1'b1;
+          run_ref = r;
+        end
+      end
+      return RES_ACCEPTED;
+    end
+    if ((a.op == OP_START || a.op == OP_STOP) && m_slot_vld[c]) return RES_SLOT_FULL;
+    if (a.op == OP_UPDATE && m_q_idx[c].size() >= 2) return RES_QUEUE_FULL;
+    if (a.op == OP_UPDATE) begin
+      foreach (m_q_idx[c][k]) if (a.idx <= m_q_idx[c][k]) return RES_ORDER;
+      if (m_slot_vld[c] && m_slot_start[c] && a.idx <= m_slot_idx[c]) return RES_ORDER;
+      if (m_slot_vld[c] && !m_slot_start[c] && a.idx >= m_slot_idx[c]) return RES_ORDER;
+    end
+    if (a.op == OP_STOP || a.op == OP_UPDATE) begin
+      if (m_last_run[c] < 0) begin
+        t_idx = longint'(m_start_idx[c]) - 1;
+        t_known = 1'b1;
+      end else begin
+        t_known = runs[m_last_run[c]].done;
+        t_idx = t_known ? t_of_run(m_last_run[c]) : 0;
+      end
+      if (!t_known) begin
+        defer = 1'b1;
+        run_ref = m_last_run[c];
+        return RES_ACCEPTED;
+      end
+      late = longint'(a.idx) <= t_idx;
+      if (late) return RES_LATE;
+      return RES_ACCEPTED;
+    end
+    old_limit = longint'(h_wr[(j1-1)%HIST]) - (RING_WORDS - START_MARGIN_WORDS);
+    if (old_limit > 0 && longint'(a.idx >> 4) < old_limit) return RES_START_OLD;
+    if (h_done_vld[(j1+1)%HIST] && a.idx <= h_done[(j1+1)%HIST]) return RES_START_EPOCH;
+    return RES_ACCEPTED;
+  endfunction
+
+  // apply an accepted command to the model
+  task automatic model_accept(input arm_t a, input arm_result_t r);
+    int c = a.chan;
+    int removed = 0;
+    accepted_cmds++;
+    case (a.op)
+      OP_START: begin
+        m_st[c] = CH_ARMED;
+        m_slot_vld[c] = 1'b1;
+        m_slot_start[c] = 1'b1;
+        m_slot_idx[c] = a.idx;
+        m_gen[c] = m_gen[c] + 1'b1;
+        m_start_pay[c] = a.start;
+        m_start_pay[c].gen = m_gen[c];
+        m_stream[c] = a.start.stream;
+        m_code_len[c] = a.start.code_len;
+        m_int_len[c] = a.start.int_len;
+        m_start_idx[c] = a.idx;
+        m_last_run[c] = -1;
+        m_next_word[c] = a.idx >> 4;
+        if (m_q_idx[c].size() != 0) fail($sformatf("start on channel %0d with queued updates", c));
+      end
+      OP_STOP: begin
+        while (m_q_idx[c].size() != 0 && m_q_idx[c][$] >= a.idx) begin
+          void'(m_q_idx[c].pop_back());
+          void'(m_q_pay[c].pop_back());
+          removed++;
+        end
+        m_slot_vld[c] = 1'b1;
+        m_slot_start[c] = 1'b0;
+        m_slot_idx[c] = a.idx;
+      end
+      OP_UPDATE: begin
+        m_q_idx[c].push_back(a.idx);
+        m_q_pay[c].push_back(a.upd);
+        if (a.upd.set_int) m_int_len[c] = a.upd.int_len;
+      end
+      OP_CANCEL: begin
+        if (m_slot_start[c]) begin
+          removed = m_q_idx[c].size();
+          m_q_idx[c].delete();
+          m_q_pay[c].delete();
+          m_st[c] = CH_IDLE;
+        end
+        m_slot_vld[c] = 1'b0;
+      end
+      default: ;
+    endcase
+    discarded_cmds += removed;
+    m_disc[c] = (m_disc[c] + removed > 7) ? 7 : m_disc[c] + removed;
+    if (removed != int'(r.discarded))
+      fail($sformatf("channel %0d: %0d updates discarded, result says %0d", c, removed,
+                     r.discarded));
+  endtask
+
+  task automatic model_stop_all(input int c);
+    discarded_cmds += m_q_idx[c].size() + (m_slot_vld[c] ? 1 : 0);
+    m_st[c] = CH_IDLE;
+    m_slot_vld[c] = 1'b0;
+    m_q_idx[c].delete();
+    m_q_pay[c].delete();
+  endtask
+
+  // judge one result against the model
+  task automatic check_result(input int src, input arm_t a, input arm_result_t r,
+                              input longint j1);
+    cmd_result_e exp;
+    bit defer;
+    int run_ref;
+    exp = model_judge(src, a, j1, defer, run_ref);
+    results_seen++;
+    last_result = r;
+    reason_count[r.result]++;
+    if (src == 2) begin
+      loop_results++;
+      if (r.result == RES_LATE) loop_late++;
+    end
+    if (r.chan != a.chan || r.op != a.op) fail("result names another command");
+    if (defer) begin
+      // T is the end of a run still issuing: accepted or late, checked when the run ends
+      if (r.result != RES_ACCEPTED && !(a.op == OP_CANCEL ? r.result == RES_STATE
+                                        : r.result == RES_LATE))
+        fail($sformatf("channel %0d op %0d: result %0d where late or accepted was due", a.chan,
+                       a.op, r.result));
+      else if (a.op != OP_CANCEL)
+        defer_q.push_back('{run: run_ref, chan: a.chan, idx: a.idx, late: r.result == RES_LATE});
+      else
+        defer_q.push_back('{run: run_ref, chan: a.chan, idx: m_slot_idx[a.chan],
+                            late: r.result == RES_STATE});
+    end else if (r.result != exp) begin
+      fail($sformatf("channel %0d op %0d idx %0d src %0d: result %0d, model %0d (j1 %0d fe %0d tv %0d)", a.chan, a.op,
+                     a.idx, src, r.result, exp, j1, h_fe[(j1+1)%HIST], h_tv[(j1+1)%HIST]));
+    end
+    if (r.result == RES_ACCEPTED) model_accept(a, r);
+    else if (r.result != RES_ACCEPTED) m_refused[a.chan] |= 1 << (r.result - 1);
+  endtask
+
+  // resolve deferred decisions once the run has ended
+  task automatic resolve_defer();
+    for (int k = 0; k < defer_q.size(); k++) begin
+      if (runs[defer_q[k].run].done) begin
+        bit late = longint'(defer_q[k].idx) <= t_of_run(defer_q[k].run);
+        if (late != defer_q[k].late)
+          fail($sformatf("channel %0d idx %0d: late %0d but the chosen run ends at %0d",
+                         defer_q[k].chan, defer_q[k].idx, defer_q[k].late,
+                         t_of_run(defer_q[k].run)));
+        defer_checked++;
+        defer_q.delete(k);
+        k--;
+      end
+    end
+  endtask
+
+  // replay one issued block against the model
+  task automatic model_block(input ev_t e);
+    blk_t b = e.blk;
+    int c = b.chan;
+    longint w = b.word;
+    bit trunc;
+    bit active_before;
+    bit exp_start, exp_stop;
+    int n_upd;
+    lane_t start_lane, stop_lane;
+    // run bookkeeping
+    if (b.first) begin
+      if (run_issue >= runs.size()) begin
+        fail("block without a prefetch");
+        return;
+      end
+      run_cur = run_issue++;
+      if (runs[run_cur].chan != c) fail("run issued out of prefetch order");
+      if (e.cyc - runs[run_cur].pf_cyc < PF_LEAD) fail("prefetch too close to the first block");
+      runs[run_cur].word = w;
+    end
+    if (run_cur < 0) return;
+    trunc = b.stop_vld && b.stop_lane == 0 && b.last && !b.start_vld && b.upd_vld == '0
+        && m_st[c] == CH_IDLE;
+    if (m_dead_run[c] == run_cur || trunc) begin
+      if (b.last) begin
+        runs[run_cur].len = int'(w - runs[run_cur].word) + 1;
+        runs[run_cur].done = 1'b1;
+      end
+      return;
+    end
+    if (w >= longint'(runs[run_cur].wr_at_pf)) fail("block beyond the written words at choice");
+    if (m_st[c] == CH_IDLE) fail($sformatf("block for idle channel %0d", c));
+    if (w != m_next_word[c])
+      fail($sformatf("channel %0d: block %0d, position %0d", c, w, m_next_word[c]));
+
+    // expected events
+    active_before = m_st[c] == CH_ACTIVE;
+    exp_start = m_slot_vld[c] && m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
+    exp_stop = m_slot_vld[c] && !m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
+    if (m_slot_vld[c] && (m_slot_idx[c] >> 4) < w) fail($sformatf("channel %0d lost its slot command", c));
+    if (b.start_vld != exp_start) fail($sformatf("channel %0d word %0d: start %0d expected %0d", c, w, b.start_vld, exp_start));
+    if (exp_start && (b.start_lane != m_slot_idx[c][3:0] || b.start != m_start_pay[c]))
+      fail("start lane or payload");
+    if (b.stop_vld != exp_stop) fail($sformatf("channel %0d word %0d: stop %0d expected %0d", c, w, b.stop_vld, exp_stop));
+    if (exp_stop && b.stop_lane != m_slot_idx[c][3:0]) fail("stop lane");
+    if (exp_stop && !b.last) fail("stop not in the last block of its run");
+    start_lane = m_slot_idx[c][3:0];
+    stop_lane = m_slot_idx[c][3:0];
+    n_upd = 0;
+    while (m_q_idx[c].size() > n_upd && (m_q_idx[c][n_upd] >> 4) <= w) begin
+      if ((m_q_idx[c][n_upd] >> 4) < w) fail($sformatf("channel %0d lost an update", c));
+      n_upd++;
+    end
+    if (b.upd_vld != (n_upd == 2 ? 2'b11 : n_upd == 1 ? 2'b01 : 2'b00))
+      fail($sformatf("channel %0d word %0d: updates %b, expected %0d", c, w, b.upd_vld, n_upd));
+    for (int k = 0; k < n_upd && k < 2; k++) begin
+      if (b.upd_lane[k] != m_q_idx[c][k][3:0] || b.upd[k] != m_q_pay[c][k])
+        fail("update lane or payload");
+    end
+    // latch of an open epoch
+    begin
+      bit exp_latch = 1'b0;
+      int exp_slot = 0;
+      for (int j = 0; j < 2; j++) begin
+        if (e.ep_vld[j] && (e.ep_idx[j] >> 4) == w) begin
+          lane_t l = e.ep_idx[j][3:0];
+          bit act = (active_before || (exp_start && start_lane <= l)) && !(exp_stop && stop_lane <= l);
+          if (act) begin
+            exp_latch = 1'b1;
+            exp_slot = j;
+          end
+        end
+      end
+      if (b.latch_vld != exp_latch) fail($sformatf("channel %0d word %0d: latch %0d expected %0d", c, w, b.latch_vld, exp_latch));
+      if (exp_latch && (b.latch_slot != exp_slot[0] || b.latch_lane != e.ep_idx[exp_slot][3:0]))
+        fail("latch slot or lane");
+      if (exp_latch) begin
+        foreach (done_log[k]) if (done_log[k].idx == e.ep_idx[exp_slot] && done_log[k].cyc <= e.cyc)
+          fail("epoch completed before a channel latched it");
+      end
+    end
+    // apply
+    if (exp_start) begin
+      m_st[c] = CH_ACTIVE;
+      m_slot_vld[c] = 1'b0;
+      applied_cmds++;
+    end
+    for (int k = 0; k < n_upd; k++) begin
+      void'(m_q_idx[c].pop_front());
+      void'(m_q_pay[c].pop_front());
+      applied_cmds++;
+    end
+    if (exp_stop) begin
+      m_st[c] = CH_IDLE;
+      m_slot_vld[c] = 1'b0;
+      applied_cmds++;
+      if (m_q_idx[c].size() != 0) fail("updates left after a stop");
+    end
+    m_next_word[c] = w + 1;
+    if (b.last) begin
+      runs[run_cur].len = int'(w - runs[run_cur].word) + 1;
+      runs[run_cur].done = 1'b1;
+      if (runs[run_cur].len < run_len_min_seen) run_len_min_seen = runs[run_cur].len;
+      if (runs[run_cur].len > 64) fail("run longer than 64 blocks");
+      if (loop_owned(c, e.cyc) && runs[run_cur].len > loop_delay / 16)
+        fail("run of a loop-owned channel longer than LOOP_DELAY / 16");
+      if (check_min_run && !loop_owned(c, e.cyc) && !exp_stop && runs[run_cur].len < 8) short_runs++;
+    end
+  endtask
+
+  task automatic model_upto(input longint upto);
+    while (ev_q.size() != 0 && ev_q[0].cyc <= upto) begin
+      ev_t e = ev_q.pop_front();
+      case (e.kind)
+        EV_BLK: model_block(e);
+        EV_OVERRUN: begin
+          if (m_st[e.chan] == CH_ACTIVE) begin
+            model_stop_all(e.chan);
+            m_overrun_flag[e.chan] = 1'b1;
+            m_dead_run[e.chan] = run_cur;
+          end
+        end
+        EV_BREAK: begin
+          for (int c = 0; c < NUM_CHAN; c++) begin
+            if (m_st[c] != CH_IDLE) begin
+              m_break_flag[c] = 1'b1;
+              model_stop_all(c);
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    resolve_defer();
+  endtask
+
+  // THE BENCH, one pass per clock edge
+  always @(posedge clk) begin
+    longint t;
+    t = cyc;
+    if (rst_n) begin
+      // histories of the inputs of this cycle
+      h_wr[t%HIST] = i_wr_word;
+      h_fe[t%HIST] = i_fe_running;
+      h_tv[t%HIST] = i_time_valid;
+      h_done[t%HIST] = i_epoch_done;
+      h_done_vld[t%HIST] = i_epoch_done_vld;
+      h_owner[t%HIST] = i_has_loop ? i_owner : '0;
+      h_ep_vld[t%HIST] = i_epoch_vld;
+      h_ep_idx[t%HIST] = i_epoch_idx;
+
+      // prefetches and blocks
+      if (o_pf.vld) begin
+        runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
+                         wr_at_pf: h_wr[t%HIST]});
+        m_last_run[o_pf.chan] = runs.size() - 1;
+      end
+      if (o_blk.vld) begin
+        ev_q.push_back('{kind: EV_BLK, cyc: t, blk: o_blk, ep_vld: h_ep_vld[(t-1)%HIST],
+                         ep_idx: h_ep_idx[(t-1)%HIST], chan: o_blk.chan});
+        if (o_blk.last) begin
+          corr_ret_q.push_back('{due: t + CORR_RETIRE_LAT, chan: o_blk.chan});
+          code_ret_q.push_back('{due: t + CODE_RETIRE_LAT, chan: o_blk.chan});
+        end
+        if (o_blk.latch_vld) latch_q.push_back('{due: t + LATCH_LAT, slot: o_blk.latch_slot});
+        if (o_blk.first && overrun_next_run[o_blk.chan]) begin
+          overrun_q.push_back('{due: t + OVERRUN_LAT, chan: o_blk.chan});
+          overrun_next_run[o_blk.chan] <= 1'b0;
+        end
+        // dumps of loop-owned channels every dump_period samples from the start
+        if (dump_period_vld[o_blk.chan] && m_st[o_blk.chan] != CH_IDLE) begin
+          longint s, first, k, x;
+          s = m_start_idx[o_blk.chan];
+          first = o_blk.word * 16;
+          k = (first - s + dump_period[o_blk.chan]) / dump_period[o_blk.chan];
+          x = s + k * dump_period[o_blk.chan];
+          if (x >= first && x < first + 16 && k >= 1)
+            dump_q.push_back('{due: t + DUMP_LAT, chan: o_blk.chan, gen: m_gen[o_blk.chan],
+                               idx: x});
+        end
+      end
+      if (i_break)
+        ev_q.push_back('{kind: EV_BREAK, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0, chan: 0});
+      if (o_irq_overrun) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          if (dut.overrun_set[c])
+            ev_q.push_back('{kind: EV_OVERRUN, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0,
+                             chan: c});
+        end
+      end
+
+      // results
+      if (o_hand_result.vld) begin
+        model_upto(t - PORT_J1);
+        check_result(1, hand_q[0], o_hand_result, t - PORT_J1);
+        void'(hand_q.pop_front());
+        port_res[hand_id_q.pop_front()] = o_hand_result.result;
+      end
+      if (o_loop_result.vld) begin
+        model_upto(t - PORT_J1);
+        check_result(2, loop_q[0], o_loop_result, t - PORT_J1);
+        void'(loop_q.pop_front());
+        port_res[loop_id_q.pop_front()] = o_loop_result.result;
+      end
+      if (o_reg.vld && host_issue) begin
+        arm_result_t r;
+        r.vld = 1'b1;
+        r.chan = dut.cmd_result_r[13:8];
+        r.op = cmd_op_e'(dut.cmd_result_r[18:16]);
+        r.result = cmd_result_e'(dut.cmd_result_r[3:0]);
+        r.discarded = dut.cmd_result_r[5:4];
+        model_upto(t - HOST_J1);
+        check_result(0, host_arm, r, t - HOST_J1);
+      end
+      model_upto(t - MODEL_LAG);
+    end
+
+    // REGISTER BUS
+    i_reg <= '0;
+    if (reg_busy && !reg_sent) begin
+      i_reg <= reg_pend;
+      reg_sent <= 1'b1;
+    end
+    if (o_reg.vld) begin
+      if (!reg_busy || !reg_sent) fail("register response without a request");
+      reg_rdata <= o_reg.rdata;
+      reg_busy  <= 1'b0;
+      reg_sent  <= 1'b0;
+      host_issue <= 1'b0;
+    end
+
+    // ARM PORTS, the head stays offered until taken
+    if (i_hand_vld && o_hand_ready) i_hand_vld <= 1'b0;
+    else if (!i_hand_vld && hand_q.size() != 0 && !hand_wait) begin
+      i_hand_vld <= 1'b1;
+      i_hand <= hand_q[0];
+    end
+    if (i_loop_vld && o_loop_ready) i_loop_vld <= 1'b0;
+    else if (!i_loop_vld && loop_q.size() != 0 && !loop_wait) begin
+      i_loop_vld <= 1'b1;
+      i_loop <= loop_q[0];
+    end
+    if (i_hand_vld && o_hand_ready) hand_wait <= 1'b1;
+    if (o_hand_result.vld) hand_wait <= 1'b0;
+    if (i_loop_vld && o_loop_ready) loop_wait <= 1'b1;
+    if (o_loop_result.vld) loop_wait <= 1'b0;
+    while (loop_sched_q.size() != 0 && loop_sched_q[0].due <= t) begin
+      loop_q.push_back(loop_sched_q[0].arm);
+      loop_id_q.push_back(0);
+      void'(loop_sched_q.pop_front());
+    end
+
+    // RING WRITER
+    if (ring_burst) wr_word = wr_word + 1;
+    else if (ring_run) begin
+      wr_acc += WORD_STEP;
+      if (wr_acc >= WORD_PERIOD) begin
+        wr_acc -= WORD_PERIOD;
+        wr_word = wr_word + 1;
+      end
+    end
+    i_wr_word <= wr_word;
+
+    // RETIRES, PRIMES, OVERRUNS, DUMPS
+    i_corr_retire <= '0;
+    if (corr_ret_q.size() != 0 && corr_ret_q[0].due <= t) begin
+      i_corr_retire <= '{vld: 1'b1, chan: corr_ret_q[0].chan};
+      void'(corr_ret_q.pop_front());
+    end
+    i_code_retire <= '0;
+    if (code_ret_q.size() != 0 && code_ret_q[0].due <= t) begin
+      i_code_retire <= '{vld: 1'b1, chan: code_ret_q[0].chan};
+      void'(code_ret_q.pop_front());
+    end
+    if (o_prime_vld && i_prime_ready) prime_done_q.push_back('{due: t + PRIME_LAT, chan: o_prime.chan});
+    i_prime_ready <= pick(4) != 0;
+    i_prime_done <= '0;
+    if (prime_done_q.size() != 0 && prime_done_q[0].due <= t) begin
+      i_prime_done <= '{vld: 1'b1, chan: prime_done_q[0].chan};
+      void'(prime_done_q.pop_front());
+    end
+    i_overrun <= '0;
+    if (overrun_q.size() != 0 && overrun_q[0].due <= t) begin
+      i_overrun <= '{vld: 1'b1, chan: overrun_q[0].chan};
+      void'(overrun_q.pop_front());
+    end
+    i_dump_evt <= '0;
+    if (dump_q.size() != 0 && dump_q[0].due <= t) begin
+      timed_dump_t d;
+      arm_t a;
+      d = dump_q.pop_front();
+      a = '0;
+      i_dump_evt <= '{vld: 1'b1, chan: d.chan, gen: d.gen, epoch_idx: d.idx};
+      // the loop engine answers every dump with an update for the dump sample plus the delay
+      a.chan = d.chan;
+      a.op = OP_UPDATE;
+      a.idx = d.idx + loop_delay;
+      a.gen = d.gen;
+      a.upd.carr_rate = 32'(next_random());
+      a.upd.code_rate = CODE_RATE_MAX;
+      loop_sched_q.push_back('{due: t + loop_wait_min + pick(loop_wait_span), arm: a});
+    end
+    i_dump_free <= dump_free_set;
+    i_time_valid <= time_valid_set;
+    i_break <= break_req && !i_break;
+    if (i_break) break_req <= 1'b0;
+
+    // EPOCH SLOTS
+    i_epoch_open <= '0;
+    while (longint'(ep_next) < longint'(wr_word) * 16) ep_next = ep_next + EPOCH_PERIOD;
+    for (int j = 0; j < 2; j++) begin
+      if (ep_open[j] && o_progress_min > ep_idx[j] && ep_written[j] == int'(o_latch_cnt[j])
+          && sidx_t'(wr_word) * 16 > ep_idx[j]) begin
+        ep_open[j] = 1'b0;
+        ep_done_idx = ep_idx[j];
+        ep_done_vld = 1'b1;
+        epochs_done++;
+        done_log.push_back('{idx: ep_idx[j], cyc: t});
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (!ep_open[j] && ep_next >= sidx_t'(wr_word) * 16) begin
+        ep_open[j] = 1'b1;
+        ep_idx[j] = ep_next;
+        ep_written[j] = 0;
+        ep_next = ep_next + EPOCH_PERIOD;
+        i_epoch_open[j] <= 1'b1;
+        break;
+      end
+    end
+    while (latch_q.size() != 0 && latch_q[0].due <= t) begin
+      ep_written[latch_q[0].slot]++;
+      void'(latch_q.pop_front());
+    end
+    i_epoch_vld <= ep_open;
+    i_epoch_idx <= '{ep_idx[1], ep_idx[0]};
+    i_epoch_done <= ep_done_idx;
+    i_epoch_done_vld <= ep_done_vld;
+
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) $fatal(1, "watchdog");
+  end
+
+  // SEQUENCER TASKS
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reg_access(input logic we, input logic [AXIL_AW-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    reg_pend <= '{vld: 1'b1, we: we, addr: addr, wdata: wdata};
+    reg_busy <= 1'b1;
+    @(posedge clk);
+    while (reg_busy) @(posedge clk);
+    rdata = reg_rdata;
+  endtask
+
+  task automatic reg_write(input logic [AXIL_AW-1:0] addr, input logic [31:0] wdata);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic reg_read(input logic [AXIL_AW-1:0] addr, output logic [31:0] rdata);
+    reg_access(1'b0, addr, '0, rdata);
+  endtask
+
+  // a start payload that passes the range rule
+  function automatic start_t good_start(input int stream);
+    start_t s = '0;
+    s.carr_phase = 32'(next_random());
+    s.carr_rate = 32'(next_random());
+    s.code_phase = {14'(pick(64)), 32'(next_random())};
+    s.code_rate = CODE_RATE_MAX;
+    s.code_len = 14'd64;
+    s.sec_len_m1 = 10'(pick(1024));
+    s.sec_idx = 10'(pick(20));
+    s.int_len = 5'd4;
+    s.stream = stream[0];
+    return s;
+  endfunction
+
+  function automatic upd_t good_upd();
+    upd_t u = '0;
+    u.carr_rate = 32'(next_random());
+    u.code_rate = 32'(next_random() % 64'h4000_0001);
+    if (u.code_rate < 32'h1000_0000) u.code_rate = 32'h1000_0000;
+    u.set_int = pick(4) == 0;
+    u.restart = pick(4) == 0;
+    u.int_len = 5'd4;
+    return u;
+  endfunction
+
+  task automatic host_cmd(input int chan, input cmd_op_e op, input longint idx,
+                          input start_t s, input upd_t u, output cmd_result_e res);
+    arm_t a = '0;
+    logic [31:0] rd;
+    a.chan = chan_t'(chan);
+    a.op = op;
+    a.idx = sidx_t'(idx);
+    a.start = s;
+    a.upd = u;
+    reg_write(REG_CMD_IDX_LO, a.idx[31:0]);
+    reg_write(REG_CMD_IDX_HI, 32'(a.idx[47:32]));
+    if (op == OP_START) begin
+      reg_write(REG_CMD_CARR_PHASE, s.carr_phase);
+      reg_write(REG_CMD_CARR_RATE, s.carr_rate);
+      reg_write(REG_CMD_CODE_PHASE_FRAC, s.code_phase[31:0]);
+      reg_write(REG_CMD_CODE_PHASE_INT, {6'd0, s.sec_idx, 2'd0, s.code_phase[45:32]});
+      reg_write(REG_CMD_CODE_RATE, s.code_rate);
+      reg_write(REG_CMD_CODE, {2'd0, s.sec_len_m1, 3'd0, s.stream, 2'd0, s.code_len});
+      reg_write(REG_CMD_INT, {27'd0, s.int_len});
+    end else if (op == OP_UPDATE) begin
+      reg_write(REG_CMD_CARR_RATE, u.carr_rate);
+      reg_write(REG_CMD_CODE_RATE, u.code_rate);
+      reg_write(REG_CMD_INT, {22'd0, u.restart, u.set_int, 3'd0, u.int_len});
+    end
+    host_arm = a;
+    host_issue <= 1'b1;
+    reg_write(REG_CMD_ISSUE, {21'd0, 3'(op), 2'd0, 6'(chan)});
+    reg_read(REG_CMD_RESULT, rd);
+    if (!rd[31] || rd[13:8] != 6'(chan) || rd[18:16] != 3'(op)) fail("CMD_RESULT fields");
+    res = cmd_result_e'(rd[3:0]);
+  endtask
+
+  task automatic port_arm(input int port, input int chan, input cmd_op_e op, input longint idx,
+                          input start_t st, input upd_t u, input gen_t gen,
+                          output cmd_result_e res);
+    arm_t a = '0;
+    int ticket = next_ticket++;
+    a.chan = chan_t'(chan);
+    a.op = op;
+    a.idx = sidx_t'(idx);
+    a.start = st;
+    a.upd = u;
+    a.gen = gen;
+    if (port == 1) begin
+      hand_q.push_back(a);
+      hand_id_q.push_back(ticket);
+    end else begin
+      loop_q.push_back(a);
+      loop_id_q.push_back(ticket);
+    end
+    while (!port_res.exists(ticket)) @(posedge clk);
+    res = port_res[ticket];
+  endtask
+
+  task automatic expect_result(input cmd_result_e got, input cmd_result_e want, input string what);
+    if (got != want) fail($sformatf("%s: result %0d, expected %0d", what, got, want));
+  endtask
+
+  // a start sample some words in the past, but after the last completed epoch
+  function automatic longint past_idx(input int words, input int lane);
+    longint idx = (longint'(wr_word) - words) * 16 + lane;
+    if (ep_done_vld && idx <= longint'(ep_done_idx)) idx = longint'(ep_done_idx) + 1 + lane;
+    return idx;
+  endfunction
+
+  // T estimate from the model: the next word to issue, as a sample
+  function automatic longint pos_sample(input int c);
+    return m_next_word[c] * 16;
+  endfunction
+
+  task automatic wait_active(input int c, input int limit);
+    int n = 0;
+    while (m_st[c] != CH_ACTIVE && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (m_st[c] != CH_ACTIVE) fail($sformatf("channel %0d never became active", c));
+  endtask
+
+  task automatic wait_idle(input int c, input int limit);
+    int n = 0;
+    while (m_st[c] != CH_IDLE && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d never became idle", c));
+  endtask
+
+  task automatic check_status(input int c);
+    logic [31:0] rd;
+    reg_read(REG_CH_BASE + AXIL_AW'(32 * c) + AXIL_AW'(CH_STATUS_OFS), rd);
+    if (rd[18:8] != 11'(m_refused[c]))
+      fail($sformatf("CH_STATUS %0d refused %03x, model %03x", c, rd[18:8], m_refused[c]));
+    if (rd[29:27] != 3'(m_disc[c])) fail($sformatf("CH_STATUS %0d discarded %0d, model %0d", c, rd[29:27], m_disc[c]));
+    if (rd[24] != m_overrun_flag[c]) fail($sformatf("CH_STATUS %0d overrun flag", c));
+    if (rd[25] != m_break_flag[c]) fail($sformatf("CH_STATUS %0d break flag", c));
+    if (rd[5:2] != m_gen[c]) fail($sformatf("CH_STATUS %0d generation", c));
+  endtask
+
+  // SEQUENCE
+  localparam int LOOP_A = 8;  // loop-owned channels
+  localparam int LOOP_B = 9;
+
+  cmd_result_e res;
+  start_t st;
+  upd_t up;
+  logic [31:0] rd;
+
+  // start a host-owned channel and wait until it runs
+  task automatic start_host(input int c, input longint idx);
+    host_cmd(c, OP_START, idx, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, $sformatf("start of channel %0d", c));
+  endtask
+
+  task automatic phase_reasons();
+    longint s0;
+    // stream: the time base is not valid
+    time_valid_set <= 1'b0;
+    wait_cycles(4);
+    host_cmd(5, OP_START, longint'(wr_word) * 16, good_start(0), '0, res);
+    expect_result(res, RES_STREAM, "start without a time base");
+    time_valid_set <= 1'b1;
+    wait_cycles(4);
+
+    // range
+    st = good_start(0);
+    st.code_rate = CODE_RATE_MAX + 1;
+    host_cmd(2, OP_START, longint'(wr_word) * 16, st, '0, res);
+    expect_result(res, RES_RANGE, "code rate above 2^30");
+    st = good_start(0);
+    st.code_len = 14'd63;
+    host_cmd(2, OP_START, longint'(wr_word) * 16, st, '0, res);
+    expect_result(res, RES_RANGE, "code length 63");
+    st = good_start(0);
+    st.int_len = 5'd21;
+    host_cmd(2, OP_START, longint'(wr_word) * 16, st, '0, res);
+    expect_result(res, RES_RANGE, "int_len 21");
+    st = good_start(0);
+    st.code_phase[45:32] = 14'd64;
+    host_cmd(2, OP_START, longint'(wr_word) * 16, st, '0, res);
+    expect_result(res, RES_RANGE, "code phase at the code length");
+    // loop-owned: 4 periods of 256 samples are not longer than LOOP_DELAY 1024
+    host_cmd(LOOP_A, OP_START, longint'(wr_word + 30) * 16, good_start(0), '0, res);
+    expect_result(res, RES_RANGE, "integration not longer than the loop delay");
+
+    // start_old and start_epoch
+    host_cmd(2, OP_START, (longint'(wr_word) - 5000) * 16, good_start(0), '0, res);
+    expect_result(res, RES_START_OLD, "start older than the ring");
+    while (!ep_done_vld) @(posedge clk);
+    host_cmd(2, OP_START, longint'(ep_done_idx), good_start(0), '0, res);
+    expect_result(res, RES_START_EPOCH, "start at the completed epoch");
+
+    // state, slot, queue and order on a start far enough ahead
+    s0 = longint'(wr_word + 40) * 16 + 5;
+    start_host(0, s0);
+    host_cmd(0, OP_START, s0 + 16, good_start(0), '0, res);
+    expect_result(res, RES_STATE, "start of an armed channel");
+    host_cmd(0, OP_STOP, s0 + 100, '0, '0, res);
+    expect_result(res, RES_SLOT_FULL, "stop while the start is pending");
+    host_cmd(1, OP_STOP, s0 + 100, '0, '0, res);
+    expect_result(res, RES_STATE, "stop of an idle channel");
+    host_cmd(1, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_STATE, "cancel with nothing pending");
+    host_cmd(0, OP_UPDATE, s0 + 50, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "first update");
+    host_cmd(0, OP_UPDATE, s0 + 30, '0, good_upd(), res);
+    expect_result(res, RES_ORDER, "update before a queued one");
+    host_cmd(0, OP_UPDATE, s0, '0, good_upd(), res);
+    expect_result(res, RES_ORDER, "update at the start sample");
+    host_cmd(0, OP_UPDATE, s0 + 60, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "second update");
+    host_cmd(0, OP_UPDATE, s0 + 70, '0, good_upd(), res);
+    expect_result(res, RES_QUEUE_FULL, "third update");
+    host_cmd(0, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of a pending start");
+    if (last_result.discarded != 2'd2) fail("cancel did not report the two queued updates");
+
+    // owner and stale
+    port_arm(2, 3, OP_UPDATE, s0 + 50, '0, good_upd(), '0, res);
+    expect_result(res, RES_OWNER, "loop update of a host-owned channel");
+    port_arm(1, 3, OP_UPDATE, s0 + 50, '0, good_upd(), '0, res);
+    expect_result(res, RES_OWNER, "handoff update");
+    reg_write(REG_LOOP_DELAY, 32'd512);
+    loop_delay = 512;
+    wait_cycles(2);
+    port_arm(1, LOOP_A, OP_START, s0 + 3, good_start(0), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "handoff start of a loop-owned channel");
+    host_cmd(LOOP_A, OP_UPDATE, s0 + 50, '0, good_upd(), res);
+    expect_result(res, RES_OWNER, "host update of a loop-owned channel");
+    port_arm(2, LOOP_A, OP_UPDATE, s0 + 600, '0, good_upd(), m_gen[LOOP_A] + 1'b1, res);
+    expect_result(res, RES_STALE, "loop update of another generation");
+    up = good_upd();
+    up.code_rate = CODE_RATE_MAX;
+    up.set_int = 1'b0;
+    port_arm(2, LOOP_A, OP_UPDATE, s0 + 600, '0, up, m_gen[LOOP_A], res);
+    expect_result(res, RES_ACCEPTED, "loop update");
+    port_arm(1, LOOP_A, OP_STOP, s0 + 2000, '0, '0, '0, res);
+    expect_result(res, RES_SLOT_FULL, "handoff stop while the start is pending");
+    wait_active(LOOP_A, 20000);
+    port_arm(1, LOOP_A, OP_STOP, pos_sample(LOOP_A) + 800, '0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "handoff stop of a loop-owned channel");
+    wait_idle(LOOP_A, 20000);
+
+    // late
+    start_host(1, past_idx(100, 7));
+    wait_active(1, 20000);
+    host_cmd(1, OP_UPDATE, pos_sample(1) - 300, '0, good_upd(), res);
+    expect_result(res, RES_LATE, "update behind the scheduled-through index");
+    host_cmd(1, OP_STOP, pos_sample(1) - 1, '0, '0, res);
+    expect_result(res, RES_LATE, "stop behind the scheduled-through index");
+    for (int c = 0; c < 9; c++) check_status(c);
+    reg_read(REG_REFUSED_LO, rd);
+    for (int c = 0; c < 32; c++) if (rd[c] != (m_refused[c] != 0)) fail("REFUSED_LO");
+  endtask
+
+  // commands at every offset from the scheduled-through index, also inside the issuing run
+  task automatic phase_offsets(input int count);
+    for (int c = 2; c < 7; c++) if (m_st[c] == CH_IDLE)
+      start_host(c, past_idx(150 + pick(100), pick(16)));
+    for (int n = 0; n < count; n++) begin
+      bit fast = pick(2) == 0;
+      int c = fast ? LOOP_A : 1 + pick(6);
+      int roll = pick(100);
+      longint base = pos_sample(c);
+      longint ofs = pick(4) == 0 ? longint'(pick(2200)) - 200 : longint'(pick(1200)) - 40;
+      if (m_st[c] == CH_IDLE) begin
+        if (!fast && pick(2) == 0) host_cmd(c, OP_START, past_idx(pick(300), pick(16)), good_start(0), '0, res);
+        else port_arm(1, c, OP_START, past_idx(pick(400), pick(16)), good_start(0), '0, '0, res);
+      end else if (roll < 75) begin
+        up = good_upd();
+        if (fast) begin
+          up.code_rate = CODE_RATE_MAX;
+          up.set_int = 1'b0;
+          port_arm(2, c, OP_UPDATE, base + ofs, '0, up, m_gen[c], res);
+        end else begin
+          host_cmd(c, OP_UPDATE, base + ofs, '0, up, res);
+        end
+      end else if (roll < 92) begin
+        if (!fast && pick(2) == 0) host_cmd(c, OP_STOP, base + ofs, '0, '0, res);
+        else port_arm(1, c, OP_STOP, base + ofs, '0, '0, '0, res);
+      end else begin
+        if (!fast && pick(2) == 0) host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+        else port_arm(1, c, OP_CANCEL, 0, '0, '0, '0, res);
+      end
+      wait_cycles(pick(fast ? 12 : 40));
+    end
+    if (defer_checked < 60) fail($sformatf("only %0d commands met a run still issuing", defer_checked));
+  endtask
+
+  // two updates in one block and stops that meet queued updates
+  task automatic phase_directed();
+    longint w;
+    int c = 12;
+    start_host(c, past_idx(20, 1));
+    wait_active(c, 20000);
+    w = longint'(wr_word) + 30;
+    host_cmd(c, OP_UPDATE, w * 16 + 3, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "first update of the block");
+    host_cmd(c, OP_UPDATE, w * 16 + 15, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "second update of the block");
+    while (m_q_idx[c].size() != 0) @(posedge clk);
+
+    w = longint'(wr_word) + 40;
+    host_cmd(c, OP_UPDATE, w * 16 + 1, '0, good_upd(), res);
+    host_cmd(c, OP_UPDATE, w * 16 + 90, '0, good_upd(), res);
+    host_cmd(c, OP_STOP, w * 16 + 50, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop between two updates");
+    if (last_result.discarded != 2'd1) fail("stop did not discard the later update");
+    host_cmd(c, OP_UPDATE, w * 16 + 60, '0, good_upd(), res);
+    expect_result(res, RES_ORDER, "update after a pending stop");
+    host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of a pending stop");
+    host_cmd(c, OP_UPDATE, w * 16 + 200, '0, good_upd(), res);
+    host_cmd(c, OP_STOP, w * 16 + 1, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop at the first update");
+    if (last_result.discarded != 2'd2) fail("stop did not discard both updates");
+    wait_idle(c, 30000);
+    host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_STATE, "cancel after the stop was applied");
+    check_status(c);
+  endtask
+
+  // a loop-owned channel started 100 blocks in the past
+  task automatic phase_loop();
+    int late_before = loop_late;
+    int results_before = loop_results;
+    dump_period[LOOP_B] = 1024;
+    dump_period_vld[LOOP_B] <= 1'b1;
+    while (ep_done_vld && (longint'(wr_word) - 100) * 16 <= longint'(ep_done_idx)) @(posedge clk);
+    port_arm(1, LOOP_B, OP_START, (longint'(wr_word) - 100) * 16 + 9, good_start(0), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "start of the loop-owned channel");
+    wait_cycles(40000);
+    $display("loop-owned channel: %0d loop results, %0d words behind, state %0d", loop_results - results_before,
+             longint'(wr_word) - m_next_word[LOOP_B], m_st[LOOP_B]);
+    if (loop_late != late_before) fail("a loop update was refused as late");
+    if (loop_results - results_before < 5) fail("too few loop updates");
+    if (longint'(wr_word) - m_next_word[LOOP_B] > 40)
+      fail($sformatf("loop-owned channel stalled %0d words behind", longint'(wr_word) - m_next_word[LOOP_B]));
+  endtask
+
+  // every channel caught up
+  task automatic phase_full();
+    logic [31:0] cycles, busy, runs_n;
+    logic [NUM_BINS_TB-1:0][31:0] hist;
+    real occ;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (m_st[c] == CH_IDLE && !i_owner[c]) start_host(c, past_idx(pick(60), pick(16)));
+    end
+    wait_cycles(30000);
+    reg_write(REG_STAT_CTRL, 32'd1);
+    check_min_run = 1'b1;
+    wait_cycles(60000);
+    check_min_run = 1'b0;
+    reg_read(REG_STAT_CYCLES, cycles);
+    reg_read(REG_STAT_BUSY, busy);
+    reg_read(REG_STAT_RUNS, runs_n);
+    for (int b = 0; b < NUM_BINS_TB; b++) reg_read(REG_STAT_RUN_HIST + AXIL_AW'(4 * b), hist[b]);
+    occ = real'(busy) / real'(cycles);
+    $display("64 channels: %0d cycles, %0d busy (%.1f%%), %0d runs, histogram %0d %0d %0d %0d %0d %0d %0d",
+             cycles, busy, 100.0 * occ, runs_n, hist[0], hist[1], hist[2], hist[3], hist[4],
+             hist[5], hist[6]);
+    if (occ >= 0.70) fail("occupancy at 70% or more");
+    if (occ < 0.60) fail("occupancy too low for 64 channels: the scheduler falls behind");
+    if (short_runs != 0) fail($sformatf("%0d runs of caught-up host channels below the minimum", short_runs));
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (m_st[c] == CH_ACTIVE && longint'(wr_word) - m_next_word[c] > 40)
+        fail($sformatf("channel %0d fell %0d words behind", c, longint'(wr_word) - m_next_word[c]));
+    end
+  endtask
+
+  // overruns reported by the correlator and found at choice, then a stream break
+  task automatic phase_errors();
+    overrun_next_run[3] <= 1'b1;
+    wait_idle(3, 20000);
+    check_status(3);
+    dump_period_vld <= '0;
+    wait_cycles(3000);
+    dump_free_set <= 7'd0;
+    wait_cycles(200);
+    ring_burst <= 1'b1;
+    wait_cycles(4200);
+    ring_burst <= 1'b0;
+    dump_free_set <= 7'd32;
+    wait_cycles(3000);
+    for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d survived the overrun", c));
+    for (int c = 0; c < 12; c++) check_status(c);
+    for (int c = 0; c < 4; c++) start_host(c, past_idx(10, c));
+    wait_cycles(2000);
+    break_req <= 1'b1;
+    wait_cycles(200);
+    for (int c = 0; c < 4; c++) check_status(c);
+    for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail("channel survived the break");
+  endtask
+
+  initial begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      m_st[c] = CH_IDLE;
+      m_gen[c] = '0;
+      m_last_run[c] = -1;
+      m_dead_run[c] = -2;
+      dump_period[c] = 0;
+    end
+    i_owner[LOOP_A] = 1'b1;
+    i_owner[LOOP_B] = 1'b1;
+    wait_cycles(8);
+    rst_n <= 1'b1;
+    wait_cycles(8);
+    phase_reasons();
+    $display("refusal reasons done at cycle %0d", cyc);
+    phase_offsets(3000);
+    $display("offsets done at cycle %0d", cyc);
+    phase_directed();
+    $display("directed cases done at cycle %0d", cyc);
+    phase_loop();
+    $display("loop-owned catch-up done at cycle %0d", cyc);
+    phase_full();
+    phase_errors();
+    wait_cycles(500);
+    for (int r = 1; r <= NUM_REASONS_TB; r++) if (reason_count[r] == 0) fail($sformatf("reason %0d never seen", r));
+    if (defer_q.size() != 0) fail("late decisions left unchecked");
+    $display("%0d results, %0d accepted, %0d applied, %0d discarded, %0d run-end checks, %0d epochs",
+             results_seen, accepted_cmds, applied_cmds, discarded_cmds, defer_checked, epochs_done);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
