@@ -29,6 +29,7 @@ module chb_code
 );
 
   localparam int WB_DEPTH = 2;
+  localparam int PF_DEPTH = 2;  // prefetches that wait for the shadow behind the correlator's delay
 
   // REGISTER BUS SPLIT
   logic     is_cram;
@@ -156,8 +157,9 @@ module chb_code
 
   // CONTEXT RAM PORT
   // Prefetch reads go first because the shadow has a deadline, then write-backs, then primes.
-  logic                pf_pend_r;
-  chan_t               pf_chan_r;
+  logic                pf_pend;
+  chan_t               pf_chan;
+  logic                pf_room;
   logic                sh_vld_r;
   logic                sh_load_r;
   chan_t               sh_chan_r;
@@ -180,16 +182,58 @@ module chb_code
   code_ctx_t           ram_wdata;
   logic [CTX_W-1:0]    ram_rdata;
 
-  assign pf_read  = pf_pend_r && !sh_load_r && (!sh_vld_r || consume);
+  // The prefetch queue is held in flops so a prime can see every channel waiting in it.
+  logic [PF_DEPTH-1:0] pfq_vld_r;
+  chan_t               pfq_chan_r[PF_DEPTH];
+
+  assign pf_pend = pfq_vld_r[0];
+  assign pf_chan = pfq_chan_r[0];
+  assign pf_room = !pfq_vld_r[PF_DEPTH-1] || pf_read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pfq_vld_r <= '0;
+    end else begin
+      if (pf_read) begin
+        pfq_vld_r <= {1'b0, pfq_vld_r[PF_DEPTH-1:1]};
+      end
+      if (i_pf.vld) begin
+        if (pf_read) begin
+          pfq_vld_r[pfq_vld_r[1]?1:0] <= 1'b1;
+        end else begin
+          pfq_vld_r[pfq_vld_r[0]?1:0] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pf_read) begin
+      pfq_chan_r[0] <= pfq_chan_r[1];
+    end
+    if (i_pf.vld) begin
+      if (pf_read ? !pfq_vld_r[1] : !pfq_vld_r[0]) begin
+        pfq_chan_r[0] <= i_pf.chan;
+      end else begin
+        pfq_chan_r[1] <= i_pf.chan;
+      end
+    end
+  end
+
+  assign pf_read  = pf_pend && !sh_load_r && (!sh_vld_r || consume);
   assign wb_write = !pf_read && wb_vld_r[0];
 
   always_comb begin
-    prime_hazard = (pf_pend_r && pf_chan_r == prime_wr_chan) ||
-        ((sh_vld_r || sh_load_r) && sh_chan_r == prime_wr_chan) ||
+    prime_hazard = ((sh_vld_r || sh_load_r) && sh_chan_r == prime_wr_chan) ||
         (ctx_vld_r && ctx_chan_r == prime_wr_chan) ||
         (req_r.vld && req_r.chan == prime_wr_chan);
     for (int i = 0; i < WB_DEPTH; i++) begin
       if (wb_vld_r[i] && wb_chan_r[i] == prime_wr_chan) begin
+        prime_hazard = 1'b1;
+      end
+    end
+    for (int i = 0; i < PF_DEPTH; i++) begin
+      if (pfq_vld_r[i] && pfq_chan_r[i] == prime_wr_chan) begin
         prime_hazard = 1'b1;
       end
     end
@@ -198,7 +242,7 @@ module chb_code
   assign prime_wr_gnt = prime_wr_vld && !pf_read && !wb_write && !prime_hazard;
   assign ram_en = pf_read || wb_write || prime_wr_gnt;
   assign ram_we = !pf_read;
-  assign ram_addr = pf_read ? pf_chan_r : wb_write ? wb_chan_r[0] : prime_wr_chan;
+  assign ram_addr = pf_read ? pf_chan : wb_write ? wb_chan_r[0] : prime_wr_chan;
   assign ram_wdata = wb_write ? wb_ctx_r[0] : prime_wr_ctx;
 
   chb_ram_sp #(
@@ -363,15 +407,9 @@ module chb_code
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pf_pend_r <= 1'b0;
       sh_load_r <= 1'b0;
       sh_vld_r  <= 1'b0;
     end else begin
-      if (i_pf.vld) begin
-        pf_pend_r <= 1'b1;
-      end else if (pf_read) begin
-        pf_pend_r <= 1'b0;
-      end
       sh_load_r <= pf_read;
       if (sh_load_r) begin
         sh_vld_r <= 1'b1;
@@ -382,11 +420,8 @@ module chb_code
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_pf.vld) begin
-      pf_chan_r <= i_pf.chan;
-    end
     if (pf_read) begin
-      sh_chan_r <= pf_chan_r;
+      sh_chan_r <= pf_chan;
     end
     if (sh_load_r) begin
       sh_ctx_r <= code_ctx_t'(ram_rdata);
@@ -467,8 +502,8 @@ module chb_code
   run_has_no_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_vld_r |-> req_r.vld);
 
-  one_prefetch_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf.vld |-> !pf_pend_r || pf_read);
+  prefetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf.vld |-> pf_room);
 
   prefetch_after_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -334,9 +334,9 @@ module tb;
   int     run_left;
   longint run_end = 0;
   int     plans = 0;
-  int     plan_ch[2];
-  int     plan_len[2];
-  longint plan_first[2];
+  int     plan_ch[3];
+  int     plan_len[3];
+  longint plan_first[3];
   longint last_first = -10;
   int     corr_delay = 0;
   int     run_style = 0;
@@ -354,7 +354,7 @@ module tb;
     pf  = '0;
     if (rst_n && traffic_on) begin
       // prefetch the next run
-      if (plans == 0 || (plans == 1 && cyc >= plan_first[0] - corr_delay)) begin
+      if (plans == 0 || (plans < 3 && cyc >= plan_first[plans-1] - corr_delay)) begin
         int pick;
         int offset;
         pick   = -1;
@@ -374,8 +374,8 @@ module tb;
           pf.vld     = 1'b1;
           pf.chan    = chan_t'(pick);
           earliest   = cyc + PF_LEAD + corr_delay + (rnd_below(3) == 0 ? rnd_below(4) : 0);
-          prev_end   = plans == 1 ? plan_first[0] + plan_len[0] : run_vld ? run_end : 0;
-          prev_first = plans == 1 ? plan_first[0] : last_first;
+          prev_end   = plans > 0 ? plan_first[plans-1] + plan_len[plans-1] : run_vld ? run_end : 0;
+          prev_first = plans > 0 ? plan_first[plans-1] : last_first;
           if (prev_end > earliest) begin
             earliest = prev_end;
           end
@@ -405,9 +405,11 @@ module tb;
         if (run_left == 1) begin
           single_runs++;
         end
-        plan_ch[0]    = plan_ch[1];
-        plan_len[0]   = plan_len[1];
-        plan_first[0] = plan_first[1];
+        for (int n = 0; n < 2; n++) begin
+          plan_ch[n]    = plan_ch[n+1];
+          plan_len[n]   = plan_len[n+1];
+          plan_first[n] = plan_first[n+1];
+        end
         plans--;
         issue_block(run_ch, 1'b1, run_left == 1);
         run_left--;
@@ -456,11 +458,12 @@ module tb;
 
   // ACQUISITION READER
   bit          acq_on = 1'b0;
+  bit          acq_full = 1'b0;  // a read request every cycle
   bit          acq_pend = 1'b0;
   logic [31:0] acq_pend_data;
 
   always @(negedge clk) begin
-    acq_vld  = acq_on && rnd_below(8) != 0;
+    acq_vld  = acq_on && (acq_full || rnd_below(8) != 0);
     acq_addr = CRAM_AW'(rnd_below(HOST_BASE));
   end
 
@@ -934,12 +937,13 @@ module tb;
     fork
       host_traffic();
     join_none
-    for (int style = 0; style < 12; style++) begin
+    for (int style = 0; style < 18; style++) begin
       run_style  = style % 3;
-      corr_delay = style / 3;
+      corr_delay = (style / 3) * 8 / 5;
+      acq_full   = style % 2 == 1;
       repeat (2000) @(negedge clk);
-      $display("run style %0d, correlator delay %0d: %0d blocks by cycle %0d", run_style,
-               corr_delay, blocks_checked, cyc);
+      $display("run style %0d, correlator delay %0d, full acquisition load %0d: %0d blocks by cycle %0d",
+               run_style, corr_delay, acq_full, blocks_checked, cyc);
     end
 
     // restarts at every kind of phase, one channel at a time
@@ -947,7 +951,8 @@ module tb;
       int ch;
       ch = rnd_below(TEST_CH);
       run_style  = rnd_below(3);
-      corr_delay = rnd_below(4);
+      corr_delay = rnd_below(9);
+      acq_full   = rnd_below(2) == 0;
       restart_channel(ch, rnd_below(6));
       repeat (200 + rnd_below(800)) @(negedge clk);
     end
