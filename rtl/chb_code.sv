@@ -182,9 +182,12 @@ module chb_code
   code_ctx_t           ram_wdata;
   logic [CTX_W-1:0]    ram_rdata;
 
-  // The prefetch queue is held in flops so a prime can see every channel waiting in it.
+  // The prefetch queue is held in flops so a prime can see every channel waiting in it. It takes
+  // the configuration with the prefetch, while the channel is surely busy, because a stop applied
+  // meanwhile frees the registers for the host before a delayed context read.
   logic [PF_DEPTH-1:0] pfq_vld_r;
   chan_t               pfq_chan_r[PF_DEPTH];
+  code_cfg_t           pfq_cfg_r [PF_DEPTH];
 
   assign pf_pend = pfq_vld_r[0];
   assign pf_chan = pfq_chan_r[0];
@@ -210,12 +213,15 @@ module chb_code
   always_ff @(posedge i_clk) begin
     if (pf_read) begin
       pfq_chan_r[0] <= pfq_chan_r[1];
+      pfq_cfg_r[0]  <= pfq_cfg_r[1];
     end
     if (i_pf.vld) begin
       if (pf_read ? !pfq_vld_r[1] : !pfq_vld_r[0]) begin
         pfq_chan_r[0] <= i_pf.chan;
+        pfq_cfg_r[0]  <= pf_cfg;
       end else begin
         pfq_chan_r[1] <= i_pf.chan;
+        pfq_cfg_r[1]  <= pf_cfg;
       end
     end
   end
@@ -403,7 +409,7 @@ module chb_code
     end
   end
 
-  assign pf_cfg_chan = sh_chan_r;
+  assign pf_cfg_chan = i_pf.chan;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -422,10 +428,10 @@ module chb_code
   always_ff @(posedge i_clk) begin
     if (pf_read) begin
       sh_chan_r <= pf_chan;
+      sh_cfg_r  <= pfq_cfg_r[0];
     end
     if (sh_load_r) begin
       sh_ctx_r <= code_ctx_t'(ram_rdata);
-      sh_cfg_r <= pf_cfg;
     end else if (sh_vld_r && !consume) begin
       sh_ctx_r <= sh_ctx_nxt;
     end
