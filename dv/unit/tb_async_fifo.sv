@@ -170,16 +170,23 @@ module tb;
         repeat ($urandom_range(3)) @(posedge wr_clk);
         @(posedge wr_clk) wr_rst_n <= 1'b0;
       end
-      repeat (4) @(posedge wr_clk);
-      repeat (4) @(posedge rd_clk);
-      scoreboard.delete();
-      broken = 1'b0;
+
+      // Each side sees its reset on at least one clock edge, and the side released first may
+      // see it on that one edge alone.
       if (release_write_first) begin
-        @(posedge wr_clk) wr_rst_n <= 1'b1;
+        repeat (1 + $urandom_range(2)) @(posedge rd_clk);
+        repeat (1 + $urandom_range(2)) @(posedge wr_clk);
+        scoreboard.delete();
+        broken = 1'b0;
+        wr_rst_n <= 1'b1;
         repeat ($urandom_range(5)) @(posedge rd_clk);
         @(posedge rd_clk) rd_rst_n <= 1'b1;
       end else begin
-        @(posedge rd_clk) rd_rst_n <= 1'b1;
+        repeat (1 + $urandom_range(2)) @(posedge wr_clk);
+        repeat (1 + $urandom_range(2)) @(posedge rd_clk);
+        scoreboard.delete();
+        broken = 1'b0;
+        rd_rst_n <= 1'b1;
         repeat ($urandom_range(5)) @(posedge wr_clk);
         @(posedge wr_clk) wr_rst_n <= 1'b1;
       end

@@ -130,8 +130,12 @@ module chb_async_fifo #(
   wr_no_push_when_full :
   assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_push |-> !wr_full);
 
+  // The pointers are compared with their value one cycle back, so the first cycle after a reset
+  // is left out, where that value may be from before the reset took hold.
   wr_gray_one_bit :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) $onehot0(
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) $past(
+      i_wr_rst_n
+  ) |-> $onehot0(
       wr_gray_r ^ $past(wr_gray_r)
   ));
 
@@ -139,7 +143,9 @@ module chb_async_fifo #(
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_pop |-> !rd_empty);
 
   rd_gray_one_bit :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) $onehot0(
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) $past(
+      i_rd_rst_n
+  ) |-> $onehot0(
       rd_gray_r ^ $past(rd_gray_r)
   ));
 
