@@ -19,7 +19,8 @@ VERILATOR_JOBS ?= 2
 UNIT_TESTS += tb_async_fifo
 UNIT_TESTS += tb_buf
 
-# A top-level test is <build>.<test>, run by the harness of that build (dv/tb/tb.mk).
+# A top-level test is <build>.<label>, run by the harness of that build (dv/tb/tb.mk) with
+# --test <label>, or with the arguments in TOP_ARGS_<label> where the label names a variant.
 TOP_TESTS +=
 
 SIM_TESTS := $(UNIT_TESTS)
@@ -125,7 +126,8 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	@mkdir -p $(@D)
 	@harness=build/tb/$(call top_build,$*); \
 	if [ "$$(cat $$harness/harness.status)" = ok ] \
-	  && $$harness/tb_top --test $(call top_test,$*) > build/top/$*.log 2>&1; \
+	  && $$harness/tb_top $(or $(TOP_ARGS_$(call top_test,$*)),--test $(call top_test,$*)) \
+	  > build/top/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
