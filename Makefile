@@ -29,7 +29,7 @@ RESULTS := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   $(foreach test,$(TOP_TESTS),build/top/$(test).result)
 
-.PHONY: all ci lint lint-common elab test synth pnr mutants mutants-ci format FORCE
+.PHONY: all ci lint lint-common elab test coverage formal synth pnr mutants mutants-ci format FORCE
 .PRECIOUS: build/%/tb
 .SECONDEXPANSION:
 
@@ -50,7 +50,7 @@ check-top-%:
 	@grep -qs 'chb_top\.sv' $(FILES_$*) \
 	  || { echo "$(TOP) is not in $(FILES_$*) yet, so the $* build cannot be checked"; exit 1; }
 
-lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) lint-common
 
 lint-verilator-%: check-top-%
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) rtl/lint/verilator.vlt -f $(FILES_$*)
@@ -145,7 +145,7 @@ format:
 	$(VERIBLE_FORMAT) --inplace $(shell find rtl -name '*.sv')
 
 # NOT BUILT YET
-pnr mutants mutants-ci:
+coverage formal pnr mutants mutants-ci:
 	@echo "$@: not built yet"; exit 1
 
 FORCE:
