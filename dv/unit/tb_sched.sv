@@ -194,6 +194,7 @@ module tb;
   int m_disc[NUM_CHAN];
   bit m_overrun_flag[NUM_CHAN];
   bit m_break_flag[NUM_CHAN];
+  int latch_seen[NUM_CHAN];
   int applied_cmds = 0;
   int discarded_cmds = 0;
   int accepted_cmds = 0;
@@ -588,6 +589,7 @@ module tb;
       if (b.latch_vld != exp_latch) fail($sformatf("channel %0d word %0d: latch %0d expected %0d", c, w, b.latch_vld, exp_latch));
       if (exp_latch && (b.latch_slot != exp_slot[0] || b.latch_lane != e.ep_idx[exp_slot][3:0]))
         fail("latch slot or lane");
+      if (exp_latch) latch_seen[c]++;
       if (exp_latch) begin
         foreach (done_log[k]) if (done_log[k].idx == e.ep_idx[exp_slot] && done_log[k].cyc <= e.cyc)
           fail("epoch completed before a channel latched it");
@@ -1186,6 +1188,42 @@ module tb;
     check_status(c);
   endtask
 
+  // starts and stops on the lanes around a measurement epoch
+  task automatic phase_epoch_lanes();
+    sidx_t e;
+    int seen0[NUM_CHAN];
+    start_host(15, past_idx(30, 2));
+    start_host(16, past_idx(30, 9));
+    wait_active(15, 20000);
+    wait_active(16, 20000);
+    e = '0;
+    while (e == '0) begin
+      for (int j = 0; j < 2; j++) begin
+        if (ep_open[j] && longint'(ep_idx[j]) > (longint'(wr_word) + 60) * 16
+            && ep_idx[j][3:0] != 4'd0 && ep_idx[j][3:0] != 4'd15)
+          e = ep_idx[j];
+      end
+      if (e == '0) @(posedge clk);
+    end
+    seen0 = latch_seen;
+    start_host(13, longint'(e) - longint'(e[3:0]));
+    start_host(14, longint'(e) + 1);
+    host_cmd(15, OP_STOP, longint'(e), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop at the epoch sample");
+    host_cmd(16, OP_STOP, longint'(e) + 1, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop after the epoch sample");
+    host_cmd(13, OP_UPDATE, longint'(e), '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "update at the epoch sample");
+    while (longint'(wr_word) * 16 < longint'(e) + 40 * 16) @(posedge clk);
+    wait_cycles(3000);
+    if (latch_seen[13] != seen0[13] + 1 || latch_seen[14] != seen0[14]
+        || latch_seen[15] != seen0[15] || latch_seen[16] != seen0[16] + 1)
+      fail("latches around the epoch lane");
+    for (int c = 13; c < 17; c++) if (m_st[c] != CH_IDLE) begin
+      host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    end
+  endtask
+
   // a loop-owned channel started 100 blocks in the past
   task automatic phase_loop();
     int late_before = loop_late;
@@ -1277,6 +1315,8 @@ module tb;
     $display("offsets done at cycle %0d", cyc);
     phase_directed();
     $display("directed cases done at cycle %0d", cyc);
+    phase_epoch_lanes();
+    $display("epoch lanes done at cycle %0d", cyc);
     phase_loop();
     $display("loop-owned catch-up done at cycle %0d", cyc);
     phase_full();
