@@ -32,11 +32,11 @@ module chb_code
   localparam int PF_DEPTH = 2;  // prefetches that wait for the shadow behind the correlator's delay
 
   // REGISTER BUS SPLIT
-  logic     is_cram;
-  reg_req_t cfg_req;
-  reg_rsp_t cfg_rsp;
-  logic     host_done;
-  logic [31:0] host_rdata;
+  logic            is_cram;
+  reg_req_t        cfg_req;
+  reg_rsp_t        cfg_rsp;
+  logic            host_done;
+  logic     [31:0] host_rdata;
 
   assign is_cram = i_reg.addr[AXIL_AW-1-:2] == 2'b10;
 
@@ -70,16 +70,16 @@ module chb_code
   );
 
   // CODE RAM
-  logic               fill_vld;
-  logic [CRAM_AW-1:0] fill_addr;
-  fill_tag_t          fill_tag;
-  logic               fill_rvld;
-  fill_tag_t          fill_rtag;
-  logic               prime_ram_vld;
-  logic [CRAM_AW-1:0] prime_ram_addr;
-  logic               prime_ram_gnt;
-  logic               prime_ram_rvld;
-  logic [       31:0] cram_rdata;
+  logic                    fill_vld;
+  logic      [CRAM_AW-1:0] fill_addr;
+  fill_tag_t               fill_tag;
+  logic                    fill_rvld;
+  fill_tag_t               fill_rtag;
+  logic                    prime_ram_vld;
+  logic      [CRAM_AW-1:0] prime_ram_addr;
+  logic                    prime_ram_gnt;
+  logic                    prime_ram_rvld;
+  logic      [       31:0] cram_rdata;
 
   chb_code_arb u_arb (
       .i_clk         (i_clk),
@@ -157,37 +157,37 @@ module chb_code
 
   // CONTEXT RAM PORT
   // Prefetch reads go first because the shadow has a deadline, then write-backs, then primes.
-  logic                pf_pend;
-  chan_t               pf_chan;
-  logic                pf_room;
-  logic                sh_vld_r;
-  logic                sh_load_r;
-  chan_t               sh_chan_r;
-  code_ctx_t           sh_ctx_r;
-  code_cfg_t           sh_cfg_r;
-  logic [WB_DEPTH-1:0] wb_vld_r;
-  chan_t               wb_chan_r  [WB_DEPTH];
-  code_ctx_t           wb_ctx_r   [WB_DEPTH];
-  logic                ctx_vld_r;
-  chan_t               ctx_chan_r;
-  code_ctx_t           ctx_r;
-  code_cfg_t           ctx_cfg_r;
+  logic                     pf_pend;
+  chan_t                    pf_chan;
+  logic                     pf_room;
+  logic                     sh_vld_r;
+  logic                     sh_load_r;
+  chan_t                    sh_chan_r;
+  code_ctx_t                sh_ctx_r;
+  code_cfg_t                sh_cfg_r;
+  logic      [WB_DEPTH-1:0] wb_vld_r;
+  chan_t                    wb_chan_r    [WB_DEPTH];
+  code_ctx_t                wb_ctx_r     [WB_DEPTH];
+  logic                     ctx_vld_r;
+  chan_t                    ctx_chan_r;
+  code_ctx_t                ctx_r;
+  code_cfg_t                ctx_cfg_r;
 
-  logic                pf_read;
-  logic                wb_write;
-  logic                prime_hazard;
-  logic                ram_en;
-  logic                ram_we;
-  chan_t               ram_addr;
-  code_ctx_t           ram_wdata;
-  logic [CTX_W-1:0]    ram_rdata;
+  logic                     pf_read;
+  logic                     wb_write;
+  logic                     prime_hazard;
+  logic                     ram_en;
+  logic                     ram_we;
+  chan_t                    ram_addr;
+  code_ctx_t                ram_wdata;
+  logic      [   CTX_W-1:0] ram_rdata;
 
   // The prefetch queue is held in flops so a prime can see every channel waiting in it. It takes
   // the configuration with the prefetch, while the channel is surely busy, because a stop applied
   // meanwhile frees the registers for the host before a delayed context read.
-  logic [PF_DEPTH-1:0] pfq_vld_r;
-  chan_t               pfq_chan_r[PF_DEPTH];
-  code_cfg_t           pfq_cfg_r [PF_DEPTH];
+  logic      [PF_DEPTH-1:0] pfq_vld_r;
+  chan_t                    pfq_chan_r   [PF_DEPTH];
+  code_cfg_t                pfq_cfg_r    [PF_DEPTH];
 
   assign pf_pend = pfq_vld_r[0];
   assign pf_chan = pfq_chan_r[0];
@@ -202,9 +202,9 @@ module chb_code
       end
       if (i_pf.vld) begin
         if (pf_read) begin
-          pfq_vld_r[pfq_vld_r[1]?1:0] <= 1'b1;
+          pfq_vld_r[pfq_vld_r[1]?1 : 0] <= 1'b1;
         end else begin
-          pfq_vld_r[pfq_vld_r[0]?1:0] <= 1'b1;
+          pfq_vld_r[pfq_vld_r[0]?1 : 0] <= 1'b1;
         end
       end
     end
@@ -290,13 +290,13 @@ module chb_code
   assign sh_sec  = sh_ok && sh_cfg_r.sec_en && !sh_ctx_r.sec_nxt_vld && !sh_ctx_r.sec_pend;
 
   function automatic logic [CRAM_AW-1:0] mem_addr(input logic [CRAM_AW-1:0] base,
-                                                   input logic [CODE_INT_W-6:0] word);
+                                                  input logic [CODE_INT_W-6:0] word);
     return base + CRAM_AW'(word);
   endfunction
 
   function automatic logic [CRAM_AW-1:0] sec_addr(input logic [CRAM_AW-1:0] base,
-                                                   input logic [SEC_W-1:0] index,
-                                                   input logic [SEC_W-1:0] len_m1);
+                                                  input logic [SEC_W-1:0] index,
+                                                  input logic [SEC_W-1:0] len_m1);
     return base + CRAM_AW'(sec_next(index, len_m1) >> 5);
   endfunction
 
@@ -314,9 +314,9 @@ module chb_code
       fill_addr     = sec_addr(ctx_cfg_r.sec_base, ctx_r.sec_idx, ctx_r.sec_len_m1);
       fill_tag.chan = ctx_chan_r;
     end else if (sh_mem) begin
-      fill_addr     = mem_addr(sh_cfg_r.mem_base, sh_ctx_r.mpos[CODE_INT_W-1:5]);
-      fill_tag.sec  = 1'b0;
-      fill_tag.len  = chunk_len(sh_ctx_r.len, sh_ctx_r.mpos);
+      fill_addr    = mem_addr(sh_cfg_r.mem_base, sh_ctx_r.mpos[CODE_INT_W-1:5]);
+      fill_tag.sec = 1'b0;
+      fill_tag.len = chunk_len(sh_ctx_r.len, sh_ctx_r.mpos);
     end else begin
       fill_addr = sec_addr(sh_cfg_r.sec_base, sh_ctx_r.sec_idx, sh_ctx_r.sec_len_m1);
     end
@@ -456,9 +456,9 @@ module chb_code
       end
       if (req_r.vld && req_r.last) begin
         if (wb_write) begin
-          wb_vld_r[wb_vld_r[1] ? 1 : 0] <= 1'b1;
+          wb_vld_r[wb_vld_r[1]?1 : 0] <= 1'b1;
         end else begin
-          wb_vld_r[wb_vld_r[0] ? 1 : 0] <= 1'b1;
+          wb_vld_r[wb_vld_r[0]?1 : 0] <= 1'b1;
         end
       end
     end
@@ -534,7 +534,9 @@ module chb_code
 
   prime_handshake_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prime_vld && !o_prime_ready |=> i_prime_vld && $stable(i_prime));
+      i_prime_vld && !o_prime_ready |=> i_prime_vld && $stable(
+      i_prime
+  ));
 
   prime_not_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prime_wr_gnt |-> !prime_hazard);

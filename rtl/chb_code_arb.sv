@@ -5,35 +5,35 @@ module chb_code_arb
 #(
     parameter int HOST_GUARD = 32  // cycles a host access waits before it beats acquisition
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // correlator refill, always granted
-    input  logic                  i_fill_vld,
-    input  logic    [CRAM_AW-1:0] i_fill_addr,
-    input  fill_tag_t             i_fill_tag,
-    output logic                  o_fill_rvld,
-    output fill_tag_t             o_fill_rtag,
+    input  logic                    i_fill_vld,
+    input  logic      [CRAM_AW-1:0] i_fill_addr,
+    input  fill_tag_t               i_fill_tag,
+    output logic                    o_fill_rvld,
+    output fill_tag_t               o_fill_rtag,
     // prime engine
-    input  logic                  i_prime_vld,
-    input  logic    [CRAM_AW-1:0] i_prime_addr,
-    output logic                  o_prime_gnt,
-    output logic                  o_prime_rvld,
+    input  logic                    i_prime_vld,
+    input  logic      [CRAM_AW-1:0] i_prime_addr,
+    output logic                    o_prime_gnt,
+    output logic                    o_prime_rvld,
     // acquisition replica
-    input  logic                  i_acq_vld,
-    input  logic    [CRAM_AW-1:0] i_acq_addr,
-    output logic                  o_acq_ready,
-    output logic                  o_acq_rvld,
+    input  logic                    i_acq_vld,
+    input  logic      [CRAM_AW-1:0] i_acq_addr,
+    output logic                    o_acq_ready,
+    output logic                    o_acq_rvld,
     // host window, one access at a time
-    input  logic                  i_host_vld,
-    input  logic                  i_host_we,
-    input  logic    [CRAM_AW-1:0] i_host_addr,
-    input  logic    [       31:0] i_host_wdata,
-    output logic                  o_host_done,
-    output logic    [       31:0] o_host_rdata,
+    input  logic                    i_host_vld,
+    input  logic                    i_host_we,
+    input  logic      [CRAM_AW-1:0] i_host_addr,
+    input  logic      [       31:0] i_host_wdata,
+    output logic                    o_host_done,
+    output logic      [       31:0] o_host_rdata,
     // read data of every reader, one cycle after its grant
-    output logic    [       31:0] o_rdata,
-    output logic                  o_cram_wr_vld,
-    output logic    [CRAM_AW-1:0] o_cram_wr_addr
+    output logic      [       31:0] o_rdata,
+    output logic                    o_cram_wr_vld,
+    output logic      [CRAM_AW-1:0] o_cram_wr_addr
 );
 
   localparam int WAIT_W = 7;
@@ -170,8 +170,9 @@ module chb_code_arb
   // ASSERTIONS
 `ifndef SYNTHESIS
   one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({i_fill_vld, prime_gnt, acq_gnt, host_gnt}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_fill_vld, prime_gnt, acq_gnt, host_gnt}
+  ));
 
   host_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_vld |-> !host_pend_r);

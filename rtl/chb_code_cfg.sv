@@ -22,30 +22,30 @@ module chb_code_cfg
   localparam logic [AXIL_AW-1:0] CH_END = REG_CH_BASE + AXIL_AW'(NUM_CHAN << CH_STRIDE_LOG2);
 
   // STORE
-  logic      [NUM_CHAN-1:0] mode_r;
-  logic      [NUM_CHAN-1:0] sec_en_r;
-  logic      [NUM_CHAN-1:0] boc_en_r;
-  logic      [NUM_CHAN-1:0] owner_r;
-  logic      [  LFSR_W-1:0] fb1_r      [NUM_CHAN];
-  logic      [  LFSR_W-1:0] init1_r    [NUM_CHAN];
-  logic      [  LFSR_W-1:0] fb2_r      [NUM_CHAN];
-  logic      [  LFSR_W-1:0] init2_r    [NUM_CHAN];
-  logic      [  LFSR_W-1:0] out1_r     [NUM_CHAN];
-  logic      [  LFSR_W-1:0] out2_r     [NUM_CHAN];
-  logic      [ CRAM_AW-1:0] mem_base_r [NUM_CHAN];
-  logic      [ CRAM_AW-1:0] sec_base_r [NUM_CHAN];
-  logic      [SPACING_W-1:0] spacing_r [NUM_CHAN];
+  logic  [ NUM_CHAN-1:0] mode_r;
+  logic  [ NUM_CHAN-1:0] sec_en_r;
+  logic  [ NUM_CHAN-1:0] boc_en_r;
+  logic  [ NUM_CHAN-1:0] owner_r;
+  logic  [   LFSR_W-1:0] fb1_r           [NUM_CHAN];
+  logic  [   LFSR_W-1:0] init1_r         [NUM_CHAN];
+  logic  [   LFSR_W-1:0] fb2_r           [NUM_CHAN];
+  logic  [   LFSR_W-1:0] init2_r         [NUM_CHAN];
+  logic  [   LFSR_W-1:0] out1_r          [NUM_CHAN];
+  logic  [   LFSR_W-1:0] out2_r          [NUM_CHAN];
+  logic  [  CRAM_AW-1:0] mem_base_r      [NUM_CHAN];
+  logic  [  CRAM_AW-1:0] sec_base_r      [NUM_CHAN];
+  logic  [SPACING_W-1:0] spacing_r       [NUM_CHAN];
 
   // DECODE
-  logic                     in_range;
-  chan_t                    chan;
-  logic      [         4:0] offset;
-  logic                     is_cfg_reg;
-  logic                     write;
-  logic                     ignored;
-  logic      [SPACING_W-1:0] spacing_clamped;
-  logic      [        31:0] rdata;
-  logic      [        29:0] wdata;
+  logic                  in_range;
+  chan_t                 chan;
+  logic  [          4:0] offset;
+  logic                  is_cfg_reg;
+  logic                  write;
+  logic                  ignored;
+  logic  [SPACING_W-1:0] spacing_clamped;
+  logic  [         31:0] rdata;
+  logic  [         29:0] wdata;
 
   assign in_range = i_reg.addr >= REG_CH_BASE && i_reg.addr < CH_END;
   assign chan = i_reg.addr[CH_STRIDE_LOG2+:CHAN_W];
@@ -133,10 +133,10 @@ module chb_code_cfg
       o_reg         <= '0;
       o_cfg_ignored <= '0;
     end else begin
-      o_reg.vld           <= i_reg.vld;
-      o_reg.rdata         <= i_reg.vld && !i_reg.we ? rdata : '0;
-      o_cfg_ignored.vld   <= ignored;
-      o_cfg_ignored.chan  <= chan;
+      o_reg.vld          <= i_reg.vld;
+      o_reg.rdata        <= i_reg.vld && !i_reg.we ? rdata : '0;
+      o_cfg_ignored.vld  <= ignored;
+      o_cfg_ignored.chan <= chan;
     end
   end
 
@@ -167,8 +167,11 @@ module chb_code_cfg
 `ifndef SYNTHESIS
   spacing_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write && offset == CH_SPACING_OFS |=> spacing_r[$past(chan)] >= SPACING_MIN &&
-      spacing_r[$past(chan)] <= SPACING_MAX);
+      write && offset == CH_SPACING_OFS |=> spacing_r[$past(
+      chan
+  )] >= SPACING_MIN && spacing_r[$past(
+      chan
+  )] <= SPACING_MAX);
 
   one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg.vld |=> o_reg.vld);

@@ -3,20 +3,20 @@ module chb_code_gen
   import chb_pkg::*;
   import chb_code_pkg::*;
 (
-    input  code_ctx_t              i_ctx,
+    input  code_ctx_t                   i_ctx,
     // verilator lint_off UNUSEDSIGNAL
     // Code-RAM bases, spacing and BOC are used outside the generator.
-    input  code_cfg_t              i_cfg,
+    input  code_cfg_t                   i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      [ ADV_W-1:0] i_advance,
-    input  logic                   i_mem_vld,
-    input  logic      [      31:0] i_mem_data,
-    input  logic [CHUNK_LEN_W-1:0] i_mem_len,
-    input  logic                   i_sec_vld,
-    input  logic      [      31:0] i_sec_data,
-    output code_ctx_t              o_ctx,
-    output logic                   o_mem_underrun,
-    output logic                   o_sec_underrun
+    input  logic      [      ADV_W-1:0] i_advance,
+    input  logic                        i_mem_vld,
+    input  logic      [           31:0] i_mem_data,
+    input  logic      [CHUNK_LEN_W-1:0] i_mem_len,
+    input  logic                        i_sec_vld,
+    input  logic      [           31:0] i_sec_data,
+    output code_ctx_t                   o_ctx,
+    output logic                        o_mem_underrun,
+    output logic                        o_sec_underrun
 );
 
   localparam int STEPS = MAX_ADVANCE;
@@ -69,12 +69,12 @@ module chb_code_gen
   end
 
   // WINDOW SHIFT
-  assign win_ext   = {chips, i_ctx.win};
+  assign win_ext = {chips, i_ctx.win};
   assign noise_ext = {noise_bits, i_ctx.noise_win};
 
   // PERIOD COUNT
-  assign wrapped   = CODE_INT_W'(i_advance) >= i_ctx.rem;
-  assign rem_left  = i_ctx.rem - CODE_INT_W'(i_advance);
+  assign wrapped = CODE_INT_W'(i_advance) >= i_ctx.rem;
+  assign rem_left = i_ctx.rem - CODE_INT_W'(i_advance);
 
   // MEMORY-CODE BUFFER
   assign fill_left = i_ctx.fill - FILL_W'(i_advance);

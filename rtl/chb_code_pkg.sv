@@ -12,18 +12,18 @@ package chb_code_pkg;
 
   // CHANNEL CONFIGURATION
   typedef struct packed {
-    logic                   mode;  // 0 Gold, 1 memory
-    logic                   sec_en;
-    logic                   boc_en;
-    logic [LFSR_W-1:0]      fb1;
-    logic [LFSR_W-1:0]      init1;
-    logic [LFSR_W-1:0]      fb2;
-    logic [LFSR_W-1:0]      init2;
-    logic [LFSR_W-1:0]      out1;
-    logic [LFSR_W-1:0]      out2;
-    logic [CRAM_AW-1:0]     mem_base;
-    logic [CRAM_AW-1:0]     sec_base;
-    logic [SPACING_W-1:0]   spacing;
+    logic                 mode;      // 0 Gold, 1 memory
+    logic                 sec_en;
+    logic                 boc_en;
+    logic [LFSR_W-1:0]    fb1;
+    logic [LFSR_W-1:0]    init1;
+    logic [LFSR_W-1:0]    fb2;
+    logic [LFSR_W-1:0]    init2;
+    logic [LFSR_W-1:0]    out1;
+    logic [LFSR_W-1:0]    out2;
+    logic [CRAM_AW-1:0]   mem_base;
+    logic [CRAM_AW-1:0]   sec_base;
+    logic [SPACING_W-1:0] spacing;
   } code_cfg_t;
 
   // CHANNEL CODE CONTEXT
@@ -34,17 +34,17 @@ package chb_code_pkg;
     logic [NOISE_W-1:0]    noise;
     logic [LFSR_W-1:0]     g1;
     logic [LFSR_W-1:0]     g2;
-    logic [CODE_INT_W-1:0] rem;  // chips to the period end, 1 to L
+    logic [CODE_INT_W-1:0] rem;          // chips to the period end, 1 to L
     logic [CODE_INT_W-1:0] len;
     logic [SEC_W-1:0]      sec_idx;
     logic [SEC_W-1:0]      sec_len_m1;
-    logic [31:0]           sec_cur;  // word holding bit sec_idx
-    logic [31:0]           sec_nxt;  // word holding bit sec_idx + 1 (mod SL)
+    logic [31:0]           sec_cur;      // word holding bit sec_idx
+    logic [31:0]           sec_nxt;      // word holding bit sec_idx + 1 (mod SL)
     logic                  sec_nxt_vld;
     logic                  sec_pend;
-    logic [MBUF_W-1:0]     mbuf;  // bit 0 is the chip right after the window
+    logic [MBUF_W-1:0]     mbuf;         // bit 0 is the chip right after the window
     logic [FILL_W-1:0]     fill;
-    logic [CODE_INT_W-1:0] mpos;  // period chip of the next word to read
+    logic [CODE_INT_W-1:0] mpos;         // period chip of the next word to read
     logic                  mem_pend;
   } code_ctx_t;
 
@@ -53,7 +53,7 @@ package chb_code_pkg;
   // CODE RAM READ TAGS
   typedef struct packed {
     chan_t                  chan;
-    logic                   sec;  // 1 secondary word, 0 memory-code word
+    logic                   sec;   // 1 secondary word, 0 memory-code word
     logic [CHUNK_LEN_W-1:0] len;
   } fill_tag_t;
 

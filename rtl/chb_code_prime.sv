@@ -5,26 +5,26 @@ module chb_code_prime
 #(
     parameter int QUEUE_DEPTH = 2
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_prime_vld,
-    input  prime_t                   i_prime,
-    output logic                     o_prime_ready,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_prime_vld,
+    input  prime_t                  i_prime,
+    output logic                    o_prime_ready,
     // configuration read
-    output chan_t                    o_cfg_chan,
-    input  code_cfg_t                i_cfg,
+    output chan_t                   o_cfg_chan,
+    input  code_cfg_t               i_cfg,
     // code RAM
-    output logic                     o_ram_vld,
-    output logic      [CRAM_AW-1:0]  o_ram_addr,
-    input  logic                     i_ram_gnt,
-    input  logic                     i_ram_rvld,
-    input  logic      [       31:0]  i_ram_rdata,
+    output logic                    o_ram_vld,
+    output logic      [CRAM_AW-1:0] o_ram_addr,
+    input  logic                    i_ram_gnt,
+    input  logic                    i_ram_rvld,
+    input  logic      [       31:0] i_ram_rdata,
     // context write
-    output logic                     o_wr_vld,
-    output chan_t                    o_wr_chan,
-    output code_ctx_t                o_wr_ctx,
-    input  logic                     i_wr_gnt,
-    output chan_evt_t                o_done
+    output logic                    o_wr_vld,
+    output chan_t                   o_wr_chan,
+    output code_ctx_t               o_wr_ctx,
+    input  logic                    i_wr_gnt,
+    output chan_evt_t               o_done
 );
 
   typedef enum logic [2:0] {
@@ -44,10 +44,10 @@ module chb_code_prime
   // QUEUE
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  prime_t        head;
-  logic          head_vld;
-  logic          pop;
-  logic [COUNT_W-1:0] queued;
+  prime_t               head;
+  logic                 head_vld;
+  logic                 pop;
+  logic   [COUNT_W-1:0] queued;
 
   chb_fifo #(
       .WIDTH($bits(prime_t)),
@@ -65,26 +65,26 @@ module chb_code_prime
   );
 
   // STATE
-  prime_state_e          state_r;
-  chan_t                 chan_r;
-  code_cfg_t             cfg_r;
-  code_ctx_t             ctx_r;
-  logic [CODE_INT_W-1:0] skip_r;  // Gold chips still to step over
-  logic [           4:0] first_bit_r;  // chips of the first memory word before the window
-  logic                  first_word_r;
-  logic                  sec_cur_vld_r;
-  logic [           2:0] gen_cnt_r;
-  logic                  rd_busy_r;
-  read_kind_e            rd_kind_r;
-  logic [CHUNK_LEN_W-1:0] rd_len_r;
+  prime_state_e                   state_r;
+  chan_t                          chan_r;
+  code_cfg_t                      cfg_r;
+  code_ctx_t                      ctx_r;
+  logic         [ CODE_INT_W-1:0] skip_r;  // Gold chips still to step over
+  logic         [            4:0] first_bit_r;  // chips of the first memory word before the window
+  logic                           first_word_r;
+  logic                           sec_cur_vld_r;
+  logic         [            2:0] gen_cnt_r;
+  logic                           rd_busy_r;
+  read_kind_e                     rd_kind_r;
+  logic         [CHUNK_LEN_W-1:0] rd_len_r;
 
   // START POINT
-  logic                  wraps;
-  logic [CODE_INT_W-1:0] anchor;
-  logic [SEC_W-1:0]      anchor_sec;
-  code_ctx_t             ctx_init;
+  logic                           wraps;
+  logic         [ CODE_INT_W-1:0] anchor;
+  logic         [      SEC_W-1:0] anchor_sec;
+  code_ctx_t                      ctx_init;
 
-  assign pop   = state_r == P_IDLE && head_vld;
+  assign pop = state_r == P_IDLE && head_vld;
   assign wraps = head.code_int < CODE_INT_W'(WIN_ANCHOR);
   assign anchor = wraps ? head.code_int + head.code_len - CODE_INT_W'(WIN_ANCHOR) :
       head.code_int - CODE_INT_W'(WIN_ANCHOR);
@@ -102,10 +102,10 @@ module chb_code_prime
   end
 
   // GOLD FAST-FORWARD
-  logic [LFSR_W-1:0]     g1_skip[MAX_ADVANCE+1];
-  logic [LFSR_W-1:0]     g2_skip[MAX_ADVANCE+1];
+  logic [    LFSR_W-1:0] g1_skip   [MAX_ADVANCE+1];
+  logic [    LFSR_W-1:0] g2_skip   [MAX_ADVANCE+1];
   logic [CODE_INT_W-1:0] skip_step;
-  logic [ADV_W-1:0]      skip_sel;
+  logic [     ADV_W-1:0] skip_sel;
 
   assign skip_step  = skip_r < CODE_INT_W'(MAX_ADVANCE) ? skip_r : CODE_INT_W'(MAX_ADVANCE);
   assign skip_sel   = ADV_W'(skip_step);
@@ -117,19 +117,21 @@ module chb_code_prime
   end
 
   // READ CHOICE
-  logic                   need_sec_cur;
-  logic                   need_sec_nxt;
-  logic                   need_mem;
-  logic                   need_gen;
-  logic [CRAM_AW-1:0]     rd_addr;
-  read_kind_e             rd_kind;
-  logic [CHUNK_LEN_W-1:0] mem_len;
+  logic                         need_sec_cur;
+  logic                         need_sec_nxt;
+  logic                         need_mem;
+  logic                         need_gen;
+  logic       [    CRAM_AW-1:0] rd_addr;
+  read_kind_e                   rd_kind;
+  logic       [CHUNK_LEN_W-1:0] mem_len;
 
   assign need_sec_cur = cfg_r.sec_en && !sec_cur_vld_r;
   assign need_sec_nxt = cfg_r.sec_en && !ctx_r.sec_nxt_vld;
-  assign need_mem     = cfg_r.mode && ctx_r.fill <= REFILL_LEVEL;
-  assign need_gen     = gen_cnt_r != 3'(WIN_CHIPS / MAX_ADVANCE);
-  assign mem_len      = chunk_len(ctx_r.len, ctx_r.mpos) - (first_word_r ? CHUNK_LEN_W'(first_bit_r) : '0);
+  assign need_mem = cfg_r.mode && ctx_r.fill <= REFILL_LEVEL;
+  assign need_gen = gen_cnt_r != 3'(WIN_CHIPS / MAX_ADVANCE);
+  assign mem_len = chunk_len(
+      ctx_r.len, ctx_r.mpos
+  ) - (first_word_r ? CHUNK_LEN_W'(first_bit_r) : '0);
 
   always_comb begin
     rd_kind = RD_MEM;
@@ -139,8 +141,7 @@ module chb_code_prime
       rd_addr = cfg_r.sec_base + CRAM_AW'(ctx_r.sec_idx[SEC_W-1:5]);
     end else if (need_sec_nxt) begin
       rd_kind = RD_SEC_NXT;
-      rd_addr = cfg_r.sec_base +
-          CRAM_AW'(sec_next(ctx_r.sec_idx, ctx_r.sec_len_m1) >> 5);
+      rd_addr = cfg_r.sec_base + CRAM_AW'(sec_next(ctx_r.sec_idx, ctx_r.sec_len_m1) >> 5);
     end
   end
 
@@ -148,12 +149,12 @@ module chb_code_prime
   assign o_ram_addr = rd_addr;
 
   // CHIP STEPS AND MERGES
-  logic                   gen_step;
-  logic                   mem_merge;
-  logic [31:0]            mem_word;
-  code_ctx_t              gen_ctx;
-  logic                   gen_mem_underrun;
-  logic                   gen_sec_underrun;
+  logic             gen_step;
+  logic             mem_merge;
+  logic      [31:0] mem_word;
+  code_ctx_t        gen_ctx;
+  logic             gen_mem_underrun;
+  logic             gen_sec_underrun;
 
   assign mem_merge = i_ram_rvld && rd_kind_r == RD_MEM;
   assign mem_word  = first_word_r ? i_ram_rdata >> first_bit_r : i_ram_rdata;
@@ -187,7 +188,7 @@ module chb_code_prime
             state_r <= P_CFG;
           end
         end
-        P_CFG: state_r <= P_SKIP;
+        P_CFG:   state_r <= P_SKIP;
         P_SKIP: begin
           if (!cfg_r.mode && skip_r > CODE_INT_W'(MAX_ADVANCE)) begin
             state_r <= P_SKIP;

@@ -3,11 +3,11 @@ module chb_code_taps
   import chb_pkg::*;
 (
     input  logic                                  i_clk,
-    input  logic [       LANES-1:0][   OFS_W-1:0] i_ofs,
-    input  logic [   SPACING_W-1:0]               i_spacing,
+    input  logic       [    LANES-1:0][OFS_W-1:0] i_ofs,
+    input  logic       [SPACING_W-1:0]            i_spacing,
     input  logic                                  i_boc_en,
-    input  logic [   WIN_CHIPS-1:0]               i_win,
-    input  logic [   WIN_CHIPS-1:0]               i_noise_win,
+    input  logic       [WIN_CHIPS-1:0]            i_win,
+    input  logic       [WIN_CHIPS-1:0]            i_noise_win,
     output code_taps_t                            o_taps
 );
 
@@ -31,7 +31,8 @@ module chb_code_taps
         // Only the chip index and the half-chip bit of a tap phase reach the replica.
         logic signed [PHASE_W-1:0] phase;
         // verilator lint_on UNUSEDSIGNAL
-        phase = $signed({2'b00, i_ofs[lane]}) + PHASE_W'($signed(tap - 2) * $signed({1'b0, i_spacing}));
+        phase = $signed({2'b00, i_ofs[lane]}) +
+            PHASE_W'($signed(tap - 2) * $signed({1'b0, i_spacing}));
         sel[lane][tap] = phase[TAP_FRAC_W-1+:SEL_W];
       end
     end
