@@ -68,7 +68,7 @@ module chb_time
   logic         time_valid;
   sidx_t        time_index;
   logic  [31:0] time_frac;
-  logic  [32:0] step_x2;
+  logic  [32:0] step_x2p5;
   logic  [32:0] step_x1p5;
 
   chb_time_base u_base (
@@ -80,7 +80,7 @@ module chb_time
       .o_valid     (time_valid),
       .o_index     (time_index),
       .o_frac      (time_frac),
-      .o_step_x2   (step_x2),
+      .o_step_x2p5 (step_x2p5),
       .o_step_x1p5 (step_x1p5)
   );
 
@@ -148,7 +148,7 @@ module chb_time
       .i_valid      (time_valid),
       .i_index      (time_index),
       .i_frac       (time_frac),
-      .i_step_x2    (step_x2),
+      .i_step_x2p5  (step_x2p5),
       .i_en         (pps_en_r),
       .i_wr_lo      (pps_wr_lo),
       .i_wr_hi      (pps_wr_hi),

@@ -10,7 +10,7 @@ module chb_time_base
     output logic               o_valid,
     output sidx_t              o_index,
     output logic  [      31:0] o_frac,
-    output logic  [      32:0] o_step_x2,     // two core periods in samples, 2^-32
+    output logic  [      32:0] o_step_x2p5,   // two and a half core periods in samples, 2^-32
     output logic  [      32:0] o_step_x1p5    // one and a half core periods
 );
 
@@ -72,6 +72,7 @@ module chb_time_base
   // STEP MULTIPLES
   logic [33:0] step_x2_r;
   logic [33:0] step_x3_r;
+  logic [32:0] step_x25_r;
   logic [33:0] step_x4_r;
   logic [31:0] step_x45_r;
   logic [31:0] step_x5m_r;
@@ -80,6 +81,7 @@ module chb_time_base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_x2_r  <= '0;
+      step_x25_r <= '0;
       step_x3_r  <= '0;
       step_x4_r  <= '0;
       step_x45_r <= '0;
@@ -89,13 +91,14 @@ module chb_time_base
       step_x2_r  <= {1'b0, i_sub_step, 1'b0};
       step_x4_r  <= {i_sub_step, 2'b00};
       step_x3_r  <= step_x2_r + {2'b00, i_sub_step};
+      step_x25_r <= step_x2_r[32:0] + {2'b00, i_sub_step[31:1]};
       step_x45_r <= step_x4_r[31:0] + {1'b0, i_sub_step[31:1]};
       step_x5m_r <= step_x4_r[31:0] + i_sub_step - 32'd1;
       step_x15_r <= {1'b0, i_sub_step} + {2'b00, i_sub_step[31:1]};
     end
   end
 
-  assign o_step_x2   = step_x2_r[32:0];
+  assign o_step_x2p5 = step_x25_r;
   assign o_step_x1p5 = step_x15_r;
 
   // ESTIMATE

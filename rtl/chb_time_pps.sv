@@ -7,7 +7,7 @@ module chb_time_pps
     input  logic         i_valid,
     input  sidx_t        i_index,
     input  logic  [31:0] i_frac,
-    input  logic  [32:0] i_step_x2,
+    input  logic  [32:0] i_step_x2p5,
     input  logic         i_en,
     input  logic         i_wr_lo,
     input  logic         i_wr_hi,
@@ -21,8 +21,9 @@ module chb_time_pps
     output logic         o_irq
 );
 
-  // The compare looks two core periods ahead, so the edge leaves on the first core edge at or
-  // after the programmed instant. SETTLE covers the threshold and compare stages after the
+  // The compare stages take two core periods, and half a period more of lookahead puts the edge
+  // on the core edge nearest the programmed instant, which leaves half a period of margin for
+  // the phase estimate either way. SETTLE covers the threshold and compare stages after the
   // target moves.
   localparam logic [2:0] SETTLE = 3'd4;
 
@@ -50,7 +51,7 @@ module chb_time_pps
   sidx_t             thr_idx_r;
   logic       [32:0] thr_frac_diff;
 
-  assign thr_frac_diff = {1'b0, target_frac_r, 16'h0000} - i_step_x2;
+  assign thr_frac_diff = {1'b0, target_frac_r, 16'h0000} - i_step_x2p5;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -1,0 +1,712 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import chb_pkg::*;
+
+  localparam int unsigned SEED = 32'h7135_0E0C;
+  localparam longint WATCHDOG = 4_000_000;
+  localparam realtime CORE_PERIOD = 2.5;
+  localparam realtime SMP_PERIOD = 15.274;
+
+  // CLOCKS, RESETS, RANDOM
+  logic clk = 1'b0;
+  logic smp_clk = 1'b0;
+  logic rst_n;
+  logic smp_rst_n;
+  always #1.25 clk = ~clk;
+  initial begin
+    #0.913;
+    forever #7.637 smp_clk = ~smp_clk;
+  end
+
+  int unsigned rnd_state = SEED;
+  function automatic int unsigned rnd();
+    rnd_state ^= rnd_state << 13;
+    rnd_state ^= rnd_state >> 17;
+    rnd_state ^= rnd_state << 5;
+    return rnd_state;
+  endfunction
+
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+  end
+
+  int errors = 0;
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // DUT
+  logic smp_run;
+  sidx_t smp_cnt;
+  logic time_mark;
+  logic pps;
+  reg_req_t req;
+  reg_rsp_t rsp;
+  logic fe_running;
+  logic brk;
+  widx_t wr_word;
+  logic time_valid;
+  logic [1:0] epoch_vld;
+  sidx_t [1:0] epoch_idx;
+  logic [1:0] epoch_open;
+  sidx_t epoch_done;
+  logic epoch_done_vld;
+  sidx_t progress_min;
+  logic [1:0][6:0] latch_cnt;
+  logic latch_vld;
+  latch_t latch;
+  rec_word_t rec;
+  logic rec_ready;
+  logic irq_overrun, irq_tmark, irq_pps;
+
+  chb_time dut (
+      .i_core_clk(clk),
+      .i_core_rst_n(rst_n),
+      .i_smp_clk(smp_clk),
+      .i_smp_rst_n(smp_rst_n),
+      .i_smp_run(smp_run),
+      .i_smp_cnt(smp_cnt),
+      .i_time_mark(time_mark),
+      .o_pps(pps),
+      .i_reg(req),
+      .o_reg(rsp),
+      .i_fe_running(fe_running),
+      .i_break(brk),
+      .i_wr_word(wr_word),
+      .o_time_valid(time_valid),
+      .o_epoch_vld(epoch_vld),
+      .o_epoch_idx(epoch_idx),
+      .o_epoch_open(epoch_open),
+      .o_epoch_done(epoch_done),
+      .o_epoch_done_vld(epoch_done_vld),
+      .i_progress_min(progress_min),
+      .i_latch_cnt(latch_cnt),
+      .i_latch_vld(latch_vld),
+      .i_latch(latch),
+      .o_rec(rec),
+      .i_rec_ready(rec_ready),
+      .o_irq_meas_overrun(irq_overrun),
+      .o_irq_tmark(irq_tmark),
+      .o_irq_pps(irq_pps)
+  );
+
+  // REGISTER BUS
+  task automatic reg_write(input logic [AXIL_AW-1:0] addr, input logic [31:0] data);
+    req <= '{vld: 1'b1, we: 1'b1, addr: addr, wdata: data};
+    @(posedge clk);
+    req <= '0;
+    do @(posedge clk); while (!rsp.vld);
+  endtask
+
+  task automatic reg_read(input logic [AXIL_AW-1:0] addr, output logic [31:0] data);
+    req <= '{vld: 1'b1, we: 1'b0, addr: addr, wdata: '0};
+    @(posedge clk);
+    req <= '0;
+    do @(posedge clk); while (!rsp.vld);
+    data = rsp.rdata;
+  endtask
+
+  // SAMPLE SIDE STAND-IN
+  // Counts samples while running; sample n is the n-th sample-clock edge with the run high.
+  realtime t0;
+  logic run_request = 1'b0;
+  always @(posedge smp_clk) begin
+    if (!smp_rst_n) begin
+      smp_run <= 1'b0;
+      smp_cnt <= '0;
+    end else if (!run_request) begin
+      smp_run <= 1'b0;
+      smp_cnt <= '0;
+    end else begin
+      if (smp_run) smp_cnt <= smp_cnt + 1'b1;
+      smp_run <= 1'b1;
+      if (smp_run && smp_cnt == '0) t0 = $realtime;
+    end
+  end
+
+  function automatic real theta(input realtime t);
+    return (t - t0) / SMP_PERIOD;
+  endfunction
+
+  // RECORD SINK
+  logic [AXI_DW-1:0] rec_words[$];
+  logic [AXI_DW-1:0] rec_done[$][$];
+  int rec_ready_pct = 70;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_ready <= 1'b0;
+      rec_words.delete();
+    end else begin
+      if (rec.vld && rec_ready) begin
+        if (rec.sop != (rec_words.size() == 0)) fail("record start flag");
+        rec_words.push_back(rec.data);
+        if (rec.eop) begin
+          rec_done.push_back(rec_words);
+          rec_words.delete();
+        end
+      end
+      rec_ready <= int'(rnd() % 100) < rec_ready_pct;
+    end
+  end
+
+  // SCHEDULER STAND-IN
+  // Channels are caught up with the writer, so a block containing an open epoch's sample is
+  // issued one cycle after the ring word passes it, with every latch counted at that cycle.
+  typedef struct {
+    int chan;
+    int slot;
+    longint due;
+    latch_t data;
+  } pend_t;
+
+  widx_t wr_sched;
+  int word_period = 4;
+  int word_timer = 0;
+  bit writer_on = 0;
+  bit [1:0] issued;
+  bit [1:0] hold;
+  sidx_t slot_e[2];
+  logic [NUM_CHAN-1:0] slot_mask[2];
+  latch_t slot_latch[2][NUM_CHAN];
+  logic [AXI_DW-1:0] expect_q[$][$];  // records expected, in epoch order
+  longint expect_e[$];
+  pend_t pend[$];
+  int active_pct = 50;
+  int latch_delay_max = 40;
+
+  function automatic latch_t random_latch(input int slot, input int chan);
+    latch_t l;
+    l.slot = slot[0];
+    l.chan = chan[5:0];
+    l.stream = 1'(rnd());
+    l.gen = 4'(rnd());
+    l.code_phase = {14'(rnd()), 32'(rnd())};
+    l.kcnt = rnd();
+    l.sec_idx = 10'(rnd());
+    l.carr_cycles = rnd();
+    l.carr_frac = rnd();
+    return l;
+  endfunction
+
+  // Epoch record as laid out in the specification's epoch record table
+  function automatic void expect_record(input int slot, input sidx_t e, input int k);
+    logic [AXI_DW-1:0] w[$];
+    int valid = 0;
+    for (int c = 0; c < NUM_CHAN; c++) valid += slot_mask[slot][c];
+    w.push_back({16'(valid), 16'h0000, 12'h000, 12'd194, 8'h02});
+    w.push_back({16'(k), e});
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      latch_t l = slot_latch[slot][c];
+      if (slot_mask[slot][c]) begin
+        w.push_back({l.sec_idx, 2'b00, l.gen, l.stream, 1'b1, l.code_phase});
+        w.push_back({l.carr_cycles, l.kcnt});
+        w.push_back({32'h0, l.carr_frac});
+      end else begin
+        w.push_back('0);
+        w.push_back('0);
+        w.push_back('0);
+      end
+    end
+    expect_q.push_back(w);
+    expect_e.push_back(longint'(e));
+  endfunction
+
+  longint last_k = -1;
+  int epoch_gaps = 0;
+  int overrun_irqs = 0;
+  always @(posedge clk) if (irq_overrun) overrun_irqs++;
+
+  // epoch number of sample e under the current settings, -1 when e is no epoch
+  longint cfg_first;
+  longint cfg_int;
+  longint cfg_num;
+  longint cfg_den;
+  function automatic longint epoch_number(input longint e);
+    longint k;
+    k = (e - cfg_first) * cfg_den / (cfg_int * cfg_den + cfg_num);
+    for (longint kk = k - 1; kk <= k + 1; kk++)
+      if (kk >= 0 && cfg_first + kk * cfg_int + (kk * cfg_num) / cfg_den == e) return kk;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    sidx_t pmin;
+    if (!rst_n) begin
+      wr_word <= '0;
+      wr_sched <= '0;
+      latch_cnt <= '0;
+      latch_vld <= 1'b0;
+      progress_min <= '1;
+      issued = '0;
+      pend.delete();
+    end else begin
+      wr_sched <= wr_word;
+      if (writer_on) begin
+        if (word_timer == 0) begin
+          wr_word <= wr_word + 1'b1;
+          word_timer = word_period - 1;
+        end else begin
+          word_timer--;
+        end
+      end
+
+      for (int j = 0; j < 2; j++) begin
+        if (epoch_open[j]) begin
+          longint k;
+          slot_e[j] = epoch_idx[j];
+          issued[j] = 1'b0;
+          latch_cnt[j] <= '0;
+          k = epoch_number(longint'(epoch_idx[j]));
+          if (k < 0) fail($sformatf("epoch opened at sample %0d, not an epoch", epoch_idx[j]));
+          if (k <= last_k) fail("epochs opened out of order");
+          if (last_k >= 0) epoch_gaps += int'(k - last_k - 1);
+          last_k = k;
+          for (int c = 0; c < NUM_CHAN; c++) begin
+            slot_mask[j][c] = int'(rnd() % 100) < active_pct;
+            slot_latch[j][c] = random_latch(j, c);
+          end
+          expect_record(j, epoch_idx[j], int'(k));
+        end else if (epoch_vld[j] && !issued[j] && !hold[j] &&
+                     {wr_sched, 4'h0} > slot_e[j]) begin
+          int n;
+          n = 0;
+          issued[j] = 1'b1;
+          for (int c = 0; c < NUM_CHAN; c++) begin
+            if (slot_mask[j][c]) begin
+              pend_t p;
+              p.chan = c;
+              p.slot = j;
+              p.due  = cycle + 1 + longint'(rnd() % latch_delay_max);
+              p.data = slot_latch[j][c];
+              pend.push_back(p);
+              n++;
+            end
+          end
+          latch_cnt[j] <= latch_cnt[j] + 7'(n);
+        end
+      end
+
+      pmin = brk ? '1 : {wr_sched, 4'h0};
+      for (int j = 0; j < 2; j++) begin
+        if (epoch_vld[j] && !issued[j] && slot_e[j] < pmin) pmin = slot_e[j];
+      end
+      progress_min <= pmin;
+
+      latch_vld <= 1'b0;
+      for (int i = 0; i < pend.size(); i++) begin
+        if (pend[i].due <= cycle) begin
+          latch_vld <= 1'b1;
+          latch <= pend[i].data;
+          pend.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // Checks every finished epoch record against the expected list, in epoch order.
+  int lost_seen = 0;
+  int records_checked = 0;
+  task automatic check_records();
+    while (rec_done.size() != 0) begin
+      logic [AXI_DW-1:0] got[$];
+      got = rec_done.pop_front();
+      if (got[0][7:0] == REC_TMARK) begin
+        tmark_records.push_back(got);
+        continue;
+      end
+      if (got[0][7:0] != REC_EPOCH || got.size() != 194) begin
+        fail("unexpected record");
+        continue;
+      end
+      while (expect_e.size() != 0 && expect_e[0] != longint'(got[1][47:0])) begin
+        fail($sformatf("epoch %0d has no record", expect_e[0]));
+        void'(expect_e.pop_front());
+        void'(expect_q.pop_front());
+      end
+      if (expect_e.size() == 0) begin
+        fail($sformatf("record for epoch %0d not expected", got[1][47:0]));
+        continue;
+      end
+      begin
+        logic [AXI_DW-1:0] w[$];
+        void'(expect_e.pop_front());
+        w = expect_q.pop_front();
+        for (int i = 0; i < 194; i++)
+          if (got[i] !== w[i]) begin
+            fail($sformatf("epoch record word %0d: %016h expected %016h", i, got[i], w[i]));
+            break;
+          end
+      end
+      records_checked++;
+    end
+  endtask
+
+  logic [AXI_DW-1:0] tmark_records[$][$];
+
+  // TIME MARK DRIVER
+  task automatic mark_at(input realtime delay_ns);
+    #(delay_ns);
+    time_mark = 1'b1;
+    mark_times.push_back($realtime);
+    #(10 + (rnd() % 1000) / 100.0);
+    time_mark = 1'b0;
+  endtask
+  realtime mark_times[$];
+
+  // PPS MONITOR
+  realtime pps_rise[$];
+  int pps_high = 0;
+  int pps_widths[$];
+  int pps_irqs = 0;
+  logic pps_prev = 1'b0;
+  always @(posedge pps) pps_rise.push_back($realtime);
+  always @(posedge clk) begin
+    pps_prev <= pps;
+    if (pps) pps_high++;
+    if (!pps && pps_prev) begin
+      pps_widths.push_back(pps_high);
+      pps_high = 0;
+    end
+    if (irq_pps) pps_irqs++;
+  end
+
+  // TESTS
+  task automatic start_stream();
+    run_request = 1'b1;
+    fe_running <= 1'b1;
+    wait (time_valid);
+    repeat (5000) @(posedge clk);  // the phase estimate settles over a few hundred samples
+  endtask
+
+  task automatic stream_break(input bit by_reset);
+    if (by_reset) begin
+      smp_rst_n = 1'b0;
+      repeat (10) @(posedge clk);
+    end else begin
+      @(posedge clk);
+    end
+    brk <= 1'b1;
+    fe_running <= 1'b0;
+    @(posedge clk);
+    brk <= 1'b0;
+    run_request = 1'b0;
+    repeat (40) @(posedge clk);
+    smp_rst_n = 1'b1;
+    repeat (40) @(posedge clk);
+  endtask
+
+  real worst_now = 0;
+  task automatic test_time_now();
+    logic [31:0] lo, hi, fr;
+    real got, truth, err;
+    for (int i = 0; i < 40; i++) begin
+      realtime t;
+      repeat (rnd() % 300) @(posedge clk);
+      req <= '{vld: 1'b1, we: 1'b0, addr: REG_TIME_NOW_LO, wdata: '0};
+      t = $realtime;  // the estimate read belongs to the edge that sampled the request
+      @(posedge clk);
+      req <= '0;
+      do @(posedge clk); while (!rsp.vld);
+      lo = rsp.rdata;
+      reg_read(REG_TIME_NOW_HI, hi);
+      reg_read(REG_TIME_FRAC, fr);
+      got = real'({hi[15:0], lo}) + real'(fr[15:0]) / 65536.0;
+      truth = theta(t);
+      err = (got - truth) * SMP_PERIOD;
+      if (err < 0) err = -err;
+      if (err > worst_now) worst_now = err;
+      if (err > CORE_PERIOD) fail($sformatf("TIME_NOW off by %f ns", err));
+    end
+  endtask
+
+  real worst_mark = 0;
+  task automatic test_time_mark();
+    logic [31:0] lo, hi, st;
+    real got, err;
+    tmark_records.delete();
+    mark_times.delete();
+    for (int i = 0; i < 30; i++) begin
+      mark_at(200 + (rnd() % 100000) / 37.0);
+      repeat (20) @(posedge clk);
+      reg_read(REG_TMARK_STATUS, st);
+      if (st[1:0] != 2'b01) fail($sformatf("TMARK_STATUS %0h after one mark", st));
+      reg_read(REG_TMARK_IDX_HI, hi);
+      reg_read(REG_TMARK_IDX_LO, lo);
+      got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
+      err = (got - theta(mark_times[i])) * SMP_PERIOD;
+      if (err < 0) err = -err;
+      if (err > worst_mark) worst_mark = err;
+      if (err > CORE_PERIOD) fail($sformatf("time mark off by %f ns", err));
+      reg_read(REG_TMARK_STATUS, st);
+      if (st[1:0] != 2'b00) fail("TMARK_STATUS not cleared by the read");
+    end
+    // two marks before a read: overflow, both recorded
+    mark_at(100);
+    mark_at(100);
+    repeat (20) @(posedge clk);
+    reg_read(REG_TMARK_STATUS, st);
+    if (st[1:0] != 2'b11) fail("overflow not flagged");
+    reg_read(REG_TMARK_IDX_HI, hi);
+    reg_read(REG_TMARK_IDX_LO, lo);
+    got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
+    err = (got - theta(mark_times[30])) * SMP_PERIOD;
+    if (err > 2 * CORE_PERIOD || err < -2 * CORE_PERIOD) fail("register lost the first stamp");
+    repeat (100) @(posedge clk);
+    check_records();
+    if (tmark_records.size() != 32) fail($sformatf("%0d time-mark records", tmark_records.size()));
+    for (int i = 0; i < tmark_records.size() && i < 32; i++) begin
+      logic [AXI_DW-1:0] w[$];
+      w = tmark_records[i];
+      if (w.size() != 2 || w[0] != {15'h0, i == 31, 16'h0, 12'h0, 12'd2, 8'h04})
+        fail($sformatf("time-mark record %0d header %016h", i, w[0]));
+      got = real'(w[1][47:0]) + real'(w[1][63:48]) / 65536.0;
+      err = (got - theta(mark_times[i])) * SMP_PERIOD;
+      if (err > 2 * CORE_PERIOD || err < -2 * CORE_PERIOD) fail("time-mark record stamp");
+    end
+  endtask
+
+  real worst_pps = 0;
+  task automatic check_pps_edge(input longint idx, input int frac, input int edge_no);
+    realtime instant;
+    real err;
+    instant = t0 + (real'(idx) + real'(frac) / 65536.0) * SMP_PERIOD;
+    if (pps_rise.size() <= edge_no) begin
+      fail($sformatf("PPS edge %0d missing", edge_no));
+      return;
+    end
+    err = pps_rise[edge_no] - instant;
+    if (err < 0 ? -err > worst_pps : err > worst_pps) worst_pps = err < 0 ? -err : err;
+    if (err > CORE_PERIOD || err < -CORE_PERIOD)
+      fail($sformatf("PPS edge %0d %f ns from its instant", edge_no, err));
+  endtask
+
+  task automatic test_pps();
+    logic [31:0] lo, hi, st;
+    longint next;
+    int frac;
+    longint period;
+    int pfrac;
+    pps_rise.delete();
+    pps_widths.delete();
+    pps_irqs = 0;
+    reg_read(REG_TIME_NOW_LO, lo);
+    reg_read(REG_TIME_NOW_HI, hi);
+    next = longint'({hi[15:0], lo}) + 3000;
+    frac = 16'hA5C3;
+    period = 7001;
+    pfrac = 16'h8123;
+    reg_write(REG_PPS_NEXT_LO, next[31:0]);
+    reg_write(REG_PPS_NEXT_HI, {16'(frac), next[47:32]});
+    reg_write(REG_PPS_PERIOD_INT, period[31:0]);
+    reg_write(REG_PPS_PERIOD_FRAC, pfrac);
+    reg_write(REG_PPS_WIDTH, 37);
+    reg_write(REG_TIME_CTRL, 32'h2);
+    for (int e = 0; e < 6; e++) begin
+      longint total = longint'(frac) + longint'(e) * (period * 65536 + pfrac);
+      wait (pps_rise.size() > e);
+      check_pps_edge(next + total / 65536, int'(total % 65536), e);
+    end
+    repeat (100) @(posedge clk);
+    if (pps_irqs != 6) fail($sformatf("%0d PPS interrupts for 6 edges", pps_irqs));
+    foreach (pps_widths[i]) if (pps_widths[i] != 37) fail("PPS width");
+    // PPS_NEXT reads back advanced by six periods
+    begin
+      longint total = longint'(frac) + 6 * (period * 65536 + pfrac);
+      reg_read(REG_PPS_NEXT_LO, lo);
+      reg_read(REG_PPS_NEXT_HI, hi);
+      if ({hi[15:0], lo} != 48'(next + total / 65536) || hi[31:16] != 16'(total % 65536))
+        fail("PPS_NEXT after six edges");
+    end
+    reg_write(REG_TIME_CTRL, 32'h0);
+
+    // A target already in the past raises no edge until the next period in the future.
+    pps_rise.delete();
+    reg_read(REG_TIME_NOW_LO, lo);
+    reg_read(REG_TIME_NOW_HI, hi);
+    next = longint'({hi[15:0], lo}) - 2 * period - 500;
+    frac = 16'h0100;
+    reg_write(REG_PPS_NEXT_LO, next[31:0]);
+    reg_write(REG_PPS_NEXT_HI, {16'(frac), next[47:32]});
+    reg_write(REG_PPS_PERIOD_FRAC, 0);
+    reg_write(REG_TIME_CTRL, 32'h2);
+    wait (pps_rise.size() > 0);
+    check_pps_edge(next + 3 * period, frac, 0);
+  endtask
+
+  task automatic configure_epochs(input longint first, input longint per_int, input int num,
+                                  input int den);
+    last_k    = -1;
+    cfg_first = first;
+    cfg_int   = per_int;
+    cfg_num   = num;
+    cfg_den   = den;
+    reg_write(REG_EPOCH_FIRST_LO, first[31:0]);
+    reg_write(REG_EPOCH_FIRST_HI, {16'h0, first[47:32]});
+    reg_write(REG_EPOCH_PER_INT, per_int[31:0]);
+    reg_write(REG_EPOCH_PER_FRAC, {16'(den), 16'(num)});
+  endtask
+
+  // Runs the writer until n more epochs have been expected and their records checked.
+  task automatic run_epochs(input int n);
+    int target = records_checked + n;
+    longint start = cycle;
+    while (records_checked < target) begin
+      @(posedge clk);
+      check_records();
+      if (cycle - start > 400_000) begin
+        fail($sformatf("epoch records stalled at %0d of %0d", records_checked, target));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_epochs();
+    logic [31:0] st, lo, hi;
+    longint ks[$];
+    // default settings: 65,470 2/5 samples
+    cfg_first = 0;
+    cfg_int = 65470;
+    cfg_num = 2;
+    cfg_den = 5;
+    expect_reg_val(REG_EPOCH_PER_INT, 65470);
+    expect_reg_val(REG_EPOCH_PER_FRAC, 32'h0005_0002);
+    expect_reg_val(REG_EPOCH_DONE_HI, 32'h8000_0000);
+    configure_epochs(1000, 65470, 2, 5);
+    word_period = 2;
+    writer_on = 1;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(12);
+    for (int k = 0; k < 12; k++) ks.push_back(1000 + k * 65470 + (2 * k) / 5);
+    reg_read(REG_EPOCH_DONE_LO, lo);
+    reg_read(REG_EPOCH_DONE_HI, hi);
+    if (hi[31]) fail("TIME_EPOCH_DONE flags no epoch");
+    if (longint'({hi[15:0], lo}) < ks[11]) fail("TIME_EPOCH_DONE behind the records");
+    if (epoch_done_vld !== 1'b1) fail("epoch done not valid");
+
+    // short periods, random fractions, slow latches
+    reg_write(REG_TIME_CTRL, 32'h0);
+    do begin
+      repeat (100) @(posedge clk);
+      check_records();
+      reg_read(REG_TIME_STATUS, st);
+    end while (st[17:16] != 2'd0 || expect_e.size() != 0);
+    repeat (300) @(posedge clk);
+    check_records();
+    expect_q.delete();
+    expect_e.delete();
+    configure_epochs(longint'({wr_word, 4'h0}) + 500, 37, 5, 7);
+    latch_delay_max = 90;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(60);
+
+    // overrun: hold a block back so both slots stay busy
+    begin
+      int overruns_before;
+      reg_read(REG_TIME_STATUS, st);
+      overruns_before = int'(st[15:0]);
+      latch_delay_max = 20;
+      hold = 2'b11;
+      repeat (37 * 2 * 4 * 4) @(posedge clk);
+      reg_read(REG_TIME_STATUS, st);
+      if (st[17:16] != 2'd2) fail("two epochs should be open");
+      if (int'(st[15:0]) <= overruns_before) fail("no measurement overrun");
+      hold = 2'b00;
+      // the lost epochs have no record, the two held ones do
+      repeat (2000) @(posedge clk);
+      check_records();
+      lost_seen = int'(st[15:0]) - overruns_before;
+    end
+    while (expect_e.size() > 2) begin
+      void'(expect_e.pop_front());
+      void'(expect_q.pop_front());
+    end
+    // real-time pace: every later epoch opens, so each lost one shows as a gap
+    word_period = 150;
+    rec_ready_pct = 100;
+    run_epochs(10);
+    reg_read(REG_TIME_STATUS, st);
+    if (int'(st[15:0]) != epoch_gaps || overrun_irqs != epoch_gaps)
+      fail($sformatf("%0d epochs skipped, %0d overruns counted, %0d interrupts", epoch_gaps,
+                     st[15:0], overrun_irqs));
+
+    // a break closes open epochs without a record
+    hold = 2'b01;
+    repeat (600) @(posedge clk);
+    check_records();
+    writer_on = 0;
+    stream_break(0);
+    repeat (100) @(posedge clk);
+    check_records();
+    reg_read(REG_TIME_STATUS, st);
+    if (st[17:16] != 2'd0) fail("epochs open after a break");
+    if (epoch_done_vld) fail("epoch done still valid after a break");
+    hold = 2'b00;
+    expect_q.delete();
+    expect_e.delete();
+    rec_done.delete();
+  endtask
+
+  task automatic expect_reg_val(input logic [AXIL_AW-1:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data != value) fail($sformatf("register %05h reads %08h, expected %08h", addr, data, value));
+  endtask
+
+  initial begin
+    logic [31:0] st;
+    longint sub_step;
+    rst_n = 1'b0;
+    smp_rst_n = 1'b0;
+    req = '0;
+    brk = 1'b0;
+    fe_running = 1'b0;
+    time_mark = 1'b0;
+    hold = '0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    smp_rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    expect_reg_val(REG_TIME_SUB_STEP, 32'h29E6_A76A);
+    expect_reg_val(REG_PPS_PERIOD_INT, 65470400);
+    expect_reg_val(REG_PPS_WIDTH, 40000000);
+    sub_step = longint'(CORE_PERIOD / SMP_PERIOD * 4294967296.0 + 0.5);
+    reg_write(REG_TIME_SUB_STEP, sub_step[31:0]);
+    if (time_valid) fail("time valid before the stream");
+
+    start_stream();
+    test_time_now();
+    $display("TIME_NOW worst error %f ns", worst_now);
+    test_time_mark();
+    $display("time mark worst error %f ns", worst_mark);
+    test_pps();
+    $display("PPS worst edge error %f ns", worst_pps);
+
+    // break by a sample-domain reset: time invalid, PPS disarmed
+    pps_rise.delete();
+    stream_break(1);
+    if (time_valid) fail("time valid after a break");
+    expect_reg_val(REG_TIME_CTRL, 32'h0);
+    repeat (70000) @(posedge clk);
+    if (pps_rise.size() != 0) fail("PPS edge while disarmed");
+
+    // restart: sample index from 0 again
+    start_stream();
+    test_time_now();
+    $display("TIME_NOW worst error after restart %f ns", worst_now);
+
+    test_epochs();
+    $display("%0d epoch records checked, %0d epochs lost to overrun", records_checked, lost_seen);
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
