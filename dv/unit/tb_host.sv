@@ -919,6 +919,29 @@ module tb;
     axil_write(REG_IRQ_ENABLE, 0);
   endtask
 
+  // A disabled ring drops and counts its records; enabling clears the count.
+  task automatic test_disabled();
+    logic [31:0] status;
+    axil_write(REG_MEAS_RING + RING_CTRL_OFS, MEAS_LOG2 << 8);
+    for (int i = 0; i < 3; i++) produce(SRC_TIME);
+    produce(SRC_ACQ);
+    settle();
+    expect_reg(REG_MEAS_RING + RING_DROPS_OFS, 4);
+    expect_reg(REG_MEAS_RING + RING_STATUS_OFS, 32'h1);
+    axil_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_RING_DROP]) fail("drop interrupt for a disabled ring");
+    axil_write(REG_IRQ_STATUS, status);
+    exp_q[SRC_TIME].delete();
+    exp_q[SRC_ACQ].delete();
+    ring_enable(1);
+    expect_reg(REG_MEAS_RING + RING_DROPS_OFS, 0);
+    axil_write(REG_MEAS_RING + RING_STATUS_OFS, 32'h1);
+    produce(SRC_ACQ);
+    settle();
+    drain(1);
+    expect_all_seen("disabled ring");
+  endtask
+
   initial begin
     irq_evt = '0;
     axil_awvalid = 0;
@@ -929,6 +952,7 @@ module tb;
     dump = '0;
     reset_dut(1'b1);
     test_registers();
+    if (dump_free != 7'(DUMP_DEPTH) || DUMP_DEPTH < 32) fail("dump queue free count");
     $display("registers done at %0d", cycle);
 
     ring_enable(0);
@@ -951,6 +975,9 @@ module tb;
 
     test_freeze();
     $display("freeze done at %0d", cycle);
+
+    test_disabled();
+    $display("disabled ring done at %0d", cycle);
 
     test_full_ring();
     $display("full ring done at %0d", cycle);

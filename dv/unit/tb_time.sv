@@ -566,6 +566,7 @@ module tb;
     end
   endtask
 
+  sidx_t held_e;
   task automatic test_epochs();
     logic [31:0] st, lo, hi;
     longint ks[$];
@@ -629,7 +630,18 @@ module tb;
     // real-time pace: every later epoch opens, so each lost one shows as a gap
     word_period = 150;
     rec_ready_pct = 100;
-    run_epochs(10);
+    tmark_records.delete();
+    fork
+      run_epochs(10);
+      for (int i = 0; i < 8; i++) mark_at(1000 + (rnd() % 2000000) / 100.0);
+    join
+    repeat (200) @(posedge clk);
+    check_records();
+    if (tmark_records.size() != 8) fail("time marks lost among epoch records");
+    // all channels idle: the epoch completes at once with no valid entry
+    active_pct = 0;
+    run_epochs(3);
+    active_pct = 50;
     reg_read(REG_TIME_STATUS, st);
     if (int'(st[15:0]) != epoch_gaps || overrun_irqs != epoch_gaps)
       fail($sformatf("%0d epochs skipped, %0d overruns counted, %0d interrupts", epoch_gaps,
@@ -637,12 +649,16 @@ module tb;
 
     // a break closes open epochs without a record
     hold = 2'b01;
-    repeat (600) @(posedge clk);
+    repeat (2000) @(posedge clk);
     check_records();
+    if (!epoch_vld[0]) fail("held epoch not open before the break");
+    held_e = slot_e[0];
     writer_on = 0;
     stream_break(0);
-    repeat (100) @(posedge clk);
-    check_records();
+    repeat (3000) @(posedge clk);
+    foreach (rec_done[i])
+      if (rec_done[i][0][7:0] == REC_EPOCH && rec_done[i][1][47:0] == held_e)
+        fail("record for an epoch closed by the break");
     reg_read(REG_TIME_STATUS, st);
     if (st[17:16] != 2'd0) fail("epochs open after a break");
     if (epoch_done_vld) fail("epoch done still valid after a break");
