@@ -134,6 +134,8 @@ module tb;
   endfunction
 
   // RECORD SINK
+  logic [AXI_DW-1:0] tmark_records[$][$];
+  realtime mark_times[$];
   logic [AXI_DW-1:0] rec_words[$];
   logic [AXI_DW-1:0] rec_done[$][$];
   int rec_ready_pct = 70;
@@ -347,8 +349,6 @@ module tb;
     end
   endtask
 
-  logic [AXI_DW-1:0] tmark_records[$][$];
-
   // TIME MARK DRIVER
   task automatic mark_at(input realtime delay_ns);
     #(delay_ns);
@@ -357,7 +357,6 @@ module tb;
     #(10 + (rnd() % 1000) / 100.0);
     time_mark = 1'b0;
   endtask
-  realtime mark_times[$];
 
   // PPS MONITOR
   realtime pps_rise[$];
