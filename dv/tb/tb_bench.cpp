@@ -349,7 +349,9 @@ void Bench::sync()
 
 void Bench::match()
 {
-  uint64_t horizon = model.inputs();
+  // The model trails the pins by the ring depth, so a start in the past that
+  // the ring still holds can be taken in.
+  uint64_t horizon = model.inputs() > lag_ ? model.inputs() - lag_ : 0;
   if (!holds_.empty()) horizon = std::min(horizon, *holds_.begin());
   if (horizon > model.advanced()) model.advance_to(horizon - 1);
   for (auto& dump : model.take_dumps()) model_q_[dump.channel].push_back(dump);
@@ -544,7 +546,10 @@ void Bench::note_break()
 {
   // Records closed before the break have been drained by the caller
   holds_.clear();
+  uint64_t lag = lag_;
+  lag_ = 0;
   sync();
+  lag_ = lag;
   uint64_t inputs = model.inputs();
   for (int ch = 0; ch < chb::kChannels; ch++) {
     env.check(design_q_[ch].empty(), strf("channel %d: %zu dumps before the break that the model does not produce", ch,
@@ -595,6 +600,7 @@ void Bench::finish(uint64_t lead)
       2000000, "every channel idle");
   run_cycles(20000);
   holds_.clear();
+  lag_ = 0;
   sync();
   for (int ch = 0; ch < chb::kChannels; ch++) {
     env.check(design_q_[ch].empty(), strf("channel %d: %zu dumps the model does not produce", ch, design_q_[ch].size()));
@@ -606,7 +612,15 @@ void Bench::finish(uint64_t lead)
       env.check(false, strf("channel %d: %zu dumps missing, first closed at %llu", ch, model_q_[ch].size(),
                             (unsigned long long)model_q_[ch].front().epoch_sample));
   }
-  env.check(epoch_q_.empty(), "epoch records left unmatched");
+  // With every channel idle, epochs complete as soon as they open, ahead of
+  // the samples; such records must hold no valid entry.
+  for (const Record& record : epoch_q_) {
+    uint64_t sample = record.data[1] & chb::kIndexMask;
+    env.check(sample > stop && chb_rec_info(record.data[0]) == 0,
+              strf("epoch record at %llu left unmatched with %u valid entries", (unsigned long long)sample,
+                   chb_rec_info(record.data[0])));
+  }
+  epoch_q_.clear();
 }
 
 }  // namespace tb

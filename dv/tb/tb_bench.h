@@ -145,6 +145,7 @@ class Bench {
   uint64_t dumps_checked_ = 0, epochs_checked_ = 0, skipped_ = 0;
   bool epochs_on_ = false;
   bool paused_ = false;
+  uint64_t lag_ = 16 * 4200;
   chb::EpochConfig epoch_cfg_;
 };
 

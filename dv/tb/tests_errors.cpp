@@ -342,16 +342,16 @@ TB_TEST(meas_overrun, seed_meas_overrun, true)
   bench.run_to(5000);
   uint64_t start = bench.now() + 4000;
   bench.hold(start);
+  for (int ch = 0; ch < 4; ch++) {
+    bench.config_ca(ch, 14 + ch);
+    expect_outcome(env, issue(bench, bench.start_for(ch, ch, start + 50 * ch, 1)), chb::kAccepted, "start");
+  }
   chb::EpochConfig cfg;
   cfg.first = start + 3000;
   cfg.per_int = 320;
   cfg.num = 0;
   cfg.den = 1;
   bench.set_epochs(cfg, true);
-  for (int ch = 0; ch < 4; ch++) {
-    bench.config_ca(ch, 14 + ch);
-    expect_outcome(env, issue(bench, bench.start_for(ch, ch, start + 50 * ch, 1)), chb::kAccepted, "start");
-  }
   bench.release(start);
   bench.run_to(start + 10000);
 

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "tb_common.h"
 
 using namespace tb;
@@ -59,17 +61,19 @@ TB_TEST(ca_one_channel, seed_ca_one_channel, true)
   bench.bring_up();
   bench.config_ca(ch, 7);
 
+  // Epochs are enabled after the start: with every channel idle they would
+  // complete ahead of the samples and refuse the start as start_epoch.
   uint64_t start = bench.safe_start(3000);
   bench.hold(start);
-  bench.set_epochs(epochs_at(start + 5000 + env.rand(16)), true);
   expect_outcome(env, start_channel(bench, ch, 0, start, 1), chb::kAccepted, "start");
+  bench.set_epochs(epochs_at(start + 5000 + env.rand(16)), true);
   bench.release(start);
   env.check(ch_state(env, ch) != CHB_CH_STATE_IDLE, "channel idle after an accepted start");
 
   uint64_t end = start + run_samples(env, 4.0);
   bench.run_to(end);
   bench.finish();
-  uint64_t periods = (end - start) * 1023ull * 1000 / 65470400;
+  uint64_t periods = (end - start) / 65470;
   env.check(bench.dumps_checked() + 1 >= periods, strf("only %llu dumps for about %llu code periods",
                                                       (unsigned long long)bench.dumps_checked(),
                                                       (unsigned long long)periods));
@@ -89,7 +93,6 @@ TB_TEST(multi_channel, seed_multi_channel, true)
 
   uint64_t now = bench.now();
   bench.hold(now);
-  bench.set_epochs(epochs_at(now + 20000), true);
   const uint32_t lengths[] = {1, 2, 3, 5};
   for (int k = 0; k < 8; k++) {
     int ch = 8 * k + int(env.rand(8));
@@ -99,6 +102,7 @@ TB_TEST(multi_channel, seed_multi_channel, true)
     expect_outcome(env, start_channel(bench, ch, k, at, lengths[k % 4], k % NUM_STREAMS), chb::kAccepted,
                    "start");
   }
+  bench.set_epochs(epochs_at(now + 20000), true);
   bench.release(now);
   bench.run_to(now + run_samples(env, 6.0));
   bench.finish();
@@ -116,13 +120,13 @@ TB_TEST(all64_random_updates, seed_all64_random_updates, true)
 
   uint64_t base = bench.now() + 6000;
   bench.hold(bench.now());
-  bench.set_epochs(epochs_at(base + 30000 + env.rand(65470)), true);
   for (int ch = 0; ch < 64; ch++) {
     bench.config_ca(ch, 2 + 3 * (ch % visible) % 31);
     uint32_t int_len = 1 + uint32_t(env.rand(4));
     expect_outcome(env, start_channel(bench, ch, ch % visible, base + env.rand(640), int_len, ch % NUM_STREAMS),
                    chb::kAccepted, "start");
   }
+  bench.set_epochs(epochs_at(base + 30000 + env.rand(65470)), true);
   bench.release_all();
 
   uint64_t end = base + run_samples(env, 4.0);
@@ -167,17 +171,18 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   uint64_t start = block_start(bench.now() + 3000);
   uint64_t first_epoch = start + 16 * 40 + 15;
   bench.hold(start);
-  bench.set_epochs(epochs_at(start + 16 * 300 + 15, BLOCK_ALIGNED_PERIOD, 0, 1), true);
   chb::Command cmd = bench.start_for(solo, 0, start, 1);
   cmd.code_rate = BLOCK_ALIGNED_RATE;
   cmd.code_phase = phase_for_epoch(start, first_epoch, BLOCK_ALIGNED_RATE);
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start on lane 0");
+  bench.set_epochs(epochs_at(start + 16 * 300 + 15, BLOCK_ALIGNED_PERIOD, 0, 1), true);
   bench.release(start);
   bench.run_to(start + 3 * BLOCK_ALIGNED_PERIOD);
 
   // Then channel 0 starts in the past and lags while epochs keep falling on lane 15
   bench.config_ca(0, 12);
-  uint64_t past = bench.now() - 30000;
+  uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
+  uint64_t past = std::max(bench.now() - 30000, done + 32);
   past = (past & ~15ull) + 3;
   chb::Command lag = bench.start_for(0, 0, past, 2);
   lag.code_rate = BLOCK_ALIGNED_RATE;
@@ -208,11 +213,11 @@ TB_TEST(negative_doppler_wrap, seed_negative_doppler_wrap, true)
   bench.config_ca(ch, 19);
   uint64_t start = bench.now() + 3000;
   bench.hold(start);
-  bench.set_epochs(epochs_at(start + 100, 16384, 0, 1), true);
   chb::Command cmd = bench.start_for(ch, 0, start, 1);
   cmd.carr_phase = 0x00000400;  // a few samples before the phase crosses zero downwards
   env.check(cmd.carr_rate < 0, "generator gave a positive carrier rate");
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
+  bench.set_epochs(epochs_at(start + 100, 16384, 0, 1), true);
   bench.release(start);
   bench.run_to(start + run_samples(env, 3.0));
   bench.finish();
@@ -283,7 +288,6 @@ TB_TEST(same_block_events, seed_same_block_events, true)
   uint64_t w0 = block_start(early + 16 * 3000);
   uint64_t w1 = w0 + 96000;
   bench.hold(early);
-  bench.set_epochs(epochs_at(w0 + 11, uint32_t(w1 + 15 - (w0 + 11)), 0, 1), true);
   expect_outcome(env, issue(bench, bench.start_for(11, 1, early, 1)), chb::kAccepted, "start of the stopped channel");
   chb::Command coder = bench.start_for(12, 2, early + 5, 1);
   coder.code_rate = BLOCK_ALIGNED_RATE;
@@ -294,6 +298,7 @@ TB_TEST(same_block_events, seed_same_block_events, true)
   coder15.code_rate = BLOCK_ALIGNED_RATE;
   coder15.code_phase = phase_for_epoch(early + 14, w1 + 15, BLOCK_ALIGNED_RATE);
   expect_outcome(env, issue(bench, coder15), chb::kAccepted, "start of the second epoch channel");
+  bench.set_epochs(epochs_at(w0 + 11, uint32_t(w1 + 15 - (w0 + 11)), 0, 1), true);
   expect_outcome(env, issue(bench, bench.start_for(10, 0, w0 + 2, 1)), chb::kAccepted, "start in block w0");
   expect_outcome(env, issue(bench, Bench::stop_at(11, w0 + 6)), chb::kAccepted, "stop in block w0");
   expect_outcome(env, issue(bench, jittered_update(bench, 13, 3, w0 + 9)), chb::kAccepted, "update in block w0");
