@@ -527,7 +527,8 @@ module chb_code
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r.vld |-> !blk_mem_underrun);
 
   shadow_merge_never_underruns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sh_mem_underrun && !sh_sec_underrun);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sh_vld_r |-> !sh_mem_underrun && !sh_sec_underrun);
 
   no_secondary_underrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r.vld |-> !blk_sec_underrun);

@@ -148,6 +148,14 @@ module tb;
   int          max_host_lat = 0;
   int          single_runs = 0;
   int          back_to_back = 0;
+  int          cover_spacing_wide = 0;  // blocks at 1-chip spacing
+  int          cover_spacing_narrow = 0;  // blocks at 0.05-chip spacing
+  int          cover_rate_zero = 0;
+  int          cover_rate_top = 0;
+  int          cover_mem_sec_boc = 0;  // blocks of a memory code with secondary code and BOC
+  int          cover_gold_sec = 0;
+  int          cover_long_gold = 0;  // primes of Gold codes longer than 16,000 chips
+  int          cover_start_edge = 0;  // primes with the window across the period start
 
   function automatic bit parity(input logic [13:0] value);
     return ^value;
@@ -307,6 +315,14 @@ module tb;
     end
     anchor[ch]     = chip_next - WIN_ANCHOR;
     r.advance      = 3'(advance);
+    if (exp_mask[slot] != '0) begin
+      cover_spacing_wide += int'(spacing[ch] == 32768);
+      cover_spacing_narrow += int'(spacing[ch] == 1638);
+      cover_rate_zero += int'(rate[ch] == 0);
+      cover_rate_top += int'(rate[ch] == CODE_RATE_MAX);
+      cover_mem_sec_boc += int'(mode[ch] && sec_en[ch] && boc_en[ch]);
+      cover_gold_sec += int'(!mode[ch] && sec_en[ch]);
+    end
     next_word[ch]  = word + 1;
     exp_vld[slot]  = 1'b1;
     exp_chan[slot] = ch;
@@ -594,6 +610,8 @@ module tb;
     p.code_len   = CODE_INT_W'(code_len[ch]);
     p.sec_len_m1 = SEC_W'(sec_len[ch] - 1);
     p.sec_idx    = SEC_W'(sec_start[ch]);
+    cover_long_gold += int'(!mode[ch] && code_len[ch] > 16000);
+    cover_start_edge += int'(p.code_int < 3 || p.code_int > p.code_len - 14);
     @(negedge clk);
     primed[ch] = 1'b0;
     prime_vld  = 1'b1;
@@ -897,6 +915,12 @@ module tb;
     for (int s = 0; s < 8; s++) begin
       exp_vld[s] = 1'b0;
     end
+    if ($value$plusargs("seed=%h", rng)) begin
+      $display("seed %h", rng);
+      if (rng == 0) begin
+        $fatal(1, "seed 0 stalls the generator");
+      end
+    end
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -911,6 +935,12 @@ module tb;
       choose_channel(ch, ch < 2 ? ch : (ch < 5 ? 2 + ch % 3 : 4 + ch % 2));
       if (ch < 2) begin
         start_phase[ch] = 0;
+      end
+      if (ch == 3) begin
+        // the longest Gold fast-forward
+        code_len[ch] = 16383;
+        build_gold(ch);
+        start_phase[ch] = (longint'(16382) << 32) | longint'(rnd());
       end
       write_channel(ch);
       chan_idle[ch] = 1'b0;
@@ -1011,8 +1041,16 @@ module tb;
              blocks_checked, icd_checked, primes_done, host_accesses, max_host_lat);
     $display("acquisition reads %0d, one-block runs %0d, back-to-back runs %0d", acq_reads,
              single_runs, back_to_back);
-    if (icd_checked < 20) begin
-      fail("ICD chips were not checked");
+    $display("coverage: 1-chip %0d, 0.05-chip %0d, rate 0 %0d, top rate %0d, memory+secondary+BOC %0d",
+             cover_spacing_wide, cover_spacing_narrow, cover_rate_zero, cover_rate_top,
+             cover_mem_sec_boc);
+    $display("coverage: Gold+secondary %0d, long Gold primes %0d, primes at the period edge %0d",
+             cover_gold_sec, cover_long_gold, cover_start_edge);
+    if (icd_checked < 20 || cover_spacing_wide == 0 || cover_spacing_narrow == 0 ||
+        cover_rate_zero == 0 || cover_rate_top == 0 || cover_mem_sec_boc == 0 ||
+        cover_gold_sec == 0 || cover_long_gold == 0 || cover_start_edge < 10 ||
+        single_runs == 0 || back_to_back == 0 || max_host_lat < 32) begin
+      fail("a case of the plan was not reached");
     end
     if (errors == 0) begin
       $display("PASS");
