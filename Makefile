@@ -18,6 +18,10 @@ VERILATOR_JOBS ?= 2
 # under Verilator and again in the simulator, and passes on exit 0 with a line PASS.
 UNIT_TESTS += tb_async_fifo
 UNIT_TESTS += tb_buf
+UNIT_TESTS += tb_code
+UNIT_TESTS += tb_fe
+UNIT_TESTS += tb_host
+UNIT_TESTS += tb_sched
 
 # A top-level test is <build>.<label>, run by the harness of that build (dv/tb/tb.mk) with
 # --test <label>, or with the arguments in TOP_ARGS_<label> where the label names a variant.
