@@ -241,13 +241,17 @@ module chb_host_master
   logic marker_w;
   logic take;
   logic accept;
+  logic marker_first;
 
   assign burst_w_beat = state_r == M_BURST && beats_left_r != '0 && rec.vld && wq_ready;
   assign burst_w_last = burst_w_beat && beats_left_r == 5'd1;
   assign burst_end    = state_r == M_BURST && (!awvalid_r || aw_done) &&
                         (beats_left_r == '0 || burst_w_last);
   assign marker_w = state_r == M_MARKER && beats_left_r != '0 && wq_ready;
-  assign take = state_r == M_CHECK && (drop_now || !table_full);
+  // A record waiting for a table entry lets a pending marker go first, because the marker is
+  // what frees the oldest entry.
+  assign marker_first = state_r == M_CHECK && marker_req && !drop_now;
+  assign take = state_r == M_CHECK && !marker_first && (drop_now || !table_full);
   assign accept = take && !drop_now;
 
   always_comb begin
@@ -317,7 +321,14 @@ module chb_host_master
           if (take) begin
             last_ring_r <= ring_r;
           end
-          if (take && drop_now) begin
+          if (marker_first) begin
+            awvalid_r    <= 1'b1;
+            awaddr_r     <= head.addr;
+            awlen_r      <= '0;
+            beats_left_r <= 5'd1;
+            return_r     <= M_CHECK;
+            state_r      <= M_MARKER;
+          end else if (take && drop_now) begin
             state_r <= rec.eop ? M_SELECT : M_DROP;
           end else if (accept) begin
             cur_r   <= tail_r;

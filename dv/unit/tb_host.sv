@@ -246,6 +246,7 @@ module tb;
   int b_delay_max = 12;
   logic [AXI_AW-1:0] victim_addr;
   int victim_count = 0;
+  int random_err_permil = 0;
   logic [1:0] victim_resp;
   int bursts_total = 0;
   int bursts_error = 0;
@@ -302,6 +303,10 @@ module tb;
             victim_addr < aw.addr + AXI_AW'(aw.beats * 8)) begin
           b.resp = victim_resp;
           victim_count--;
+          bursts_error++;
+        end else if (w_q[0].data[7:0] != REC_LOST && int'(rnd() % 1000) < random_err_permil) begin
+          // random errors leave markers alone, so no ring freezes
+          b.resp = (rnd() % 2) ? SLVERR : DECERR;
           bursts_error++;
         end
         for (int i = 0; i < aw.beats; i++) begin
@@ -968,6 +973,19 @@ module tb;
     w_ready_pct = 70;
     b_delay_max = 12;
     $display("slow traffic done at %0d", cycle);
+
+    // random errors under traffic, with responses slow enough to fill the record table
+    b_delay_max = 80;
+    random_err_permil = 30;
+    test_traffic(300, 1);
+    random_err_permil = 0;
+    b_delay_max = 12;
+    $display("traffic with errors done at %0d: %0d + %0d markers", cycle, markers[0], markers[1]);
+    for (int r = 0; r < 2; r++) axil_write(ring_reg[r] + RING_STATUS_OFS, 32'h3);
+    begin
+      logic [31:0] status;
+      irq_take(status);
+    end
 
     test_error_positions(SRC_DUMP, 0);
     test_error_positions(SRC_TIME, 1);
