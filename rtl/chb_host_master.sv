@@ -119,6 +119,9 @@ module chb_host_master
   logic      [   AXI_DW-1:0] seq_header;
   logic      [         24:0] need;
   logic                      drop_now;
+  logic                      full_r;
+  logic                      check_ready_r;
+  logic                      checking;
   logic                      table_full;
 
   assign cand_0     = i_rec[0].vld;
@@ -128,7 +131,19 @@ module chb_host_master
   assign table_full = count_r == CNT_W'(TABLE);
   assign seq_header = {i_rec[pick].data[63:48], i_seq[pick], i_rec[pick].data[31:0]};
   assign need       = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
-  assign drop_now   = !i_enable[ring_r] || i_frozen[ring_r] || i_quiesce || need > i_limit[ring_r];
+  assign drop_now   = !i_enable[ring_r] || i_frozen[ring_r] || i_quiesce || full_r;
+
+  // The space check is registered, so a record spends two cycles in M_CHECK and decides in
+  // the second one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r        <= 1'b0;
+      check_ready_r <= 1'b0;
+    end else begin
+      full_r        <= need > i_limit[ring_r];
+      check_ready_r <= state_r == M_CHECK;
+    end
+  end
 
   // HEAD OF THE TABLE
   entry_t head;
@@ -250,8 +265,9 @@ module chb_host_master
   assign marker_w = state_r == M_MARKER && beats_left_r != '0 && wq_ready;
   // A record waiting for a table entry lets a pending marker go first, because the marker is
   // what frees the oldest entry.
-  assign marker_first = state_r == M_CHECK && marker_req && !drop_now;
-  assign take = state_r == M_CHECK && !marker_first && (drop_now || !table_full);
+  assign checking = state_r == M_CHECK && check_ready_r;
+  assign marker_first = checking && marker_req && !drop_now;
+  assign take = checking && !marker_first && (drop_now || !table_full);
   assign accept = take && !drop_now;
 
   always_comb begin
@@ -268,7 +284,7 @@ module chb_host_master
 
   always_comb begin
     o_rec_ready = '0;
-    if (state_r == M_DROP || (state_r == M_CHECK && drop_now) || burst_w_beat) begin
+    if (state_r == M_DROP || (take && drop_now) || burst_w_beat) begin
       o_rec_ready[ring_r] = 1'b1;
     end
   end
