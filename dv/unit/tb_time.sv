@@ -716,6 +716,13 @@ module tb;
     test_time_now();
     $display("TIME_NOW worst error after restart %f ns", worst_now);
 
+    // a step 100 ppm off the true clock ratio is pulled in by the count
+    reg_write(REG_TIME_SUB_STEP, sub_step[31:0] + 32'd70000);
+    repeat (5000) @(posedge clk);
+    test_time_now();
+    $display("TIME_NOW worst error with the step 100 ppm off %f ns", worst_now);
+    reg_write(REG_TIME_SUB_STEP, sub_step[31:0]);
+
     test_epochs();
     $display("%0d epoch records checked, %0d epochs lost to overrun", records_checked, lost_seen);
 
