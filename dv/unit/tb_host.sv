@@ -353,7 +353,7 @@ module tb;
     return {spec, 16'h0000, 12'h000, 12'(len), rtype};
   endfunction
 
-  // Dump record as laid out in the specification's dump record table
+  // Dump record as laid out in the interface specification, Memory rings and records
   function automatic record dump_words(input dump_t d);
     record r = new();
     r.w.push_back(header(8'h01, 10, {3'b000, d.stream, d.restarted, d.first, d.gen, d.chan}));

@@ -195,7 +195,7 @@ module tb;
     return l;
   endfunction
 
-  // Epoch record as laid out in the specification's epoch record table
+  // Epoch record as laid out in the interface specification, Memory rings and records
   function automatic void expect_record(input int slot, input sidx_t e, input int k);
     logic [AXI_DW-1:0] w[$];
     int valid = 0;
