@@ -159,8 +159,9 @@ enable). On a break the core:
 * stops every channel (state idle) and sets ``CH_STATUS.break`` on each
   channel that was armed or active, with no dump for the open integration;
 * aborts an acquisition in progress with the stream-break error;
-* marks the time base invalid (``STATUS.time_valid`` = 0), closes open
-  measurement epochs without a record and disarms the PPS;
+* marks the time base invalid (``STATUS.time_valid`` = 0, ``TIME_NOW`` reads
+  0), closes open measurement epochs without a record and clears
+  ``TIME_CTRL.pps_en``, so the host arms the PPS again;
 * sets ``IRQ_STATUS.stream_break``.
 
 The front end then runs an acknowledged stop sequence. The core requests a
@@ -598,8 +599,10 @@ every channel has passed it (idle, armed for a later start, or processed
 ``E``) and every latch for it has been written. A complete epoch produces one
 measurement record in the measurement ring, in epoch order. An epoch that
 cannot open because both slots are busy when the ring writer reaches it is
-lost: ``TIME_STATUS.meas_overruns`` increments and ``IRQ_STATUS.meas_overrun``
-is set. ``TIME_EPOCH_DONE`` holds the sample of the last completed epoch.
+lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
+``IRQ_STATUS.meas_overrun`` is set. Epochs that are already behind the ring
+writer when ``epoch_en`` is set, or after a restart, are skipped without an
+overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of the last completed epoch.
 
 
 Time base, PPS and time mark
@@ -611,21 +614,25 @@ Time base, PPS and time mark
 times 2^32) with the synchronizer latency compensated. ``STATUS.time_valid``
 is 1 from the first sample after a start until the next stream break.
 
-PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises within one core cycle of the
-instant of receiver time ``PPS_NEXT`` (sample index plus ``PPS_NEXT_FRAC``
+PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises on the core clock edge
+nearest the instant of receiver time ``PPS_NEXT``, so within one core cycle of it, (sample index plus ``PPS_NEXT_FRAC``
 2^-16 samples) and stays high for ``PPS_WIDTH`` core cycles. After each edge
 ``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
 ``PPS_PERIOD_FRAC`` 2^-16 samples and ``IRQ_STATUS.pps`` is set. A
-``PPS_NEXT`` already in the past when ``pps_en`` is set raises no edge
-until the next period that lies in the future.
+``PPS_NEXT`` already in the past when ``pps_en`` is set, or when
+``PPS_NEXT`` is written while ``pps_en`` is set, raises no edge until the next
+period that lies in the future. ``PPS_WIDTH`` = 0 gives a one-cycle pulse.
 
 Time mark. A rising edge of ``i_time_mark`` (high and low each for at least
 three core cycles) is timestamped with the sample index and 2^-16 fraction of
-the instant of the edge, within two core cycles. The stamp goes to
+the instant of the edge, within two core cycles. Marks are ignored while the
+time base is invalid. The stamp goes to
 ``TMARK_IDX`` and ``TMARK_FRAC``, a time-mark record is written to the
 measurement ring, and ``IRQ_STATUS.time_mark`` is set. A second edge before
-the host reads ``TMARK_IDX_LO`` sets ``TMARK_STATUS.overflow`` and is still
-recorded in the ring.
+the host reads ``TMARK_IDX_LO`` leaves the registers with the first stamp,
+sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
+header bit 48 set. Up to eight time-mark records wait for the ring; beyond
+that a record is lost while the registers and interrupt still update.
 
 
 Memory rings and records
@@ -641,7 +648,9 @@ host read offset ``RD``, both byte offsets and multiples of 8.
   never cross a 4 KiB boundary or the ring end, and are at most 16 beats.
 * ``WR`` advances by the record length only after every burst of the record
   has returned OKAY. The host sees whole records only.
-* A record is dropped if ``(WR - RD) mod SIZE + length > SIZE - 8``. Dropped
+* A record is dropped if ``(WR - RD) mod SIZE + pending + length > SIZE - 8``,
+  where ``pending`` is the length of records already taken for the ring but
+  not yet published. Dropped
   records are counted in ``DROPS`` and set the sticky ``STATUS.dropped`` and
   ``IRQ_STATUS.ring_drop``. Ring sequence numbers (16 bits per ring) count
   every record produced, so drops show as gaps.
@@ -653,6 +662,9 @@ host read offset ``RD``, both byte offsets and multiples of 8.
   counted until the ring is disabled and enabled again. Every error response
   sets ``STATUS.axi_error`` and ``IRQ_STATUS.axi_error``.
 * ``RING_CTRL.enable`` 0 to 1 clears ``WR`` and the sequence number. Records
+  in flight when a ring is disabled are not published, and no marker is
+  written for a disabled or frozen ring. ``BASE`` and ``SIZE_LOG2`` are
+  written only while the ring is disabled. Records
   for a disabled ring are dropped and counted.
 * A watermark interrupt (``IRQ_STATUS.trk_wm`` or ``meas_wm``) is set when,
   after ``WR`` advances, the used space ``(WR - RD) mod SIZE`` is at least
@@ -909,7 +921,9 @@ Register map
 ------------
 
 Byte addresses. Registers are 32 bits, accessed as whole words (``wstrb``
-other than all ones is treated as all ones). Unlisted addresses read 0 and
+other than all ones is treated as all ones, address bits 1:0 are ignored).
+The slave holds one write and one read request and serves them one at a
+time, alternating when both wait. Unlisted addresses read 0 and
 ignore writes, with an OKAY response. Reset values are 0 unless given.
 Access: RW read-write, RO read-only, W1C write 1 to clear, WO write-only
 (reads 0).
