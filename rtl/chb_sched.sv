@@ -127,6 +127,7 @@ module chb_sched
   chan_t lock_chan;
   logic judge_busy;
   chan_t judge_chan;
+  logic [NUM_CHAN-1:0] arm_mask;
   arm_result_t result;
   logic [1:0] result_src;
   logic start_wr;
@@ -164,6 +165,7 @@ module chb_sched
       .i_lock_chan     (lock_chan),
       .o_busy          (judge_busy),
       .o_busy_chan     (judge_chan),
+      .o_arm_mask      (arm_mask),
       .o_wr            (judge_wr),
       .o_result        (result),
       .o_result_src    (result_src),
@@ -242,6 +244,7 @@ module chb_sched
       .i_loop_cap  (loop_cap),
       .i_judge_busy(judge_busy),
       .i_judge_chan(judge_chan),
+      .i_arm_mask  (arm_mask),
       .i_next_free (next_free),
       .o_lock_vld  (lock_vld),
       .o_lock_chan (lock_chan),
@@ -436,8 +439,13 @@ module chb_sched
     end
   end
 
+  logic irq_overrun_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) irq_overrun_r <= 1'b0;
+    else irq_overrun_r <= |overrun_set;
+  end
   assign o_irq_refused = result.vld && result.result != RES_ACCEPTED;
-  assign o_irq_overrun = |overrun_set;
+  assign o_irq_overrun = irq_overrun_r;
 
   // REGISTER ACCESS
   logic [NUM_CHAN-1:0] refused_any;

@@ -15,6 +15,7 @@ module chb_sched_build
     input  logic       [   RUN_W-1:0] i_loop_cap,
     input  logic                      i_judge_busy,
     input  chan_t                     i_judge_chan,
+    input  logic       [NUM_CHAN-1:0] i_arm_mask,
     input  logic                      i_next_free,   // the issuer can take a run this cycle
     output logic                      o_lock_vld,
     output chan_t                     o_lock_chan,
@@ -29,9 +30,12 @@ module chb_sched_build
   chan_t chan_r;
 
   // B0: TAKE A CANDIDATE
+  // Arms go first: a channel with an arm waiting is not taken, and a run that waits for the
+  // issuer is dropped when an arm for its channel turns up, so the judge is never held off.
   logic  take;
   assign take = i_cand_vld && !b1_r && !b2_r && !b3_r && !i_break
-      && !i_view[i_cand_chan].busy && !(i_judge_busy && i_judge_chan == i_cand_chan);
+      && !i_view[i_cand_chan].busy && !(i_judge_busy && i_judge_chan == i_cand_chan)
+      && !i_arm_mask[i_cand_chan];
 
   // only the fields the run needs are kept
   typedef struct packed {
@@ -153,7 +157,9 @@ module chb_sched_build
 
   // B3: COMMIT WHEN THE ISSUER HAS ROOM
   logic commit;
+  logic drop;
   assign commit = b3_r && !i_break && (overrun_r || i_next_free);
+  assign drop   = b3_r && !commit && i_arm_mask[chan_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,7 +171,7 @@ module chb_sched_build
       b2_r <= b1_r && !i_break;
       if (i_break) b3_r <= 1'b0;
       else if (b2_r) b3_r <= ok_r && (overrun || run_ok);
-      else if (commit) b3_r <= 1'b0;
+      else if (commit || drop) b3_r <= 1'b0;
     end
   end
 

@@ -265,6 +265,32 @@ module chb_sched_ctx
         &q_vld_r[c] |-> q_idx_r[c][q_head_r[c]] < q_idx_r[c][~q_head_r[c]]);
     queue_head_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) q_vld_r[c] != (2'b01 << ~q_head_r[c]));
+    start_applied_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.start
+        |-> slot_chosen_r[c] && slot_op_r[c] == SLOT_START);
+    stop_applied_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop
+        |-> (slot_chosen_r[c] && slot_op_r[c] == SLOT_STOP) || st_r[c] == CH_IDLE);
+    stop_finds_no_pending_update :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop && st_r[c] != CH_IDLE
+        |-> (q_vld_r[c] & ~q_chosen_r[c]) == '0);
+    for (genvar e = 0; e < 2; e++) begin : g_entry
+      chosen_update_leaves_by_issue :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          q_chosen_r[c][e] && !(i_apply.vld && i_apply.chan == chan_t'(c)
+          && (i_apply.q_clear[e] || i_apply.stop)) && !i_break && !overrun_stop[c]
+          |=> q_chosen_r[c][e] && q_vld_r[c][e]);
+      update_kept_until_issue :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          q_vld_r[c][e] && !q_chosen_r[c][e] && !(i_judge.vld && i_judge.chan == chan_t'(c)
+          && (i_judge.q_remove[e] || i_judge.cancel_start)) && !i_break && !overrun_stop[c]
+          |=> q_vld_r[c][e] && $stable(
+          q_idx_r[c][e]
+      ));
+    end
   end
 `endif
 

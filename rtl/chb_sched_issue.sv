@@ -210,8 +210,7 @@ module chb_sched_issue
   // ASSERTIONS
 `ifndef SYNTHESIS
   no_run_without_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load |-> i_dump_free > 7'(CORR_PIPE_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_dump_free > CREDIT_MIN);
   run_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       blk_r.vld && !blk_r.last |=> blk_r.vld && !blk_r.first && blk_r.chan == $past(

@@ -33,6 +33,7 @@ module chb_sched_judge
     input  chan_t                      i_lock_chan,
     output logic                       o_busy,
     output chan_t                      o_busy_chan,
+    output logic        [NUM_CHAN-1:0] o_arm_mask,        // channels with an arm waiting
     // outcome
     output judge_wr_t                  o_wr,
     output arm_result_t                o_result,
@@ -63,9 +64,16 @@ module chb_sched_judge
       && !(i_lock_vld && i_lock_chan == i_hand.chan);
   assign take_host = free && !take_loop && !take_hand && i_host_vld
       && !(i_lock_vld && i_lock_chan == i_host.chan);
+  always_comb begin
+    o_arm_mask = '0;
+    if (i_loop_vld) o_arm_mask[i_loop.chan] = 1'b1;
+    if (i_hand_vld) o_arm_mask[i_hand.chan] = 1'b1;
+    if (i_host_vld) o_arm_mask[i_host.chan] = 1'b1;
+  end
+
   assign o_loop_ready = take_loop;
   assign o_hand_ready = take_hand;
-  assign o_host_take = take_host;
+  assign o_host_take  = take_host;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

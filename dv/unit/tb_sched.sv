@@ -249,6 +249,8 @@ module tb;
   logic h_done_vld[HIST];
   logic [NUM_CHAN-1:0] h_owner[HIST];
   logic [1:0] h_ep_vld[HIST];
+  logic [6:0] h_free[HIST];
+  int irq_overruns = 0;
   sidx_t [1:0] h_ep_idx[HIST];
 
   // STAND-IN STATE
@@ -663,6 +665,11 @@ module tb;
       h_done_vld[t%HIST] = i_epoch_done_vld;
       h_owner[t%HIST] = i_has_loop ? i_owner : '0;
       h_ep_vld[t%HIST] = i_epoch_vld;
+      h_free[t%HIST] = i_dump_free;
+      if (o_irq_overrun) irq_overruns++;
+      // a run starts only with room for every dump the correlator may still produce
+      if (o_blk.vld && o_blk.first && h_free[(t-2)%HIST] <= 7'(CORR_PIPE_MAX + 4))
+        fail("run started without credit");
       h_ep_idx[t%HIST] = i_epoch_idx;
 
       // prefetches and blocks
@@ -697,7 +704,7 @@ module tb;
       end
       if (i_break)
         ev_q.push_back('{kind: EV_BREAK, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0, chan: 0});
-      if (o_irq_overrun) begin
+      if (|dut.overrun_set) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           if (dut.overrun_set[c])
             ev_q.push_back('{kind: EV_OVERRUN, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0,
@@ -1151,7 +1158,9 @@ module tb;
         else port_arm(1, c, OP_CANCEL, 0, '0, '0, '0, res);
       end
       wait_cycles(pick(fast ? 12 : 40));
+      if (pick(8) == 0) dump_free_set <= 7'(26 + pick(7));
     end
+    dump_free_set <= 7'd32;
     if (defer_checked < 60) fail($sformatf("only %0d commands met a run still issuing", defer_checked));
   endtask
 
@@ -1288,6 +1297,7 @@ module tb;
     wait_cycles(3000);
     for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d survived the overrun", c));
     for (int c = 0; c < 12; c++) check_status(c);
+    if (irq_overruns == 0) fail("no overrun interrupt");
     for (int c = 0; c < 4; c++) start_host(c, past_idx(10, c));
     wait_cycles(2000);
     break_req <= 1'b1;
