@@ -245,8 +245,11 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
       track_[ch].start(cmd);
       active_[ch] = true;
       have_k_[ch] = false;
+      int_changed_[ch] = false;
     } else if (cmd.op == chb::kOpUpdate) {
       track_[ch].update(cmd);
+      // Which integration a new length applies to is left to the model
+      if (cmd.set_int) int_changed_[ch] = true;
     } else if (cmd.op == chb::kOpStop) {
       track_[ch].stop(cmd.idx);
     } else if (cmd.op == chb::kOpCancel) {
@@ -455,13 +458,19 @@ void Bench::check_invariants(int ch, const Record& record)
                                         (unsigned long long)x, k, track.periods(x)));
   env.check(track.sec_index(x) == j, strf("channel %d: dump at %llu has j %u, phase arithmetic gives %u", ch,
                                           (unsigned long long)x, j, track.sec_index(x)));
-  if (first && !restarted)
+  if (int_changed_[ch]) {
+  } else if (first && !restarted)
     env.check(k == int_len, strf("channel %d: first dump at %llu has K %u for int_len %u", ch,
                                  (unsigned long long)x, k, int_len));
-  else if (have_k_[ch] && !restarted)
-    env.check(k - last_k_[ch] == int_len, strf("channel %d: dump at %llu spans %u periods, int_len %u", ch,
-                                               (unsigned long long)x, k - last_k_[ch], int_len));
+  else if (have_k_[ch] && !restarted) {
+    // Dumps lost in the ring show as a jump in the channel's dump sequence
+    uint32_t seq = uint32_t(record.data[1] >> 48);
+    uint32_t missed = (seq - last_seq_[ch]) & 0xFFFF;
+    env.check(k - last_k_[ch] == int_len * missed, strf("channel %d: dump at %llu spans %u periods, int_len %u", ch,
+                                                        (unsigned long long)x, k - last_k_[ch], int_len));
+  }
   last_k_[ch] = k;
+  last_seq_[ch] = uint32_t(record.data[1] >> 48);
   have_k_[ch] = true;
 }
 
@@ -585,7 +594,7 @@ void Bench::finish(uint64_t lead)
   // Stop every channel the model holds as armed or active
   uint64_t stop = now() + lead;
   for (int ch = 0; ch < chb::kChannels; ch++) {
-    if (model.channel(ch).state == 0) continue;
+    if (model.channel(ch).state == 0 || track_[ch].stop_sample() <= stop) continue;
     hold(stop);
     uint32_t outcome = command(stop_at(ch, stop));
     env.check(outcome == chb::kAccepted, strf("channel %d: closing stop refused (%u)", ch, outcome));

@@ -30,6 +30,7 @@ class PhaseTrack {
   bool epoch_at(uint64_t n) const { return n > start_ && periods(n) != periods(n - 1); }
   uint32_t code_len() const { return code_len_; }
   uint64_t start_sample() const { return start_; }
+  uint64_t stop_sample() const { return stop_; }
   uint32_t sec_index(uint64_t n) const { return uint32_t((sec0_ + periods(n)) % sec_len_); }
 
  private:
@@ -139,6 +140,8 @@ class Bench {
   std::array<bool, chb::kChannels> active_{};
   std::array<uint32_t, chb::kChannels> last_k_{};
   std::array<bool, chb::kChannels> have_k_{};
+  std::array<bool, chb::kChannels> int_changed_{};
+  std::array<uint32_t, chb::kChannels> last_seq_{};
   std::deque<Record> epoch_q_;
   std::vector<Record> tmarks_;
   std::vector<Record> markers_;

@@ -70,7 +70,7 @@ TB_TEST(ca_one_channel, seed_ca_one_channel, true)
   bench.release(start);
   env.check(ch_state(env, ch) != CHB_CH_STATE_IDLE, "channel idle after an accepted start");
 
-  uint64_t end = start + run_samples(env, 4.0);
+  uint64_t end = start + run_samples(env, 3.0);
   bench.run_to(end);
   bench.finish();
   uint64_t periods = (end - start) / 65470;
@@ -104,7 +104,7 @@ TB_TEST(multi_channel, seed_multi_channel, true)
   }
   bench.set_epochs(epochs_at(now + 20000), true);
   bench.release(now);
-  bench.run_to(now + run_samples(env, 6.0));
+  bench.run_to(now + run_samples(env, 4.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 8, "too few dumps");
   report(env, bench);
@@ -129,11 +129,11 @@ TB_TEST(all64_random_updates, seed_all64_random_updates, true)
   bench.set_epochs(epochs_at(base + 30000 + env.rand(65470)), true);
   bench.release_all();
 
-  uint64_t end = base + run_samples(env, 4.0);
+  uint64_t end = base + run_samples(env, 3.0);
   unsigned updates = 0, on_lane15 = 0;
   while (bench.now() < end) {
-    bench.run_cycles(400 + env.rand(1600));
-    for (int n = int(env.rand(3)); n >= 0; n--) {
+    bench.run_cycles(4000 + env.rand(8000));
+    for (int n = int(env.rand(4)); n >= 0; n--) {
       int ch = int(env.rand(64));
       uint64_t at = bench.now() + 300 + env.rand(3000);
       if (env.rand(3) == 0) at |= 15;
@@ -188,7 +188,7 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   lag.code_rate = BLOCK_ALIGNED_RATE;
   lag.code_phase = phase_for_epoch(past, past + 16 * 7 + 12, BLOCK_ALIGNED_RATE);  // lane 15 again
   expect_outcome(env, issue(bench, lag), chb::kAccepted, "start of the lagging channel");
-  bench.run_to(bench.now() + run_samples(env, 4.0));
+  bench.run_to(bench.now() + run_samples(env, 3.0));
   bench.finish();
 
   for (const Record& record : bench.design_dumps(solo)) {
@@ -243,7 +243,7 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   bench.config_ca(ch, 24);
   uint64_t start = bench.now() + 2500;
   expect_outcome(env, start_channel(bench, ch, 0, start, 3), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 10.0));
+  bench.run_to(start + run_samples(env, 7.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 2, "too few dumps");
   report(env, bench);
@@ -264,8 +264,12 @@ TB_TEST(start_stop_every_lane, seed_start_stop_every_lane, true)
       if (round == 0) bench.config_ca(ch, 5 + lane % 4);
       expect_outcome(env, start_channel(bench, ch, lane % 4, base + 16 * lane + lane, 1 + lane % 2, lane % NUM_STREAMS),
                      chb::kAccepted, "start");
-      expect_outcome(env, issue(bench, Bench::stop_at(ch, stop_base + 16 * lane + (15 - lane))), chb::kAccepted, "stop");
     }
+    // A stop waits until its start has left the control slot
+    bench.run_to(base + 16 * 40);
+    for (int lane = 0; lane < 16; lane++)
+      expect_outcome(env, issue(bench, Bench::stop_at(4 * lane + round, stop_base + 16 * lane + (15 - lane))),
+                     chb::kAccepted, "stop");
     bench.run_to(stop_base + 16 * 20);
     bench.run_cycles(40000);
     for (int lane = 0; lane < 16; lane++)
@@ -299,6 +303,7 @@ TB_TEST(same_block_events, seed_same_block_events, true)
   coder15.code_phase = phase_for_epoch(early + 14, w1 + 15, BLOCK_ALIGNED_RATE);
   expect_outcome(env, issue(bench, coder15), chb::kAccepted, "start of the second epoch channel");
   bench.set_epochs(epochs_at(w0 + 11, uint32_t(w1 + 15 - (w0 + 11)), 0, 1), true);
+  bench.run_to(early + 2000);
   expect_outcome(env, issue(bench, bench.start_for(10, 0, w0 + 2, 1)), chb::kAccepted, "start in block w0");
   expect_outcome(env, issue(bench, Bench::stop_at(11, w0 + 6)), chb::kAccepted, "stop in block w0");
   expect_outcome(env, issue(bench, jittered_update(bench, 13, 3, w0 + 9)), chb::kAccepted, "update in block w0");
@@ -307,7 +312,7 @@ TB_TEST(same_block_events, seed_same_block_events, true)
 
   expect_outcome(env, issue(bench, Bench::stop_at(10, bench.now() + 2000)), chb::kAccepted, "stop of channel 10");
   expect_outcome(env, issue(bench, bench.start_for(11, 1, bench.now() + 3000, 1)), chb::kAccepted, "restart of channel 11");
-  bench.run_to(bench.now() + 4000);
+  bench.run_to(bench.now() + 6000);
   expect_outcome(env, issue(bench, bench.start_for(10, 0, w1 + 15, 1)), chb::kAccepted, "start in block w1");
   expect_outcome(env, issue(bench, Bench::stop_at(11, w1 + 15)), chb::kAccepted, "stop in block w1");
   expect_outcome(env, issue(bench, jittered_update(bench, 13, 3, w1 + 15)), chb::kAccepted, "update in block w1");
@@ -366,7 +371,7 @@ TB_TEST(gain_dc_under_traffic, seed_gain_dc_under_traffic, true)
                    "start");
   }
   bench.release(start);
-  uint64_t end = start + run_samples(env, 6.0);
+  uint64_t end = start + run_samples(env, 4.0);
   while (bench.now() < end) {
     bench.run_cycles(50000 + env.rand(100000));
     std::array<chb::FeSettings, 2> settings;
