@@ -194,8 +194,8 @@ module chb_sched_build
   end
   assign o_pf = pf_r;
 
-  assign o_lock_vld = take || b1_r || b2_r || b3_r;
-  assign o_lock_chan = take ? i_cand_chan : chan_r;
+  assign o_lock_vld = b1_r || b2_r || b3_r;
+  assign o_lock_chan = chan_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -738,6 +738,23 @@ module tb;
       model_upto(t - MODEL_LAG);
     end
 
+    if (!rst_n) begin
+      corr_ret_q.delete();
+      code_ret_q.delete();
+      prime_done_q.delete();
+      overrun_q.delete();
+      dump_q.delete();
+      latch_q.delete();
+      loop_sched_q.delete();
+      ev_q.delete();
+      defer_q.delete();
+      runs.delete();
+      run_issue = 0;
+      run_cur = -1;
+      ep_open = '0;
+      ep_done_vld = 1'b0;
+    end
+
     // REGISTER BUS
     i_reg <= '0;
     if (reg_busy && !reg_sent) begin
@@ -842,7 +859,7 @@ module tb;
       end
     end
     for (int j = 0; j < 2; j++) begin
-      if (!ep_open[j] && ep_next >= sidx_t'(wr_word) * 16) begin
+      if (rst_n && !ep_open[j] && ep_next >= sidx_t'(wr_word) * 16) begin
         ep_open[j] = 1'b1;
         ep_idx[j] = ep_next;
         ep_written[j] = 0;
@@ -1286,6 +1303,7 @@ module tb;
     overrun_next_run[3] <= 1'b1;
     wait_idle(3, 20000);
     check_status(3);
+    $display("correlator overrun done at cycle %0d", cyc);
     dump_period_vld <= '0;
     wait_cycles(3000);
     dump_free_set <= 7'd0;
@@ -1295,6 +1313,7 @@ module tb;
     ring_burst <= 1'b0;
     dump_free_set <= 7'd32;
     wait_cycles(3000);
+    $display("overruns at choice done at cycle %0d", cyc);
     for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d survived the overrun", c));
     for (int c = 0; c < 12; c++) check_status(c);
     if (irq_overruns == 0) fail("no overrun interrupt");
@@ -1306,14 +1325,62 @@ module tb;
     for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail("channel survived the break");
   endtask
 
-  initial begin
+  task automatic model_reset();
     for (int c = 0; c < NUM_CHAN; c++) begin
       m_st[c] = CH_IDLE;
       m_gen[c] = '0;
       m_last_run[c] = -1;
       m_dead_run[c] = -2;
+      m_slot_vld[c] = 1'b0;
+      m_q_idx[c].delete();
+      m_q_pay[c].delete();
+      m_refused[c] = 0;
+      m_disc[c] = 0;
+      m_overrun_flag[c] = 1'b0;
+      m_break_flag[c] = 1'b0;
       dump_period[c] = 0;
     end
+  endtask
+
+  // core reset in mid-traffic, then an access in the first cycle after it
+  task automatic phase_reset();
+    for (int c = 0; c < 6; c++) start_host(c, past_idx(40, c));
+    up = good_upd();
+    host_cmd(2, OP_UPDATE, pos_sample(2) + 3000, '0, up, res);
+    wait_cycles(300 + pick(100));
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    hand_q.delete();
+    loop_q.delete();
+    hand_id_q.delete();
+    loop_id_q.delete();
+    i_hand_vld <= 1'b0;
+    i_loop_vld <= 1'b0;
+    hand_wait <= 1'b0;
+    loop_wait <= 1'b0;
+    dump_period_vld <= '0;
+    wait_cycles(4);
+    model_reset();
+    loop_delay = 1024;
+    rst_n <= 1'b1;
+    reg_read(REG_CH_BASE + AXIL_AW'(32 * 2) + AXIL_AW'(CH_STATUS_OFS), rd);
+    if (rd != '0) fail("CH_STATUS not cleared by the reset");
+    reg_read(REG_LOOP_DELAY, rd);
+    if (rd != 32'd1024) fail("LOOP_DELAY not at its reset value");
+    reg_read(REG_SCHED_MIN_RUN, rd);
+    if (rd != 32'd8) fail("SCHED_MIN_RUN not at its reset value");
+    for (int c = 0; c < 6; c++) check_status(c);
+    start_host(4, past_idx(40, 4));
+    wait_active(4, 20000);
+    host_cmd(4, OP_STOP, pos_sample(4) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop after the reset");
+    wait_idle(4, 20000);
+  endtask
+
+  initial begin
+    longint seed_arg;
+    if ($value$plusargs("seed=%d", seed_arg)) rng_state = seed_arg;
+    model_reset();
     i_owner[LOOP_A] = 1'b1;
     i_owner[LOOP_B] = 1'b1;
     wait_cycles(8);
@@ -1331,6 +1398,8 @@ module tb;
     $display("loop-owned catch-up done at cycle %0d", cyc);
     phase_full();
     phase_errors();
+    $display("errors and break done at cycle %0d", cyc);
+    phase_reset();
     wait_cycles(500);
     for (int r = 1; r <= NUM_REASONS_TB; r++) if (reason_count[r] == 0) fail($sformatf("reason %0d never seen", r));
     if (defer_q.size() != 0) fail("late decisions left unchecked");
