@@ -2,7 +2,7 @@
 module chb_corr
   import chb_pkg::*;
 #(
-    parameter int CTX_SLOTS = 4  // prefetched and in-flight run contexts
+    parameter int CTX_SLOTS = 6  // prefetched and in-flight run contexts
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -47,7 +47,7 @@ module chb_corr
     logic [KCNT_W-1:0]      kcnt;
     logic [SEC_W-1:0]       sec_idx;
     logic [SEC_W-1:0]       sec_len_m1;
-    logic [INT_LEN_W-1:0]   epoch_cnt;  // code epochs since the integration began
+    logic [INT_LEN_W-1:0]   epoch_cnt;   // code epochs since the integration began
     logic [INT_LEN_W-1:0]   int_len;
     logic                   first;
     logic                   restarted;
@@ -105,31 +105,31 @@ module chb_corr
   // CONTEXT SLOTS
   // A slot is taken at prefetch, read by each stage on the first block of its run, written by
   // each stage on the last block, and written to the RAM when the last block leaves.
-  ctx_t                   ent_r          [CTX_SLOTS];
-  logic [CTX_SLOTS-1:0]   ent_dead_r;
-  chan_t                  ent_chan_r     [CTX_SLOTS];
-  logic [SLOT_W:0]        pf_ptr_r;
-  logic [SLOT_W:0]        run_ptr_r;
-  logic [SLOT_W:0]        free_ptr_r;
-  slot_t                  run_slot_r;
-  logic                   pf_pend_r;
-  chan_t                  pf_chan_r;
-  slot_t                  pf_slot_r;
-  logic                   fill_r;
-  slot_t                  fill_slot_r;
-  logic                   ram_read;
-  logic                   ram_write;
-  ctx_t                   ram_wdata;
-  logic [$bits(ctx_t)-1:0] ram_rdata;
-  slot_t                  blk_slot;
+  ctx_t                          ent_r       [          CTX_SLOTS];
+  logic  [   CTX_SLOTS-1:0]      ent_dead_r;
+  chan_t                         ent_chan_r  [          CTX_SLOTS];
+  slot_t                         pf_ptr_r;
+  slot_t                         run_ptr_r;
+  logic  [        SLOT_W:0]      used_r;
+  slot_t                         run_slot_r;
+  logic                          pf_pend_r;
+  chan_t                         pf_chan_r;
+  slot_t                         pf_slot_r;
+  logic                          fill_r;
+  slot_t                         fill_slot_r;
+  logic                          ram_read;
+  logic                          ram_write;
+  ctx_t                          ram_wdata;
+  logic  [$bits(ctx_t)-1:0]      ram_rdata;
+  slot_t                         blk_slot;
 
   // BLOCK PIPELINE
-  blk_t                   blk_r          [STG_RATE:STG_COUNT];
-  slot_t                  slot_r         [STG_RATE:STG_COUNT];
-  ctl_t                   ctl_r          [STG_COUNT+1:STG_OUT];
-  logic [LANES-1:0][2:0]  sector_r       [STG_COUNT+1:STG_MIX];
+  blk_t                          blk_r       [ STG_RATE:STG_COUNT];
+  slot_t                         slot_r      [ STG_RATE:STG_COUNT];
+  ctl_t                          ctl_r       [STG_COUNT+1:STG_OUT];
+  logic  [       LANES-1:0][2:0] sector_r    [STG_COUNT+1:STG_MIX];
 
-  assign blk_slot = i_blk.first ? slot_t'(run_ptr_r) : run_slot_r;
+  assign blk_slot = i_blk.first ? run_ptr_r : run_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,37 +151,39 @@ module chb_corr
   end
 
   // PREFETCH AND WRITE-BACK
+  function automatic slot_t slot_inc(slot_t slot);
+    return slot == slot_t'(CTX_SLOTS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_ptr_r   <= '0;
       run_ptr_r  <= '0;
-      free_ptr_r <= '0;
+      used_r     <= '0;
       run_slot_r <= '0;
       pf_pend_r  <= 1'b0;
       fill_r     <= 1'b0;
     end else begin
       if (i_pf.vld) begin
-        pf_ptr_r  <= pf_ptr_r + 1'b1;
+        pf_ptr_r  <= slot_inc(pf_ptr_r);
         pf_pend_r <= 1'b1;
       end else if (ram_read) begin
         pf_pend_r <= 1'b0;
       end
       if (i_blk.vld && i_blk.first) begin
-        run_ptr_r  <= run_ptr_r + 1'b1;
-        run_slot_r <= slot_t'(run_ptr_r);
+        run_ptr_r  <= slot_inc(run_ptr_r);
+        run_slot_r <= run_ptr_r;
       end
-      if (ram_write) begin
-        free_ptr_r <= free_ptr_r + 1'b1;
-      end
+      used_r <= used_r + (SLOT_W + 1)'(i_pf.vld) - (SLOT_W + 1)'(ram_write);
       fill_r <= ram_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_pf.vld) begin
-      pf_chan_r               <= i_pf.chan;
-      pf_slot_r               <= slot_t'(pf_ptr_r);
-      ent_chan_r[pf_ptr_r[SLOT_W-1:0]] <= i_pf.chan;
+      pf_chan_r            <= i_pf.chan;
+      pf_slot_r            <= pf_ptr_r;
+      ent_chan_r[pf_ptr_r] <= i_pf.chan;
     end
     if (ram_read) begin
       fill_slot_r <= pf_slot_r;
@@ -221,21 +223,21 @@ module chb_corr
 
   // NCO STAGES
   logic                                  wb_active;
-  logic [CARR_W-1:0]                     wb_carr_rate;
-  logic [CODE_RATE_W-1:0]                wb_code_rate;
-  logic [PH_W-1:0]                       wb_carr_phase;
+  logic     [     CARR_W-1:0]            wb_carr_rate;
+  logic     [CODE_RATE_W-1:0]            wb_code_rate;
+  logic     [       PH_W-1:0]            wb_carr_phase;
   code_ph_t                              wb_code_phase;
-  logic [CODE_INT_W-1:0]                 wb_code_len;
-  logic [LANES-1:0]                      lane_act;
+  logic     [ CODE_INT_W-1:0]            wb_code_len;
+  logic     [      LANES-1:0]            lane_act;
   logic                                  epoch_vld;
   lane_t                                 epoch_lane;
-  logic [CARR_W-1:0]                     rate0_carr;
-  logic [CODE_RATE_W-1:0]                rate0_code;
-  logic [LANES-1:0][2:0]                 sector;
-  logic [LANES-1:0][OFS_W-1:0]           ofs;
-  logic [ADV_W-1:0]                      advance;
+  logic     [     CARR_W-1:0]            rate0_carr;
+  logic     [CODE_RATE_W-1:0]            rate0_code;
+  logic     [      LANES-1:0][      2:0] sector;
+  logic     [      LANES-1:0][OFS_W-1:0] ofs;
+  logic     [      ADV_W-1:0]            advance;
   code_ph_t                              latch_code_phase;
-  logic [PH_W-1:0]                       latch_carr;
+  logic     [       PH_W-1:0]            latch_carr;
 
   chb_corr_nco u_nco (
       .i_clk             (i_clk),
@@ -299,35 +301,35 @@ module chb_corr
   end
 
   // COUNT STAGE
-  count_t           count_r;
-  count_t           count0;
-  count_t           count_base;
-  count_t           count_next;
-  logic             epoch_on;
-  logic [1:0]       upd_on;
-  logic [1:0]       upd_pre;
-  logic [1:0]       upd_post;
-  logic [1:0]       upd_restart;
-  logic [1:0]       upd_set_int;
-  logic             restart_pre;
-  logic             restart_post;
-  logic [INT_LEN_W-1:0] int_len_at_epoch;
-  logic [INT_LEN_W-1:0] epoch_cnt_at_epoch;
-  logic             closes;
-  logic [KCNT_W-1:0] kcnt_inc;
-  logic [SEC_W-1:0] sec_inc;
-  lane_t            clear_pre;
-  logic             clear_pre_vld;
-  lane_t            clear_post;
-  lane_t            clear_last;
-  logic             clear_any;
-  logic [LANES-1:0] mask_dump;
-  logic [LANES-1:0] mask_next_close;
-  logic [LANES-1:0] mask_next_open;
-  logic [CARR_W-1:0] epoch_carr_rate;
-  logic [CODE_RATE_W-1:0] epoch_code_rate;
-  logic             latch_after_epoch;
-  head_t            head;
+  count_t                   count_r;
+  count_t                   count0;
+  count_t                   count_base;
+  count_t                   count_next;
+  logic                     epoch_on;
+  logic   [            1:0] upd_on;
+  logic   [            1:0] upd_pre;
+  logic   [            1:0] upd_post;
+  logic   [            1:0] upd_restart;
+  logic   [            1:0] upd_set_int;
+  logic                     restart_pre;
+  logic                     restart_post;
+  logic   [  INT_LEN_W-1:0] int_len_at_epoch;
+  logic   [  INT_LEN_W-1:0] epoch_cnt_at_epoch;
+  logic                     closes;
+  logic   [     KCNT_W-1:0] kcnt_inc;
+  logic   [      SEC_W-1:0] sec_inc;
+  lane_t                    clear_pre;
+  logic                     clear_pre_vld;
+  lane_t                    clear_post;
+  lane_t                    clear_last;
+  logic                     clear_any;
+  logic   [      LANES-1:0] mask_dump;
+  logic   [      LANES-1:0] mask_next_close;
+  logic   [      LANES-1:0] mask_next_open;
+  logic   [     CARR_W-1:0] epoch_carr_rate;
+  logic   [CODE_RATE_W-1:0] epoch_code_rate;
+  logic                     latch_after_epoch;
+  head_t                    head;
 
   always_comb begin
     count0.kcnt       = ent_r[slot_r[STG_COUNT]].kcnt;
@@ -371,7 +373,7 @@ module chb_corr
       upd_restart[u] = blk_r[STG_COUNT].upd[u].restart;
       upd_set_int[u] = blk_r[STG_COUNT].upd[u].set_int;
     end
-    restart_pre  = |(upd_pre & upd_restart);
+    restart_pre = |(upd_pre & upd_restart);
     restart_post = |(upd_post & upd_restart);
 
     int_len_at_epoch = count_base.int_len;
@@ -384,14 +386,14 @@ module chb_corr
     closes = epoch_on && ({1'b0, epoch_cnt_at_epoch} + 1'b1 >= {1'b0, int_len_at_epoch});
 
     kcnt_inc = count_base.kcnt + 1'b1;
-    sec_inc  = count_base.sec_idx == count_base.sec_len_m1 ? '0 : count_base.sec_idx + 1'b1;
+    sec_inc = count_base.sec_idx == count_base.sec_len_m1 ? '0 : count_base.sec_idx + 1'b1;
 
     // Integration boundaries: a start or restart clears, lanes before it drop out.
-    clear_pre     = '0;
+    clear_pre = '0;
     clear_pre_vld = blk_r[STG_COUNT].start_vld;
-    clear_post    = epoch_lane;
-    clear_last    = '0;
-    clear_any     = blk_r[STG_COUNT].start_vld;
+    clear_post = epoch_lane;
+    clear_last = '0;
+    clear_any = blk_r[STG_COUNT].start_vld;
     if (blk_r[STG_COUNT].start_vld) begin
       clear_pre  = blk_r[STG_COUNT].start_lane;
       clear_last = blk_r[STG_COUNT].start_lane;
@@ -431,9 +433,9 @@ module chb_corr
   end
 
   always_comb begin
-    count_next           = count_base;
-    count_next.kcnt      = epoch_on ? kcnt_inc : count_base.kcnt;
-    count_next.sec_idx   = epoch_on ? sec_inc : count_base.sec_idx;
+    count_next = count_base;
+    count_next.kcnt = epoch_on ? kcnt_inc : count_base.kcnt;
+    count_next.sec_idx = epoch_on ? sec_inc : count_base.sec_idx;
     count_next.epoch_cnt = epoch_on && !closes ? epoch_cnt_at_epoch + 1'b1 :
         closes ? '0 : epoch_cnt_at_epoch;
     if (restart_post) begin
@@ -623,20 +625,20 @@ module chb_corr
   // OUTPUTS
 
   always_comb begin
-    o_dump_vld       = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].dump;
-    o_dump.chan      = ctl_r[STG_OUT].head.chan;
-    o_dump.gen       = ctl_r[STG_OUT].head.gen;
-    o_dump.first     = ctl_r[STG_OUT].head.first;
-    o_dump.restarted = ctl_r[STG_OUT].head.restarted;
-    o_dump.stream    = ctl_r[STG_OUT].head.stream;
-    o_dump.epoch_idx = ctl_r[STG_OUT].head.epoch_idx;
-    o_dump.seq       = ctl_r[STG_OUT].head.seq;
-    o_dump.kcnt      = ctl_r[STG_OUT].head.kcnt;
-    o_dump.sec_idx   = ctl_r[STG_OUT].head.sec_idx;
-    o_dump.int_len   = ctl_r[STG_OUT].head.int_len;
-    o_dump.carr_rate = ctl_r[STG_OUT].head.carr_rate;
-    o_dump.code_rate = ctl_r[STG_OUT].head.code_rate;
-    o_dump.acc       = dump_acc;
+    o_dump_vld           = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].dump;
+    o_dump.chan          = ctl_r[STG_OUT].head.chan;
+    o_dump.gen           = ctl_r[STG_OUT].head.gen;
+    o_dump.first         = ctl_r[STG_OUT].head.first;
+    o_dump.restarted     = ctl_r[STG_OUT].head.restarted;
+    o_dump.stream        = ctl_r[STG_OUT].head.stream;
+    o_dump.epoch_idx     = ctl_r[STG_OUT].head.epoch_idx;
+    o_dump.seq           = ctl_r[STG_OUT].head.seq;
+    o_dump.kcnt          = ctl_r[STG_OUT].head.kcnt;
+    o_dump.sec_idx       = ctl_r[STG_OUT].head.sec_idx;
+    o_dump.int_len       = ctl_r[STG_OUT].head.int_len;
+    o_dump.carr_rate     = ctl_r[STG_OUT].head.carr_rate;
+    o_dump.code_rate     = ctl_r[STG_OUT].head.code_rate;
+    o_dump.acc           = dump_acc;
     o_dump_evt.vld       = o_dump_vld;
     o_dump_evt.chan      = ctl_r[STG_OUT].head.chan;
     o_dump_evt.gen       = ctl_r[STG_OUT].head.gen;
@@ -645,9 +647,9 @@ module chb_corr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic             in_run_r;
-  chan_t            run_chan_r;
-  widx_t            run_word_r;
+  logic  in_run_r;
+  chan_t run_chan_r;
+  widx_t run_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -662,12 +664,10 @@ module chb_corr
   end
 
   run_starts_with_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk.vld && !in_run_r |-> i_blk.first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk.vld && !in_run_r |-> i_blk.first);
 
   run_has_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_run_r |-> i_blk.vld && !i_blk.first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_run_r |-> i_blk.vld && !i_blk.first);
 
   run_is_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -675,16 +675,15 @@ module chb_corr
 
   prefetch_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pf.vld |-> !pf_pend_r && (pf_ptr_r - free_ptr_r) < (SLOT_W + 1)'(CTX_SLOTS));
+      i_pf.vld |-> !pf_pend_r && used_r < (SLOT_W + 1)'(CTX_SLOTS));
 
   context_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_blk.vld && i_blk.first |-> run_ptr_r != pf_ptr_r && !pf_pend_r && !fill_r &&
-      ent_chan_r[run_ptr_r[SLOT_W-1:0]] == i_blk.chan);
+      ent_chan_r[run_ptr_r] == i_blk.chan);
 
   ring_response_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ctl_r[STG_MIX].vld |-> i_ring_rsp.vld);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r[STG_MIX].vld |-> i_ring_rsp.vld);
 
   dump_at_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -699,8 +698,8 @@ module chb_corr
       blk_r[STG_COUNT].vld |-> count_next.epoch_cnt <= INT_LEN_W'(INT_LEN_MAX));
 
   // Dumps of a channel follow its epochs one by one.
-  sidx_t                 last_epoch_r [NUM_CHAN];
-  logic [SEQ_W-1:0]      last_seq_r   [NUM_CHAN];
+  sidx_t             last_epoch_r[NUM_CHAN];
+  logic  [SEQ_W-1:0] last_seq_r  [NUM_CHAN];
 
   always_ff @(posedge i_clk) begin
     if (o_dump_vld) begin

@@ -2,24 +2,24 @@
 module chb_corr_acc
   import chb_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // mix stage
-    input  logic       [LANES-1:0][              2:0] i_mix_sector,
-    input  ring_word_t                                i_mix_data,
+    input  logic       [     LANES-1:0][2:0] i_mix_sector,
+    input  ring_word_t                       i_mix_data,
     // tap stage
-    input  code_taps_t                                i_tap_taps,
-    input  logic       [LANES-1:0]                    i_tap_mask_dump,  // lanes of the closing integration
-    input  logic       [LANES-1:0]                    i_tap_mask_next,  // lanes of the open integration
+    input  code_taps_t                       i_tap_taps,
+    input  logic       [     LANES-1:0]      i_tap_mask_dump,  // lanes of the closing integration
+    input  logic       [     LANES-1:0]      i_tap_mask_next,  // lanes of the open integration
     // accumulate stage
-    input  logic                                      i_acc_vld,
-    input  logic                                      i_acc_first,
-    input  logic                                      i_acc_dump_keep,  // dump adds to the stored sums
-    input  logic                                      i_acc_next_keep,  // open sums add to the stored sums
-    input  acc_t       [2*NUM_TAPS-1:0]               i_ctx_acc,
-    output acc_t       [2*NUM_TAPS-1:0]               o_wb_acc,
+    input  logic                             i_acc_vld,
+    input  logic                             i_acc_first,
+    input  logic                             i_acc_dump_keep,  // dump adds to the stored sums
+    input  logic                             i_acc_next_keep,  // open sums add to the stored sums
+    input  acc_t       [2*NUM_TAPS-1:0]      i_ctx_acc,
+    output acc_t       [2*NUM_TAPS-1:0]      o_wb_acc,
     // one stage after the accumulate stage
-    output acc_t       [2*NUM_TAPS-1:0]               o_dump_acc
+    output acc_t       [2*NUM_TAPS-1:0]      o_dump_acc
 );
 
   localparam int MIX_W = 7;  // wiped-off sample, at most 32 in magnitude
@@ -58,7 +58,7 @@ module chb_corr_acc
         for (int pair = 0; pair < LANES / 2; pair++) begin
           logic signed [MIX_W-1:0] term[2];
           for (int half = 0; half < 2; half++) begin
-            int n;
+            int   n;
             logic in_side;
             n = 2 * pair + half;
             term[half] = sum[0] ? wipe_q_r[n] : wipe_i_r[n];
@@ -77,7 +77,7 @@ module chb_corr_acc
   end
 
   // ADDER TREE
-  logic signed [SUM3_W-1:0] sum3_r[SIDES][NUM_SUMS][2];
+  logic signed [SUM3_W-1:0] sum3_r[SIDES][NUM_SUMS] [2];
   logic signed [SUM4_W-1:0] sum4_r[SIDES][NUM_SUMS];
 
   always_ff @(posedge i_clk) begin
@@ -120,5 +120,13 @@ module chb_corr_acc
   always_ff @(posedge i_clk) begin
     o_dump_acc <= dump_acc;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A lane belongs to one integration only.
+  sides_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tap_mask_dump & i_tap_mask_next) == '0);
+`endif
 
 endmodule

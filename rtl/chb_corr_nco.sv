@@ -2,52 +2,52 @@
 module chb_corr_nco
   import chb_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
     // rate stage
-    input  logic                                     i_rate_vld,
-    input  logic                                     i_rate_first,
-    input  logic                                     i_rate_start_vld,
-    input  lane_t                                    i_rate_start_lane,
-    input  logic             [         CARR_W-1:0]   i_rate_start_carr,
-    input  logic             [    CODE_RATE_W-1:0]   i_rate_start_code,
-    input  logic                                     i_rate_stop_vld,
-    input  lane_t                                    i_rate_stop_lane,
-    input  logic             [                1:0]   i_rate_upd_vld,
-    input  lane_t            [                1:0]   i_rate_upd_lane,
-    input  logic             [1:0][    CARR_W-1:0]   i_rate_upd_carr,
-    input  logic             [1:0][CODE_RATE_W-1:0]  i_rate_upd_code,
-    input  logic                                     i_ctx_active,
-    input  logic             [         CARR_W-1:0]   i_ctx_carr_rate,
-    input  logic             [    CODE_RATE_W-1:0]   i_ctx_code_rate,
-    output logic                                     o_wb_active,
-    output logic             [         CARR_W-1:0]   o_wb_carr_rate,
-    output logic             [    CODE_RATE_W-1:0]   o_wb_code_rate,
+    input  logic                                                  i_rate_vld,
+    input  logic                                                  i_rate_first,
+    input  logic                                                  i_rate_start_vld,
+    input  lane_t                                                 i_rate_start_lane,
+    input  logic     [               CARR_W-1:0]                  i_rate_start_carr,
+    input  logic     [          CODE_RATE_W-1:0]                  i_rate_start_code,
+    input  logic                                                  i_rate_stop_vld,
+    input  lane_t                                                 i_rate_stop_lane,
+    input  logic     [                      1:0]                  i_rate_upd_vld,
+    input  lane_t    [                      1:0]                  i_rate_upd_lane,
+    input  logic     [                      1:0][     CARR_W-1:0] i_rate_upd_carr,
+    input  logic     [                      1:0][CODE_RATE_W-1:0] i_rate_upd_code,
+    input  logic                                                  i_ctx_active,
+    input  logic     [               CARR_W-1:0]                  i_ctx_carr_rate,
+    input  logic     [          CODE_RATE_W-1:0]                  i_ctx_code_rate,
+    output logic                                                  o_wb_active,
+    output logic     [               CARR_W-1:0]                  o_wb_carr_rate,
+    output logic     [          CODE_RATE_W-1:0]                  o_wb_code_rate,
     // phase stage
-    input  logic                                     i_phase_vld,
-    input  logic                                     i_phase_first,
-    input  logic                                     i_phase_start_vld,
-    input  logic             [         CARR_W-1:0]   i_phase_start_carr,
-    input  code_ph_t                                 i_phase_start_code,
-    input  logic             [     CODE_INT_W-1:0]   i_phase_start_len,
-    input  lane_t                                    i_phase_latch_lane,
-    input  logic             [ CYC_W+CARR_W-1:0]     i_ctx_carr_phase,
-    input  code_ph_t                                 i_ctx_code_phase,
-    input  logic             [     CODE_INT_W-1:0]   i_ctx_code_len,
-    output logic             [ CYC_W+CARR_W-1:0]     o_wb_carr_phase,
-    output code_ph_t                                 o_wb_code_phase,
-    output logic             [     CODE_INT_W-1:0]   o_wb_code_len,
+    input  logic                                                  i_phase_vld,
+    input  logic                                                  i_phase_first,
+    input  logic                                                  i_phase_start_vld,
+    input  logic     [               CARR_W-1:0]                  i_phase_start_carr,
+    input  code_ph_t                                              i_phase_start_code,
+    input  logic     [           CODE_INT_W-1:0]                  i_phase_start_len,
+    input  lane_t                                                 i_phase_latch_lane,
+    input  logic     [         CYC_W+CARR_W-1:0]                  i_ctx_carr_phase,
+    input  code_ph_t                                              i_ctx_code_phase,
+    input  logic     [           CODE_INT_W-1:0]                  i_ctx_code_len,
+    output logic     [         CYC_W+CARR_W-1:0]                  o_wb_carr_phase,
+    output code_ph_t                                              o_wb_code_phase,
+    output logic     [           CODE_INT_W-1:0]                  o_wb_code_len,
     // lane results, one stage after the lane stage
-    output logic             [          LANES-1:0]   o_act,
-    output logic                                     o_epoch_vld,
-    output lane_t                                    o_epoch_lane,
-    output logic             [         CARR_W-1:0]   o_rate0_carr,
-    output logic             [    CODE_RATE_W-1:0]   o_rate0_code,
-    output logic             [LANES-1:0][     2:0]   o_sector,
-    output logic             [LANES-1:0][OFS_W-1:0]  o_ofs,
-    output logic             [$clog2(MAX_ADVANCE+1)-1:0] o_advance,
-    output code_ph_t                                 o_latch_code_phase,
-    output logic             [ CYC_W+CARR_W-1:0]     o_latch_carr
+    output logic     [                LANES-1:0]                  o_act,
+    output logic                                                  o_epoch_vld,
+    output lane_t                                                 o_epoch_lane,
+    output logic     [               CARR_W-1:0]                  o_rate0_carr,
+    output logic     [          CODE_RATE_W-1:0]                  o_rate0_code,
+    output logic     [                LANES-1:0][            2:0] o_sector,
+    output logic     [                LANES-1:0][      OFS_W-1:0] o_ofs,
+    output logic     [$clog2(MAX_ADVANCE+1)-1:0]                  o_advance,
+    output code_ph_t                                              o_latch_code_phase,
+    output logic     [         CYC_W+CARR_W-1:0]                  o_latch_carr
 );
 
   localparam int CSUM_W = CARR_W + LANE_W;  // signed sum of 16 carrier rates
@@ -70,19 +70,19 @@ module chb_corr_nco
   } ride_t;
 
   // RATE STAGE
-  logic [     CARR_W-1:0] rate0_carr;
-  logic [CODE_RATE_W-1:0] rate0_code;
-  logic                   active0;
-  logic [     CARR_W-1:0] rate_carr_r;
-  logic [CODE_RATE_W-1:0] rate_code_r;
-  logic                   active_r;
-  logic [LANES-1:0][     CARR_W-1:0] lane_carr;
-  logic [LANES-1:0][CODE_RATE_W-1:0] lane_code;
-  logic [          LANES-1:0]        act;
-  logic                              active_next;
-  csum_t                             csum_r     [LEVELS+1];
-  psum_t                             psum_r     [LEVELS+1];
-  ride_t                             ride_r     [LEVELS+1];
+  logic  [     CARR_W-1:0]                  rate0_carr;
+  logic  [CODE_RATE_W-1:0]                  rate0_code;
+  logic                                     active0;
+  logic  [     CARR_W-1:0]                  rate_carr_r;
+  logic  [CODE_RATE_W-1:0]                  rate_code_r;
+  logic                                     active_r;
+  logic  [      LANES-1:0][     CARR_W-1:0] lane_carr;
+  logic  [      LANES-1:0][CODE_RATE_W-1:0] lane_code;
+  logic  [      LANES-1:0]                  act;
+  logic                                     active_next;
+  csum_t                                    csum_r      [LEVELS+1];
+  psum_t                                    psum_r      [LEVELS+1];
+  ride_t                                    ride_r      [LEVELS+1];
 
   assign rate0_carr = i_rate_first ? i_ctx_carr_rate : rate_carr_r;
   assign rate0_code = i_rate_first ? i_ctx_code_rate : rate_code_r;
@@ -179,21 +179,21 @@ module chb_corr_nco
 
   // PHASE STAGE
   ride_t ride;
-  logic  [LANES:0][CSUM_W-1:0] carr_ofs;  // rate sum before each lane, lane 16 is the next block
-  logic  [LANES:0][PSUM_W-1:0] code_ofs;
-  logic  [PH_W-1:0] carr_phase_r;
-  code_ph_t         code_phase_r;
-  logic  [CODE_INT_W-1:0] code_len_r;
-  logic  [PH_W-1:0] carr0;
-  code_ph_t         code0;
-  logic  [CODE_INT_W-1:0] len0;
-  logic  [PH_W-1:0] carr_base;
-  code_ph_t         code_base;
-  logic  [CODE_INT_W-1:0] len_base;
-  logic  [PH_W-1:0] carr_next;
-  code_ph_t         code_sum;
-  logic  [CODE_PH_W+1:0] code_less;
-  code_ph_t         code_next;
+  logic [LANES:0][CSUM_W-1:0] carr_ofs;  // rate sum before each lane, lane 16 is the next block
+  logic [LANES:0][PSUM_W-1:0] code_ofs;
+  logic [PH_W-1:0] carr_phase_r;
+  code_ph_t code_phase_r;
+  logic [CODE_INT_W-1:0] code_len_r;
+  logic [PH_W-1:0] carr0;
+  code_ph_t code0;
+  logic [CODE_INT_W-1:0] len0;
+  logic [PH_W-1:0] carr_base;
+  code_ph_t code_base;
+  logic [CODE_INT_W-1:0] len_base;
+  logic [PH_W-1:0] carr_next;
+  code_ph_t code_sum;
+  logic [CODE_PH_W+1:0] code_less;
+  code_ph_t code_next;
 
   assign ride = ride_r[LEVELS];
 
@@ -206,24 +206,24 @@ module chb_corr_nco
     end
   end
 
-  assign carr0     = i_phase_first ? i_ctx_carr_phase : carr_phase_r;
-  assign code0     = i_phase_first ? i_ctx_code_phase : code_phase_r;
-  assign len0      = i_phase_first ? i_ctx_code_len : code_len_r;
+  assign carr0 = i_phase_first ? i_ctx_carr_phase : carr_phase_r;
+  assign code0 = i_phase_first ? i_ctx_code_phase : code_phase_r;
+  assign len0 = i_phase_first ? i_ctx_code_len : code_len_r;
   assign carr_base = i_phase_start_vld ? {{CYC_W{1'b0}}, i_phase_start_carr} : carr0;
   assign code_base = i_phase_start_vld ? i_phase_start_code : code0;
-  assign len_base  = i_phase_start_vld ? i_phase_start_len : len0;
+  assign len_base = i_phase_start_vld ? i_phase_start_len : len0;
 
   // Only one add sits in each recurrence: the wrap adds the sum less L in parallel and
   // keeps it when it is not negative.
   assign carr_next = carr_base + PH_W'($signed(carr_ofs[LANES]));
-  assign code_sum  = code_base + CODE_PH_W'(code_ofs[LANES]);
+  assign code_sum = code_base + CODE_PH_W'(code_ofs[LANES]);
   assign code_less = {2'b00, code_base} +
       ((CODE_PH_W + 2)'(code_ofs[LANES]) - {2'b00, len_base, {CODE_FRAC_W{1'b0}}});
   assign code_next = code_less[CODE_PH_W+1] ? code_sum : code_less[CODE_PH_W-1:0];
 
   assign o_wb_carr_phase = carr_next;
   assign o_wb_code_phase = code_next;
-  assign o_wb_code_len   = len_base;
+  assign o_wb_code_len = len_base;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,8 +262,7 @@ module chb_corr_nco
   assign gap_small = gap > PINT_W'(7) ? 3'd7 : gap[2:0];
 
   // A wrap between the previous block and lane 0 leaves the phase below the old rate.
-  assign epoch_lane0 = ride.active0 && !ride.started &&
-      code0 < CODE_PH_W'(ride.rate0_code);
+  assign epoch_lane0 = ride.active0 && !ride.started && code0 < CODE_PH_W'(ride.rate0_code);
 
   assign latch_code_ofs = code_ofs[i_phase_latch_lane];
   assign latch_carr_ofs = carr_ofs[i_phase_latch_lane];
@@ -319,28 +318,28 @@ module chb_corr_nco
     end
   end
 
-  assign latch_int = PINT_W'(code_int_r) +
-      PINT_W'(latch_code_frac_r[CODE_FRAC_W+2:CODE_FRAC_W]);
+  assign latch_int = PINT_W'(code_int_r) + PINT_W'(latch_code_frac_r[CODE_FRAC_W+2:CODE_FRAC_W]);
   assign latch_int_less = CODE_INT_W'(latch_int - {1'b0, len_r});
   assign latch_code = {
     latch_int >= {1'b0, len_r} ? latch_int_less : latch_int[CODE_INT_W-1:0],
     latch_code_frac_r[CODE_FRAC_W-1:0]
   };
-  assign latch_cycles = carr_hi_r + CYC_W'($signed(latch_carr_top_r)) +
-      CYC_W'(latch_carr_lo_r[CARR_W]);
+  assign latch_cycles = carr_hi_r + CYC_W'($signed(
+      latch_carr_top_r
+  )) + CYC_W'(latch_carr_lo_r[CARR_W]);
 
   always_ff @(posedge i_clk) begin
-    o_act              <= ride_lane_r.act;
-    o_epoch_vld        <= epoch_lane0_r || wrapped[LANES-1];
-    o_epoch_lane       <= epoch_lane0_r ? '0 : epoch_lane;
-    o_rate0_carr       <= ride_lane_r.rate0_carr;
-    o_rate0_code       <= ride_lane_r.rate0_code;
-    o_sector           <= sector_r;
-    o_ofs              <= ofs;
+    o_act <= ride_lane_r.act;
+    o_epoch_vld <= epoch_lane0_r || wrapped[LANES-1];
+    o_epoch_lane <= epoch_lane0_r ? '0 : epoch_lane;
+    o_rate0_carr <= ride_lane_r.rate0_carr;
+    o_rate0_code <= ride_lane_r.rate0_code;
+    o_sector <= sector_r;
+    o_ofs <= ofs;
     o_advance          <= (ride_lane_r.active0 || ride_lane_r.started) ?
         ADV_W'(lane_code_frac_r[LANES][CODE_FRAC_W+2:CODE_FRAC_W]) : '0;
     o_latch_code_phase <= latch_code;
-    o_latch_carr       <= {latch_cycles, latch_carr_lo_r[CARR_W-1:0]};
+    o_latch_carr <= {latch_cycles, latch_carr_lo_r[CARR_W-1:0]};
   end
 
   // ASSERTIONS

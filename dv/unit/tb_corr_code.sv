@@ -951,9 +951,7 @@ module tb;
   endtask
 
   task automatic configure(int chans[$]);
-    $display("configure %0d channels at %0d", chans.size(), cycle);
     foreach (chans[i]) code_configure(chans[i]);
-    $display("configured at %0d", cycle);
   endtask
 
   task automatic fill_cram();
@@ -961,12 +959,7 @@ module tb;
   endtask
 
   task automatic finish_case(int min_dumps);
-    $display("%s: %0d runs queued at cycle %0d", case_name, runs.size(), cycle);
-    while (runs.size() != 0 || busy || pf_waiting) begin
-      @(posedge clk);
-      if (cycle % 100000 == 0) $display("  cycle %0d: %0d runs left, busy %0d pf %0d inflight %0d/%0d/%0d ch %0d",
-        cycle, runs.size(), busy, pf_waiting, inflight[runs[0].ch], retire_corr[runs[0].ch], retire_code[runs[0].ch], runs[0].ch);
-    end
+    while (runs.size() != 0 || busy || pf_waiting) @(posedge clk);
     repeat (CORR_PIPE_MAX + 40) @(posedge clk);
     if (exp_dump.size() != 0 || exp_latch.size() != 0 || exp_overrun.size() != 0) begin
       $display("ERROR: %s: %0d dumps, %0d latches and %0d overruns expected but not seen", case_name,
