@@ -117,6 +117,8 @@ module tb;
   int          spacing[TEST_CH];
   longint      start_phase[TEST_CH];
   int          prn_check[TEST_CH];  // 1 or 2: check the ICD head of that PRN
+  int          run_spacing[TEST_CH];  // spacing and BOC as they were when the run was prefetched
+  bit          run_boc[TEST_CH];
 
   // Tracking state per channel (what a correlator would hold)
   longint      phase_u[TEST_CH];  // unwrapped code phase, 2^-32 chip
@@ -294,9 +296,9 @@ module tb;
       for (int k = -2; k <= 2; k++) begin
         longint tap;
         longint chip;
-        tap  = prompt + k * spacing[ch];
+        tap  = prompt + k * run_spacing[ch];
         chip = tap >>> 15;
-        exp_taps[slot][lane][k+2] = chip_b(ch, chip) ^ (boc_en[ch] && tap[14]);
+        exp_taps[slot][lane][k+2] = chip_b(ch, chip) ^ (run_boc[ch] && tap[14]);
       end
       exp_taps[slot][lane][TAP_N] = noise_at(ch, prompt >>> 15);
       if (prn_check[ch] != 0 && (prompt >>> 15) < 10 && (prompt >>> 15) >= 0) begin
@@ -387,6 +389,8 @@ module tb;
           longint prev_end;
           longint prev_first;
           busy[pick] = 1'b1;
+          run_spacing[pick] = spacing[pick];
+          run_boc[pick] = boc_en[pick];
           pf.vld     = 1'b1;
           pf.chan    = chan_t'(pick);
           earliest   = cyc + PF_LEAD + corr_delay + (rnd_below(3) == 0 ? rnd_below(4) : 0);
@@ -761,6 +765,86 @@ module tb;
     active[ch]   = 1'b1;
   endtask
 
+  // Cases inside the unit, seen through its hierarchy
+  int cover_prime_held = 0;  // cycles a prime write waited for a channel still in flight
+  int cover_cfg_under_pf = 0;  // register writes to a channel whose context read still waits
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_prime_held += int'(u_dut.prime_wr_vld && u_dut.prime_hazard);
+      if (u_dut.u_cfg.write) begin
+        for (int n = 0; n < 2; n++) begin
+          cover_cfg_under_pf += int'(u_dut.pfq_vld_r[n] && u_dut.pfq_chan_r[n] == u_dut.u_cfg.chan);
+        end
+      end
+    end
+  end
+
+  // Registers freed by a stop while the last run still waits for its context: the run keeps the
+  // settings it was prefetched with.
+  int early_writes = 0;
+  int early_primes = 0;
+
+  function automatic bit planned(input int ch);
+    for (int n = 0; n < plans; n++) begin
+      if (plan_ch[n] == ch) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic early_config_write(input int ch);
+    logic [31:0] value;
+    for (int wait_cycles = 0; wait_cycles < 400 && !planned(ch); wait_cycles++) begin
+      @(negedge clk);
+    end
+    stop_req[ch] = 1'b1;
+    if (!planned(ch)) begin
+      return;
+    end
+    host_lock_take();
+    chan_idle[ch] = 1'b1;
+    spacing[ch] = spacing[ch] == 1638 ? 32768 : 1638;
+    boc_en[ch] = !boc_en[ch] && prn_check[ch] == 0;
+    value = {28'd0, 1'b0, boc_en[ch], sec_en[ch], mode[ch]};
+    reg_write_check(ch, 6, 32'(spacing[ch]));
+    reg_write_check(ch, 0, value);
+    chan_idle[ch] = 1'b0;
+    host_lock_give();
+    early_writes++;
+  endtask
+
+  // A new start primed while the channel's last run is still on its way: the new context must
+  // not be written before that run's write-back. The code stays, the start phase moves.
+  task automatic early_prime(input int ch);
+    int chip;
+    for (int wait_cycles = 0; wait_cycles < 400 && !planned(ch); wait_cycles++) begin
+      @(negedge clk);
+    end
+    stop_req[ch] = 1'b1;
+    if (!busy[ch] || start_pend[ch]) begin
+      return;
+    end
+    chip = rnd_below(code_len[ch]);
+    start_phase[ch] = (longint'(chip) << 32) | longint'(rnd());
+    send_prime(ch);
+    while (busy[ch]) begin
+      @(negedge clk);
+      if (primed[ch]) begin
+        fail($sformatf("channel %0d primed before its last run retired", ch));
+      end
+    end
+    while (!primed[ch]) begin
+      @(negedge clk);
+    end
+    active[ch] = 1'b0;
+    arm_tracking(ch);
+    stop_req[ch] = 1'b0;
+    active[ch] = 1'b1;
+    early_primes++;
+  endtask
+
   // CODE RAM CONTENTS
   task automatic load_code_ram();
     int word;
@@ -983,6 +1067,11 @@ module tb;
       run_style  = rnd_below(3);
       corr_delay = rnd_below(9);
       acq_full   = rnd_below(2) == 0;
+      case (n % 3)
+        0: early_config_write(ch);
+        1: early_prime(ch);
+        default: ;
+      endcase
       restart_channel(ch, rnd_below(6));
       repeat (200 + rnd_below(800)) @(negedge clk);
     end
@@ -1046,10 +1135,15 @@ module tb;
              cover_mem_sec_boc);
     $display("coverage: Gold+secondary %0d, long Gold primes %0d, primes at the period edge %0d",
              cover_gold_sec, cover_long_gold, cover_start_edge);
+    $display("coverage: settings written under a waiting run %0d, primes under a running channel %0d",
+             early_writes, early_primes);
+    $display("coverage: prime writes held %0d cycles, register writes under a queued prefetch %0d",
+             cover_prime_held, cover_cfg_under_pf);
     if (icd_checked < 20 || cover_spacing_wide == 0 || cover_spacing_narrow == 0 ||
         cover_rate_zero == 0 || cover_rate_top == 0 || cover_mem_sec_boc == 0 ||
         cover_gold_sec == 0 || cover_long_gold == 0 || cover_start_edge < 10 ||
-        single_runs == 0 || back_to_back == 0 || max_host_lat < 32) begin
+        single_runs == 0 || back_to_back == 0 || max_host_lat < 32 || early_writes == 0 ||
+        early_primes == 0 || cover_prime_held == 0 || cover_cfg_under_pf == 0) begin
       fail("a case of the plan was not reached");
     end
     if (errors == 0) begin
