@@ -166,8 +166,8 @@ module chb_code
   code_ctx_t                sh_ctx_r;
   code_cfg_t                sh_cfg_r;
   logic      [WB_DEPTH-1:0] wb_vld_r;
-  chan_t                    wb_chan_r    [WB_DEPTH];
-  code_ctx_t                wb_ctx_r     [WB_DEPTH];
+  chan_t                    wb_chan_r                                 [WB_DEPTH];
+  code_ctx_t                wb_ctx_r                                  [WB_DEPTH];
   logic                     ctx_vld_r;
   chan_t                    ctx_chan_r;
   code_ctx_t                ctx_r;
@@ -186,12 +186,14 @@ module chb_code
   // the configuration with the prefetch, while the channel is surely busy, because a stop applied
   // meanwhile frees the registers for the host before a delayed context read.
   logic      [PF_DEPTH-1:0] pfq_vld_r;
-  chan_t                    pfq_chan_r   [PF_DEPTH];
-  code_cfg_t                pfq_cfg_r    [PF_DEPTH];
+  chan_t                    pfq_chan_r                                [PF_DEPTH];
+  code_cfg_t                pfq_cfg_r                                 [PF_DEPTH];
+  logic                     pfq_slot;  // entry a new prefetch goes to
 
-  assign pf_pend = pfq_vld_r[0];
-  assign pf_chan = pfq_chan_r[0];
-  assign pf_room = !pfq_vld_r[PF_DEPTH-1] || pf_read;
+  assign pf_pend  = pfq_vld_r[0];
+  assign pf_chan  = pfq_chan_r[0];
+  assign pf_room  = !pfq_vld_r[PF_DEPTH-1] || pf_read;
+  assign pfq_slot = pf_read ? pfq_vld_r[1] : pfq_vld_r[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,11 +203,7 @@ module chb_code
         pfq_vld_r <= {1'b0, pfq_vld_r[PF_DEPTH-1:1]};
       end
       if (i_pf.vld) begin
-        if (pf_read) begin
-          pfq_vld_r[pfq_vld_r[1]?1 : 0] <= 1'b1;
-        end else begin
-          pfq_vld_r[pfq_vld_r[0]?1 : 0] <= 1'b1;
-        end
+        pfq_vld_r[pfq_slot] <= 1'b1;
       end
     end
   end
@@ -216,13 +214,8 @@ module chb_code
       pfq_cfg_r[0]  <= pfq_cfg_r[1];
     end
     if (i_pf.vld) begin
-      if (pf_read ? !pfq_vld_r[1] : !pfq_vld_r[0]) begin
-        pfq_chan_r[0] <= i_pf.chan;
-        pfq_cfg_r[0]  <= pf_cfg;
-      end else begin
-        pfq_chan_r[1] <= i_pf.chan;
-        pfq_cfg_r[1]  <= pf_cfg;
-      end
+      pfq_chan_r[pfq_slot] <= i_pf.chan;
+      pfq_cfg_r[pfq_slot]  <= pf_cfg;
     end
   end
 
@@ -440,6 +433,9 @@ module chb_code
   // WRITE-BACK QUEUE
   // Pending flags are cleared on the way out: no refill is in flight once the last block is seen.
   code_ctx_t wb_entry;
+  logic      wb_slot;
+
+  assign wb_slot = wb_write ? wb_vld_r[1] : wb_vld_r[0];
 
   always_comb begin
     wb_entry          = blk_ctx;
@@ -455,11 +451,7 @@ module chb_code
         wb_vld_r <= {1'b0, wb_vld_r[WB_DEPTH-1:1]};
       end
       if (req_r.vld && req_r.last) begin
-        if (wb_write) begin
-          wb_vld_r[wb_vld_r[1]?1 : 0] <= 1'b1;
-        end else begin
-          wb_vld_r[wb_vld_r[0]?1 : 0] <= 1'b1;
-        end
+        wb_vld_r[wb_slot] <= 1'b1;
       end
     end
   end
@@ -470,13 +462,8 @@ module chb_code
       wb_ctx_r[0]  <= wb_ctx_r[1];
     end
     if (req_r.vld && req_r.last) begin
-      if (wb_write ? !wb_vld_r[1] : !wb_vld_r[0]) begin
-        wb_chan_r[0] <= req_r.chan;
-        wb_ctx_r[0]  <= wb_entry;
-      end else begin
-        wb_chan_r[1] <= req_r.chan;
-        wb_ctx_r[1]  <= wb_entry;
-      end
+      wb_chan_r[wb_slot] <= req_r.chan;
+      wb_ctx_r[wb_slot]  <= wb_entry;
     end
   end
 
