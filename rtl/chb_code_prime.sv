@@ -92,13 +92,15 @@ module chb_code_prime
       head.sec_idx == '0 ? head.sec_len_m1 : head.sec_idx - 1'b1;
 
   always_comb begin
-    ctx_init            = '0;
-    ctx_init.noise      = NOISE_SEED ^ NOISE_W'(head.chan);
-    ctx_init.rem        = head.code_len - anchor;
-    ctx_init.len        = head.code_len;
-    ctx_init.sec_idx    = anchor_sec;
+    ctx_init = '0;
+    ctx_init.noise = NOISE_SEED ^ NOISE_W'(head.chan);
+    // chips from the anchor to the period end, without a third add behind the anchor's two
+    ctx_init.rem = wraps ? CODE_INT_W'(WIN_ANCHOR) - head.code_int :
+        head.code_len - head.code_int + CODE_INT_W'(WIN_ANCHOR);
+    ctx_init.len = head.code_len;
+    ctx_init.sec_idx = anchor_sec;
     ctx_init.sec_len_m1 = head.sec_len_m1;
-    ctx_init.mpos       = {anchor[CODE_INT_W-1:5], 5'd0};
+    ctx_init.mpos = {anchor[CODE_INT_W-1:5], 5'd0};
   end
 
   // GOLD FAST-FORWARD
