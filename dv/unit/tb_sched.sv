@@ -195,6 +195,12 @@ module tb;
   bit m_overrun_flag[NUM_CHAN];
   bit m_break_flag[NUM_CHAN];
   int latch_seen[NUM_CHAN];
+  longint m_accept_cyc[NUM_CHAN];
+  bit m_primed[NUM_CHAN];
+  int prime_out[NUM_CHAN];
+  int retire_out[NUM_CHAN];
+  longint retire_seen[NUM_CHAN];
+  longint last_first_cyc = -10;
   int applied_cmds = 0;
   int discarded_cmds = 0;
   int accepted_cmds = 0;
@@ -419,6 +425,8 @@ module tb;
         m_code_len[c] = a.start.code_len;
         m_int_len[c] = a.start.int_len;
         m_start_idx[c] = a.idx;
+        m_accept_cyc[c] = cyc;
+        m_primed[c] = 1'b0;
         m_last_run[c] = -1;
         m_next_word[c] = a.idx >> 4;
         if (m_q_idx[c].size() != 0) fail($sformatf("start on channel %0d with queued updates", c));
@@ -674,6 +682,12 @@ module tb;
 
       // prefetches and blocks
       if (o_pf.vld) begin
+        // the context is written back and a fresh start has its code state prepared
+        if (retire_out[o_pf.chan] != 0 || retire_seen[o_pf.chan] >= t)
+          fail($sformatf("prefetch of channel %0d before its write-back", o_pf.chan));
+        if (m_st[o_pf.chan] == CH_ARMED && m_last_run[o_pf.chan] < 0
+            && (!m_primed[o_pf.chan] || prime_out[o_pf.chan] != 0))
+          fail($sformatf("channel %0d chosen before its prime was done", o_pf.chan));
         runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
                          wr_at_pf: h_wr[t%HIST]});
         m_last_run[o_pf.chan] = runs.size() - 1;
@@ -681,7 +695,12 @@ module tb;
       if (o_blk.vld) begin
         ev_q.push_back('{kind: EV_BLK, cyc: t, blk: o_blk, ep_vld: h_ep_vld[(t-1)%HIST],
                          ep_idx: h_ep_idx[(t-1)%HIST], chan: o_blk.chan});
+        if (o_blk.first) begin
+          if (last_first_cyc == t - 1) fail("two runs started in consecutive cycles");
+          last_first_cyc = t;
+        end
         if (o_blk.last) begin
+          retire_out[o_blk.chan] += 2;
           corr_ret_q.push_back('{due: t + CORR_RETIRE_LAT, chan: o_blk.chan});
           code_ret_q.push_back('{due: t + CODE_RETIRE_LAT, chan: o_blk.chan});
         end
@@ -805,18 +824,34 @@ module tb;
     i_corr_retire <= '0;
     if (corr_ret_q.size() != 0 && corr_ret_q[0].due <= t) begin
       i_corr_retire <= '{vld: 1'b1, chan: corr_ret_q[0].chan};
+      retire_out[corr_ret_q[0].chan]--;
+      retire_seen[corr_ret_q[0].chan] = t + 1;
       void'(corr_ret_q.pop_front());
     end
     i_code_retire <= '0;
     if (code_ret_q.size() != 0 && code_ret_q[0].due <= t) begin
       i_code_retire <= '{vld: 1'b1, chan: code_ret_q[0].chan};
+      retire_out[code_ret_q[0].chan]--;
+      retire_seen[code_ret_q[0].chan] = t + 1;
       void'(code_ret_q.pop_front());
     end
-    if (o_prime_vld && i_prime_ready) prime_done_q.push_back('{due: t + PRIME_LAT, chan: o_prime.chan});
+    if (rst_n && o_prime_vld && i_prime_ready) begin
+      int pc;
+      pc = o_prime.chan;
+      prime_done_q.push_back('{due: t + PRIME_LAT, chan: o_prime.chan});
+      prime_out[pc]++;
+      if (m_st[pc] == CH_ARMED && m_slot_vld[pc] && m_slot_start[pc]
+          && o_prime.code_int == m_start_pay[pc].code_phase[45:32]
+          && o_prime.code_len == m_start_pay[pc].code_len
+          && o_prime.sec_len_m1 == m_start_pay[pc].sec_len_m1
+          && o_prime.sec_idx == m_start_pay[pc].sec_idx)
+        m_primed[pc] = 1'b1;
+    end
     i_prime_ready <= pick(4) != 0;
     i_prime_done <= '0;
     if (prime_done_q.size() != 0 && prime_done_q[0].due <= t) begin
       i_prime_done <= '{vld: 1'b1, chan: prime_done_q[0].chan};
+      prime_out[prime_done_q[0].chan]--;
       void'(prime_done_q.pop_front());
     end
     i_overrun <= '0;
@@ -1339,6 +1374,9 @@ module tb;
       m_overrun_flag[c] = 1'b0;
       m_break_flag[c] = 1'b0;
       dump_period[c] = 0;
+      prime_out[c] = 0;
+      retire_out[c] = 0;
+      retire_seen[c] = 0;
     end
   endtask
 
