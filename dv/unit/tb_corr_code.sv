@@ -1043,6 +1043,7 @@ module tb;
   // Start, two updates, an epoch, a latch and a stop in one block
   task automatic case_all_in_one();
     int chans[$];
+    run_s pending[$];
     case_name = "all_in_one";
     reset_all(64'h1a2e5_0003);
     for (int v = 0; v < 8; v++) begin
@@ -1081,7 +1082,7 @@ module tb;
       end else begin
         cmd_stop(ch, base + 16 + t + (t == 15 ? 1 : 0));
       end
-      add_run(ch, 30, v < 4 ? 401 : 3, 0);
+      pending.push_back('{ch: ch, word: 30, blocks: v < 4 ? 401 : 3, gap: 0});
     end
     // The same again with the start in the busy block itself
     for (int v = 0; v < 4; v++) begin
@@ -1097,10 +1098,12 @@ module tb;
       cmd_update(ch, 16 * 30 + v + 9, 32'h0100_0000, rate - 1, 1'b0, 1'b0, 1);
       cmd_latch(ch, 16 * 30 + v + 11, 1'b1);
       cmd_stop(ch, 16 * 30 + v + 12);
-      add_run(ch, 30, 1, 0);
+      pending.push_back('{ch: ch, word: 30, blocks: 1, gap: 0});
     end
+    // Runs go in only after the code settings are written.
     fill_cram();
     configure(chans);
+    foreach (pending[i]) runs.push_back(pending[i]);
     finish_case(10);
     if (!cov_all_one) begin
       $display("ERROR: all_in_one: no block carried every event");
