@@ -183,6 +183,9 @@ module chb_code_arb
   acq_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_gnt |-> o_acq_ready && i_acq_vld);
 
+  write_announced_before_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cram_wr_vld |=> o_host_done);
+
   refill_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_fill_vld));
 `endif

@@ -482,9 +482,15 @@ module tb;
   bit          acq_pend = 1'b0;
   logic [31:0] acq_pend_data;
 
+  int          code_words = 0;  // words loaded with codes, from word 0
+  logic [31:0] acq_rng = 32'h2545_F491;
+
   always @(negedge clk) begin
-    acq_vld  = acq_on && (acq_full || rnd_below(8) != 0);
-    acq_addr = CRAM_AW'(rnd_below(HOST_BASE));
+    acq_rng  = acq_rng ^ (acq_rng << 13);
+    acq_rng  = acq_rng ^ (acq_rng >> 17);
+    acq_rng  = acq_rng ^ (acq_rng << 5);
+    acq_vld  = acq_on && (acq_full || acq_rng[2:0] != 0);
+    acq_addr = CRAM_AW'(code_words == 0 ? 0 : acq_rng[31:8] % code_words);
   end
 
   always @(posedge clk) begin
@@ -826,7 +832,8 @@ module tb;
     if (!busy[ch] || start_pend[ch]) begin
       return;
     end
-    chip = rnd_below(code_len[ch]);
+    // a short Gold fast-forward, so the prime is ready while the run still goes
+    chip = rnd_below(mode[ch] ? code_len[ch] : 16);
     start_phase[ch] = (longint'(chip) << 32) | longint'(rnd());
     send_prime(ch);
     while (busy[ch]) begin
@@ -864,12 +871,16 @@ module tb;
     if (word > HOST_BASE) begin
       $fatal(1, "code regions overflow");
     end
-    for (int w = 0; w < HOST_BASE; w++) begin
-      img[w] = w < word ? rnd() : 32'h0;
-    end
+    // Unwritten words are unknown, so only loaded words are ever read back.
     for (int w = 0; w < word; w++) begin
+      img[w] = rnd();
       host_write(cram_addr(w), img[w]);
     end
+    for (int w = HOST_BASE; w < CRAM_WORDS; w++) begin
+      img[w] = rnd();
+      host_write(cram_addr(w), img[w]);
+    end
+    code_words = word;
     for (int n = 0; n < 64; n++) begin
       int w;
       w = rnd_below(word);
@@ -1069,7 +1080,10 @@ module tb;
       acq_full   = rnd_below(2) == 0;
       case (n % 3)
         0: early_config_write(ch);
-        1: early_prime(ch);
+        1: begin
+          run_style = 2;
+          early_prime(ch);
+        end
         default: ;
       endcase
       restart_channel(ch, rnd_below(6));
