@@ -43,9 +43,13 @@ module chb_fe
   logic core_ack;
   logic smp_alive;
   logic core_alive;
+  logic smp_beat;
+  logic core_beat;
 
+  // The request reads as set while the sample side leaves reset, so it waits
+  // for the core to show a request that is really low before it can start.
   chb_sync_bit #(
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_sync_req (
       .i_clk  (i_smp_clk),
       .i_rst_n(i_smp_rst_n),
@@ -71,6 +75,15 @@ module chb_fe
       .i_rst_n(i_core_rst_n),
       .i_d    (smp_alive),
       .o_q    (core_alive)
+  );
+
+  chb_sync_bit #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_beat (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_d    (smp_beat),
+      .o_q    (core_beat)
   );
 
   // SETTINGS TO THE SAMPLE SIDE
@@ -188,6 +201,7 @@ module chb_fe
       .i_run_req     (smp_req),
       .o_run_ack     (smp_ack),
       .o_alive       (smp_alive),
+      .o_beat        (smp_beat),
       .i_mode        (run_mode),
       .i_if_step     (run_step),
       .i_apply_vld   (smp_apply_vld),
@@ -222,6 +236,7 @@ module chb_fe
       .o_run_req      (core_req),
       .i_run_ack      (core_ack),
       .i_alive        (core_alive),
+      .i_beat         (core_beat),
       .o_mode         (run_mode),
       .o_if_step      (run_step),
       .o_apply_vld    (apply_vld),

@@ -17,6 +17,7 @@ module chb_fe_core
     output logic                                                o_run_req,
     input  logic                                                i_run_ack,
     input  logic                                                i_alive,
+    input  logic                                                i_beat,
     output logic                                                o_mode,
     output logic     [           31:0]                          o_if_step,
     // settings
@@ -53,6 +54,8 @@ module chb_fe_core
   localparam logic [GAIN_W-1:0] GAIN_RESET = FE_GAIN_RESET;
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = FE_DC_SHIFT_RESET;
   localparam logic [LOG2_W-1:0] LOG2_RESET = FE_HIST_LOG2_RESET;
+  localparam int SETTLE_BEATS = 8;
+  localparam int SETTLE_W = $clog2(SETTLE_BEATS + 1);
 
   typedef enum logic [1:0] {
     ST_IDLE     = 2'd0,
@@ -76,20 +79,41 @@ module chb_fe_core
   // The request changes only once the acknowledge has followed it, so a stop is
   // never lost however briefly the enable drops. A sample-side reset is seen on
   // i_alive and ends the run without waiting for the acknowledge.
-  fe_state_e        state_r;
-  fe_state_e        state_nxt;
-  logic             req_r;
-  logic             fifo_run_r;
-  logic             alive_prev_r;
-  logic             break_r;
-  logic             enable_r;
-  logic             mode_r;
-  logic      [31:0] if_step_r;
-  logic             run_mode_r;
-  logic      [31:0] run_step_r;
-  logic             ready;
-  logic             go;
-  logic             halt;
+  fe_state_e                              state_r;
+  fe_state_e                              state_nxt;
+  logic                                   req_r;
+  logic                                   fifo_run_r;
+  logic                                   alive_prev_r;
+  logic                                   break_r;
+  logic                                   enable_r;
+  logic                                   mode_r;
+  logic      [                      31:0] if_step_r;
+  logic                                   run_mode_r;
+  logic      [                      31:0] run_step_r;
+  logic                                   ready;
+  logic                                   go;
+  logic                                   halt;
+
+  // A core reset can cut a request that the sample side has not yet seen, and
+  // it may still start on it. The sequence leaves reset only after several
+  // sample clocks, by which time such a start has shown on the acknowledge.
+  logic      [$clog2(SETTLE_BEATS+1)-1:0] settle_r;
+  logic                                   beat_prev_r;
+  logic                                   settled;
+
+  assign settled = settle_r == SETTLE_W'(SETTLE_BEATS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r    <= '0;
+      beat_prev_r <= 1'b0;
+    end else begin
+      beat_prev_r <= i_beat;
+      if (!settled && i_beat != beat_prev_r) begin
+        settle_r <= settle_r + 1'b1;
+      end
+    end
+  end
 
   assign ready = state_r == ST_IDLE && i_alive && !i_apply_busy;
   assign go    = ready && enable_r;
@@ -118,7 +142,7 @@ module chb_fe_core
         end
       end
       default: begin
-        if (!i_run_ack) begin
+        if (!i_run_ack && settled) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -376,13 +400,22 @@ module chb_fe_core
   assign o_reg = rsp_r;
 
   // ASSERTIONS
-  request_follows_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  request_rises_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
+      req_r
+  ) |-> !$past(
+      i_run_ack
+  ));
+
+  request_falls_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       req_r
   ) |-> $past(
       i_run_ack
-  ) == $past(
-      req_r
   ) || !$past(
       i_alive
   ));

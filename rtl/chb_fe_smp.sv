@@ -9,36 +9,37 @@ module chb_fe_smp
     parameter  int HIST_W      = 22,
     localparam int BINS        = 8
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic  [NUM_STREAMS-1:0][                     7:0] i_smp_i,
-    input  logic  [NUM_STREAMS-1:0][                     7:0] i_smp_q,
-    output logic                                              o_smp_run,
-    output sidx_t                                             o_smp_cnt,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic  [NUM_STREAMS-1:0][        7:0]             i_smp_i,
+    input  logic  [NUM_STREAMS-1:0][        7:0]             i_smp_q,
+    output logic                                             o_smp_run,
+    output sidx_t                                            o_smp_cnt,
     // run handshake with the core
-    input  logic                                              i_run_req,
-    output logic                                              o_run_ack,
-    output logic                                              o_alive,
-    input  logic                                              i_mode,
-    input  logic  [               31:0]                       i_if_step,
+    input  logic                                             i_run_req,
+    output logic                                             o_run_ack,
+    output logic                                             o_alive,
+    output logic                                             o_beat,
+    input  logic                                             i_mode,
+    input  logic  [           31:0]                          i_if_step,
     // settings
-    input  logic                                              i_apply_vld,
-    input  logic  [NUM_STREAMS-1:0][              GAIN_W-1:0] i_apply_gain,
-    input  logic  [NUM_STREAMS-1:0][             SHIFT_W-1:0] i_apply_shift,
-    input  logic  [             LOG2_W-1:0]                   i_apply_log2,
-    output logic                                              o_applied_vld,
-    output sidx_t                                             o_applied_idx,
-    input  logic                                              i_applied_busy,
+    input  logic                                             i_apply_vld,
+    input  logic  [NUM_STREAMS-1:0][ GAIN_W-1:0]             i_apply_gain,
+    input  logic  [NUM_STREAMS-1:0][SHIFT_W-1:0]             i_apply_shift,
+    input  logic  [     LOG2_W-1:0]                          i_apply_log2,
+    output logic                                             o_applied_vld,
+    output sidx_t                                            o_applied_idx,
+    input  logic                                             i_applied_busy,
     // histogram snapshot
-    output logic                                              o_hist_vld,
-    output logic  [NUM_STREAMS-1:0][BINS-1:0][HIST_W-1:0]     o_hist,
-    input  logic                                              i_hist_busy,
+    output logic                                             o_hist_vld,
+    output logic  [NUM_STREAMS-1:0][   BINS-1:0][HIST_W-1:0] o_hist,
+    input  logic                                             i_hist_busy,
     // words into the sample FIFO
-    output logic                                              o_fifo_rst_n,
-    output logic                                              o_fifo_vld,
-    output widx_t                                             o_fifo_idx,
-    output logic  [NUM_STREAMS-1:0][              WORD_W-1:0] o_fifo_word,
-    input  logic                                              i_fifo_ready
+    output logic                                             o_fifo_rst_n,
+    output logic                                             o_fifo_vld,
+    output widx_t                                            o_fifo_idx,
+    output logic  [NUM_STREAMS-1:0][ WORD_W-1:0]             o_fifo_word,
+    input  logic                                             i_fifo_ready
 );
 
   localparam int WINDOW_W = 20;  // largest histogram window
@@ -49,6 +50,7 @@ module chb_fe_smp
   // After its own reset the sample side waits to see the request low, so a
   // request left high from before the reset never starts a run.
   logic  block_r;
+  logic  beat_r;
   logic  run_r;
   logic  start;
   logic  stop;
@@ -62,9 +64,11 @@ module chb_fe_smp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       block_r <= 1'b1;
+      beat_r  <= 1'b0;
       run_r   <= 1'b0;
       count_r <= '0;
     end else begin
+      beat_r <= !beat_r;
       if (!i_run_req) begin
         block_r <= 1'b0;
       end
@@ -85,6 +89,7 @@ module chb_fe_smp
   assign o_smp_cnt    = count_r;
   assign o_run_ack    = run_r;
   assign o_alive      = !block_r;
+  assign o_beat       = beat_r;
   // The FIFO write side enters reset at the same edge as the acknowledge
   // drops, so the core never reopens its read side over a stale write pointer.
   assign o_fifo_rst_n = i_rst_n && run_r && !stop;
@@ -92,13 +97,13 @@ module chb_fe_smp
   // APPLY SCHEDULE
   // The new settings go with the first sample whose index is a multiple of 16
   // and at least 64 after the one taken when they arrive.
-  logic                                  armed_r;
-  sidx_t                                 apply_idx_r;
-  logic [NUM_STREAMS-1:0][ GAIN_W-1:0]   new_gain_r;
-  logic [NUM_STREAMS-1:0][SHIFT_W-1:0]   new_shift_r;
-  logic [ LOG2_W-1:0]                    new_log2_r;
-  logic                                  apply_take;
-  widx_t                                 apply_word;
+  logic                                 armed_r;
+  sidx_t                                apply_idx_r;
+  logic  [NUM_STREAMS-1:0][ GAIN_W-1:0] new_gain_r;
+  logic  [NUM_STREAMS-1:0][SHIFT_W-1:0] new_shift_r;
+  logic  [     LOG2_W-1:0]              new_log2_r;
+  logic                                 apply_take;
+  widx_t                                apply_word;
 
   assign apply_word = count_r[SIDX_W-1:LANE_W] + APPLY_LEAD_WORDS + widx_t'(|count_r[LANE_W-1:0]);
   assign apply_take = run_r && armed_r && count_r == apply_idx_r;
@@ -123,14 +128,14 @@ module chb_fe_smp
   end
 
   // SAMPLE PATHS
-  logic [NUM_STREAMS-1:0]              path_valid;
-  logic [NUM_STREAMS-1:0]              path_apply;
-  logic [NUM_STREAMS-1:0][  SMP_W-1:0] q_i;
-  logic [NUM_STREAMS-1:0][  SMP_W-1:0] q_q;
-  logic [NUM_STREAMS-1:0][BINS-1:0][HIST_W-1:0] counts;
-  logic                                out_valid;
-  logic                                out_apply;
-  logic                                window_end;
+  logic [NUM_STREAMS-1:0]                        path_valid;
+  logic [NUM_STREAMS-1:0]                        path_apply;
+  logic [NUM_STREAMS-1:0][SMP_W-1:0]             q_i;
+  logic [NUM_STREAMS-1:0][SMP_W-1:0]             q_q;
+  logic [NUM_STREAMS-1:0][ BINS-1:0][HIST_W-1:0] counts;
+  logic                                          out_valid;
+  logic                                          out_apply;
+  logic                                          window_end;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     chb_fe_path #(
@@ -266,11 +271,12 @@ module chb_fe_smp
 
   streams_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      path_valid == '0 || path_valid == '1 && path_apply == {NUM_STREAMS{out_apply}});
+      path_valid == '0 || (path_valid == '1 && path_apply == {NUM_STREAMS{out_apply}}));
 
   index_steps_by_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r && !stop |=> count_r == $past(count_r) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !stop |=> count_r == $past(
+      count_r
+  ) + 1'b1);
 
   no_run_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_smp_run);

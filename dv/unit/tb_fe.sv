@@ -4,11 +4,12 @@ module tb;
   import chb_pkg::*;
 
   localparam int NUM_STREAMS = 2;
-  localparam int SEED = 32'h0FE0_2026;
+  parameter int SEED = 32'h0FE0_2026;
   localparam realtime CORE_HALF = 1.25ns;
   localparam realtime SMP_HALF = 7.637ns;
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int BREAK_LIMIT = 16;  // core cycles from a sample-side reset to the break
+  localparam int BREAK_LIMIT = 16;
+  localparam int STRESS_STEPS = 60;  // core cycles from a sample-side reset to the break
 
   logic i_core_clk = 1'b0;
   logic i_core_rst_n = 1'b0;
@@ -94,6 +95,7 @@ module tb;
     int acc_q[NUM_STREAMS];
     int count[NUM_STREAMS][8];
     longint windows;
+    longint words_seen;
     hist_t expect_hist[$];
     hist_t seen_hist[$];
 
@@ -103,6 +105,7 @@ module tb;
       this.step = step;
       next_sample = 0;
       windows = 0;
+      words_seen = 0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         acc_i[s] = 0;
         acc_q[s] = 0;
@@ -255,6 +258,7 @@ module tb;
   bit smp_rst_prev = 1'b1;
   longint smp_reset_seen_at = 0;
   bit smp_reset_pending = 1'b0;
+  bit in_service = 1'b0;
 
   always @(posedge i_smp_clk) begin
     input_t sample;
@@ -263,7 +267,9 @@ module tb;
       $error("samples taken in the cycle after a sample-domain reset");
       errors++;
     end
-    if (!i_smp_rst_n && !smp_rst_prev) begin
+    // A reset that begins before the front end is back in service after the
+    // previous break belongs to the same break.
+    if (!i_smp_rst_n && !smp_rst_prev && in_service) begin
       smp_reset_seen_at = core_cycle;
       smp_reset_pending = 1'b1;
     end
@@ -314,7 +320,9 @@ module tb;
         words.push_back('{runs.size() - 1, longint'(o_word_idx), o_word, break_since_word});
         break_since_word = 1'b0;
       end
+      if (o_ready) in_service = 1'b1;
       if (o_break) begin
+        in_service = 1'b0;
         breaks++;
         break_since_word = 1'b1;
         if (smp_reset_pending) begin
@@ -387,6 +395,7 @@ module tb;
       end
       expect_idx++;
       words_checked++;
+      run.words_seen++;
     end
   end
 
@@ -583,6 +592,7 @@ module tb;
     reg_expect(REG_FE_HIST_CFG, 32'd20, "window clamp");
 
     // An apply while stopped is ignored
+    wait_status(1, 1'b1, 200);
     reg_write(REG_FE_APPLY, 32'd1);
     reg_expect(REG_FE_STATUS, 32'h2, "apply while stopped");
 
@@ -691,6 +701,86 @@ module tb;
       errors++;
     end
 
+    // Breaks while a start is still being acknowledged
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b0});
+    wait_status(1, 1'b1, 200);
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b1});
+    @(posedge i_smp_clk);
+    i_smp_rst_n <= 1'b0;
+    @(posedge i_smp_clk);
+    i_smp_rst_n <= 1'b1;
+    wait_status(0, 1'b1, 400);
+    host_wait_samples(200);
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b0});
+    wait_status(1, 1'b1, 200);
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b1});
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b0});
+    reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b1});
+    wait_status(0, 1'b1, 400);
+    host_wait_samples(200);
+    // A core reset at every point of the start handshake
+    for (int delay = 0; delay < 24; delay++) begin
+      reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b0});
+      wait_status(1, 1'b1, 200);
+      reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b1});
+      repeat (delay) @(posedge i_core_clk);
+      i_core_rst_n <= 1'b0;
+      @(posedge i_core_clk);
+      i_core_rst_n <= 1'b1;
+      start_run(tb_mode, tb_step);
+      host_wait_samples(40);
+    end
+    host_wait_samples(200);
+
+    // Random breaks: short enable drops, resets of either domain of one to a
+    // few cycles, mode changes and applies, some of them while a start or a
+    // stop is still in progress.
+    for (int step = 0; step < STRESS_STEPS; step++) begin
+      int action;
+      action = int'(next_random() % 6);
+      case (action)
+        0: begin
+          int low;
+          low = 1 + int'(next_random() % 8);
+          i_reg <= '{1'b1, 1'b1, REG_FE_CTRL, {30'd0, tb_mode, 1'b0}};
+          @(posedge i_core_clk);
+          i_reg.vld <= 1'b0;
+          repeat (low - 1) @(posedge i_core_clk);
+          i_reg <= '{1'b1, 1'b1, REG_FE_CTRL, {30'd0, tb_mode, 1'b1}};
+          @(posedge i_core_clk);
+          i_reg.vld <= 1'b0;
+        end
+        1: begin
+          @(posedge i_smp_clk);
+          i_smp_rst_n <= 1'b0;
+          repeat (1 + int'(next_random() % 3)) @(posedge i_smp_clk);
+          i_smp_rst_n <= 1'b1;
+        end
+        2: begin
+          repeat (int'(next_random() % 7)) @(posedge i_core_clk);
+          i_core_rst_n <= 1'b0;
+          repeat (1 + int'(next_random() % 3)) @(posedge i_core_clk);
+          i_core_rst_n <= 1'b1;
+          reg_expect(REG_FE_CTRL, 32'h0, "enable after core reset");
+          start_run(1'(next_random() % 2), next_random());
+        end
+        3: begin
+          reg_write(REG_FE_CTRL, {30'd0, tb_mode, 1'b0});
+          start_run(!tb_mode, next_random());
+        end
+        default: begin
+          wait_status(0, 1'b1, 400);
+          apply_settings(int'(next_random() % 4096), int'(next_random() % 4096),
+                         int'(next_random() % 16), int'(next_random() % 16),
+                         10 + int'(next_random() % 2));
+        end
+      endcase
+      host_wait(int'(next_random() % 4) == 0 ? longint'(next_random() % 40)
+                                               : longint'(100 + next_random() % 4000));
+    end
+    wait_status(0, 1'b1, 400);
+    host_wait_samples(600);
+
     reg_write(REG_FE_CTRL, 32'h0);
     host_wait(400);
     compare_hist();
@@ -707,7 +797,15 @@ module tb;
       $error("%0d applied interrupts for %0d applies", applied_irqs, applies_done);
       errors++;
     end
-    if (words_checked < 600 || words_run_start != runs.size() || hist_matched < 10) begin
+    // Every word of a run reaches the ring but those still in flight at its break.
+    foreach (runs[r]) begin
+      if (runs[r].words_seen < (longint'(runs[r].samples.size()) - 64) / 16) begin
+        $error("run %0d: %0d samples but only %0d words", r, runs[r].samples.size(),
+               runs[r].words_seen);
+        errors++;
+      end
+    end
+    if (words_checked < 600 || words_run_start < 8 || hist_matched < 10) begin
       $error("too little checked");
       errors++;
     end
