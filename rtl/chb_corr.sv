@@ -330,6 +330,7 @@ module chb_corr
   logic   [CODE_RATE_W-1:0] epoch_code_rate;
   logic                     latch_after_epoch;
   head_t                    head;
+  ctl_t                     count_ctl;
 
   always_comb begin
     count0.kcnt       = ent_r[slot_r[STG_COUNT]].kcnt;
@@ -474,23 +475,18 @@ module chb_corr
     head.code_rate = epoch_code_rate;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctl_r[STG_COUNT+1].vld <= 1'b0;
-    end else begin
-      ctl_r[STG_COUNT+1].vld <= blk_r[STG_COUNT].vld;
-    end
-    ctl_r[STG_COUNT+1].first     <= blk_r[STG_COUNT].first;
-    ctl_r[STG_COUNT+1].last      <= blk_r[STG_COUNT].last;
-    ctl_r[STG_COUNT+1].slot      <= slot_r[STG_COUNT];
-    ctl_r[STG_COUNT+1].any_act   <= |lane_act;
-    ctl_r[STG_COUNT+1].mask_dump <= closes ? mask_dump : '0;
-    ctl_r[STG_COUNT+1].mask_next <= closes ? mask_next_close : mask_next_open;
-    ctl_r[STG_COUNT+1].dump_keep <= !clear_pre_vld;
-    ctl_r[STG_COUNT+1].next_keep <= !closes && !clear_any;
-    ctl_r[STG_COUNT+1].dump      <= closes;
-    ctl_r[STG_COUNT+1].head      <= head;
-    sector_r[STG_COUNT+1]        <= sector;
+  always_comb begin
+    count_ctl.vld       = blk_r[STG_COUNT].vld;
+    count_ctl.first     = blk_r[STG_COUNT].first;
+    count_ctl.last      = blk_r[STG_COUNT].last;
+    count_ctl.slot      = slot_r[STG_COUNT];
+    count_ctl.any_act   = |lane_act;
+    count_ctl.mask_dump = closes ? mask_dump : '0;
+    count_ctl.mask_next = closes ? mask_next_close : mask_next_open;
+    count_ctl.dump_keep = !clear_pre_vld;
+    count_ctl.next_keep = !closes && !clear_any;
+    count_ctl.dump      = closes;
+    count_ctl.head      = head;
   end
 
   // MEASUREMENT LATCH
@@ -538,6 +534,12 @@ module chb_corr
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_r[STG_COUNT+1].vld <= 1'b0;
+    end else begin
+      ctl_r[STG_COUNT+1].vld <= count_ctl.vld;
+    end
+    ctl_r[STG_COUNT+1][$bits(ctl_t)-2:0] <= count_ctl[$bits(ctl_t)-2:0];
     for (int stage = STG_COUNT + 2; stage <= STG_OUT; stage++) begin
       if (!i_rst_n) begin
         ctl_r[stage].vld <= 1'b0;
@@ -551,6 +553,7 @@ module chb_corr
         ctl_r[stage].dump      <= 1'b0;
       end
     end
+    sector_r[STG_COUNT+1] <= sector;
     for (int stage = STG_COUNT + 2; stage <= STG_MIX; stage++) begin
       sector_r[stage] <= sector_r[stage-1];
     end
@@ -565,6 +568,7 @@ module chb_corr
       .i_rst_n        (i_rst_n),
       .i_mix_sector   (sector_r[STG_MIX]),
       .i_mix_data     (i_ring_rsp.data),
+      .i_tap_vld      (ctl_r[STG_TAP].vld),
       .i_tap_taps     (i_taps),
       .i_tap_mask_dump(ctl_r[STG_TAP].mask_dump),
       .i_tap_mask_next(ctl_r[STG_TAP].mask_next),

@@ -8,6 +8,7 @@ module chb_corr_acc
     input  logic       [     LANES-1:0][2:0] i_mix_sector,
     input  ring_word_t                       i_mix_data,
     // tap stage
+    input  logic                             i_tap_vld,
     input  code_taps_t                       i_tap_taps,
     input  logic       [     LANES-1:0]      i_tap_mask_dump,  // lanes of the closing integration
     input  logic       [     LANES-1:0]      i_tap_mask_next,  // lanes of the open integration
@@ -54,23 +55,25 @@ module chb_corr_acc
 
   always_ff @(posedge i_clk) begin
     for (int side = 0; side < SIDES; side++) begin
-      for (int sum = 0; sum < NUM_SUMS; sum++) begin
-        for (int pair = 0; pair < LANES / 2; pair++) begin
-          logic signed [MIX_W-1:0] term[2];
-          for (int half = 0; half < 2; half++) begin
-            int   n;
-            logic in_side;
-            n = 2 * pair + half;
-            term[half] = sum[0] ? wipe_q_r[n] : wipe_i_r[n];
-            if (i_tap_taps[n][sum>>1]) begin
-              term[half] = -term[half];
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        for (int comp = 0; comp < 2; comp++) begin
+          for (int pair = 0; pair < LANES / 2; pair++) begin
+            logic signed [MIX_W-1:0] term[2];
+            for (int half = 0; half < 2; half++) begin
+              int   n;
+              logic in_side;
+              n = 2 * pair + half;
+              term[half] = comp == 1 ? wipe_q_r[n] : wipe_i_r[n];
+              if (i_tap_taps[n][tap]) begin
+                term[half] = -term[half];
+              end
+              in_side = side == 0 ? i_tap_mask_dump[n] : i_tap_mask_next[n];
+              if (!in_side) begin
+                term[half] = '0;
+              end
             end
-            in_side = side == 0 ? i_tap_mask_dump[n] : i_tap_mask_next[n];
-            if (!in_side) begin
-              term[half] = '0;
-            end
+            sum1_r[side][2*tap+comp][pair] <= SUM1_W'(term[0]) + SUM1_W'(term[1]);
           end
-          sum1_r[side][sum][pair] <= SUM1_W'(term[0]) + SUM1_W'(term[1]);
         end
       end
     end
@@ -126,7 +129,7 @@ module chb_corr_acc
   // A lane belongs to one integration only.
   sides_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_tap_mask_dump & i_tap_mask_next) == '0);
+      i_tap_vld |-> (i_tap_mask_dump & i_tap_mask_next) == '0);
 `endif
 
 endmodule

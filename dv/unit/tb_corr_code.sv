@@ -260,7 +260,7 @@ module tb;
     act_pipe[0] <= a;
     for (int i = 1; i < CODE_LAT; i++) begin
       ref_pipe[i] <= ref_pipe[i-1];
-      act_pipe[i] <= act_pipe[i-1];
+      act_pipe[i] <= rst_n ? act_pipe[i-1] : '0;
     end
     if (rst_n && prime_vld && prime_ready) begin
       anchor[prime.chan] = longint'(prime.code_int) - 3;
@@ -315,7 +315,7 @@ module tb;
 
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (act_pipe[CODE_LAT-1][lane] && taps[lane] != ref_pipe[CODE_LAT-1][lane]) begin
+      if (rst_n && act_pipe[CODE_LAT-1][lane] && taps[lane] != ref_pipe[CODE_LAT-1][lane]) begin
         tap_errors++;
         if (tap_errors <= 10) begin
           $display("ERROR: taps of lane %0d at cycle %0d: got %b, expected %b", lane, cycle,
@@ -971,7 +971,7 @@ module tb;
       $display("ERROR: %s: only %0d dumps", case_name, dumps_seen);
       errors++;
     end
-    $display("%-14s %5d dumps %4d latches, %0d errors and %0d tap errors so far", case_name,
+    $display("%s: %0d dumps, %0d latches, %0d errors and %0d tap errors so far", case_name,
              dumps_seen, latches_seen, errors, tap_errors);
   endtask
 
