@@ -1,6 +1,7 @@
 #include "tb_bench.h"
 
 #include <algorithm>
+#include <new>
 
 namespace tb {
 
@@ -580,6 +581,20 @@ void Bench::note_break()
   }
   epoch_q_.clear();
   model.stream_break();
+}
+
+void Bench::note_core_reset()
+{
+  // The model has no entry point for a core reset, which returns every
+  // generation, configuration and epoch setting to its reset value, so it is
+  // rebuilt in place. Dumps still unmatched are checked first; the rings were
+  // drained before the reset.
+  env.trk().forget();
+  env.meas().forget();
+  note_break();
+  model.~Model();
+  new (&model) chb::Model(build_config());
+  cmd_shadow_.clear();
 }
 
 void Bench::forget_channel(int ch, uint64_t last)

@@ -100,6 +100,8 @@ class Bench {
 
   // Stream break caused by the test
   void note_break();
+  // Core reset: payload registers and ring offsets are back at zero
+  void note_core_reset();
 
   // Stop every channel, drain, and check that nothing is left unmatched
   void finish(uint64_t lead = 3000);

@@ -26,6 +26,12 @@ class RingReader {
 
   void configure(uint64_t base, unsigned size_log2, uint32_t watermark);
   void enable(bool on);
+  // After a core reset the hardware offsets restart at zero
+  void forget()
+  {
+    rd_ = 0;
+    seq_known_ = false;
+  }
   // Parse what the hardware has published; returns the number of records.
   unsigned poll();
   // Consume at most this many bytes per poll (zero: all), to let the ring fill.

@@ -331,8 +331,9 @@ TB_TEST(axi_errors, seed_axi_errors, true)
   env.check(!(env.rd(CHB_RING_TRK + CHB_RING_STATUS) & CHB_RING_STATUS_FATAL), "fatal survives a re-enable");
   env.check(env.rd(CHB_RING_TRK + CHB_RING_DROPS) == 0, "RING_DROPS survives a re-enable");
   uint64_t records = env.trk().records();
-  bench.run_cycles(200000);
-  env.check(env.trk().records() > records + 10, "no records after the ring was enabled again");
+  bench.run_cycles(400000);
+  env.check(env.trk().records() > records + 10,
+            strf("%llu records in 1 ms after the ring was enabled again", (unsigned long long)(env.trk().records() - records)));
   bench.finish();
   env.note(strf("%u markers, %llu dumps checked", seen, (unsigned long long)bench.dumps_checked()));
 }

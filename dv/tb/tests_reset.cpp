@@ -129,8 +129,10 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   env.wr(CHB_CTRL, CHB_CTRL_QUIESCE);
   env.sim().wait_until([&] { return (env.rd(CHB_STATUS) & CHB_STATUS_IDLE) != 0; }, 50000, "STATUS.idle");
   env.check(env.mem().outstanding() == 0, "memory port busy while STATUS.idle");
-  bench.run_cycles(5000);
+  bench.run_cycles(400000);
   env.check(env.mem().outstanding() == 0, "memory port used while quiesced");
+  uint32_t drops = env.rd(CHB_RING_TRK + CHB_RING_DROPS);
+  env.check(drops > 0, "no tracking record dropped while quiesced");
 
   // Core reset in mid-traffic: samples keep coming
   for (int round = 0; round < 2; round++) {
@@ -150,7 +152,7 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
               strf("first access accepted %llu cycles after reset", (unsigned long long)(env.axil().accept_cycle() - released)));
     if (round == 0) env.check(env.axil().rdata() == CHB_ID_VALUE, "ID wrong in the first access after reset");
   }
-  bench.note_break();
+  bench.note_core_reset();
   check_reset_values(env);
 
   // Bring the block back and track again
