@@ -376,6 +376,7 @@ module tb;
   latch_t exp_latch[$];
   int exp_overrun[$];
   int dumps_seen;
+  int overruns_seen;
   bit saw_negative;
   int latches_seen;
   int errors;
@@ -628,6 +629,7 @@ module tb;
         errors++;
       end else begin
         void'(exp_overrun.pop_front());
+        overruns_seen++;
       end
     end
   end
@@ -944,6 +946,7 @@ module tb;
     got_dumps.delete();
     dumps_seen = 0;
     latches_seen = 0;
+    overruns_seen = 0;
     reg_req <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -971,8 +974,8 @@ module tb;
       $display("ERROR: %s: only %0d dumps", case_name, dumps_seen);
       errors++;
     end
-    $display("%s: %0d dumps, %0d latches, %0d errors and %0d tap errors so far", case_name,
-             dumps_seen, latches_seen, errors, tap_errors);
+    $display("%s: %0d dumps, %0d latches, %0d overruns, %0d errors and %0d tap errors so far",
+             case_name, dumps_seen, latches_seen, overruns_seen, errors, tap_errors);
   endtask
 
   // Every event type on every lane
@@ -1160,7 +1163,14 @@ module tb;
       cmd_update(ch, 16 * 22 + 15, 32'(rng_next()), rate, 1'b0, 1'b1, 2);
       cmd_latch(ch, 16 * 6 + 15, 1'b0);
       cmd_latch(ch, 16 * 7, 1'b1);
-      cmd_stop(ch, 16 * 300 + 15);
+      // Channels 0 and 3 stop on an epoch sample, which closes nothing.
+      if (v == 0) begin
+        cmd_stop(ch, 16 * (6 + 16 * 18) + 15);
+      end else if (v == 3) begin
+        cmd_stop(ch, 16 * (7 + 16 * 18));
+      end else begin
+        cmd_stop(ch, 16 * 300 + 15);
+      end
     end
     fill_cram();
     configure(chans);
@@ -1321,6 +1331,11 @@ module tb;
     foreach (chans[i]) add_run(chans[i], 1411, 1, 0);
     add_mixed_runs(chans, 1420, 2001, 12);
     finish_case(80);
+    if (overruns_seen != 12) begin
+      $display("ERROR: runs: %0d overruns, expected one for each channel on stream 1",
+               overruns_seen);
+      errors++;
+    end
   endtask
 
   // One-block runs back to back
