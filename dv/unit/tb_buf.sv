@@ -3,7 +3,7 @@
 module tb;
   import chb_pkg::*;
 
-  localparam int NUM_STREAMS = 2;
+  parameter int NUM_STREAMS = 2;
   localparam longint SEED = 64'h5EED_B0F0_0000_0017;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int WORD_GAP_MIN = 97;  // one word per 16 samples at 65.4704 MHz

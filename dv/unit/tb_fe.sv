@@ -3,7 +3,7 @@
 module tb;
   import chb_pkg::*;
 
-  localparam int NUM_STREAMS = 2;
+  parameter int NUM_STREAMS = 2;
   parameter int SEED = 32'h0FE0_2026;
   localparam realtime CORE_HALF = 1.25ns;
   localparam realtime SMP_HALF = 7.637ns;
@@ -223,7 +223,11 @@ module tb;
   // A DC offset and a slow ramp per stream, with noise and now and then a
   // full-scale sample, so that DC removal, clamping and every magnitude show.
   int unsigned rng = SEED;
-  int dc_offset[NUM_STREAMS] = '{23, -41};
+  int dc_offset[NUM_STREAMS];
+
+  initial begin
+    for (int s = 0; s < NUM_STREAMS; s++) dc_offset[s] = s == 0 ? 23 : -41;
+  end
   int amplitude = 40;
 
   function automatic int unsigned next_random();
@@ -521,8 +525,10 @@ module tb;
       errors++;
     end
     set.idx = applied;
-    set.gain = '{gain0, gain1};
-    set.shift = '{shift0, shift1};
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      set.gain[s]  = s == 0 ? gain0 : gain1;
+      set.shift[s] = s == 0 ? shift0 : shift1;
+    end
     set.log2 = log2 < 10 ? 10 : log2 > 20 ? 20 : log2;
     runs[$].applies.push_back(set);
     applies_done++;
@@ -581,7 +587,7 @@ module tb;
     repeat (4) @(posedge i_core_clk);
     i_core_rst_n <= 1'b1;
     reg_expect(REG_FE_GAIN0, 32'd512, "first access after reset");
-    reg_expect(REG_FE_DC_SHIFT, 32'h88, "reset value");
+    reg_expect(REG_FE_DC_SHIFT, NUM_STREAMS > 1 ? 32'h88 : 32'h08, "reset value");
     reg_expect(REG_FE_HIST_CFG, 32'd16, "reset value");
     reg_expect(REG_RING_WR_WORD_LO, 32'h4567_89AB, "ring word");
     reg_expect(REG_RING_WR_WORD_HI, 32'h123, "ring word");
