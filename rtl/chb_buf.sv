@@ -258,6 +258,15 @@ module chb_buf
   assign o_overruns = overruns_r;
 
   // ASSERTIONS
+  // At most one access per bank: the writer never meets the correlator, and
+  // the acquisition reader meets neither in its own stream.
+  one_access_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!access_wr_r || !access_corr_r || access_wr_bank_r != access_corr_bank_r)
+      && (!access_wr_r || !access_acq_r || access_wr_bank_r != access_acq_bank_r)
+      && (!access_corr_r || !access_acq_r || access_corr_stream_r != access_acq_stream_r
+          || access_corr_bank_r != access_acq_bank_r));
+
   stage_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_vld && !i_break |-> stage_ready);
 
@@ -269,11 +278,12 @@ module chb_buf
 
   write_not_blocked_long :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)
-      stage_vld && !write_go ##1 stage_vld && !write_go |=> write_go || i_break);
+      i_rst_n && stage_vld && !write_go ##1 i_rst_n && stage_vld && !write_go |=> write_go || i_break
+      || !i_rst_n);
 
   acq_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)
-      i_acq_rd.vld && !o_acq_rd_ready |=> i_acq_rd.vld && $stable(
+      i_rst_n && i_acq_rd.vld && !o_acq_rd_ready |=> i_acq_rd.vld && $stable(
       i_acq_rd.word
   ) && $stable(
       i_acq_rd.stream

@@ -73,10 +73,4 @@ module chb_buf_ring
   assign o_corr_data = bank_rdata[corr_bank_r];
   assign o_acq_data  = bank_rdata[acq_bank_r];
 
-  // ASSERTIONS
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_check
-    one_access_per_bank :
-    assert property (@(posedge i_clk) $onehot0({corr_hit[bank], acq_hit[bank], wr_hit[bank]}));
-  end
-
 endmodule

@@ -9,10 +9,10 @@ module chb_fe_path
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic                      i_start,     // clear the state for a new run
-    input  logic                      i_take,      // a sample is taken at this edge
-    input  logic                      i_apply,     // the sample taken carries the new settings
-    input  logic                      i_mode,      // 0 complex, 1 real IF
+    input  logic                      i_start,      // clear the state for a new run
+    input  logic                      i_take,       // a sample is taken at this edge
+    input  logic                      i_apply,      // the sample taken carries the new settings
+    input  logic                      i_mode,       // 0 complex, 1 real IF
     input  logic        [       31:0] i_if_step,
     input  logic signed [   IN_W-1:0] i_smp_i,
     input  logic signed [   IN_W-1:0] i_smp_q,
@@ -69,12 +69,12 @@ module chb_fe_path
   end
 
   // STAGE 0: INPUT AND NCO
-  logic        [      31:0] phase_even_r;
-  logic        [      31:0] phase_odd_r;
-  logic signed [  IN_W-1:0] in_even_r;
-  logic signed [  IN_W-1:0] in_odd_r;
-  logic        [       3:0] sector_even_r;
-  logic        [       3:0] sector_odd_r;
+  logic        [    31:0] phase_even_r;
+  logic        [    31:0] phase_odd_r;
+  logic signed [IN_W-1:0] in_even_r;
+  logic signed [IN_W-1:0] in_odd_r;
+  logic        [     3:0] sector_even_r;
+  logic        [     3:0] sector_odd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -121,20 +121,20 @@ module chb_fe_path
   // STAGE 2: HALF-BAND TAPS
   // The history holds z[2m-1], z[2m-3], z[2m-5] and z[2m-2] while sample m is
   // in stage 1, and is empty at the start of a run.
-  logic signed [Z_W-1:0] odd1_i_r;
-  logic signed [Z_W-1:0] odd2_i_r;
-  logic signed [Z_W-1:0] odd3_i_r;
-  logic signed [Z_W-1:0] even1_i_r;
-  logic signed [Z_W-1:0] odd1_q_r;
-  logic signed [Z_W-1:0] odd2_q_r;
-  logic signed [Z_W-1:0] odd3_q_r;
-  logic signed [Z_W-1:0] even1_q_r;
+  logic signed [  Z_W-1:0] odd1_i_r;
+  logic signed [  Z_W-1:0] odd2_i_r;
+  logic signed [  Z_W-1:0] odd3_i_r;
+  logic signed [  Z_W-1:0] even1_i_r;
+  logic signed [  Z_W-1:0] odd1_q_r;
+  logic signed [  Z_W-1:0] odd2_q_r;
+  logic signed [  Z_W-1:0] odd3_q_r;
+  logic signed [  Z_W-1:0] even1_q_r;
   logic signed [FIR_W-1:0] pair_i_r;
   logic signed [FIR_W-1:0] pair_q_r;
   logic signed [FIR_W-1:0] rest_i_r;
   logic signed [FIR_W-1:0] rest_q_r;
-  logic signed [U_W-1:0] bypass_i_r;
-  logic signed [U_W-1:0] bypass_q_r;
+  logic signed [  U_W-1:0] bypass_i_r;
+  logic signed [  U_W-1:0] bypass_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -188,8 +188,8 @@ module chb_fe_path
   // STAGE 4: DC REMOVAL
   logic        [SHIFT_W-1:0] shift_r;
   logic        [SHIFT_W-1:0] shift;
-  logic signed [  DC_W-1:0] acc_i_r;
-  logic signed [  DC_W-1:0] acc_q_r;
+  logic signed [   DC_W-1:0] acc_i_r;
+  logic signed [   DC_W-1:0] acc_q_r;
   logic signed [    D_W-1:0] d_i;
   logic signed [    D_W-1:0] d_q;
   logic signed [    D_W-1:0] d_i_r;
@@ -279,6 +279,6 @@ module chb_fe_path
   // ASSERTIONS
   samples_back_to_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      valid_r[0] && !i_take |=> !i_take until_with i_start);
+      i_rst_n && valid_r[0] && !i_take |=> !i_take until_with i_start);
 
 endmodule

@@ -274,7 +274,7 @@ module chb_fe_smp
       path_valid == '0 || (path_valid == '1 && path_apply == {NUM_STREAMS{out_apply}}));
 
   index_steps_by_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !stop |=> count_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && run_r && !stop |=> count_r == $past(
       count_r
   ) + 1'b1);
 

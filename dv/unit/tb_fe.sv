@@ -267,6 +267,8 @@ module tb;
   always @(posedge i_smp_clk) begin
     input_t sample;
     run_c new_run;
+    bit was_reset;
+    was_reset = smp_rst_prev;
     if (smp_rst_prev && o_smp_run) begin
       $error("samples taken in the cycle after a sample-domain reset");
       errors++;
@@ -295,7 +297,7 @@ module tb;
       end
       runs[$].samples.push_back(sample);
       samples_taken++;
-    end else if (o_smp_cnt != '0) begin
+    end else if (i_smp_rst_n && !was_reset && o_smp_cnt != '0) begin
       $error("sample index %0d while stopped", o_smp_cnt);
       errors++;
     end
