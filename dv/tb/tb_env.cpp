@@ -45,7 +45,10 @@ void Env::reset_all(unsigned cycles)
   samples_->set_reset(true);
   axil_->abandon();
   mem_->reset();
+  // Both domains must see their reset at several edges, whatever the clocks
+  uint64_t smp_start = sim_->smp_edges();
   sim_->cycles(cycles);
+  while (sim_->smp_edges() < smp_start + 4) sim_->step();
   t.i_smp_rst_n = 1;
   release_core_reset();
   sim_->kick();
