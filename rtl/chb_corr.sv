@@ -36,6 +36,11 @@ module chb_corr
 
   typedef logic [SLOT_W-1:0] slot_t;
 
+  // The wipe-off stage sits between the ring data and the taps.
+  if (STG_TAP != STG_MIX + 1) begin : g_latency_check
+    $error("ring data must arrive one cycle before the taps");
+  end
+
   // Channel context as stored in the RAM
   typedef struct packed {
     logic                   active;
@@ -195,9 +200,15 @@ module chb_corr
   assign ram_write = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].last;
   assign ram_read  = pf_pend_r && !ram_write;
 
+  // Slots past CTX_SLOTS - 1 never occur, and the compare keeps the mux defined for them.
   always_comb begin
-    ram_wdata        = ent_r[ctl_r[STG_OUT].slot];
-    ram_wdata.active = ram_wdata.active && !ent_dead_r[ctl_r[STG_OUT].slot];
+    ram_wdata = '0;
+    for (int slot = 0; slot < CTX_SLOTS; slot++) begin
+      if (ctl_r[STG_OUT].slot == slot_t'(slot)) begin
+        ram_wdata        = ent_r[slot];
+        ram_wdata.active = ent_r[slot].active && !ent_dead_r[slot];
+      end
+    end
   end
 
   chb_ram_sp #(
@@ -218,6 +229,56 @@ module chb_corr
     end else begin
       o_retire.vld  <= ram_write;
       o_retire.chan <= ctl_r[STG_OUT].head.chan;
+    end
+  end
+
+  // SLOT VIEWS
+  // Each stage reads its own fields of its run's slot. Slots past CTX_SLOTS - 1 never occur,
+  // and the compares keep the muxes defined for them.
+  logic                       view_active;
+  logic     [     CARR_W-1:0] view_carr_rate;
+  logic     [CODE_RATE_W-1:0] view_code_rate;
+  logic     [       PH_W-1:0] view_carr_phase;
+  code_ph_t                   view_code_phase;
+  logic     [ CODE_INT_W-1:0] view_code_len;
+  count_t                     view_count;
+  acc_t     [ 2*NUM_TAPS-1:0] view_acc;
+
+  always_comb begin
+    view_active     = 1'b0;
+    view_carr_rate  = '0;
+    view_code_rate  = '0;
+    view_carr_phase = '0;
+    view_code_phase = '0;
+    view_code_len   = '0;
+    view_count      = '0;
+    view_acc        = '0;
+    for (int slot = 0; slot < CTX_SLOTS; slot++) begin
+      if (slot_r[STG_RATE] == slot_t'(slot)) begin
+        view_active    = ent_r[slot].active;
+        view_carr_rate = ent_r[slot].carr_rate;
+        view_code_rate = ent_r[slot].code_rate;
+      end
+      if (slot_r[STG_PHASE] == slot_t'(slot)) begin
+        view_carr_phase = ent_r[slot].carr_phase;
+        view_code_phase = ent_r[slot].code_phase;
+        view_code_len   = ent_r[slot].code_len;
+      end
+      if (slot_r[STG_COUNT] == slot_t'(slot)) begin
+        view_count.kcnt       = ent_r[slot].kcnt;
+        view_count.sec_idx    = ent_r[slot].sec_idx;
+        view_count.sec_len_m1 = ent_r[slot].sec_len_m1;
+        view_count.epoch_cnt  = ent_r[slot].epoch_cnt;
+        view_count.int_len    = ent_r[slot].int_len;
+        view_count.first      = ent_r[slot].first;
+        view_count.restarted  = ent_r[slot].restarted;
+        view_count.seq        = ent_r[slot].seq;
+        view_count.gen        = ent_r[slot].gen;
+        view_count.stream     = ent_r[slot].stream;
+      end
+      if (ctl_r[STG_ACC].slot == slot_t'(slot)) begin
+        view_acc = ent_r[slot].acc;
+      end
     end
   end
 
@@ -254,9 +315,9 @@ module chb_corr
       .i_rate_upd_lane   (blk_r[STG_RATE].upd_lane),
       .i_rate_upd_carr   ({blk_r[STG_RATE].upd[1].carr_rate, blk_r[STG_RATE].upd[0].carr_rate}),
       .i_rate_upd_code   ({blk_r[STG_RATE].upd[1].code_rate, blk_r[STG_RATE].upd[0].code_rate}),
-      .i_ctx_active      (ent_r[slot_r[STG_RATE]].active),
-      .i_ctx_carr_rate   (ent_r[slot_r[STG_RATE]].carr_rate),
-      .i_ctx_code_rate   (ent_r[slot_r[STG_RATE]].code_rate),
+      .i_ctx_active      (view_active),
+      .i_ctx_carr_rate   (view_carr_rate),
+      .i_ctx_code_rate   (view_code_rate),
       .o_wb_active       (wb_active),
       .o_wb_carr_rate    (wb_carr_rate),
       .o_wb_code_rate    (wb_code_rate),
@@ -267,9 +328,9 @@ module chb_corr
       .i_phase_start_code(blk_r[STG_PHASE].start.code_phase),
       .i_phase_start_len (blk_r[STG_PHASE].start.code_len),
       .i_phase_latch_lane(blk_r[STG_PHASE].latch_lane),
-      .i_ctx_carr_phase  (ent_r[slot_r[STG_PHASE]].carr_phase),
-      .i_ctx_code_phase  (ent_r[slot_r[STG_PHASE]].code_phase),
-      .i_ctx_code_len    (ent_r[slot_r[STG_PHASE]].code_len),
+      .i_ctx_carr_phase  (view_carr_phase),
+      .i_ctx_code_phase  (view_code_phase),
+      .i_ctx_code_len    (view_code_len),
       .o_wb_carr_phase   (wb_carr_phase),
       .o_wb_code_phase   (wb_code_phase),
       .o_wb_code_len     (wb_code_len),
@@ -333,16 +394,7 @@ module chb_corr
   ctl_t                     count_ctl;
 
   always_comb begin
-    count0.kcnt       = ent_r[slot_r[STG_COUNT]].kcnt;
-    count0.sec_idx    = ent_r[slot_r[STG_COUNT]].sec_idx;
-    count0.sec_len_m1 = ent_r[slot_r[STG_COUNT]].sec_len_m1;
-    count0.epoch_cnt  = ent_r[slot_r[STG_COUNT]].epoch_cnt;
-    count0.int_len    = ent_r[slot_r[STG_COUNT]].int_len;
-    count0.first      = ent_r[slot_r[STG_COUNT]].first;
-    count0.restarted  = ent_r[slot_r[STG_COUNT]].restarted;
-    count0.seq        = ent_r[slot_r[STG_COUNT]].seq;
-    count0.gen        = ent_r[slot_r[STG_COUNT]].gen;
-    count0.stream     = ent_r[slot_r[STG_COUNT]].stream;
+    count0 = view_count;
     if (!blk_r[STG_COUNT].first) begin
       count0 = count_r;
     end
@@ -576,7 +628,7 @@ module chb_corr
       .i_acc_first    (ctl_r[STG_ACC].first),
       .i_acc_dump_keep(ctl_r[STG_ACC].dump_keep),
       .i_acc_next_keep(ctl_r[STG_ACC].next_keep),
-      .i_ctx_acc      (ent_r[ctl_r[STG_ACC].slot].acc),
+      .i_ctx_acc      (view_acc),
       .o_wb_acc       (wb_acc),
       .o_dump_acc     (dump_acc)
   );
