@@ -195,6 +195,9 @@ module tb;
   bit m_overrun_flag[NUM_CHAN];
   bit m_break_flag[NUM_CHAN];
   int latch_seen[NUM_CHAN];
+  bit m_hold_vld[NUM_CHAN];
+  longint m_hold_end[NUM_CHAN];  // last sample a run may reach
+  int hold_binds = 0;
   longint m_accept_cyc[NUM_CHAN];
   bit m_primed[NUM_CHAN];
   int prime_out[NUM_CHAN];
@@ -213,6 +216,8 @@ module tb;
     int     len;
     bit     done;
     longint wr_at_pf;
+    bit     hold_vld;
+    longint hold;
   } mrun_t;
   mrun_t runs[$];
   int run_issue = 0;
@@ -465,6 +470,7 @@ module tb;
   endtask
 
   task automatic model_stop_all(input int c);
+    m_hold_vld[c] = 1'b0;
     discarded_cmds += m_q_idx[c].size() + (m_slot_vld[c] ? 1 : 0);
     m_st[c] = CH_IDLE;
     m_slot_vld[c] = 1'b0;
@@ -482,6 +488,7 @@ module tb;
     results_seen++;
     last_result = r;
     reason_count[r.result]++;
+    if (src == 2 && a.op == OP_UPDATE && a.gen == m_gen[a.chan]) m_hold_vld[a.chan] = 1'b0;
     if (src == 2) begin
       loop_results++;
       if (r.result == RES_LATE) loop_late++;
@@ -554,6 +561,11 @@ module tb;
       return;
     end
     if (w >= longint'(runs[run_cur].wr_at_pf)) fail("block beyond the written words at choice");
+    if (runs[run_cur].hold_vld && w * 16 + 15 > runs[run_cur].hold)
+      fail($sformatf("channel %0d ran past its loop hold", c));
+    if (runs[run_cur].hold_vld && b.last && (w + 1) * 16 + 15 > runs[run_cur].hold
+        && w + 1 < runs[run_cur].wr_at_pf && int'(w - runs[run_cur].word) + 1 < loop_delay / 16)
+      hold_binds++;
     if (m_st[c] == CH_IDLE) fail($sformatf("block for idle channel %0d", c));
     if (w != m_next_word[c])
       fail($sformatf("channel %0d: block %0d, position %0d", c, w, m_next_word[c]));
@@ -619,6 +631,7 @@ module tb;
     if (exp_stop) begin
       m_st[c] = CH_IDLE;
       m_slot_vld[c] = 1'b0;
+      m_hold_vld[c] = 1'b0;
       applied_cmds++;
       if (m_q_idx[c].size() != 0) fail("updates left after a stop");
     end
@@ -689,7 +702,8 @@ module tb;
             && (!m_primed[o_pf.chan] || prime_out[o_pf.chan] != 0))
           fail($sformatf("channel %0d chosen before its prime was done", o_pf.chan));
         runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
-                         wr_at_pf: h_wr[t%HIST]});
+                         wr_at_pf: h_wr[t%HIST], hold_vld: m_hold_vld[o_pf.chan],
+                         hold: m_hold_end[o_pf.chan]});
         m_last_run[o_pf.chan] = runs.size() - 1;
       end
       if (o_blk.vld) begin
@@ -866,6 +880,10 @@ module tb;
       d = dump_q.pop_front();
       a = '0;
       i_dump_evt <= '{vld: 1'b1, chan: d.chan, gen: d.gen, epoch_idx: d.idx};
+      if (d.gen == m_gen[d.chan] && m_st[d.chan] == CH_ACTIVE) begin
+        m_hold_vld[d.chan] = 1'b1;
+        m_hold_end[d.chan] = longint'(d.idx) + loop_delay - 1;
+      end
       // the loop engine answers every dump with an update for the dump sample plus the delay
       a.chan = d.chan;
       a.op = OP_UPDATE;
@@ -1116,6 +1134,12 @@ module tb;
     while (!ep_done_vld) @(posedge clk);
     host_cmd(2, OP_START, longint'(ep_done_idx), good_start(0), '0, res);
     expect_result(res, RES_START_EPOCH, "start at the completed epoch");
+    // the ring boundary, judged by the model against the write count the judge saw
+    for (int k = 0; k < 4; k++) begin
+      port_arm(1, 2, OP_START, (longint'(wr_word) - (RING_WORDS - START_MARGIN_WORDS) - 1 + k / 2)
+               * 16 + 15 * (k % 2), good_start(0), '0, '0, res);
+      if (res == RES_ACCEPTED) port_arm(1, 2, OP_CANCEL, 0, '0, '0, '0, res);
+    end
 
     // state, slot, queue and order on a start far enough ahead
     s0 = longint'(wr_word + 40) * 16 + 5;
@@ -1289,16 +1313,29 @@ module tb;
   task automatic phase_loop();
     int late_before = loop_late;
     int results_before = loop_results;
-    dump_period[LOOP_B] = 1024;
+    dump_period[LOOP_B] = 1000;
     dump_period_vld[LOOP_B] <= 1'b1;
+    loop_wait_min = 300;
+    loop_wait_span = 900;
     while (ep_done_vld && (longint'(wr_word) - 100) * 16 <= longint'(ep_done_idx)) @(posedge clk);
     port_arm(1, LOOP_B, OP_START, (longint'(wr_word) - 100) * 16 + 9, good_start(0), '0, '0, res);
     expect_result(res, RES_ACCEPTED, "start of the loop-owned channel");
+    // a second one far behind, so the hold meets many runs
+    if (m_st[LOOP_A] != CH_IDLE) begin
+      port_arm(1, LOOP_A, OP_STOP, pos_sample(LOOP_A) + 600, '0, '0, '0, res);
+      wait_idle(LOOP_A, 20000);
+    end
+    dump_period[LOOP_A] = 1000;
+    dump_period_vld[LOOP_A] <= 1'b1;
+    port_arm(1, LOOP_A, OP_START, past_idx(480, 3), good_start(0), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "start of the second loop-owned channel");
     wait_cycles(40000);
     $display("loop-owned channel: %0d loop results, %0d words behind, state %0d", loop_results - results_before,
              longint'(wr_word) - m_next_word[LOOP_B], m_st[LOOP_B]);
     if (loop_late != late_before) fail("a loop update was refused as late");
     if (loop_results - results_before < 5) fail("too few loop updates");
+    if (hold_binds == 0) fail("the loop hold never limited a run");
+    $display("loop hold limited %0d runs", hold_binds);
     if (longint'(wr_word) - m_next_word[LOOP_B] > 40)
       fail($sformatf("loop-owned channel stalled %0d words behind", longint'(wr_word) - m_next_word[LOOP_B]));
   endtask
@@ -1373,6 +1410,7 @@ module tb;
       m_disc[c] = 0;
       m_overrun_flag[c] = 1'b0;
       m_break_flag[c] = 1'b0;
+      m_hold_vld[c] = 1'b0;
       dump_period[c] = 0;
       prime_out[c] = 0;
       retire_out[c] = 0;
