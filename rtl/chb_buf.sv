@@ -233,9 +233,15 @@ module chb_buf
     end
   end
 
+  ring_word_t corr_pick;
+  ring_word_t acq_pick;
+
+  assign corr_pick = data_corr_stream_r ? corr_data[NUM_STREAMS-1] : corr_data[0];
+  assign acq_pick  = data_acq_stream_r ? acq_data[NUM_STREAMS-1] : acq_data[0];
+
   always_ff @(posedge i_clk) begin
-    corr_rsp_r.data <= data_corr_ok_r ? corr_data[data_corr_stream_r] : '0;
-    acq_rsp_r.data  <= data_acq_ok_r ? acq_data[data_acq_stream_r] : '0;
+    corr_rsp_r.data <= data_corr_ok_r ? corr_pick : '0;
+    acq_rsp_r.data  <= data_acq_ok_r ? acq_pick : '0;
   end
 
   assign o_corr_rsp = corr_rsp_r;

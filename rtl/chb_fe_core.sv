@@ -356,9 +356,12 @@ module chb_fe_core
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       shift_field[stream*SHIFT_W+:SHIFT_W] = shift_r[stream];
     end
-    hist_field = '0;
-    if (NUM_STREAMS > 1 || !hist_stream) begin
-      hist_field = 32'(hist_r[hist_stream][hist_bin]);
+    if (!hist_stream) begin
+      hist_field = 32'(hist_r[0][hist_bin]);
+    end else if (NUM_STREAMS > 1) begin
+      hist_field = 32'(hist_r[NUM_STREAMS-1][hist_bin]);
+    end else begin
+      hist_field = '0;
     end
   end
 
