@@ -79,27 +79,27 @@ module chb_fe_core
   // The request changes only once the acknowledge has followed it, so a stop is
   // never lost however briefly the enable drops. A sample-side reset is seen on
   // i_alive and ends the run without waiting for the acknowledge.
-  fe_state_e                              state_r;
-  fe_state_e                              state_nxt;
-  logic                                   req_r;
-  logic                                   fifo_run_r;
-  logic                                   alive_prev_r;
-  logic                                   break_r;
-  logic                                   enable_r;
-  logic                                   mode_r;
-  logic      [                      31:0] if_step_r;
-  logic                                   run_mode_r;
-  logic      [                      31:0] run_step_r;
-  logic                                   ready;
-  logic                                   go;
-  logic                                   halt;
+  fe_state_e                state_r;
+  fe_state_e                state_nxt;
+  logic                     req_r;
+  logic                     fifo_run_r;
+  logic                     alive_prev_r;
+  logic                     break_r;
+  logic                     enable_r;
+  logic                     mode_r;
+  logic      [        31:0] if_step_r;
+  logic                     run_mode_r;
+  logic      [        31:0] run_step_r;
+  logic                     ready;
+  logic                     go;
+  logic                     halt;
 
   // A core reset can cut a request that the sample side has not yet seen, and
   // it may still start on it. The sequence leaves reset only after several
   // sample clocks, by which time such a start has shown on the acknowledge.
-  logic      [$clog2(SETTLE_BEATS+1)-1:0] settle_r;
-  logic                                   beat_prev_r;
-  logic                                   settled;
+  logic      [SETTLE_W-1:0] settle_r;
+  logic                     beat_prev_r;
+  logic                     settled;
 
   assign settled = settle_r == SETTLE_W'(SETTLE_BEATS);
 
@@ -173,7 +173,8 @@ module chb_fe_core
   end
 
   // Mode and IF step are held for the sample side from the start of a run to
-  // the acknowledged stop, so it reads them without a synchronizer.
+  // the acknowledged stop, so it reads them without a synchronizer. Only a core
+  // reset changes them earlier, and the words of that run are dropped anyway.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_mode_r <= 1'b0;

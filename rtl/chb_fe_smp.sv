@@ -90,6 +90,7 @@ module chb_fe_smp
   assign o_run_ack    = run_r;
   assign o_alive      = !block_r;
   assign o_beat       = beat_r;
+
   // The FIFO write side enters reset at the same edge as the acknowledge
   // drops, so the core never reopens its read side over a stale write pointer.
   assign o_fifo_rst_n = i_rst_n && run_r && !stop;
