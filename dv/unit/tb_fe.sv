@@ -263,6 +263,7 @@ module tb;
   longint smp_reset_seen_at = 0;
   bit smp_reset_pending = 1'b0;
   bit in_service = 1'b0;
+  longint break_latency_max = 0;
 
   always @(posedge i_smp_clk) begin
     input_t sample;
@@ -336,6 +337,9 @@ module tb;
             $error("break %0d core cycles after the sample-domain reset, limit %0d",
                    core_cycle - smp_reset_seen_at, BREAK_LIMIT);
             errors++;
+          end
+          if (core_cycle - smp_reset_seen_at > break_latency_max) begin
+            break_latency_max = core_cycle - smp_reset_seen_at;
           end
           smp_reset_pending = 1'b0;
         end
@@ -797,6 +801,7 @@ module tb;
              runs.size(), words_checked, words_run_start, breaks);
     $display("tb_fe: %0d histogram windows matched, %0d applied interrupts", hist_matched,
              applied_irqs);
+    $display("tb_fe: longest sample-reset to break %0d core cycles", break_latency_max);
     if (words.size() != 0) begin
       $error("%0d words left unchecked", words.size());
       errors++;
