@@ -117,7 +117,7 @@ Clock crossings
    * - Crossing
      - Wrapper
    * - Sample words into the core
-     - ``chb_async_fifo`` (gray pointers, 16 words)
+     - ``chb_async_fifo`` (gray pointers, 8 words)
    * - Stop request and acknowledge of the restart sequence
      - ``chb_sync_bit`` level handshake
    * - Front-end settings and histogram snapshots

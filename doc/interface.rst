@@ -140,6 +140,9 @@ while the logic behind it is in reset.
   time base is invalid. A transfer in flight on either AXI port is abandoned.
   The integrator must quiesce the block before a core reset (see
   `Quiesce and idle`_) and reset the interconnect port with the core.
+* Every core reset is a stream break, so ``IRQ_STATUS.stream_break`` is set
+  after power-on, and ``FE_STATUS.ready`` rises about eight sample clocks
+  after the reset ends.
 * First access after core reset. The slave accepts an AXI4-Lite request in
   the first cycle after ``i_core_rst_n`` is sampled high, and answers it as it
   would any other.
@@ -233,20 +236,29 @@ consistent (all eight counters of one window), and ``IRQ_STATUS.hist``
 is set.
 
 On-the-fly settings. ``FE_GAIN``, ``FE_DC_SHIFT`` and ``FE_HIST_CFG`` are
-shadow registers. Writing 1 to ``FE_APPLY`` copies all shadows into the
-sample domain, where they take effect at the next sample index that is a
-multiple of 16 and at least 64 samples after the write is accepted.
+shadow registers. Writing 1 to ``FE_APPLY`` while ``FE_STATUS.running`` is 1
+copies all shadows into the sample domain. With ``R`` the sample taken when
+they arrive there, they take effect at sample ``16 * ceil((R + 64) / 16)``,
+a multiple of 16 at least 64 samples after the write (in practice at most
+about 84 samples after the ring write index at the time of the write).
 ``FE_STATUS.apply_pending`` is 1 from the write until the settings have taken
 effect. ``FE_APPLIED_IDX`` then holds the first sample index processed with
 the new settings and ``IRQ_STATUS.fe_applied`` is set. A write to
-``FE_APPLY`` while a previous apply is pending is ignored. The DC accumulator
+``FE_APPLY`` while a previous apply is pending, or while the front end is not
+running, is ignored, and a break cancels a pending apply. The DC accumulator
 is not cleared by an apply. A new histogram window size applied mid-window
 lets counting continue, and the window closes at the next multiple of the new
-size. Settings are reset to their reset values at every start of the front
-end.
+size (a window ends after sample ``n`` when ``n + 1`` is a multiple of
+``2^L`` for the ``L`` in force at ``n``). ``FE_HIST_SEQ`` is cleared at
+each start; ``FE_HIST*`` and ``FE_APPLIED_IDX`` keep their values across
+stops. At every start the sample path returns to gain 512, DC shift 8 and a
+2^16 window, whatever the shadow registers hold, so the host writes
+``FE_APPLY`` after the start to use its own settings. ``FE_CTRL.mode`` and
+``FE_IF_STEP`` are taken at the start of a run. In the one-stream build
+``FE_GAIN1`` and ``FE_HIST1`` read 0.
 
 While running the front end never drops a sample. The sample FIFO into the
-core domain holds 16 words, which is sufficient because the ring writer is
+core domain holds 8 words, which is sufficient because the ring writer is
 never stalled for more than two core cycles.
 
 
@@ -257,7 +269,10 @@ Per stream a ring of 4,096 words. Word ``w`` is stored at ring address
 ``w mod 4096``. ``RING_WR_WORD`` (read-only) counts the words written since
 the front end started. Word ``w`` is held while
 ``RING_WR_WORD - 4096 <= w < RING_WR_WORD``. A reader that reads word ``w``
-after word ``w + 4096`` was written gets an overrun, never stale data.
+after word ``w + 4096`` was written, a word not yet written, or a stream
+absent from the build gets an overrun, never stale data.
+``RING_OVERRUNS`` counts overruns of both readers (2 when both overrun in one
+cycle) and is cleared by a core reset only.
 
 
 Channels

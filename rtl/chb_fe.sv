@@ -34,7 +34,7 @@ module chb_fe
   localparam int APPLY_W = NUM_STREAMS * (GAIN_W + SHIFT_W) + LOG2_W;
   localparam int HIST_DATA_W = NUM_STREAMS * BINS * HIST_W;
   localparam int FIFO_W = WIDX_W + NUM_STREAMS * WORD_W;
-  localparam int FIFO_ADDR_W = 4;
+  localparam int FIFO_ADDR_W = 3;  // eight words keep the array in flops under 4,096 bits
 
   // RUN HANDSHAKE
   logic core_req;
@@ -268,6 +268,6 @@ module chb_fe
   // ASSERTIONS
   // The core drains the FIFO every cycle, so it never holds more than a few words.
   fifo_level_low :
-  assert property (@(posedge i_smp_clk) disable iff (!fifo_wr_rst_n) fifo_wr_level <= 5'd4);
+  assert property (@(posedge i_smp_clk) disable iff (!fifo_wr_rst_n) fifo_wr_level <= (FIFO_ADDR_W + 1)'(4));
 
 endmodule
