@@ -1208,7 +1208,8 @@ Tracking ring at 0x400, measurement ring at 0x440, same layout:
    * - +0x00
      - ``RING_CTRL``
      - RW
-     - 0 ``enable``, 12:8 ``SIZE_LOG2`` (12 to 24, clamped)
+     - 0 ``enable``, 12:8 ``SIZE_LOG2`` (12 to 24, clamped on write, reset
+       12, so the register resets to 0x00000C00)
    * - +0x04
      - ``RING_BASE_LO``
      - RW
