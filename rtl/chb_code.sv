@@ -138,7 +138,8 @@ module chb_code
 
   // BLOCK REQUEST
   code_req_t req_r;
-  logic      consume;
+  logic      take;  // the block at the input starts a run: the shadow moves into ctx_r
+  logic      ctx_vld_r;  // a run's context is in ctx_r
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,7 +154,19 @@ module chb_code
     req_r.ofs     <= i_req.ofs;
   end
 
-  assign consume = req_r.vld && req_r.first;
+  // The shadow is moved into ctx_r as the first block enters, so the recurrence never chooses
+  // between shadow and run. Run control for the code-RAM port is decoded into its own flop.
+  logic act_ok_r;  // ctx_r is live and the block in req_r is not the last of its run
+
+  assign take = i_req.vld && i_req.first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_ok_r <= 1'b0;
+    end else begin
+      act_ok_r <= (take || (ctx_vld_r && !(req_r.vld && req_r.last))) && !(i_req.vld && i_req.last);
+    end
+  end
 
   // CONTEXT RAM PORT
   // Prefetch reads go first because the shadow has a deadline, then write-backs, then primes.
@@ -168,7 +181,6 @@ module chb_code
   logic      [WB_DEPTH-1:0] wb_vld_r;
   chan_t                    wb_chan_r                                 [WB_DEPTH];
   code_ctx_t                wb_ctx_r                                  [WB_DEPTH];
-  logic                     ctx_vld_r;
   chan_t                    ctx_chan_r;
   code_ctx_t                ctx_r;
   code_cfg_t                ctx_cfg_r;
@@ -219,7 +231,7 @@ module chb_code
     end
   end
 
-  assign pf_read  = pf_pend && !sh_load_r && (!sh_vld_r || consume);
+  assign pf_read  = pf_pend && !sh_load_r && !sh_vld_r;
   assign wb_write = !pf_read && wb_vld_r[0];
 
   always_comb begin
@@ -266,8 +278,9 @@ module chb_code
   end
 
   // REFILL CHOICE
-  // A context asks for a word while it sits in the shadow or runs, never on the block that takes
-  // the shadow or writes it back, so every answer finds its context in the shadow or the run.
+  // A context asks for a word while it sits in the shadow or runs, never on the block that writes
+  // it back, so every answer finds its context in the shadow or the run. An answer for a shadow
+  // that has just moved finds it through the channel of the block.
   logic act_ok;
   logic act_mem;
   logic act_sec;
@@ -275,22 +288,21 @@ module chb_code
   logic sh_mem;
   logic sh_sec;
 
-  assign act_ok  = req_r.vld && !req_r.first && !req_r.last && ctx_vld_r;
+  assign act_ok  = act_ok_r;
   assign act_mem = act_ok && ctx_cfg_r.mode && !ctx_r.mem_pend && ctx_r.fill <= REFILL_LEVEL;
   assign act_sec = act_ok && ctx_cfg_r.sec_en && !ctx_r.sec_nxt_vld && !ctx_r.sec_pend;
-  assign sh_ok   = sh_vld_r && !consume;
+  assign sh_ok   = sh_vld_r;
   assign sh_mem  = sh_ok && sh_cfg_r.mode && !sh_ctx_r.mem_pend && sh_ctx_r.fill <= REFILL_LEVEL;
   assign sh_sec  = sh_ok && sh_cfg_r.sec_en && !sh_ctx_r.sec_nxt_vld && !sh_ctx_r.sec_pend;
 
-  function automatic logic [CRAM_AW-1:0] mem_addr(input logic [CRAM_AW-1:0] base,
-                                                  input logic [CODE_INT_W-6:0] word);
-    return base + CRAM_AW'(word);
-  endfunction
-
-  function automatic logic [CRAM_AW-1:0] sec_addr(input logic [CRAM_AW-1:0] base,
-                                                  input logic [SEC_W-1:0] index,
-                                                  input logic [SEC_W-1:0] len_m1);
-    return base + CRAM_AW'(sec_next(index, len_m1) >> 5);
+  // Next memory-code word of a context whose read was granted
+  function automatic code_ctx_t mem_granted(input code_ctx_t ctx, input logic [CRAM_AW-1:0] base);
+    code_ctx_t next;
+    next          = ctx;
+    next.mem_pend = 1'b1;
+    next.mpos     = word_next(ctx.len, ctx.mpos);
+    next.maddr    = word_last(ctx.len, ctx.mpos) ? base : ctx.maddr + 1'b1;
+    return next;
   endfunction
 
   always_comb begin
@@ -299,40 +311,37 @@ module chb_code
     fill_tag.sec  = 1'b1;
     fill_tag.len  = CHUNK_LEN_W'(32);
     if (act_mem) begin
-      fill_addr     = mem_addr(ctx_cfg_r.mem_base, ctx_r.mpos[CODE_INT_W-1:5]);
+      fill_addr     = ctx_r.maddr;
       fill_tag.chan = ctx_chan_r;
       fill_tag.sec  = 1'b0;
       fill_tag.len  = chunk_len(ctx_r.len, ctx_r.mpos);
     end else if (act_sec) begin
-      fill_addr     = sec_addr(ctx_cfg_r.sec_base, ctx_r.sec_idx, ctx_r.sec_len_m1);
+      fill_addr     = ctx_r.sec_addr;
       fill_tag.chan = ctx_chan_r;
     end else if (sh_mem) begin
-      fill_addr    = mem_addr(sh_cfg_r.mem_base, sh_ctx_r.mpos[CODE_INT_W-1:5]);
+      fill_addr    = sh_ctx_r.maddr;
       fill_tag.sec = 1'b0;
       fill_tag.len = chunk_len(sh_ctx_r.len, sh_ctx_r.mpos);
     end else begin
-      fill_addr = sec_addr(sh_cfg_r.sec_base, sh_ctx_r.sec_idx, sh_ctx_r.sec_len_m1);
+      fill_addr = sh_ctx_r.sec_addr;
     end
   end
 
   // RECURRENCE
-  code_ctx_t base_ctx;
-  code_cfg_t base_cfg;
   logic      resp_blk;
   logic      resp_sh;
   code_ctx_t blk_ctx;
   code_ctx_t blk_ctx_nxt;
   logic      blk_mem_underrun;
   logic      blk_sec_underrun;
+  code_ctx_t sh_ctx_nxt;
 
-  assign base_ctx = req_r.first ? sh_ctx_r : ctx_r;
-  assign base_cfg = req_r.first ? sh_cfg_r : ctx_cfg_r;
   assign resp_blk = fill_rvld && req_r.vld && fill_rtag.chan == req_r.chan;
   assign resp_sh  = fill_rvld && !resp_blk && sh_vld_r && fill_rtag.chan == sh_chan_r;
 
   chb_code_gen u_gen (
-      .i_ctx         (base_ctx),
-      .i_cfg         (base_cfg),
+      .i_ctx         (ctx_r),
+      .i_cfg         (ctx_cfg_r),
       .i_advance     (req_r.advance),
       .i_mem_vld     (resp_blk && !fill_rtag.sec),
       .i_mem_data    (cram_rdata),
@@ -347,8 +356,7 @@ module chb_code
   always_comb begin
     blk_ctx_nxt = blk_ctx;
     if (act_mem) begin
-      blk_ctx_nxt.mem_pend = 1'b1;
-      blk_ctx_nxt.mpos     = word_next(ctx_r.len, ctx_r.mpos);
+      blk_ctx_nxt = mem_granted(blk_ctx, ctx_cfg_r.mem_base);
     end else if (act_sec) begin
       blk_ctx_nxt.sec_pend = 1'b1;
     end
@@ -357,22 +365,25 @@ module chb_code
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_vld_r <= 1'b0;
-    end else if (req_r.vld) begin
-      ctx_vld_r <= !req_r.last;
+    end else if (take) begin
+      ctx_vld_r <= 1'b1;
+    end else if (req_r.vld && req_r.last) begin
+      ctx_vld_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_r.vld) begin
-      ctx_r      <= blk_ctx_nxt;
-      ctx_chan_r <= req_r.chan;
-      ctx_cfg_r  <= base_cfg;
+    if (take) begin
+      ctx_r      <= sh_ctx_nxt;
+      ctx_chan_r <= sh_chan_r;
+      ctx_cfg_r  <= sh_cfg_r;
+    end else if (req_r.vld) begin
+      ctx_r <= blk_ctx_nxt;
     end
   end
 
   // SHADOW
   code_ctx_t sh_merged;
-  code_ctx_t sh_ctx_nxt;
   logic      sh_mem_underrun;
   logic      sh_sec_underrun;
 
@@ -394,8 +405,7 @@ module chb_code
     sh_ctx_nxt = sh_merged;
     if (!act_mem && !act_sec) begin
       if (sh_mem) begin
-        sh_ctx_nxt.mem_pend = 1'b1;
-        sh_ctx_nxt.mpos     = word_next(sh_ctx_r.len, sh_ctx_r.mpos);
+        sh_ctx_nxt = mem_granted(sh_merged, sh_cfg_r.mem_base);
       end else if (sh_sec) begin
         sh_ctx_nxt.sec_pend = 1'b1;
       end
@@ -412,7 +422,7 @@ module chb_code
       sh_load_r <= pf_read;
       if (sh_load_r) begin
         sh_vld_r <= 1'b1;
-      end else if (consume) begin
+      end else if (take) begin
         sh_vld_r <= 1'b0;
       end
     end
@@ -425,7 +435,7 @@ module chb_code
     end
     if (sh_load_r) begin
       sh_ctx_r <= code_ctx_t'(ram_rdata);
-    end else if (sh_vld_r && !consume) begin
+    end else if (sh_vld_r) begin
       sh_ctx_r <= sh_ctx_nxt;
     end
   end
@@ -471,29 +481,37 @@ module chb_code
   chb_code_taps u_taps (
       .i_clk      (i_clk),
       .i_ofs      (req_r.ofs),
-      .i_spacing  (base_cfg.spacing),
-      .i_boc_en   (base_cfg.boc_en),
-      .i_win      (base_ctx.win),
-      .i_noise_win(base_ctx.noise_win),
+      .i_spacing  (ctx_cfg_r.spacing),
+      .i_boc_en   (ctx_cfg_r.boc_en),
+      .i_win      (ctx_r.win),
+      .i_noise_win(ctx_r.noise_win),
       .o_taps     (o_taps)
   );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  early_run_control :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_ok_r == (ctx_vld_r && !(req_r.vld && req_r.last)));
+
   advance_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req.vld |-> i_req.advance <= ADV_W'(MAX_ADVANCE));
 
   first_takes_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      consume |-> sh_vld_r && sh_chan_r == req_r.chan);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> sh_vld_r && sh_chan_r == i_req.chan);
+
+  first_follows_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r.vld && req_r.first |-> $past(
+      take
+  ));
 
   run_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_r.vld && !req_r.first |-> ctx_vld_r && ctx_chan_r == req_r.chan);
+      req_r.vld |-> ctx_vld_r && ctx_chan_r == req_r.chan);
 
   run_has_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_vld_r |-> req_r.vld);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_vld_r |-> req_r.vld || take);
 
   prefetch_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf.vld |-> pf_room);

@@ -143,25 +143,33 @@ module chb_code_cfg
   assign o_owner = owner_r & {NUM_CHAN{i_has_loop}};
 
   // READ PORTS
-  function automatic code_cfg_t entry(input chan_t ch);
-    code_cfg_t cfg;
-    cfg.mode     = mode_r[ch];
-    cfg.sec_en   = sec_en_r[ch];
-    cfg.boc_en   = boc_en_r[ch];
-    cfg.fb1      = fb1_r[ch];
-    cfg.init1    = init1_r[ch];
-    cfg.fb2      = fb2_r[ch];
-    cfg.init2    = init2_r[ch];
-    cfg.out1     = out1_r[ch];
-    cfg.out2     = out2_r[ch];
-    cfg.mem_base = mem_base_r[ch];
-    cfg.sec_base = sec_base_r[ch];
-    cfg.spacing  = spacing_r[ch];
-    return cfg;
-  endfunction
+  always_comb begin
+    o_pf_cfg.mode        = mode_r[i_pf_chan];
+    o_pf_cfg.sec_en      = sec_en_r[i_pf_chan];
+    o_pf_cfg.boc_en      = boc_en_r[i_pf_chan];
+    o_pf_cfg.fb1         = fb1_r[i_pf_chan];
+    o_pf_cfg.init1       = init1_r[i_pf_chan];
+    o_pf_cfg.fb2         = fb2_r[i_pf_chan];
+    o_pf_cfg.init2       = init2_r[i_pf_chan];
+    o_pf_cfg.out1        = out1_r[i_pf_chan];
+    o_pf_cfg.out2        = out2_r[i_pf_chan];
+    o_pf_cfg.mem_base    = mem_base_r[i_pf_chan];
+    o_pf_cfg.sec_base    = sec_base_r[i_pf_chan];
+    o_pf_cfg.spacing     = spacing_r[i_pf_chan];
 
-  assign o_pf_cfg    = entry(i_pf_chan);
-  assign o_prime_cfg = entry(i_prime_chan);
+    o_prime_cfg.mode     = mode_r[i_prime_chan];
+    o_prime_cfg.sec_en   = sec_en_r[i_prime_chan];
+    o_prime_cfg.boc_en   = boc_en_r[i_prime_chan];
+    o_prime_cfg.fb1      = fb1_r[i_prime_chan];
+    o_prime_cfg.init1    = init1_r[i_prime_chan];
+    o_prime_cfg.fb2      = fb2_r[i_prime_chan];
+    o_prime_cfg.init2    = init2_r[i_prime_chan];
+    o_prime_cfg.out1     = out1_r[i_prime_chan];
+    o_prime_cfg.out2     = out2_r[i_prime_chan];
+    o_prime_cfg.mem_base = mem_base_r[i_prime_chan];
+    o_prime_cfg.sec_base = sec_base_r[i_prime_chan];
+    o_prime_cfg.spacing  = spacing_r[i_prime_chan];
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -37,14 +37,17 @@ package chb_code_pkg;
     logic [CODE_INT_W-1:0] rem;          // chips to the period end, 1 to L
     logic [CODE_INT_W-1:0] len;
     logic [SEC_W-1:0]      sec_idx;
+    logic [SEC_W-1:0]      sec_idx_nxt;  // secondary index of the next period
+    logic [CRAM_AW-1:0]    sec_addr;     // code-RAM word holding bit sec_idx_nxt
     logic [SEC_W-1:0]      sec_len_m1;
-    logic [31:0]           sec_cur;      // word holding bit sec_idx
-    logic [31:0]           sec_nxt;      // word holding bit sec_idx + 1 (mod SL)
+    logic                  sec_bit;      // secondary bit of the current period
+    logic                  sec_bit_nxt;  // secondary bit of the next period
     logic                  sec_nxt_vld;
     logic                  sec_pend;
     logic [MBUF_W-1:0]     mbuf;         // bit 0 is the chip right after the window
     logic [FILL_W-1:0]     fill;
     logic [CODE_INT_W-1:0] mpos;         // period chip of the next word to read
+    logic [CRAM_AW-1:0]    maddr;        // code-RAM word at mpos
     logic                  mem_pend;
   } code_ctx_t;
 
@@ -82,6 +85,14 @@ package chb_code_pkg;
     logic [CODE_INT_W-1:0] left;
     left = len - pos;
     return left < CODE_INT_W'(32) ? CHUNK_LEN_W'(left) : CHUNK_LEN_W'(32);
+  endfunction
+
+  // The word at pos ends the period
+  function automatic logic word_last(input logic [CODE_INT_W-1:0] len,
+                                     input logic [CODE_INT_W-1:0] pos);
+    logic [CODE_INT_W-1:0] left;
+    left = len - pos;
+    return left <= CODE_INT_W'(32);
   endfunction
 
   function automatic logic [CODE_INT_W-1:0] word_next(input logic [CODE_INT_W-1:0] len,

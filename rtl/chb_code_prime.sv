@@ -74,7 +74,9 @@ module chb_code_prime
   logic                           first_word_r;
   logic                           sec_cur_vld_r;
   logic         [            2:0] gen_cnt_r;
-  logic                           rd_busy_r;
+  logic                           rd_pend_r;  // request waits for the port
+  logic                           rd_busy_r;  // granted, data next cycle
+  logic         [    CRAM_AW-1:0] rd_addr_r;
   read_kind_e                     rd_kind_r;
   logic         [CHUNK_LEN_W-1:0] rd_len_r;
 
@@ -98,6 +100,7 @@ module chb_code_prime
     ctx_init.rem = wraps ? CODE_INT_W'(WIN_ANCHOR) - head.code_int :
         head.code_len - head.code_int + CODE_INT_W'(WIN_ANCHOR);
     ctx_init.len = head.code_len;
+    ctx_init.sec_idx_nxt = wraps ? head.sec_idx : sec_next(head.sec_idx, head.sec_len_m1);
     ctx_init.sec_idx = anchor_sec;
     ctx_init.sec_len_m1 = head.sec_len_m1;
     ctx_init.mpos = {anchor[CODE_INT_W-1:5], 5'd0};
@@ -135,20 +138,27 @@ module chb_code_prime
       ctx_r.len, ctx_r.mpos
   ) - (first_word_r ? CHUNK_LEN_W'(first_bit_r) : '0);
 
+  // A read is registered before it asks for the port, to keep the address adder off the RAM pins.
+  logic rd_idle;
+  logic need_read;
+
+  assign rd_idle   = !rd_pend_r && !rd_busy_r;
+  assign need_read = need_sec_cur || need_sec_nxt || need_mem;
+
   always_comb begin
     rd_kind = RD_MEM;
-    rd_addr = cfg_r.mem_base + CRAM_AW'(ctx_r.mpos[CODE_INT_W-1:5]);
+    rd_addr = ctx_r.maddr;
     if (need_sec_cur) begin
       rd_kind = RD_SEC_CUR;
       rd_addr = cfg_r.sec_base + CRAM_AW'(ctx_r.sec_idx[SEC_W-1:5]);
     end else if (need_sec_nxt) begin
       rd_kind = RD_SEC_NXT;
-      rd_addr = cfg_r.sec_base + CRAM_AW'(sec_next(ctx_r.sec_idx, ctx_r.sec_len_m1) >> 5);
+      rd_addr = ctx_r.sec_addr;
     end
   end
 
-  assign o_ram_vld  = state_r == P_RUN && !rd_busy_r && (need_sec_cur || need_sec_nxt || need_mem);
-  assign o_ram_addr = rd_addr;
+  assign o_ram_vld  = rd_pend_r;
+  assign o_ram_addr = rd_addr_r;
 
   // CHIP STEPS AND MERGES
   logic             gen_step;
@@ -160,7 +170,7 @@ module chb_code_prime
 
   assign mem_merge = i_ram_rvld && rd_kind_r == RD_MEM;
   assign mem_word  = first_word_r ? i_ram_rdata >> first_bit_r : i_ram_rdata;
-  assign gen_step  = state_r == P_RUN && !rd_busy_r && !o_ram_vld && need_gen;
+  assign gen_step  = state_r == P_RUN && rd_idle && !need_read && need_gen;
 
   chb_code_gen u_gen (
       .i_ctx         (ctx_r),
@@ -180,6 +190,7 @@ module chb_code_prime
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= P_IDLE;
+      rd_pend_r <= 1'b0;
       rd_busy_r <= 1'b0;
       o_done    <= '0;
     end else begin
@@ -201,9 +212,12 @@ module chb_code_prime
         P_RUN: begin
           if (i_ram_rvld) begin
             rd_busy_r <= 1'b0;
-          end else if (o_ram_vld && i_ram_gnt) begin
+          end else if (rd_pend_r && i_ram_gnt) begin
+            rd_pend_r <= 1'b0;
             rd_busy_r <= 1'b1;
-          end else if (!rd_busy_r && !o_ram_vld && !need_gen) begin
+          end else if (rd_idle && need_read) begin
+            rd_pend_r <= 1'b1;
+          end else if (rd_idle && !need_gen) begin
             state_r <= P_WRITE;
           end
         end
@@ -231,26 +245,50 @@ module chb_code_prime
         gen_cnt_r     <= '0;
       end
       P_CFG: begin
-        cfg_r    <= i_cfg;
-        ctx_r.g1 <= i_cfg.init1;
-        ctx_r.g2 <= i_cfg.init2;
+        cfg_r          <= i_cfg;
+        ctx_r.g1       <= i_cfg.init1;
+        ctx_r.g2       <= i_cfg.init2;
+        ctx_r.maddr    <= i_cfg.mem_base + CRAM_AW'(ctx_r.mpos[CODE_INT_W-1:5]);
+        ctx_r.sec_addr <= i_cfg.sec_base + CRAM_AW'(ctx_r.sec_idx_nxt[SEC_W-1:5]);
       end
       P_SKIP: begin
-        ctx_r.g1 <= g1_skip[skip_sel];
-        ctx_r.g2 <= g2_skip[skip_sel];
-        skip_r   <= skip_r - skip_step;
+        case (skip_sel)
+          3'd0: begin
+            ctx_r.g1 <= g1_skip[0];
+            ctx_r.g2 <= g2_skip[0];
+          end
+          3'd1: begin
+            ctx_r.g1 <= g1_skip[1];
+            ctx_r.g2 <= g2_skip[1];
+          end
+          3'd2: begin
+            ctx_r.g1 <= g1_skip[2];
+            ctx_r.g2 <= g2_skip[2];
+          end
+          3'd3: begin
+            ctx_r.g1 <= g1_skip[3];
+            ctx_r.g2 <= g2_skip[3];
+          end
+          default: begin
+            ctx_r.g1 <= g1_skip[MAX_ADVANCE];
+            ctx_r.g2 <= g2_skip[MAX_ADVANCE];
+          end
+        endcase
+        skip_r <= skip_r - skip_step;
       end
       P_RUN: begin
-        if (o_ram_vld && i_ram_gnt) begin
+        if (rd_idle && need_read) begin
+          rd_addr_r <= rd_addr;
           rd_kind_r <= rd_kind;
           rd_len_r  <= mem_len;
           if (rd_kind == RD_MEM) begin
-            ctx_r.mpos <= word_next(ctx_r.len, ctx_r.mpos);
+            ctx_r.mpos  <= word_next(ctx_r.len, ctx_r.mpos);
+            ctx_r.maddr <= word_last(ctx_r.len, ctx_r.mpos) ? cfg_r.mem_base : ctx_r.maddr + 1'b1;
           end
         end else if (i_ram_rvld) begin
           ctx_r <= gen_ctx;
           if (rd_kind_r == RD_SEC_CUR) begin
-            ctx_r.sec_cur <= i_ram_rdata;
+            ctx_r.sec_bit <= i_ram_rdata[ctx_r.sec_idx[4:0]];
             sec_cur_vld_r <= 1'b1;
           end
           if (rd_kind_r == RD_MEM) begin
@@ -278,6 +316,12 @@ module chb_code_prime
 
   queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= COUNT_W'(QUEUE_DEPTH));
+
+  request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ram_vld && !i_ram_gnt |=> o_ram_vld && $stable(
+      o_ram_addr
+  ));
 
   grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ram_gnt |-> o_ram_vld);
