@@ -110,9 +110,9 @@ module chb_corr
   // CONTEXT SLOTS
   // A slot is taken at prefetch, read by each stage on the first block of its run, written by
   // each stage on the last block, and written to the RAM when the last block leaves.
-  ctx_t                          ent_r       [          CTX_SLOTS];
+  ctx_t                          ent_r         [          CTX_SLOTS];
   logic  [   CTX_SLOTS-1:0]      ent_dead_r;
-  chan_t                         ent_chan_r  [          CTX_SLOTS];
+  chan_t                         ent_chan_r    [          CTX_SLOTS];
   slot_t                         pf_ptr_r;
   slot_t                         run_ptr_r;
   logic  [        SLOT_W:0]      used_r;
@@ -122,6 +122,8 @@ module chb_corr
   slot_t                         pf_slot_r;
   logic                          fill_r;
   slot_t                         fill_slot_r;
+  logic                          fill_active_r;
+  logic  [    NUM_CHAN-1:0]      chan_active_r;
   logic                          ram_read;
   logic                          ram_write;
   ctx_t                          ram_wdata;
@@ -129,10 +131,10 @@ module chb_corr
   slot_t                         blk_slot;
 
   // BLOCK PIPELINE
-  blk_t                          blk_r       [ STG_RATE:STG_COUNT];
-  slot_t                         slot_r      [ STG_RATE:STG_COUNT];
-  ctl_t                          ctl_r       [STG_COUNT+1:STG_OUT];
-  logic  [       LANES-1:0][2:0] sector_r    [STG_COUNT+1:STG_MIX];
+  blk_t                          blk_r         [ STG_RATE:STG_COUNT];
+  slot_t                         slot_r        [ STG_RATE:STG_COUNT];
+  ctl_t                          ctl_r         [STG_COUNT+1:STG_OUT];
+  logic  [       LANES-1:0][2:0] sector_r      [STG_COUNT+1:STG_MIX];
 
   assign blk_slot = i_blk.first ? run_ptr_r : run_slot_r;
 
@@ -191,7 +193,8 @@ module chb_corr
       ent_chan_r[pf_ptr_r] <= i_pf.chan;
     end
     if (ram_read) begin
-      fill_slot_r <= pf_slot_r;
+      fill_slot_r   <= pf_slot_r;
+      fill_active_r <= chan_active_r[pf_chan_r];
     end
   end
 
@@ -208,6 +211,15 @@ module chb_corr
         ram_wdata        = ent_r[slot];
         ram_wdata.active = ent_r[slot].active && !ent_dead_r[slot];
       end
+    end
+  end
+
+  // The active flags sit in flops beside the RAM so that a reset leaves every channel idle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_active_r <= '0;
+    end else if (ram_write) begin
+      chan_active_r[ctl_r[STG_OUT].head.chan] <= ram_wdata.active;
     end
   end
 
@@ -636,7 +648,8 @@ module chb_corr
   // CONTEXT SLOT WRITES
   always_ff @(posedge i_clk) begin
     if (fill_r) begin
-      ent_r[fill_slot_r] <= ram_rdata;
+      ent_r[fill_slot_r]        <= ram_rdata;
+      ent_r[fill_slot_r].active <= fill_active_r;
     end
     if (blk_r[STG_RATE].vld && blk_r[STG_RATE].last) begin
       ent_r[slot_r[STG_RATE]].active    <= wb_active;
@@ -751,7 +764,7 @@ module chb_corr
 
   epoch_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_r[STG_COUNT].vld |-> count_next.epoch_cnt <= INT_LEN_W'(INT_LEN_MAX));
+      blk_r[STG_COUNT].vld && |lane_act |-> count_next.epoch_cnt <= INT_LEN_W'(INT_LEN_MAX));
 
   // Dumps of a channel follow its epochs one by one.
   sidx_t             last_epoch_r[NUM_CHAN];

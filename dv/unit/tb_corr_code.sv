@@ -1279,7 +1279,8 @@ module tb;
     end
     fill_cram();
     configure(chans);
-    add_mixed_runs(chans, 2, 3201, 64);
+    // Runs begin two words ahead of the starts, on channels that were never started.
+    add_mixed_runs(chans, 0, 3201, 64);
     finish_case(100);
   endtask
 
