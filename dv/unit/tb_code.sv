@@ -1064,7 +1064,7 @@ module tb;
     join_none
     for (int style = 0; style < 18; style++) begin
       run_style  = style % 3;
-      corr_delay = (style / 3) * 8 / 5;
+      corr_delay = (style / 3) * 11 / 5;
       acq_full   = style % 2 == 1;
       repeat (2000) @(negedge clk);
       $display("run style %0d, correlator delay %0d, full acquisition load %0d: %0d blocks by cycle %0d",
@@ -1076,7 +1076,7 @@ module tb;
       int ch;
       ch = rnd_below(TEST_CH);
       run_style  = rnd_below(3);
-      corr_delay = rnd_below(9);
+      corr_delay = rnd_below(12);
       acq_full   = rnd_below(2) == 0;
       case (n % 3)
         0: early_config_write(ch);
