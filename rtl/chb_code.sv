@@ -29,7 +29,7 @@ module chb_code
 );
 
   localparam int WB_DEPTH = 2;
-  localparam int PF_DEPTH = 2;  // prefetches that wait for the shadow behind the correlator's delay
+  localparam int PF_DEPTH = 2;  // waiting prefetches, enough for a correlator delay of 11 cycles
 
   // REGISTER BUS SPLIT
   logic            is_cram;
