@@ -693,6 +693,12 @@ module tb;
         fail("run started without credit");
       h_ep_idx[t%HIST] = i_epoch_idx;
 
+      // an armed channel holds the progress at its start sample from the cycle after the judge
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (m_st[c] == CH_ARMED && t >= m_accept_cyc[c] + 2 && o_progress_min > m_start_idx[c])
+          fail($sformatf("progress passes the start of armed channel %0d", c));
+      end
+
       // prefetches and blocks
       if (o_pf.vld) begin
         // the context is written back and a fresh start has its code state prepared
