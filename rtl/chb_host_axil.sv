@@ -77,10 +77,11 @@ module chb_host_axil
 
   // ACCEPT
   // Each channel is ready as soon as the slave is out of reset and that channel holds nothing,
-  // so the first request is taken in the first cycle after reset.
-  assign o_axil_awready = live_r && !aw_got_r;
-  assign o_axil_wready = live_r && !w_got_r;
-  assign o_axil_arready = live_r && !ar_got_r;
+  // so the first request is taken in the first cycle after reset. The reset input also gates
+  // the handshakes directly, because the flops hold any value until the first reset edge.
+  assign o_axil_awready = i_rst_n && live_r && !aw_got_r;
+  assign o_axil_wready  = i_rst_n && live_r && !w_got_r;
+  assign o_axil_arready = i_rst_n && live_r && !ar_got_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,9 +209,9 @@ module chb_host_axil
 
   assign o_req         = req_r;
   assign o_req_vld     = req_vld_r;
-  assign o_axil_bvalid = state_r == ST_WRITE_RESP;
+  assign o_axil_bvalid = i_rst_n && state_r == ST_WRITE_RESP;
   assign o_axil_bresp  = 2'b00;
-  assign o_axil_rvalid = state_r == ST_READ_RESP;
+  assign o_axil_rvalid = i_rst_n && state_r == ST_READ_RESP;
   assign o_axil_rdata  = rdata_r;
   assign o_axil_rresp  = 2'b00;
 
