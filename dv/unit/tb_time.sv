@@ -221,7 +221,7 @@ module tb;
   longint last_k = -1;
   int epoch_gaps = 0;
   int overrun_irqs = 0;
-  always @(posedge clk) if (irq_overrun) overrun_irqs++;
+  always @(posedge clk) if (rst_n && irq_overrun) overrun_irqs++;
 
   // epoch number of sample e under the current settings, -1 when e is no epoch
   longint cfg_first;
