@@ -29,13 +29,6 @@ module chb_buf
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
 
-  // Word w is held while count - RING_WORDS <= w < count.
-  function automatic logic word_held(input widx_t count, input widx_t word);
-    widx_t age;
-    age = count - word;
-    return age != '0 && age <= RING_SPAN;
-  endfunction
-
   function automatic logic stream_present(input logic stream);
     return NUM_STREAMS > 1 || !stream;
   endfunction
@@ -76,6 +69,8 @@ module chb_buf
   // always wins its bank, the writer takes its bank when the correlator leaves
   // it free, and the acquisition reader gets any bank that is left.
   widx_t write_count_r;  // words whose RAM write has been granted
+  widx_t oldest_r;  // write_count_r - RING_WORDS
+  logic  filled_r;  // write_count_r >= RING_WORDS
   widx_t wr_word_r;  // words already in the RAM
   logic  write_blocked;
   logic  acq_blocked;
@@ -94,6 +89,16 @@ module chb_buf
                         && corr_bank == acq_bank) || (write_go && write_bank == acq_bank);
   assign o_acq_rd_ready = i_rst_n && !acq_blocked;
   assign acq_take = i_acq_rd.vld && o_acq_rd_ready;
+
+  // HELD WINDOW
+  // Word w is held while write_count_r - RING_WORDS <= w < write_count_r. The
+  // lower bound is kept in a register of its own, so the reader's word goes
+  // into two compares side by side with no subtract in front.
+  logic corr_held;
+  logic acq_held;
+
+  assign corr_held = i_corr_rd.word < write_count_r && (!filled_r || i_corr_rd.word >= oldest_r);
+  assign acq_held  = i_acq_rd.word < write_count_r && (!filled_r || i_acq_rd.word >= oldest_r);
 
   // ACCESS STAGE
   // The overrun check uses the count at the access, which is write_count_r
@@ -119,6 +124,8 @@ module chb_buf
       access_acq_r  <= 1'b0;
       access_wr_r   <= 1'b0;
       write_count_r <= '0;
+      oldest_r      <= '0;
+      filled_r      <= 1'b0;
       wr_word_r     <= '0;
     end else begin
       access_corr_r <= i_corr_rd.vld;
@@ -126,10 +133,14 @@ module chb_buf
       access_wr_r   <= write_go;
       if (i_break) begin
         write_count_r <= '0;
+        oldest_r      <= '0;
+        filled_r      <= 1'b0;
         wr_word_r     <= '0;
       end else begin
         if (write_go) begin
           write_count_r <= stage_idx + 1'b1;
+          oldest_r      <= stage_idx - (RING_SPAN - 1'b1);
+          filled_r      <= stage_idx >= RING_SPAN - 1'b1;
         end
         wr_word_r <= write_count_r;
       end
@@ -137,19 +148,11 @@ module chb_buf
   end
 
   always_ff @(posedge i_clk) begin
-    access_corr_ok_r <= !i_break && stream_present(
-        i_corr_rd.stream
-    ) && word_held(
-        write_count_r, i_corr_rd.word
-    );
+    access_corr_ok_r <= !i_break && stream_present(i_corr_rd.stream) && corr_held;
     access_corr_stream_r <= i_corr_rd.stream;
     access_corr_bank_r <= corr_bank;
     access_corr_row_r <= i_corr_rd.word[RING_AW-1:BANK_W];
-    access_acq_ok_r <= !i_break && stream_present(
-        i_acq_rd.stream
-    ) && word_held(
-        write_count_r, i_acq_rd.word
-    );
+    access_acq_ok_r <= !i_break && stream_present(i_acq_rd.stream) && acq_held;
     access_acq_stream_r <= i_acq_rd.stream;
     access_acq_bank_r <= acq_bank;
     access_acq_row_r <= i_acq_rd.word[RING_AW-1:BANK_W];
@@ -294,6 +297,10 @@ module chb_buf
   ) && $stable(
       i_acq_rd.stream
   ));
+
+  held_window_tracks_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      filled_r == (write_count_r >= RING_SPAN) && (!filled_r || oldest_r == write_count_r - RING_SPAN));
 
   wr_word_behind_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break) wr_word_r <= write_count_r);
