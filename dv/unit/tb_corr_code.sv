@@ -920,9 +920,12 @@ module tb;
   // CASES
   string case_name;
 
+  // +seed=N moves every case off its named seed.
+  longint seed_shift = 0;
+
   task automatic reset_all(logic [63:0] seed);
     rst_n <= 1'b0;
-    rng_state = seed;
+    rng_state = seed ^ (64'(seed_shift) * 64'h9E37_79B9_7F4A_7C15);
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
       ev[ch].delete();
       m[ch].active = 1'b0;
@@ -1331,7 +1334,7 @@ module tb;
     add_mixed_runs(chans, 5, 1411, 40);
     foreach (chans[i]) add_run(chans[i], 1411, 1, 0);
     add_mixed_runs(chans, 1420, 2001, 12);
-    finish_case(80);
+    finish_case(40);
     if (overruns_seen != 12) begin
       $display("ERROR: runs: %0d overruns, expected one for each channel on stream 1",
                overruns_seen);
@@ -1378,6 +1381,7 @@ module tb;
   initial begin
     errors = 0;
     tap_errors = 0;
+    if ($value$plusargs("seed=%d", seed_shift)) $display("seed shift %0d", seed_shift);
     pf = '0;
     blk = '0;
     prime_vld = 1'b0;
