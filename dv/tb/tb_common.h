@@ -32,6 +32,18 @@ inline uint64_t run_samples(Env& env, double default_ms)
   return uint64_t(ms * 1e-3 * 1e12 / double(env.options().clocks.smp_ps));
 }
 
+// Measurement epochs every millisecond of the sample clock in use
+inline chb::EpochConfig epochs_1ms(Env& env, uint64_t first)
+{
+  double per_ms = 1e9 / double(env.options().clocks.smp_ps);
+  chb::EpochConfig cfg;
+  cfg.first = first;
+  cfg.per_int = uint32_t(per_ms);
+  cfg.den = 1000;
+  cfg.num = uint32_t((per_ms - double(cfg.per_int)) * 1000.0);
+  return cfg;
+}
+
 // Start one channel at a sample, with the model held there until it is judged.
 inline uint32_t start_channel(Bench& bench, int ch, size_t sat, uint64_t sample, uint32_t int_len,
                               uint32_t stream = 0)

@@ -114,12 +114,6 @@ CmdResult Env::issue(unsigned chan, unsigned op)
   return result;
 }
 
-void Env::config_gold(unsigned chan, unsigned prn)
-{
-  (void)chan;
-  (void)prn;
-}
-
 void Env::run_to_sample(uint64_t index)
 {
   uint64_t next_poll = sim_->core_cycle() + 2000;
@@ -147,7 +141,7 @@ void Env::run_cycles(uint64_t cycles)
 
 void Env::service()
 {
-  if (trk_->records() || true) trk_->poll();
+  trk_->poll();
   meas_->poll();
   collect_ring_errors();
 }

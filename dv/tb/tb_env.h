@@ -91,7 +91,6 @@ class Env {
     load_payload(payload);
     return issue(chan, op);
   }
-  void config_gold(unsigned chan, unsigned prn);
 
   // Time
   uint64_t ring_wr_word() { return rd48(CHB_RING_WR_WORD_LO, CHB_RING_WR_WORD_HI); }

@@ -40,8 +40,10 @@ TB_TEST(pps_edges, seed_pps_edges, true)
   bench.run_to(2000);
   const ClockConfig& clocks = env.sim().clocks();
 
-  Rtime next{bench.now() + 20000 + env.rand(1000), uint32_t(env.rand(65536))};
-  uint32_t period_int = 15000 + uint32_t(env.rand(5000)), period_frac = uint32_t(env.rand(65536));
+  Rtime next{bench.now() + 5000 + env.rand(1000), uint32_t(env.rand(65536))};
+  // Periods of a quarter of a millisecond or so keep the run short at any sample rate
+  uint32_t quarter_ms = uint32_t(2.5e8 / double(clocks.smp_ps));
+  uint32_t period_int = quarter_ms + uint32_t(env.rand(quarter_ms / 4)), period_frac = uint32_t(env.rand(65536));
   uint32_t width = 20 + uint32_t(env.rand(100));
   env.wr(CHB_PPS_NEXT_LO, uint32_t(next.index));
   env.wr(CHB_PPS_NEXT_HI, uint32_t(next.index >> 32) | (next.frac << CHB_PPS_NEXT_FRAC_SHIFT));

@@ -66,14 +66,14 @@ TB_TEST(ca_one_channel, seed_ca_one_channel, true)
   uint64_t start = bench.safe_start(3000);
   bench.hold(start);
   expect_outcome(env, start_channel(bench, ch, 0, start, 1), chb::kAccepted, "start");
-  bench.set_epochs(epochs_at(start + 5000 + env.rand(16)), true);
+  bench.set_epochs(epochs_1ms(env, start + 5000 + env.rand(16)), true);
   bench.release(start);
   env.check(ch_state(env, ch) != CHB_CH_STATE_IDLE, "channel idle after an accepted start");
 
   uint64_t end = start + run_samples(env, 3.0);
   bench.run_to(end);
   bench.finish();
-  uint64_t periods = (end - start) / 65470;
+  uint64_t periods = (end - start) * env.options().clocks.smp_ps / 1000000000ull;
   env.check(bench.dumps_checked() + 1 >= periods, strf("only %llu dumps for about %llu code periods",
                                                       (unsigned long long)bench.dumps_checked(),
                                                       (unsigned long long)periods));
@@ -177,7 +177,7 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start on lane 0");
   bench.set_epochs(epochs_at(start + 16 * 300 + 15, BLOCK_ALIGNED_PERIOD, 0, 1), true);
   bench.release(start);
-  bench.run_to(start + 3 * BLOCK_ALIGNED_PERIOD);
+  bench.run_to(start + 2 * BLOCK_ALIGNED_PERIOD);
 
   // Then channel 0 starts in the past and lags while epochs keep falling on lane 15
   bench.config_ca(0, 12);
@@ -232,18 +232,18 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   chb::gen::Satellite sat = satellite(env, 24, 50.0);
   sat.code_phase = 100.0;
   sat.data = {0, 1, 1, 0, 1, 0, 0, 1};
-  sat.bit_periods = 4;
+  sat.bit_periods = 3;
   sat.data_offset = 1;
   bench.gen.add(sat);
   bench.bring_up();
   bench.run_to(5000);
 
-  // Integrations of 3 periods against bits of 4 periods: edges fall inside
+  // Integrations of 2 periods against bits of 3 periods: edges fall inside
   int ch = 50;
   bench.config_ca(ch, 24);
   uint64_t start = bench.now() + 2500;
-  expect_outcome(env, start_channel(bench, ch, 0, start, 3), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 7.0));
+  expect_outcome(env, start_channel(bench, ch, 0, start, 2), chb::kAccepted, "start");
+  bench.run_to(start + run_samples(env, 5.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 2, "too few dumps");
   report(env, bench);
