@@ -283,18 +283,16 @@ module chb_sched_judge
   cmd_result_e res;
   logic f_range;
   always_comb begin
-    logic op_start, op_stop, op_update, op_cancel;
+    logic op_start, op_stop, op_update;
     op_start = arm2_r.op == OP_START;
     op_stop = arm2_r.op == OP_STOP;
     op_update = arm2_r.op == OP_UPDATE;
-    op_cancel = arm2_r.op == OP_CANCEL;
     // the integration must be longer than the loop delay: int_len * L * 2^32 > D * rate
     f_range = fl_r.f_range_base
         || (fl_r.loop_check && !(period_r > (2 * INT_LEN_W + CODE_INT_W)'(delay_r)));
     if (fl_r.f_stream) res = RES_STREAM;
     else if (f_range) res = RES_RANGE;
-    else if (op_update && fl_r.f_owner) res = RES_OWNER;
-    else if (!op_update && fl_r.f_owner) res = RES_OWNER;
+    else if (fl_r.f_owner) res = RES_OWNER;
     else if (fl_r.f_stale) res = RES_STALE;
     else if (fl_r.f_state) res = RES_STATE;
     else if ((op_start || op_stop) && fl_r.f_slot) res = RES_SLOT_FULL;
@@ -304,12 +302,6 @@ module chb_sched_judge
     else if (op_start && fl_r.f_old) res = RES_START_OLD;
     else if (op_start && fl_r.f_epoch) res = RES_START_EPOCH;
     else res = RES_ACCEPTED;
-    if (op_cancel) begin
-      if (fl_r.f_stream) res = RES_STREAM;
-      else if (fl_r.f_owner) res = RES_OWNER;
-      else if (fl_r.f_state) res = RES_STATE;
-      else res = RES_ACCEPTED;
-    end
   end
 
   logic accept;

@@ -1103,6 +1103,58 @@ module tb;
     expect_result(res, RES_ACCEPTED, $sformatf("start of channel %0d", c));
   endtask
 
+  // register fields, clamps and the sticky flags
+  task automatic phase_regs();
+    logic [AXIL_AW-1:0] status40;
+    status40 = REG_CH_BASE + AXIL_AW'(32 * 40) + AXIL_AW'(CH_STATUS_OFS);
+    reg_write(REG_LOOP_DELAY, 32'd100);
+    reg_read(REG_LOOP_DELAY, rd);
+    if (rd != 32'd128) fail("LOOP_DELAY below 128 not clamped");
+    reg_write(REG_LOOP_DELAY, 32'hFFFF_0400);
+    reg_read(REG_LOOP_DELAY, rd);
+    if (rd != 32'd1024) fail("LOOP_DELAY field");
+    reg_write(REG_SCHED_MIN_RUN, 32'hFFFF_FFFF);
+    reg_read(REG_SCHED_MIN_RUN, rd);
+    if (rd != 32'h7F) fail("SCHED_MIN_RUN field");
+    reg_write(REG_SCHED_MIN_RUN, 32'd8);
+    reg_write(REG_CMD_CODE, 32'hFFFF_FFFF);
+    reg_read(REG_CMD_CODE, rd);
+    if (rd != 32'h3FF1_3FFF) fail("CMD_CODE fields");
+    reg_write(REG_CMD_CODE_PHASE_INT, 32'hFFFF_FFFF);
+    reg_read(REG_CMD_CODE_PHASE_INT, rd);
+    if (rd != 32'h03FF_3FFF) fail("CMD_CODE_PHASE_INT fields");
+    reg_write(REG_CMD_INT, 32'hFFFF_FFFF);
+    reg_read(REG_CMD_INT, rd);
+    if (rd != 32'h0000_031F) fail("CMD_INT fields");
+    reg_write(REG_CMD_IDX_HI, 32'hFFFF_FFFF);
+    reg_read(REG_CMD_IDX_HI, rd);
+    if (rd != 32'h0000_FFFF) fail("CMD_IDX_HI field");
+    reg_read(17'h0_0514, rd);
+    if (rd != '0) fail("unlisted address reads non-zero");
+    reg_read(REG_CMD_RESULT, rd);
+    if (rd != '0) fail("CMD_RESULT not zero before any command");
+    // configuration write ignored, and a refusal on a high channel
+    @(posedge clk);
+    i_cfg_ignored <= '{vld: 1'b1, chan: 6'd40};
+    @(posedge clk);
+    i_cfg_ignored <= '0;
+    host_cmd(40, OP_STOP, 100, '0, '0, res);
+    expect_result(res, RES_STATE, "stop of an idle channel");
+    reg_read(status40, rd);
+    if (rd[26] != 1'b1 || rd[14] != 1'b1) fail("CH_STATUS cfg_ignored or state refusal missing");
+    reg_read(REG_REFUSED_HI, rd);
+    if (rd != 32'h0000_0100) fail("REFUSED_HI");
+    reg_write(status40, 32'h0400_0000);
+    reg_read(status40, rd);
+    if (rd[26] != 1'b0 || rd[14] != 1'b1) fail("CH_STATUS clear of cfg_ignored alone");
+    reg_write(status40, 32'h0007_FF00);
+    m_refused[40] = 0;
+    reg_read(status40, rd);
+    if (rd != '0) fail("CH_STATUS not cleared");
+    reg_read(REG_REFUSED_HI, rd);
+    if (rd != '0) fail("REFUSED_HI not cleared");
+  endtask
+
   task automatic phase_reasons();
     longint s0;
     // stream: the time base is not valid
@@ -1468,6 +1520,7 @@ module tb;
     wait_cycles(8);
     rst_n <= 1'b1;
     wait_cycles(8);
+    phase_regs();
     phase_reasons();
     $display("refusal reasons done at cycle %0d", cyc);
     phase_offsets(3000);
