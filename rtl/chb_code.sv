@@ -154,16 +154,19 @@ module chb_code
     req_r.ofs     <= i_req.ofs;
   end
 
-  // The shadow is moved into ctx_r as the first block enters, so the recurrence never chooses
-  // between shadow and run. Run control for the code-RAM port is decoded into its own flop.
+  // The shadow is in ctx_r when the first block enters, so the recurrence never chooses between
+  // shadow and run. Run control for the code-RAM port is decoded into its own flops.
   logic act_ok_r;  // ctx_r is live and the block in req_r is not the last of its run
+  logic run_cont_r;  // the block in req_r is valid and not the last of its run
 
   assign take = i_req.vld && i_req.first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_ok_r <= 1'b0;
+      act_ok_r   <= 1'b0;
+      run_cont_r <= 1'b0;
     end else begin
+      run_cont_r <= i_req.vld && !i_req.last;
       act_ok_r <= (take || (ctx_vld_r && !(req_r.vld && req_r.last))) && !(i_req.vld && i_req.last);
     end
   end
@@ -372,13 +375,15 @@ module chb_code
     end
   end
 
+  // Outside a run ctx_r follows the shadow, so the choice rests on a flop and not on the
+  // first bit of the request port.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (run_cont_r) begin
+      ctx_r <= blk_ctx_nxt;
+    end else begin
       ctx_r      <= sh_ctx_nxt;
       ctx_chan_r <= sh_chan_r;
       ctx_cfg_r  <= sh_cfg_r;
-    end else if (req_r.vld) begin
-      ctx_r <= blk_ctx_nxt;
     end
   end
 
@@ -492,7 +497,8 @@ module chb_code
 `ifndef SYNTHESIS
   early_run_control :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_ok_r == (ctx_vld_r && !(req_r.vld && req_r.last)));
+      act_ok_r == (ctx_vld_r && !(req_r.vld && req_r.last)) &&
+      run_cont_r == (req_r.vld && !req_r.last));
 
   advance_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
