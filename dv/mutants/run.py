@@ -30,10 +30,14 @@ def run_one(row, timeout):
         elif source.exists():
             shutil.copy2(source, target)
     path = copy / file
-    lines = path.read_text().splitlines(keepends=True)
-    number = int(line) - 1
-    if number >= len(lines) or lines[number].split("//")[0].strip() != old:
+    if not path.exists():
         return ident, "line gone"
+    lines = path.read_text().splitlines(keepends=True)
+    # The drawn text is looked up nearest its recorded line, so edits elsewhere keep the row.
+    matches = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == old]
+    if not matches:
+        return ident, "line gone"
+    number = min(matches, key=lambda n: abs(n + 1 - int(line)))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + new + "\n"
     path.write_text("".join(lines))
