@@ -56,6 +56,7 @@ module chb_host_master
   localparam int IDX_W = $clog2(TABLE);
   localparam int CNT_W = $clog2(TABLE + 1);
   localparam int OUT_W = 6;
+  localparam int LOW_W = 8;  // a burst moves the offset by at most 128 bytes
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef enum logic [2:0] {
@@ -91,38 +92,40 @@ module chb_host_master
     logic             marker;
   } tag_t;
 
-  state_e                    state_r;
-  state_e                    return_r;
-  logic                      ring_r;
-  logic                      last_ring_r;
-  logic      [   AXI_DW-1:0] header_r;
-  logic      [REC_LEN_W-1:0] len_r;
-  logic      [REC_LEN_W-1:0] rem_r;
-  logic                      first_r;
-  logic      [         23:0] off_r;
-  logic      [   AXI_AW-1:0] addr_r;
-  logic      [          4:0] beats_left_r;
-  logic                      awvalid_r;
-  logic      [   AXI_AW-1:0] awaddr_r;
-  logic      [          7:0] awlen_r;
-  logic      [    IDX_W-1:0] cur_r;
-  entry_t    [    TABLE-1:0] table_r;
-  logic      [    IDX_W-1:0] head_r;
-  logic      [    IDX_W-1:0] tail_r;
-  logic      [    CNT_W-1:0] count_r;
+  state_e                     state_r;
+  state_e                     return_r;
+  logic                       ring_r;
+  logic                       last_ring_r;
+  logic      [    AXI_DW-1:0] header_r;
+  logic      [ REC_LEN_W-1:0] len_r;
+  logic      [ REC_LEN_W-1:0] rem_r;
+  logic                       first_r;
+  logic      [          23:0] off_r;
+  logic      [    AXI_AW-1:0] addr_r;
+  logic      [      23:LOW_W] off_up_r;  // off_r[23:LOW_W] + 1
+  logic      [AXI_AW-1:LOW_W] addr_up_r;  // addr_r[AXI_AW-1:LOW_W] + 1
+  logic      [           4:0] beats_left_r;
+  logic                       awvalid_r;
+  logic      [    AXI_AW-1:0] awaddr_r;
+  logic      [           7:0] awlen_r;
+  logic      [     IDX_W-1:0] cur_r;
+  entry_t    [     TABLE-1:0] table_r;
+  logic      [     IDX_W-1:0] head_r;
+  logic      [     IDX_W-1:0] tail_r;
+  logic      [     CNT_W-1:0] count_r;
 
   // SELECTION
-  logic                      cand_0;
-  logic                      cand_1;
-  logic                      pick;
-  rec_word_t                 rec;
-  logic      [   AXI_DW-1:0] seq_header;
-  logic      [         24:0] need;
-  logic                      drop_now;
-  logic                      full_r;
-  logic                      check_ready_r;
-  logic                      checking;
-  logic                      table_full;
+  logic                       cand_0;
+  logic                       cand_1;
+  logic                       pick;
+  rec_word_t                  rec;
+  logic      [    AXI_DW-1:0] seq_header;
+  logic      [          24:0] need;
+  logic                       drop_now;
+  logic                       full_r;
+  logic                       check_ready_r;
+  logic                       checking;
+  logic                       table_full;
 
   assign cand_0     = i_rec[0].vld;
   assign cand_1     = i_rec[1].vld;
@@ -187,6 +190,27 @@ module chb_host_master
 
   assign wraps = end_near && beats == to_end;
 
+  // NEXT BURST ADDRESS
+  // Only the low byte takes the burst length. Its carry picks the upper part or
+  // the upper part plus one, kept ready in a register, so no wide add follows
+  // the burst size.
+  logic [       LOW_W:0] off_low_sum;
+  logic [       LOW_W:0] addr_low_sum;
+  logic [          23:0] off_next;
+  logic [    AXI_AW-1:0] addr_next;
+  logic [    AXI_AW-1:0] addr_start;
+  logic [AXI_AW-1:LOW_W] addr_start_up;
+
+  assign off_low_sum = {1'b0, off_r[LOW_W-1:0]} + {1'b0, beats, 3'b000};
+  assign addr_low_sum = {1'b0, addr_r[LOW_W-1:0]} + {1'b0, beats, 3'b000};
+  assign off_next = {off_low_sum[LOW_W] ? off_up_r : off_r[23:LOW_W], off_low_sum[LOW_W-1:0]};
+  assign addr_next = {
+    addr_low_sum[LOW_W] ? addr_up_r : addr_r[AXI_AW-1:LOW_W], addr_low_sum[LOW_W-1:0]
+  };
+  assign addr_start = i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
+  assign addr_start_up = (AXI_AW - LOW_W)'((i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r])
+                                            + AXI_AW'(1 << LOW_W)) >> LOW_W);
+
   // WRITE DATA QUEUE
   logic            wq_push;
   logic            wq_ready;
@@ -210,7 +234,7 @@ module chb_host_master
       .o_count(wq_count)
   );
 
-  assign o_axi_wvalid = wq_valid;
+  assign o_axi_wvalid = i_rst_n && wq_valid;
   assign o_axi_wdata  = wq_head[AXI_DW-1:0];
   assign o_axi_wlast  = wq_head[AXI_DW];
   assign o_axi_wstrb  = '1;
@@ -301,6 +325,8 @@ module chb_host_master
       first_r      <= 1'b0;
       off_r        <= '0;
       addr_r       <= '0;
+      off_up_r     <= '0;
+      addr_up_r    <= '0;
       beats_left_r <= '0;
       awvalid_r    <= 1'b0;
       awaddr_r     <= '0;
@@ -347,12 +373,14 @@ module chb_host_master
           end else if (take && drop_now) begin
             state_r <= rec.eop ? M_SELECT : M_DROP;
           end else if (accept) begin
-            cur_r   <= tail_r;
-            off_r   <= i_wr_issue[ring_r];
-            addr_r  <= i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
-            rem_r   <= len_r;
-            first_r <= 1'b1;
-            state_r <= M_SETUP;
+            cur_r     <= tail_r;
+            off_r     <= i_wr_issue[ring_r];
+            off_up_r  <= i_wr_issue[ring_r][23:LOW_W] + 1'b1;
+            addr_r    <= addr_start;
+            addr_up_r <= addr_start_up;
+            rem_r     <= len_r;
+            first_r   <= 1'b1;
+            state_r   <= M_SETUP;
           end
         end
         M_DROP: begin
@@ -374,9 +402,18 @@ module chb_host_master
             awlen_r      <= 8'(beats - 1'b1);
             beats_left_r <= beats;
             rem_r        <= rem_r - REC_LEN_W'(beats);
-            off_r        <= wraps ? '0 : (off_r + {16'h0000, beats, 3'b000}) & i_mask[ring_r];
-            addr_r       <= wraps ? i_base[ring_r] : addr_r + {32'h0, beats, 3'b000};
-            state_r      <= M_BURST;
+            if (wraps) begin
+              off_r     <= '0;
+              off_up_r  <= (24 - LOW_W)'(1);
+              addr_r    <= i_base[ring_r];
+              addr_up_r <= i_base[ring_r][AXI_AW-1:LOW_W] + 1'b1;
+            end else begin
+              off_r     <= off_next & i_mask[ring_r];
+              off_up_r  <= off_low_sum[LOW_W] ? off_up_r + 1'b1 : off_up_r;
+              addr_r    <= addr_next;
+              addr_up_r <= addr_low_sum[LOW_W] ? addr_up_r + 1'b1 : addr_up_r;
+            end
+            state_r <= M_BURST;
           end
         end
         M_BURST: begin
@@ -406,7 +443,7 @@ module chb_host_master
             vld: 1'b1,
             ring: ring_r,
             gen: i_gen[ring_r],
-            addr: i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]),
+            addr: addr_start,
             end_ofs: (i_wr_issue[ring_r] + {9'h000, len_r, 3'b000}) & i_mask[ring_r],
             header: header_r,
             issued: 1'b0,
@@ -477,7 +514,7 @@ module chb_host_master
   end
 
   // AXI CONSTANTS
-  assign o_axi_awvalid = awvalid_r;
+  assign o_axi_awvalid = i_rst_n && awvalid_r;
   assign o_axi_awaddr = awaddr_r;
   assign o_axi_awlen = awlen_r;
   assign o_axi_awid = '0;
@@ -530,6 +567,11 @@ module chb_host_master
   record_starts_with_sop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == M_SELECT && !marker_req && (cand_0 || cand_1) |-> i_rec[pick].sop);
+
+  upper_parts_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == M_SETUP |-> off_up_r == off_r[23:LOW_W] + 1'b1
+      && addr_up_r == addr_r[AXI_AW-1:LOW_W] + 1'b1);
 
   publish_after_responses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
