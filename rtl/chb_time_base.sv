@@ -40,14 +40,12 @@ module chb_time_base
     );
   end
 
-  function automatic sidx_t gray_to_bin(input logic [SIDX_W-1:0] gray);
-    sidx_t bin;
-    bin[SIDX_W-1] = gray[SIDX_W-1];
-    for (int b = SIDX_W - 2; b >= 0; b--) begin
-      bin[b] = bin[b+1] ^ gray[b];
-    end
-    return bin;
-  endfunction
+  // Each bit is its own reduction, so the decode builds as a tree and not as a chain.
+  sidx_t bin_sync;
+
+  for (genvar b = 0; b < SIDX_W; b++) begin : g_decode
+    assign bin_sync[b] = ^gray_sync[SIDX_W-1:b];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,7 +58,7 @@ module chb_time_base
       zero_b_r    <= 1'b1;
     end else begin
       gray_prev_r <= gray_sync;
-      bin_a_r     <= gray_to_bin(gray_sync);
+      bin_a_r     <= bin_sync;
       change_a_r  <= gray_sync != gray_prev_r;
       bin_b_r     <= bin_a_r;
       bin_m1_b_r  <= bin_a_r - 1'b1;
