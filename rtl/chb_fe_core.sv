@@ -431,6 +431,12 @@ module chb_fe_core
   words_only_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_vld |-> $past(fifo_run_r, 2));
 
+  apply_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_vld |-> !i_apply_busy);
+
+  state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({state_r, req_r}));
+
 `ifndef SYNTHESIS
   widx_t next_word_r;
 
@@ -444,10 +450,6 @@ module chb_fe_core
 
   words_in_order_from_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_vld |-> o_word_idx == next_word_r);
-`endif  apply_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_vld |-> !i_apply_busy);
-
-  state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({state_r, req_r}));
+`endif
 
 endmodule

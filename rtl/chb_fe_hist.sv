@@ -5,14 +5,14 @@ module chb_fe_hist
     parameter  int COUNT_W = 22,
     localparam int BINS    = 8
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_start,
-    input  logic                              i_valid,
-    input  logic                              i_window_end,  // the sample is the window's last
-    input  logic signed [         SMP_W-1:0] i_q_i,
-    input  logic signed [         SMP_W-1:0] i_q_q,
-    output logic        [BINS-1:0][COUNT_W-1:0] o_counts  // the window's counts, with this sample
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input logic i_valid,
+    input logic i_window_end,  // the sample is the window's last
+    input logic signed [SMP_W-1:0] i_q_i,
+    input logic signed [SMP_W-1:0] i_q_q,
+    output logic [BINS-1:0][COUNT_W-1:0] o_counts  // the window's counts, with this sample
 );
 
   function automatic logic [2:0] magnitude(input logic signed [SMP_W-1:0] level);
