@@ -80,7 +80,7 @@ module chb_host_axil
   // so the first request is taken in the first cycle after reset. The reset input also gates
   // the handshakes directly, because the flops hold any value until the first reset edge.
   assign o_axil_awready = i_rst_n && live_r && !aw_got_r;
-  assign o_axil_wready  = i_rst_n && live_r && !w_got_r;
+  assign o_axil_wready = i_rst_n && live_r && !w_got_r;
   assign o_axil_arready = i_rst_n && live_r && !ar_got_r;
 
   always_ff @(posedge i_clk) begin
