@@ -151,7 +151,18 @@ format:
 	$(VERIBLE_FORMAT) --inplace $(shell find rtl -name '*.sv')
 
 # NOT BUILT YET
-coverage formal pnr mutants mutants-ci:
+# MUTANTS
+# dv/mutants/mutants.tsv lists deliberate one-line test bugs. Each runs on a copy of the tree
+# against its unit test. A unit's rows join CI once its own tests pass.
+MUTANT_UNITS_CI :=
+
+mutants:
+	python3 dv/mutants/run.py
+
+mutants-ci:
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS_CI)
+
+coverage formal pnr:
 	@echo "$@: not built yet"; exit 1
 
 FORCE:

@@ -68,7 +68,7 @@ def main():
     for ident, outcome in outcomes:
         print(f"{ident} {outcome}")
         killed += outcome == "killed"
-    print(f"mutants: {killed} passed, {len(outcomes) - killed} failed")
+    print(f"mutants killed {killed} of {len(outcomes)}")
     return 0 if killed == len(outcomes) else 1
 
 
