@@ -225,6 +225,7 @@ module tb;
   int run_len_min_seen = 99;
   int short_runs = 0;
   bit check_min_run = 1'b0;
+  int ready_bubbles = 0;
 
   // late decisions that wait for the end of the run they depend on
   typedef struct {
@@ -336,18 +337,18 @@ module tb;
       return RES_STREAM;
 
     if (a.op == OP_START) begin
-      int_len = a.start.int_len;
-      code_len = a.start.code_len;
+      int_len   = a.start.int_len;
+      code_len  = a.start.code_len;
       code_rate = a.start.code_rate;
-      int_bad = int_len < 1 || int_len > INT_LEN_MAX;
+      int_bad   = int_len < 1 || int_len > INT_LEN_MAX;
       if (code_rate > longint'(CODE_RATE_MAX) || a.start.code_phase[45:32] >= a.start.code_len
           || code_len < CODE_LEN_MIN || int_bad)
         return RES_RANGE;
     end else if (a.op == OP_UPDATE) begin
-      int_len = a.upd.set_int ? int'(a.upd.int_len) : m_int_len[c];
-      code_len = m_code_len[c];
+      int_len   = a.upd.set_int ? int'(a.upd.int_len) : m_int_len[c];
+      code_len  = m_code_len[c];
       code_rate = a.upd.code_rate;
-      int_bad = a.upd.set_int && (a.upd.int_len < 1 || a.upd.int_len > INT_LEN_MAX);
+      int_bad   = a.upd.set_int && (a.upd.int_len < 1 || a.upd.int_len > INT_LEN_MAX);
       if (code_rate > longint'(CODE_RATE_MAX) || int_bad) return RES_RANGE;
     end else if (a.op != OP_STOP && a.op != OP_CANCEL) begin
       return RES_RANGE;
@@ -376,7 +377,7 @@ module tb;
         if (runs[r].done) begin
           if (longint'(m_slot_idx[c]) <= t_of_run(r)) return RES_STATE;
         end else begin
-          defer = 1'b1;
+          defer   = 1'b1;
           run_ref = r;
         end
       end
@@ -391,14 +392,14 @@ module tb;
     end
     if (a.op == OP_STOP || a.op == OP_UPDATE) begin
       if (m_last_run[c] < 0) begin
-        t_idx = longint'(m_start_idx[c]) - 1;
+        t_idx   = longint'(m_start_idx[c]) - 1;
         t_known = 1'b1;
       end else begin
         t_known = runs[m_last_run[c]].done;
-        t_idx = t_known ? t_of_run(m_last_run[c]) : 0;
+        t_idx   = t_known ? t_of_run(m_last_run[c]) : 0;
       end
       if (!t_known) begin
-        defer = 1'b1;
+        defer   = 1'b1;
         run_ref = m_last_run[c];
         return RES_ACCEPTED;
       end
@@ -442,9 +443,9 @@ module tb;
           void'(m_q_pay[c].pop_back());
           removed++;
         end
-        m_slot_vld[c] = 1'b1;
+        m_slot_vld[c]   = 1'b1;
         m_slot_start[c] = 1'b0;
-        m_slot_idx[c] = a.idx;
+        m_slot_idx[c]   = a.idx;
       end
       OP_UPDATE: begin
         m_q_idx[c].push_back(a.idx);
@@ -465,8 +466,8 @@ module tb;
     discarded_cmds += removed;
     m_disc[c] = (m_disc[c] + removed > 7) ? 7 : m_disc[c] + removed;
     if (removed != int'(r.discarded))
-      fail($sformatf("channel %0d: %0d updates discarded, result says %0d", c, removed,
-                     r.discarded));
+      fail($sformatf("channel %0d: %0d updates discarded, result says %0d", c, removed, r.discarded
+           ));
   endtask
 
   task automatic model_stop_all(input int c);
@@ -479,8 +480,7 @@ module tb;
   endtask
 
   // judge one result against the model
-  task automatic check_result(input int src, input arm_t a, input arm_result_t r,
-                              input longint j1);
+  task automatic check_result(input int src, input arm_t a, input arm_result_t r, input longint j1);
     cmd_result_e exp;
     bit defer;
     int run_ref;
@@ -498,16 +498,28 @@ module tb;
       // T is the end of a run still issuing: accepted or late, checked when the run ends
       if (r.result != RES_ACCEPTED && !(a.op == OP_CANCEL ? r.result == RES_STATE
                                         : r.result == RES_LATE))
-        fail($sformatf("channel %0d op %0d: result %0d where late or accepted was due", a.chan,
-                       a.op, r.result));
+        fail($sformatf(
+             "channel %0d op %0d: result %0d where late or accepted was due", a.chan, a.op, r.result
+             ));
       else if (a.op != OP_CANCEL)
-        defer_q.push_back('{run: run_ref, chan: a.chan, idx: a.idx, late: r.result == RES_LATE});
+        defer_q.push_back('{run: run_ref, chan: a.chan, idx: a.idx, late: r.result == RES_LATE
+                          });
       else
         defer_q.push_back('{run: run_ref, chan: a.chan, idx: m_slot_idx[a.chan],
-                            late: r.result == RES_STATE});
+                          late: r.result == RES_STATE});
     end else if (r.result != exp) begin
-      fail($sformatf("channel %0d op %0d idx %0d src %0d: result %0d, model %0d (j1 %0d fe %0d tv %0d)", a.chan, a.op,
-                     a.idx, src, r.result, exp, j1, h_fe[(j1+1)%HIST], h_tv[(j1+1)%HIST]));
+      fail($sformatf(
+           "channel %0d op %0d idx %0d src %0d: result %0d, model %0d (j1 %0d fe %0d tv %0d)",
+           a.chan,
+           a.op,
+           a.idx,
+           src,
+           r.result,
+           exp,
+           j1,
+           h_fe[(j1+1)%HIST],
+           h_tv[(j1+1)%HIST]
+           ));
     end
     if (r.result == RES_ACCEPTED) model_accept(a, r);
     else if (r.result != RES_ACCEPTED) m_refused[a.chan] |= 1 << (r.result - 1);
@@ -519,9 +531,15 @@ module tb;
       if (runs[defer_q[k].run].done) begin
         bit late = longint'(defer_q[k].idx) <= t_of_run(defer_q[k].run);
         if (late != defer_q[k].late)
-          fail($sformatf("channel %0d idx %0d: late %0d but the chosen run ends at %0d",
-                         defer_q[k].chan, defer_q[k].idx, defer_q[k].late,
-                         t_of_run(defer_q[k].run)));
+          fail($sformatf(
+               "channel %0d idx %0d: late %0d but the chosen run ends at %0d",
+               defer_q[k].chan,
+               defer_q[k].idx,
+               defer_q[k].late,
+               t_of_run(
+                   defer_q[k].run
+               )
+               ));
         defer_checked++;
         defer_q.delete(k);
         k--;
@@ -555,7 +573,7 @@ module tb;
         && m_st[c] == CH_IDLE;
     if (m_dead_run[c] == run_cur || trunc) begin
       if (b.last) begin
-        runs[run_cur].len = int'(w - runs[run_cur].word) + 1;
+        runs[run_cur].len  = int'(w - runs[run_cur].word) + 1;
         runs[run_cur].done = 1'b1;
       end
       return;
@@ -574,11 +592,14 @@ module tb;
     active_before = m_st[c] == CH_ACTIVE;
     exp_start = m_slot_vld[c] && m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
     exp_stop = m_slot_vld[c] && !m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
-    if (m_slot_vld[c] && (m_slot_idx[c] >> 4) < w) fail($sformatf("channel %0d lost its slot command", c));
-    if (b.start_vld != exp_start) fail($sformatf("channel %0d word %0d: start %0d expected %0d", c, w, b.start_vld, exp_start));
+    if (m_slot_vld[c] && (m_slot_idx[c] >> 4) < w)
+      fail($sformatf("channel %0d lost its slot command", c));
+    if (b.start_vld != exp_start)
+      fail($sformatf("channel %0d word %0d: start %0d expected %0d", c, w, b.start_vld, exp_start));
     if (exp_start && (b.start_lane != m_slot_idx[c][3:0] || b.start != m_start_pay[c]))
       fail("start lane or payload");
-    if (b.stop_vld != exp_stop) fail($sformatf("channel %0d word %0d: stop %0d expected %0d", c, w, b.stop_vld, exp_stop));
+    if (b.stop_vld != exp_stop)
+      fail($sformatf("channel %0d word %0d: stop %0d expected %0d", c, w, b.stop_vld, exp_stop));
     if (exp_stop && b.stop_lane != m_slot_idx[c][3:0]) fail("stop lane");
     if (exp_stop && !b.last) fail("stop not in the last block of its run");
     start_lane = m_slot_idx[c][3:0];
@@ -604,16 +625,19 @@ module tb;
           bit act = (active_before || (exp_start && start_lane <= l)) && !(exp_stop && stop_lane <= l);
           if (act) begin
             exp_latch = 1'b1;
-            exp_slot = j;
+            exp_slot  = j;
           end
         end
       end
-      if (b.latch_vld != exp_latch) fail($sformatf("channel %0d word %0d: latch %0d expected %0d", c, w, b.latch_vld, exp_latch));
+      if (b.latch_vld != exp_latch)
+        fail($sformatf("channel %0d word %0d: latch %0d expected %0d", c, w, b.latch_vld, exp_latch
+             ));
       if (exp_latch && (b.latch_slot != exp_slot[0] || b.latch_lane != e.ep_idx[exp_slot][3:0]))
         fail("latch slot or lane");
       if (exp_latch) latch_seen[c]++;
       if (exp_latch) begin
-        foreach (done_log[k]) if (done_log[k].idx == e.ep_idx[exp_slot] && done_log[k].cyc <= e.cyc)
+        foreach (done_log[k])
+        if (done_log[k].idx == e.ep_idx[exp_slot] && done_log[k].cyc <= e.cyc)
           fail("epoch completed before a channel latched it");
       end
     end
@@ -637,13 +661,14 @@ module tb;
     end
     m_next_word[c] = w + 1;
     if (b.last) begin
-      runs[run_cur].len = int'(w - runs[run_cur].word) + 1;
+      runs[run_cur].len  = int'(w - runs[run_cur].word) + 1;
       runs[run_cur].done = 1'b1;
       if (runs[run_cur].len < run_len_min_seen) run_len_min_seen = runs[run_cur].len;
       if (runs[run_cur].len > 64) fail("run longer than 64 blocks");
       if (loop_owned(c, e.cyc) && runs[run_cur].len > loop_delay / 16)
         fail("run of a loop-owned channel longer than LOOP_DELAY / 16");
-      if (check_min_run && !loop_owned(c, e.cyc) && !exp_stop && runs[run_cur].len < 8) short_runs++;
+      if (check_min_run && !loop_owned(c, e.cyc) && !exp_stop && runs[run_cur].len < 8)
+        short_runs++;
     end
   endtask
 
@@ -651,7 +676,7 @@ module tb;
     while (ev_q.size() != 0 && ev_q[0].cyc <= upto) begin
       ev_t e = ev_q.pop_front();
       case (e.kind)
-        EV_BLK: model_block(e);
+        EV_BLK:  model_block(e);
         EV_OVERRUN: begin
           if (m_st[e.chan] == CH_ACTIVE) begin
             model_stop_all(e.chan);
@@ -699,6 +724,11 @@ module tb;
           fail($sformatf("progress passes the start of armed channel %0d", c));
       end
 
+      // a prefetched run that could start but no block goes out
+      if (check_min_run && !o_blk.vld && runs.size() > run_issue
+          && runs[run_issue].pf_cyc + PF_LEAD < t && last_first_cyc != t - 1)
+        ready_bubbles++;
+
       // prefetches and blocks
       if (o_pf.vld) begin
         // the context is written back and a fresh start has its code state prepared
@@ -708,13 +738,13 @@ module tb;
             && (!m_primed[o_pf.chan] || prime_out[o_pf.chan] != 0))
           fail($sformatf("channel %0d chosen before its prime was done", o_pf.chan));
         runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
-                         wr_at_pf: h_wr[t%HIST], hold_vld: m_hold_vld[o_pf.chan],
-                         hold: m_hold_end[o_pf.chan]});
+                       wr_at_pf: h_wr[t%HIST], hold_vld: m_hold_vld[o_pf.chan],
+                       hold: m_hold_end[o_pf.chan]});
         m_last_run[o_pf.chan] = runs.size() - 1;
       end
       if (o_blk.vld) begin
         ev_q.push_back('{kind: EV_BLK, cyc: t, blk: o_blk, ep_vld: h_ep_vld[(t-1)%HIST],
-                         ep_idx: h_ep_idx[(t-1)%HIST], chan: o_blk.chan});
+                       ep_idx: h_ep_idx[(t-1)%HIST], chan: o_blk.chan});
         if (o_blk.first) begin
           if (last_first_cyc == t - 1) fail("two runs started in consecutive cycles");
           last_first_cyc = t;
@@ -738,16 +768,17 @@ module tb;
           x = s + k * dump_period[o_blk.chan];
           if (x >= first && x < first + 16 && k >= 1)
             dump_q.push_back('{due: t + DUMP_LAT, chan: o_blk.chan, gen: m_gen[o_blk.chan],
-                               idx: x});
+                             idx: x});
         end
       end
       if (i_break)
-        ev_q.push_back('{kind: EV_BREAK, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0, chan: 0});
+        ev_q.push_back('{kind: EV_BREAK, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0, chan: 0
+                       });
       if (|dut.overrun_set) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           if (dut.overrun_set[c])
             ev_q.push_back('{kind: EV_OVERRUN, cyc: t + 1, blk: '0, ep_vld: '0, ep_idx: '0,
-                             chan: c});
+                           chan: c});
         end
       end
 
@@ -802,9 +833,9 @@ module tb;
     end
     if (o_reg.vld) begin
       if (!reg_busy || !reg_sent) fail("register response without a request");
-      reg_rdata <= o_reg.rdata;
-      reg_busy  <= 1'b0;
-      reg_sent  <= 1'b0;
+      reg_rdata  <= o_reg.rdata;
+      reg_busy   <= 1'b0;
+      reg_sent   <= 1'b0;
       host_issue <= 1'b0;
     end
 
@@ -868,7 +899,7 @@ module tb;
         m_primed[pc] = 1'b1;
     end
     i_prime_ready <= pick(4) != 0;
-    i_prime_done <= '0;
+    i_prime_done  <= '0;
     if (prime_done_q.size() != 0 && prime_done_q[0].due <= t) begin
       i_prime_done <= '{vld: 1'b1, chan: prime_done_q[0].chan};
       prime_out[prime_done_q[0].chan]--;
@@ -910,7 +941,7 @@ module tb;
     for (int j = 0; j < 2; j++) begin
       if (ep_open[j] && o_progress_min > ep_idx[j] && ep_written[j] == int'(o_latch_cnt[j])
           && sidx_t'(wr_word) * 16 > ep_idx[j]) begin
-        ep_open[j] = 1'b0;
+        ep_open[j]  = 1'b0;
         ep_done_idx = ep_idx[j];
         ep_done_vld = 1'b1;
         epochs_done++;
@@ -989,8 +1020,8 @@ module tb;
     return u;
   endfunction
 
-  task automatic host_cmd(input int chan, input cmd_op_e op, input longint idx,
-                          input start_t s, input upd_t u, output cmd_result_e res);
+  task automatic host_cmd(input int chan, input cmd_op_e op, input longint idx, input start_t s,
+                          input upd_t u, output cmd_result_e res);
     arm_t a = '0;
     logic [31:0] rd;
     a.chan = chan_t'(chan);
@@ -1025,7 +1056,7 @@ module tb;
                           input start_t st, input upd_t u, input gen_t gen,
                           output cmd_result_e res);
     arm_t a = '0;
-    int ticket = next_ticket++;
+    int   ticket = next_ticket++;
     a.chan = chan_t'(chan);
     a.op = op;
     a.idx = sidx_t'(idx);
@@ -1082,7 +1113,8 @@ module tb;
     reg_read(REG_CH_BASE + AXIL_AW'(32 * c) + AXIL_AW'(CH_STATUS_OFS), rd);
     if (rd[18:8] != 11'(m_refused[c]))
       fail($sformatf("CH_STATUS %0d refused %03x, model %03x", c, rd[18:8], m_refused[c]));
-    if (rd[29:27] != 3'(m_disc[c])) fail($sformatf("CH_STATUS %0d discarded %0d, model %0d", c, rd[29:27], m_disc[c]));
+    if (rd[29:27] != 3'(m_disc[c]))
+      fail($sformatf("CH_STATUS %0d discarded %0d, model %0d", c, rd[29:27], m_disc[c]));
     if (rd[24] != m_overrun_flag[c]) fail($sformatf("CH_STATUS %0d overrun flag", c));
     if (rd[25] != m_break_flag[c]) fail($sformatf("CH_STATUS %0d break flag", c));
     if (rd[5:2] != m_gen[c]) fail($sformatf("CH_STATUS %0d generation", c));
@@ -1194,8 +1226,10 @@ module tb;
     expect_result(res, RES_START_EPOCH, "start at the completed epoch");
     // the ring boundary, judged by the model against the write count the judge saw
     for (int k = 0; k < 4; k++) begin
-      port_arm(1, 2, OP_START, (longint'(wr_word) - (RING_WORDS - START_MARGIN_WORDS) - 1 + k / 2)
-               * 16 + 15 * (k % 2), good_start(0), '0, '0, res);
+      port_arm(
+          1, 2, OP_START,
+          (longint'(wr_word) - (RING_WORDS - START_MARGIN_WORDS) - 1 + k / 2) * 16 + 15 * (k % 2),
+          good_start(0), '0, '0, res);
       if (res == RES_ACCEPTED) port_arm(1, 2, OP_CANCEL, 0, '0, '0, '0, res);
     end
 
@@ -1264,8 +1298,8 @@ module tb;
 
   // commands at every offset from the scheduled-through index, also inside the issuing run
   task automatic phase_offsets(input int count);
-    for (int c = 2; c < 7; c++) if (m_st[c] == CH_IDLE)
-      start_host(c, past_idx(150 + pick(100), pick(16)));
+    for (int c = 2; c < 7; c++)
+      if (m_st[c] == CH_IDLE) start_host(c, past_idx(150 + pick(100), pick(16)));
     for (int n = 0; n < count; n++) begin
       bit fast = pick(2) == 0;
       int c = fast ? LOOP_A : 1 + pick(6);
@@ -1273,13 +1307,14 @@ module tb;
       longint base = pos_sample(c);
       longint ofs = pick(4) == 0 ? longint'(pick(2200)) - 200 : longint'(pick(1200)) - 40;
       if (m_st[c] == CH_IDLE) begin
-        if (!fast && pick(2) == 0) host_cmd(c, OP_START, past_idx(pick(300), pick(16)), good_start(0), '0, res);
+        if (!fast && pick(2) == 0)
+          host_cmd(c, OP_START, past_idx(pick(300), pick(16)), good_start(0), '0, res);
         else port_arm(1, c, OP_START, past_idx(pick(400), pick(16)), good_start(0), '0, '0, res);
       end else if (roll < 75) begin
         up = good_upd();
         if (fast) begin
           up.code_rate = CODE_RATE_MAX;
-          up.set_int = 1'b0;
+          up.set_int   = 1'b0;
           port_arm(2, c, OP_UPDATE, base + ofs, '0, up, m_gen[c], res);
         end else begin
           host_cmd(c, OP_UPDATE, base + ofs, '0, up, res);
@@ -1295,7 +1330,8 @@ module tb;
       if (pick(8) == 0) dump_free_set <= 7'(26 + pick(7));
     end
     dump_free_set <= 7'd32;
-    if (defer_checked < 60) fail($sformatf("only %0d commands met a run still issuing", defer_checked));
+    if (defer_checked < 60)
+      fail($sformatf("only %0d commands met a run still issuing", defer_checked));
   endtask
 
   // two updates in one block and stops that meet queued updates
@@ -1362,9 +1398,10 @@ module tb;
     if (latch_seen[13] != seen0[13] + 1 || latch_seen[14] != seen0[14]
         || latch_seen[15] != seen0[15] || latch_seen[16] != seen0[16] + 1)
       fail("latches around the epoch lane");
-    for (int c = 13; c < 17; c++) if (m_st[c] != CH_IDLE) begin
-      host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
-    end
+    for (int c = 13; c < 17; c++)
+      if (m_st[c] != CH_IDLE) begin
+        host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+      end
   endtask
 
   // a loop-owned channel started 100 blocks in the past
@@ -1373,7 +1410,7 @@ module tb;
     int results_before = loop_results;
     dump_period[LOOP_B] = 1000;
     dump_period_vld[LOOP_B] <= 1'b1;
-    loop_wait_min = 300;
+    loop_wait_min  = 300;
     loop_wait_span = 900;
     while (ep_done_vld && (longint'(wr_word) - 100) * 16 <= longint'(ep_done_idx)) @(posedge clk);
     port_arm(1, LOOP_B, OP_START, (longint'(wr_word) - 100) * 16 + 9, good_start(0), '0, '0, res);
@@ -1388,14 +1425,15 @@ module tb;
     port_arm(1, LOOP_A, OP_START, past_idx(480, 3), good_start(0), '0, '0, res);
     expect_result(res, RES_ACCEPTED, "start of the second loop-owned channel");
     wait_cycles(40000);
-    $display("loop-owned channel: %0d loop results, %0d words behind, state %0d", loop_results - results_before,
-             longint'(wr_word) - m_next_word[LOOP_B], m_st[LOOP_B]);
+    $display("loop-owned channel: %0d loop results, %0d words behind, state %0d",
+             loop_results - results_before, longint'(wr_word) - m_next_word[LOOP_B], m_st[LOOP_B]);
     if (loop_late != late_before) fail("a loop update was refused as late");
     if (loop_results - results_before < 5) fail("too few loop updates");
     if (hold_binds == 0) fail("the loop hold never limited a run");
     $display("loop hold limited %0d runs", hold_binds);
     if (longint'(wr_word) - m_next_word[LOOP_B] > 40)
-      fail($sformatf("loop-owned channel stalled %0d words behind", longint'(wr_word) - m_next_word[LOOP_B]));
+      fail($sformatf(
+           "loop-owned channel stalled %0d words behind", longint'(wr_word) - m_next_word[LOOP_B]));
   endtask
 
   // every channel caught up
@@ -1416,12 +1454,16 @@ module tb;
     reg_read(REG_STAT_RUNS, runs_n);
     for (int b = 0; b < NUM_BINS_TB; b++) reg_read(REG_STAT_RUN_HIST + AXIL_AW'(4 * b), hist[b]);
     occ = real'(busy) / real'(cycles);
-    $display("64 channels: %0d cycles, %0d busy (%.1f%%), %0d runs, histogram %0d %0d %0d %0d %0d %0d %0d",
-             cycles, busy, 100.0 * occ, runs_n, hist[0], hist[1], hist[2], hist[3], hist[4],
-             hist[5], hist[6]);
+    $display(
+        "64 channels: %0d cycles, %0d busy (%.1f%%), %0d runs, histogram %0d %0d %0d %0d %0d %0d %0d",
+        cycles, busy, 100.0 * occ, runs_n, hist[0], hist[1], hist[2], hist[3], hist[4], hist[5],
+        hist[6]);
+    $display("cycles with a prefetched run waiting and no block: %0d", ready_bubbles);
+    if (ready_bubbles != 0) fail("bubbles between runs in steady state");
     if (occ >= 0.70) fail("occupancy at 70% or more");
     if (occ < 0.60) fail("occupancy too low for 64 channels: the scheduler falls behind");
-    if (short_runs != 0) fail($sformatf("%0d runs of caught-up host channels below the minimum", short_runs));
+    if (short_runs != 0)
+      fail($sformatf("%0d runs of caught-up host channels below the minimum", short_runs));
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (m_st[c] == CH_ACTIVE && longint'(wr_word) - m_next_word[c] > 40)
         fail($sformatf("channel %0d fell %0d words behind", c, longint'(wr_word) - m_next_word[c]));
@@ -1444,7 +1486,8 @@ module tb;
     dump_free_set <= 7'd32;
     wait_cycles(3000);
     $display("overruns at choice done at cycle %0d", cyc);
-    for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d survived the overrun", c));
+    for (int c = 0; c < NUM_CHAN; c++)
+      if (m_st[c] != CH_IDLE) fail($sformatf("channel %0d survived the overrun", c));
     for (int c = 0; c < 12; c++) check_status(c);
     if (irq_overruns == 0) fail("no overrun interrupt");
     for (int c = 0; c < 4; c++) start_host(c, past_idx(10, c));
@@ -1536,10 +1579,12 @@ module tb;
     $display("errors and break done at cycle %0d", cyc);
     phase_reset();
     wait_cycles(500);
-    for (int r = 1; r <= NUM_REASONS_TB; r++) if (reason_count[r] == 0) fail($sformatf("reason %0d never seen", r));
+    for (int r = 1; r <= NUM_REASONS_TB; r++)
+    if (reason_count[r] == 0) fail($sformatf("reason %0d never seen", r));
     if (defer_q.size() != 0) fail("late decisions left unchecked");
-    $display("%0d results, %0d accepted, %0d applied, %0d discarded, %0d run-end checks, %0d epochs",
-             results_seen, accepted_cmds, applied_cmds, discarded_cmds, defer_checked, epochs_done);
+    $display(
+        "%0d results, %0d accepted, %0d applied, %0d discarded, %0d run-end checks, %0d epochs",
+        results_seen, accepted_cmds, applied_cmds, discarded_cmds, defer_checked, epochs_done);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
