@@ -1554,6 +1554,24 @@ module tb;
     wait_idle(4, 20000);
   endtask
 
+  // a build without the loop engine: every channel belongs to the host
+  task automatic phase_no_loop();
+    i_has_loop <= 1'b0;
+    wait_cycles(4);
+    reg_read(REG_LOOP_DELAY, rd);
+    if (rd != '0) fail("LOOP_DELAY reads non-zero without the loop engine");
+    start_host(LOOP_A, past_idx(20, 5));
+    port_arm(2, LOOP_A, OP_UPDATE, pos_sample(LOOP_A) + 3000, '0, good_upd(), m_gen[LOOP_A], res);
+    expect_result(res, RES_OWNER, "loop update without the loop engine");
+    host_cmd(LOOP_A, OP_UPDATE, pos_sample(LOOP_A) + 3000, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "host update of a channel with the owner bit set");
+    wait_active(LOOP_A, 20000);
+    host_cmd(LOOP_A, OP_STOP, pos_sample(LOOP_A) + 4000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop without the loop engine");
+    wait_idle(LOOP_A, 30000);
+    i_has_loop <= 1'b1;
+  endtask
+
   initial begin
     longint seed_arg;
     if ($value$plusargs("seed=%d", seed_arg)) rng_state = seed_arg;
@@ -1578,6 +1596,7 @@ module tb;
     phase_errors();
     $display("errors and break done at cycle %0d", cyc);
     phase_reset();
+    phase_no_loop();
     wait_cycles(500);
     for (int r = 1; r <= NUM_REASONS_TB; r++)
     if (reason_count[r] == 0) fail($sformatf("reason %0d never seen", r));
