@@ -28,7 +28,7 @@ module chb_corr
   // Stages, counted in cycles after the block is presented
   localparam int STG_RATE = 1;
   localparam int STG_PHASE = STG_RATE + LANE_W + 1;
-  localparam int STG_COUNT = STG_PHASE + 2;  // code request and ring read leave here
+  localparam int STG_COUNT = STG_PHASE + 3;  // code request and ring read leave here
   localparam int STG_MIX = STG_COUNT + BUF_RD_LAT;
   localparam int STG_TAP = STG_COUNT + CODE_LAT;
   localparam int STG_ACC = STG_TAP + 3;
@@ -339,7 +339,7 @@ module chb_corr
       .i_phase_start_carr(blk_r[STG_PHASE].start.carr_phase),
       .i_phase_start_code(blk_r[STG_PHASE].start.code_phase),
       .i_phase_start_len (blk_r[STG_PHASE].start.code_len),
-      .i_phase_latch_lane(blk_r[STG_PHASE].latch_lane),
+      .i_base_latch_lane (blk_r[STG_PHASE+1].latch_lane),
       .i_ctx_carr_phase  (view_carr_phase),
       .i_ctx_code_phase  (view_code_phase),
       .i_ctx_code_len    (view_code_len),

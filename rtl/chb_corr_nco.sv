@@ -30,13 +30,14 @@ module chb_corr_nco
     input  logic     [               CARR_W-1:0]                  i_phase_start_carr,
     input  code_ph_t                                              i_phase_start_code,
     input  logic     [           CODE_INT_W-1:0]                  i_phase_start_len,
-    input  lane_t                                                 i_phase_latch_lane,
     input  logic     [         CYC_W+CARR_W-1:0]                  i_ctx_carr_phase,
     input  code_ph_t                                              i_ctx_code_phase,
     input  logic     [           CODE_INT_W-1:0]                  i_ctx_code_len,
     output logic     [         CYC_W+CARR_W-1:0]                  o_wb_carr_phase,
     output code_ph_t                                              o_wb_code_phase,
     output logic     [           CODE_INT_W-1:0]                  o_wb_code_len,
+    // base stage
+    input  lane_t                                                 i_base_latch_lane,
     // lane results, one stage after the lane stage
     output logic     [                LANES-1:0]                  o_act,
     output logic                                                  o_epoch_vld,
@@ -184,16 +185,13 @@ module chb_corr_nco
   logic [PH_W-1:0] carr_phase_r;
   code_ph_t code_phase_r;
   logic [CODE_INT_W-1:0] code_len_r;
-  logic [PH_W-1:0] carr0;
-  code_ph_t code0;
-  logic [CODE_INT_W-1:0] len0;
-  logic [PH_W-1:0] carr_base;
-  code_ph_t code_base;
-  logic [CODE_INT_W-1:0] len_base;
+  logic fresh;
+  logic [PH_W-1:0] carr_fresh;
+  code_ph_t code_fresh;
+  logic [CODE_INT_W-1:0] len_fresh;
   logic [PH_W-1:0] carr_next;
-  code_ph_t code_sum;
-  logic [CODE_PH_W+1:0] code_less;
   code_ph_t code_next;
+  logic [CODE_INT_W-1:0] len_next;
 
   assign ride = ride_r[LEVELS];
 
@@ -206,24 +204,39 @@ module chb_corr_nco
     end
   end
 
-  assign carr0 = i_phase_first ? i_ctx_carr_phase : carr_phase_r;
-  assign code0 = i_phase_first ? i_ctx_code_phase : code_phase_r;
-  assign len0 = i_phase_first ? i_ctx_code_len : code_len_r;
-  assign carr_base = i_phase_start_vld ? {{CYC_W{1'b0}}, i_phase_start_carr} : carr0;
-  assign code_base = i_phase_start_vld ? i_phase_start_code : code0;
-  assign len_base = i_phase_start_vld ? i_phase_start_len : len0;
+  // Phase after the block from the given base, with the wrap found by adding the sum less L
+  // in parallel and keeping it when it is not negative.
+  function automatic code_ph_t code_step(code_ph_t base, logic [CODE_INT_W-1:0] len,
+                                         logic [PSUM_W-1:0] sum);
+    code_ph_t                 plain;
+    logic     [CODE_PH_W+1:0] less;
+    plain = base + CODE_PH_W'(sum);
+    less  = {2'b00, base} + ((CODE_PH_W + 2)'(sum) - {2'b00, len, {CODE_FRAC_W{1'b0}}});
+    return less[CODE_PH_W+1] ? plain : less[CODE_PH_W-1:0];
+  endfunction
 
-  // Only one add sits in each recurrence: the wrap adds the sum less L in parallel and
-  // keeps it when it is not negative.
-  assign carr_next = carr_base + PH_W'($signed(carr_ofs[LANES]));
-  assign code_sum = code_base + CODE_PH_W'(code_ofs[LANES]);
-  assign code_less = {2'b00, code_base} +
-      ((CODE_PH_W + 2)'(code_ofs[LANES]) - {2'b00, len_base, {CODE_FRAC_W{1'b0}}});
-  assign code_next = code_less[CODE_PH_W+1] ? code_sum : code_less[CODE_PH_W-1:0];
+  // The recurrence keeps one add and a final select: the base of a run's first block or of a
+  // start is summed beside the loop instead of being muxed in front of its adder.
+  assign fresh = i_phase_first || i_phase_start_vld;
+  assign carr_fresh = i_phase_start_vld ? {{CYC_W{1'b0}}, i_phase_start_carr} : i_ctx_carr_phase;
+  assign code_fresh = i_phase_start_vld ? i_phase_start_code : i_ctx_code_phase;
+  assign len_fresh = i_phase_start_vld ? i_phase_start_len : i_ctx_code_len;
+
+  always_comb begin
+    if (fresh) begin
+      carr_next = carr_fresh + PH_W'($signed(carr_ofs[LANES]));
+      code_next = code_step(code_fresh, len_fresh, code_ofs[LANES]);
+      len_next  = len_fresh;
+    end else begin
+      carr_next = carr_phase_r + PH_W'($signed(carr_ofs[LANES]));
+      code_next = code_step(code_phase_r, code_len_r, code_ofs[LANES]);
+      len_next  = code_len_r;
+    end
+  end
 
   assign o_wb_carr_phase = carr_next;
   assign o_wb_code_phase = code_next;
-  assign o_wb_code_len = len_base;
+  assign o_wb_code_len   = len_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,8 +246,28 @@ module chb_corr_nco
     end else if (i_phase_vld) begin
       carr_phase_r <= carr_next;
       code_phase_r <= code_next;
-      code_len_r   <= len_base;
+      code_len_r   <= len_next;
     end
+  end
+
+  // BASE STAGE
+  // The block base and the phase before it go one stage on, so the lane adds leave the loop.
+  logic [LANES:0][CSUM_W-1:0] carr_ofs_r;
+  logic [LANES:0][PSUM_W-1:0] code_ofs_r;
+  logic [PH_W-1:0] carr_base_r;
+  code_ph_t code_base_r;
+  logic [CODE_INT_W-1:0] len_base_r;
+  code_ph_t code0_r;
+  ride_t ride_base_r;
+
+  always_ff @(posedge i_clk) begin
+    carr_ofs_r  <= carr_ofs;
+    code_ofs_r  <= code_ofs;
+    carr_base_r <= fresh ? carr_fresh : carr_phase_r;
+    code_base_r <= fresh ? code_fresh : code_phase_r;
+    len_base_r  <= len_next;
+    code0_r     <= i_phase_first ? i_ctx_code_phase : code_phase_r;
+    ride_base_r <= ride;
   end
 
   // Lane phases from the block base
@@ -250,24 +283,25 @@ module chb_corr_nco
 
   always_comb begin
     for (int n = 0; n <= LANES; n++) begin
-      lane_code_frac[n] = (CODE_FRAC_W + 3)'(code_base[CODE_FRAC_W-1:0]) + code_ofs[n];
+      lane_code_frac[n] = (CODE_FRAC_W + 3)'(code_base_r[CODE_FRAC_W-1:0]) + code_ofs_r[n];
     end
     for (int n = 0; n < LANES; n++) begin
-      sector[n] = 3'((carr_base[CARR_W-1:0] + carr_ofs[n][CARR_W-1:0]) >> (CARR_W - 3));
+      sector[n] = 3'((carr_base_r[CARR_W-1:0] + carr_ofs_r[n][CARR_W-1:0]) >> (CARR_W - 3));
     end
   end
 
   // Whole chips left to the end of the period, at least one
-  assign gap = {1'b0, len_base} - {1'b0, code_base[CODE_PH_W-1:CODE_FRAC_W]};
+  assign gap = {1'b0, len_base_r} - {1'b0, code_base_r[CODE_PH_W-1:CODE_FRAC_W]};
   assign gap_small = gap > PINT_W'(7) ? 3'd7 : gap[2:0];
 
   // A wrap between the previous block and lane 0 leaves the phase below the old rate.
-  assign epoch_lane0 = ride.active0 && !ride.started && code0 < CODE_PH_W'(ride.rate0_code);
+  assign epoch_lane0 = ride_base_r.active0 && !ride_base_r.started &&
+      code0_r < CODE_PH_W'(ride_base_r.rate0_code);
 
-  assign latch_code_ofs = code_ofs[i_phase_latch_lane];
-  assign latch_carr_ofs = carr_ofs[i_phase_latch_lane];
-  assign latch_code_frac = (CODE_FRAC_W + 3)'(code_base[CODE_FRAC_W-1:0]) + latch_code_ofs;
-  assign latch_carr_lo = {1'b0, carr_base[CARR_W-1:0]} + {1'b0, latch_carr_ofs[CARR_W-1:0]};
+  assign latch_code_ofs = code_ofs_r[i_base_latch_lane];
+  assign latch_carr_ofs = carr_ofs_r[i_base_latch_lane];
+  assign latch_code_frac = (CODE_FRAC_W + 3)'(code_base_r[CODE_FRAC_W-1:0]) + latch_code_ofs;
+  assign latch_carr_lo = {1'b0, carr_base_r[CARR_W-1:0]} + {1'b0, latch_carr_ofs[CARR_W-1:0]};
 
   // LANE STAGE
   logic [LANES:0][CODE_FRAC_W+2:0] lane_code_frac_r;
@@ -287,12 +321,12 @@ module chb_corr_nco
     sector_r          <= sector;
     gap_small_r       <= gap_small;
     epoch_lane0_r     <= epoch_lane0;
-    ride_lane_r       <= ride;
-    code_int_r        <= code_base[CODE_PH_W-1:CODE_FRAC_W];
-    len_r             <= len_base;
+    ride_lane_r       <= ride_base_r;
+    code_int_r        <= code_base_r[CODE_PH_W-1:CODE_FRAC_W];
+    len_r             <= len_base_r;
     latch_code_frac_r <= latch_code_frac;
     latch_carr_lo_r   <= latch_carr_lo;
-    carr_hi_r         <= carr_base[PH_W-1:CARR_W];
+    carr_hi_r         <= carr_base_r[PH_W-1:CARR_W];
     latch_carr_top_r  <= latch_carr_ofs[CSUM_W-1:CARR_W];
   end
 
@@ -360,11 +394,11 @@ module chb_corr_nco
   phase_below_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_phase_vld && (ride.active0 || ride.started) |->
-      code_base[CODE_PH_W-1:CODE_FRAC_W] < len_base);
+      code_next[CODE_PH_W-1:CODE_FRAC_W] < len_next);
 
   length_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase_vld && (ride.active0 || ride.started) |-> len_base >= CODE_INT_W'(CODE_LEN_MIN));
+      i_phase_vld && (ride.active0 || ride.started) |-> len_next >= CODE_INT_W'(CODE_LEN_MIN));
 `endif
 
 endmodule
