@@ -1,11 +1,9 @@
 `timescale 1ns / 1ps
 
-// Testbench of the correlator with the code generator, against a sample-by-sample model.
 module tb;
   import chb_pkg::*;
 
   localparam int MAX_CYCLES = 2_000_000;
-  localparam int NUM_CASES = 11;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
