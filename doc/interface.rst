@@ -255,7 +255,7 @@ stops. At every start the sample path returns to gain 512, DC shift 8 and a
 2^16 window, whatever the shadow registers hold, so the host writes
 ``FE_APPLY`` after the start to use its own settings. ``FE_CTRL.mode`` and
 ``FE_IF_STEP`` are taken at the start of a run. In the one-stream build
-``FE_GAIN1`` and ``FE_HIST1`` read 0.
+``FE_GAIN1``, ``FE_HIST1`` and ``FE_DC_SHIFT`` bits 7:4 read 0.
 
 While running the front end never drops a sample. The sample FIFO into the
 core domain holds 8 words, which is sufficient because the ring writer is
@@ -900,7 +900,9 @@ Shared resources
      - Outcome
    * - Code RAM
      - correlator refill, acquisition replica, host access
-     - Fixed priority in that order; a host access waits at most 64 cycles
+     - Fixed priority in that order, except that a host access waiting 32
+       cycles goes first; a host read or write is answered 2 cycles after
+       its grant
    * - Code RAM word
      - host write to a code a running channel uses
      - Takes effect whenever the channel next reads that word; the outcome is
