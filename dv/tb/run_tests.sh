@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Runs the listed tests of one harness build, JOBS at a time, and tallies the
-# results. Each line of the list is a test name and its extra options.
 set -u
 exe=$1
 list=${2:-$(dirname "$0")/tests.list}

@@ -1,8 +1,3 @@
-# Top-level harness around chb_top. Run from the repository root:
-#   make -f dv/tb/tb.mk TB_BUILD=default        build build/tb/default/tb_top
-#   make -f dv/tb/tb.mk TB_BUILD=minimal test   run the CI list on that build
-#   make -f dv/tb/tb.mk throughput-full         the full 20 ms throughput run
-
 TB_BUILD ?= default
 TB_DIR := build/tb/$(TB_BUILD)
 TB_RTL_F ?= rtl/chb_$(TB_BUILD).f
