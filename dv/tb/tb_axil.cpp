@@ -23,7 +23,8 @@ void AxilDriver::begin_write(uint32_t addr, uint32_t data, bool no_delay)
   addr_ = addr;
   wdata_ = data;
   addr_done_ = data_done_ = false;
-  top.i_axil_awaddr = addr;
+  // address bits 1:0 are ignored by the slave
+  top.i_axil_awaddr = addr | unsigned(rng_() % 4 == 0 ? rng_() % 4 : 0);
   top.i_axil_wdata = data;
   // partial strobes are legal and must act as all ones
   top.i_axil_wstrb = (rng_() % 8 == 0) ? unsigned(rng_() % 16) : 0xFu;
@@ -40,7 +41,7 @@ void AxilDriver::begin_read(uint32_t addr, bool no_delay)
   state_ = State::read;
   addr_ = addr;
   addr_done_ = data_done_ = false;
-  top.i_axil_araddr = addr;
+  top.i_axil_araddr = addr | unsigned(rng_() % 4 == 0 ? rng_() % 4 : 0);
   top.i_axil_arvalid = no_delay || !stall();
   top.i_axil_rready = no_delay || !stall();
   top.eval();

@@ -69,6 +69,10 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
   expect_refusal(bench, bad, chb::kRange, "int_len 0");
   bad.int_len = 21;
   expect_refusal(bench, bad, chb::kRange, "int_len 21");
+  bad = bench.start_for(1, 0, ahead, 1);
+  bad.sec_len = 4;
+  bad.sec_index = 4;
+  expect_refusal(bench, bad, chb::kRange, "secondary index at SL");
 
   // stream
   if (NUM_STREAMS == 1) {
@@ -319,7 +323,7 @@ TB_TEST(axi_errors, seed_axi_errors, true)
   unsigned seen = 0;
   for (const Record& marker : bench.markers()) {
     seen++;
-    env.check(marker.words == 10 && (chb_rec_info(marker.data[0]) & 0xFF) == CHB_REC_DUMP &&
+    env.check(marker.words == 10 && chb_rec_info(marker.data[0]) == CHB_REC_DUMP &&
                   marker.offset % 80 == 0,
               strf("marker at 0x%x: header 0x%016llx", marker.offset, (unsigned long long)marker.data[0]));
   }

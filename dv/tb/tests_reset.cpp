@@ -29,7 +29,9 @@ void check_reset_values(Env& env)
       {CHB_CTRL, 0, "CTRL"},
       {CHB_FE_CTRL, 0, "FE_CTRL"},
       {CHB_FE_GAIN0, CHB_FE_GAIN_RESET, "FE_GAIN0"},
-      {CHB_FE_DC_SHIFT, CHB_FE_DC_SHIFT_RESET, "FE_DC_SHIFT"},
+      {CHB_FE_DC_SHIFT, NUM_STREAMS == 2 ? CHB_FE_DC_SHIFT_RESET : CHB_FE_DC_SHIFT_RESET & 0xFu, "FE_DC_SHIFT"},
+      {CHB_RING_TRK + CHB_RING_CTRL, CHB_RING_CTRL_RESET, "tracking RING_CTRL"},
+      {CHB_RING_MEAS + CHB_RING_CTRL, CHB_RING_CTRL_RESET, "measurement RING_CTRL"},
       {CHB_FE_HIST_CFG, CHB_FE_HIST_CFG_RESET, "FE_HIST_CFG"},
       {CHB_TIME_CTRL, 0, "TIME_CTRL"},
       {CHB_EPOCH_PER_INT, CHB_EPOCH_PER_INT_RESET, "EPOCH_PER_INT"},
@@ -45,12 +47,6 @@ void check_reset_values(Env& env)
   for (const auto& v : values) {
     uint32_t seen = env.rd(v.addr);
     env.check(seen == v.value, strf("%s reads 0x%08x after core reset, reset value 0x%08x", v.name, seen, v.value));
-  }
-  // SIZE_LOG2 is clamped to 12 to 24, so its reset value may read as 0 or 12
-  for (uint32_t ring : {CHB_RING_TRK, CHB_RING_MEAS}) {
-    uint32_t ctrl = env.rd(ring + CHB_RING_CTRL);
-    env.check(ctrl == 0 || ctrl == (12u << CHB_RING_CTRL_SIZE_LOG2_SHIFT),
-              strf("RING_CTRL at 0x%03x reads 0x%08x after core reset", ring, ctrl));
   }
   uint32_t status = env.rd(CHB_STATUS);
   env.check(!(status & (CHB_STATUS_TIME_VALID | CHB_STATUS_FE_RUNNING)), strf("STATUS 0x%08x after core reset", status));

@@ -54,13 +54,15 @@ TB_TEST(pps_edges, seed_pps_edges, true)
   env.pps().clear();
   env.wr(CHB_TIME_CTRL, CHB_TIME_CTRL_PPS_EN);
 
+  // The edge nearest the instant, within the 2^-16 sample resolution of the stamp
+  const double tolerance = double(clocks.core_ps) / 2 + double(clocks.smp_ps) / 65536.0;
   const unsigned count = 6;
   env.sim().wait_until([&] { return env.pps().edges().size() > count; }, 0, "PPS edges");
   Rtime expect = next;
   for (unsigned k = 0; k < count; k++) {
     const auto& edge = env.pps().edges()[k];
     double error = double(edge.time_ps) - instant(env, expect);
-    env.check(std::fabs(error) <= double(clocks.core_ps),
+    env.check(std::fabs(error) <= tolerance,
               strf("PPS edge %u at %llu ps, %.0f ps from its receiver time %llu+%u/65536", k,
                    (unsigned long long)edge.time_ps, error, (unsigned long long)expect.index, expect.frac));
     env.check(edge.width == width, strf("PPS edge %u high for %llu cycles, PPS_WIDTH %u", k,
@@ -83,7 +85,7 @@ TB_TEST(pps_edges, seed_pps_edges, true)
   while (instant(env, first) < enabled_ps) first = add(first, period_int, period_frac);
   for (unsigned k = 0; k < 2; k++) {
     double error = double(env.pps().edges()[k].time_ps) - instant(env, first);
-    env.check(std::fabs(error) <= double(clocks.core_ps),
+    env.check(std::fabs(error) <= tolerance,
               strf("PPS edge %u after a past PPS_NEXT is %.0f ps from the first future period", k, error));
     first = add(first, period_int, period_frac);
   }
@@ -132,7 +134,9 @@ TB_TEST(time_mark, seed_time_mark, true)
   pulse(b);
   env.sim().wait_until([&] { return env.sim().now_ps() > b + 40 * clocks.core_ps; }, 0, "second time mark");
   env.check(env.rd(CHB_TMARK_STATUS) & CHB_TMARK_STATUS_OVERFLOW, "TMARK_STATUS.overflow not set");
-  env.rd(CHB_TMARK_IDX_LO);
+  uint32_t lo = env.rd(CHB_TMARK_IDX_LO);
+  uint32_t hi = env.rd(CHB_TMARK_IDX_HI);
+  check_stamp((uint64_t(hi & 0xFFFF) << 32) | lo, hi >> 16, a, "TMARK_IDX after a second mark");
   env.check(!(env.rd(CHB_TMARK_STATUS) & CHB_TMARK_STATUS_OVERFLOW), "overflow not cleared by reading TMARK_IDX_LO");
   env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_TIME_MARK, "IRQ_STATUS.time_mark not set");
 

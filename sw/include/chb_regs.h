@@ -162,6 +162,7 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_RING_CTRL_ENABLE        (1u << 0)
 #define CHB_RING_CTRL_SIZE_LOG2_SHIFT 8
 #define CHB_RING_CTRL_SIZE_LOG2_MASK  0x1Fu
+#define CHB_RING_CTRL_RESET         0x00000C00u
 #define CHB_RING_BASE_LO            0x04u
 #define CHB_RING_BASE_HI            0x08u
 #define CHB_RING_BASE_HI_MASK       0xFFu
