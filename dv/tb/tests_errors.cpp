@@ -10,14 +10,14 @@ constexpr uint64_t seed_ring_fill = 0xF111'0103;
 constexpr uint64_t seed_axi_errors = 0xAE22'0104;
 constexpr uint64_t seed_meas_overrun = 0x3E0F'0105;
 
-void expect_refusal(Bench& bench, const chb::Command& cmd, uint32_t want, const char* what)
+uint32_t expect_refusal(Bench& bench, const chb::Command& cmd, uint32_t want, const char* what)
 {
   Env& env = bench.env;
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_CMD_REFUSED);
   env.wr(chb_ch_reg(cmd.channel, CHB_CH_STATUS), CHB_CH_STATUS_REFUSED_MASK << CHB_CH_STATUS_REFUSED_SHIFT);
   uint32_t outcome = issue(bench, cmd);
   expect_outcome(env, outcome, want, what);
-  if (outcome == chb::kAccepted) return;
+  if (outcome == chb::kAccepted) return outcome;
   uint32_t status = env.rd(chb_ch_reg(cmd.channel, CHB_CH_STATUS));
   env.check(status & chb_ch_status_refused(outcome),
             strf("%s: CH_STATUS 0x%08x lacks refusal bit of reason %u", what, status, outcome));
@@ -28,6 +28,7 @@ void expect_refusal(Bench& bench, const chb::Command& cmd, uint32_t want, const 
   env.check(!(env.rd(chb_ch_reg(cmd.channel, CHB_CH_STATUS)) &
               (CHB_CH_STATUS_REFUSED_MASK << CHB_CH_STATUS_REFUSED_SHIFT)),
             strf("%s: refusal bits not cleared by writing 1", what));
+  return outcome;
 }
 
 chb::Command cancel(int ch)
@@ -72,7 +73,8 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
   bad = bench.start_for(1, 0, ahead, 1);
   bad.sec_len = 4;
   bad.sec_index = 4;
-  expect_refusal(bench, bad, chb::kRange, "secondary index at SL");
+  if (expect_refusal(bench, bad, chb::kRange, "secondary index at SL") == chb::kAccepted)
+    issue(bench, cancel(1));  // keep the wrongly accepted start from running
 
   // stream
   if (NUM_STREAMS == 1) {
