@@ -610,8 +610,10 @@ of samples (``INT`` from 16 to 2^26). The settings are written while
 
 At most two epochs are open. An epoch opens when a slot is free and its
 sample lies beyond every block written to the ring. An epoch completes when
-every channel has passed it (idle, armed for a later start, or processed
-``E``) and every latch for it has been written. A complete epoch produces one
+the ring writer has written the word that holds ``E``, every channel has
+passed it (idle, armed for a later start, or processed ``E``) and every latch
+for it has been written. Until the writer passes ``E`` a start before ``E``
+can still be armed, so an epoch never completes ahead of the samples. A complete epoch produces one
 measurement record in the measurement ring, in epoch order. An epoch that
 cannot open because both slots are busy when the ring writer reaches it is
 lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and

@@ -166,9 +166,12 @@ module chb_time_epoch
     if (!i_rst_n) begin
       past_r <= '0;
     end else begin
-      // A slot opened this cycle gets its compare from the next cycle on.
-      past_r[0] <= i_progress_min > slot_idx_r[0] && !(gen_open && !free_slot);
-      past_r[1] <= i_progress_min > slot_idx_r[1] && !(gen_open && free_slot);
+      // A slot opened this cycle gets its compare from the next cycle on. Until the ring writer
+      // has passed the epoch a start before it can still be armed, even with every channel idle.
+      past_r[0] <= i_progress_min > slot_idx_r[0] && i_wr_word > slot_idx_r[0][SIDX_W-1:LANE_W] &&
+          !(gen_open && !free_slot);
+      past_r[1] <= i_progress_min > slot_idx_r[1] && i_wr_word > slot_idx_r[1][SIDX_W-1:LANE_W] &&
+          !(gen_open && free_slot);
     end
   end
 
