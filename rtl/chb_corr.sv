@@ -562,6 +562,7 @@ module chb_corr
     end else begin
       o_latch_vld <= blk_r[STG_COUNT].vld && blk_r[STG_COUNT].latch_vld;
     end
+    o_latch.valid       <= 1'b1;
     o_latch.slot        <= blk_r[STG_COUNT].latch_slot;
     o_latch.chan        <= blk_r[STG_COUNT].chan;
     o_latch.stream      <= count_base.stream;

@@ -223,6 +223,7 @@ package chb_pkg;
   } dump_t;
 
   typedef struct packed {
+    logic              valid;  // 0: the block was lost to a ring overrun
     logic              slot;
     chan_t             chan;
     logic              stream;

@@ -238,7 +238,7 @@ module chb_time_epoch
     end else begin
       if (latch_take) begin
         slot_cnt_r[i_latch.slot]                      <= slot_cnt_r[i_latch.slot] + 1'b1;
-        slot_valid_bits_r[i_latch.slot][i_latch.chan] <= 1'b1;
+        slot_valid_bits_r[i_latch.slot][i_latch.chan] <= i_latch.valid;
       end
 
       if (stream_done) begin

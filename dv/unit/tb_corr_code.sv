@@ -509,6 +509,7 @@ module tb;
 
       if (b.latch_vld && b.latch_lane == lane) begin
         latch_t l;
+        l.valid = 1'b1;
         l.slot = b.latch_slot;
         l.chan = chan_t'(ch);
         l.stream = m[ch].stream;

@@ -183,6 +183,7 @@ module tb;
 
   function automatic latch_t random_latch(input int slot, input int chan);
     latch_t l;
+    l.valid = 1'b1;
     l.slot = slot[0];
     l.chan = chan[5:0];
     l.stream = 1'(rnd());
