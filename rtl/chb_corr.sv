@@ -28,10 +28,12 @@ module chb_corr
   // Stages, counted in cycles after the block is presented
   localparam int STG_RATE = 1;
   localparam int STG_PHASE = STG_RATE + LANE_W + 1;
+  localparam int STG_PHASE_READ = STG_PHASE - 1;  // phase context and length read
   localparam int STG_COUNT = STG_PHASE + 3;  // code request and ring read leave here
   localparam int STG_MIX = STG_COUNT + BUF_RD_LAT;
   localparam int STG_TAP = STG_COUNT + CODE_LAT;
   localparam int STG_ACC = STG_TAP + 3;
+  localparam int STG_ACC_READ = STG_ACC - 1;  // stored sums read
   localparam int STG_OUT = STG_ACC + 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -47,6 +49,7 @@ module chb_corr
     logic [CARR_W-1:0]      carr_rate;
     logic [CODE_RATE_W-1:0] code_rate;
     logic [PH_W-1:0]        carr_phase;
+    logic                   carr_carry;  // owed to the cycle count of carr_phase
     code_ph_t               code_phase;
     logic [CODE_INT_W-1:0]  code_len;
     logic [KCNT_W-1:0]      kcnt;
@@ -251,16 +254,19 @@ module chb_corr
   logic     [     CARR_W-1:0] view_carr_rate;
   logic     [CODE_RATE_W-1:0] view_code_rate;
   logic     [       PH_W-1:0] view_carr_phase;
+  logic                       view_carr_carry;
   code_ph_t                   view_code_phase;
   logic     [ CODE_INT_W-1:0] view_code_len;
   count_t                     view_count;
   acc_t     [ 2*NUM_TAPS-1:0] view_acc;
+  acc_t     [ 2*NUM_TAPS-1:0] view_acc_r;
 
   always_comb begin
     view_active     = 1'b0;
     view_carr_rate  = '0;
     view_code_rate  = '0;
     view_carr_phase = '0;
+    view_carr_carry = 1'b0;
     view_code_phase = '0;
     view_code_len   = '0;
     view_count      = '0;
@@ -271,8 +277,9 @@ module chb_corr
         view_carr_rate = ent_r[slot].carr_rate;
         view_code_rate = ent_r[slot].code_rate;
       end
-      if (slot_r[STG_PHASE] == slot_t'(slot)) begin
+      if (slot_r[STG_PHASE_READ] == slot_t'(slot)) begin
         view_carr_phase = ent_r[slot].carr_phase;
+        view_carr_carry = ent_r[slot].carr_carry;
         view_code_phase = ent_r[slot].code_phase;
         view_code_len   = ent_r[slot].code_len;
       end
@@ -288,10 +295,17 @@ module chb_corr
         view_count.gen        = ent_r[slot].gen;
         view_count.stream     = ent_r[slot].stream;
       end
-      if (ctl_r[STG_ACC].slot == slot_t'(slot)) begin
+      if (ctl_r[STG_ACC_READ].slot == slot_t'(slot)) begin
         view_acc = ent_r[slot].acc;
       end
     end
+  end
+
+  // The phase and sum reads are taken one stage ahead of their recurrences. A run's slot is
+  // filled at prefetch and written back only by the run's own last block, so nothing is written
+  // to it between the read and the use.
+  always_ff @(posedge i_clk) begin
+    view_acc_r <= view_acc;
   end
 
   // NCO STAGES
@@ -299,6 +313,7 @@ module chb_corr
   logic     [     CARR_W-1:0]            wb_carr_rate;
   logic     [CODE_RATE_W-1:0]            wb_code_rate;
   logic     [       PH_W-1:0]            wb_carr_phase;
+  logic                                  wb_carr_carry;
   code_ph_t                              wb_code_phase;
   logic     [ CODE_INT_W-1:0]            wb_code_len;
   logic     [      LANES-1:0]            lane_act;
@@ -333,17 +348,22 @@ module chb_corr
       .o_wb_active       (wb_active),
       .o_wb_carr_rate    (wb_carr_rate),
       .o_wb_code_rate    (wb_code_rate),
+      .i_read_vld        (blk_r[STG_PHASE_READ].vld),
+      .i_read_first      (blk_r[STG_PHASE_READ].first),
+      .i_read_start_vld  (blk_r[STG_PHASE_READ].start_vld),
+      .i_read_start_len  (blk_r[STG_PHASE_READ].start.code_len),
+      .i_ctx_carr_phase  (view_carr_phase),
+      .i_ctx_carr_carry  (view_carr_carry),
+      .i_ctx_code_phase  (view_code_phase),
+      .i_ctx_code_len    (view_code_len),
       .i_phase_vld       (blk_r[STG_PHASE].vld),
       .i_phase_first     (blk_r[STG_PHASE].first),
       .i_phase_start_vld (blk_r[STG_PHASE].start_vld),
       .i_phase_start_carr(blk_r[STG_PHASE].start.carr_phase),
       .i_phase_start_code(blk_r[STG_PHASE].start.code_phase),
-      .i_phase_start_len (blk_r[STG_PHASE].start.code_len),
       .i_base_latch_lane (blk_r[STG_PHASE+1].latch_lane),
-      .i_ctx_carr_phase  (view_carr_phase),
-      .i_ctx_code_phase  (view_code_phase),
-      .i_ctx_code_len    (view_code_len),
       .o_wb_carr_phase   (wb_carr_phase),
+      .o_wb_carr_carry   (wb_carr_carry),
       .o_wb_code_phase   (wb_code_phase),
       .o_wb_code_len     (wb_code_len),
       .o_act             (lane_act),
@@ -553,27 +573,6 @@ module chb_corr
     count_ctl.head      = head;
   end
 
-  // MEASUREMENT LATCH
-  assign latch_after_epoch = epoch_on && epoch_lane <= blk_r[STG_COUNT].latch_lane;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_latch_vld <= 1'b0;
-    end else begin
-      o_latch_vld <= blk_r[STG_COUNT].vld && blk_r[STG_COUNT].latch_vld;
-    end
-    o_latch.valid       <= 1'b1;
-    o_latch.slot        <= blk_r[STG_COUNT].latch_slot;
-    o_latch.chan        <= blk_r[STG_COUNT].chan;
-    o_latch.stream      <= count_base.stream;
-    o_latch.gen         <= count_base.gen;
-    o_latch.code_phase  <= latch_code_phase;
-    o_latch.kcnt        <= latch_after_epoch ? kcnt_inc : count_base.kcnt;
-    o_latch.sec_idx     <= latch_after_epoch ? sec_inc : count_base.sec_idx;
-    o_latch.carr_cycles <= latch_carr[PH_W-1:CARR_W];
-    o_latch.carr_frac   <= latch_carr[CARR_W-1:0];
-  end
-
   // CONTROL PIPELINE
   // An overwritten ring word stops the channel at lane 0 of its block: from here on the run
   // adds nothing and dumps nothing.
@@ -624,26 +623,71 @@ module chb_corr
     end
   end
 
+  // MEASUREMENT LATCH
+  // A latch waits in the pipeline until the ring response of its block is known. A block lost
+  // to an overrun, and every later block of its run, still sends its latch so that the
+  // scheduler's count holds, but with the valid bit clear.
+  logic   latch_vld_r[STG_COUNT+1:STG_MIX];
+  latch_t latch_r    [STG_COUNT+1:STG_MIX];
+
+  assign latch_after_epoch = epoch_on && epoch_lane <= blk_r[STG_COUNT].latch_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latch_vld_r[STG_COUNT+1] <= 1'b0;
+    end else begin
+      latch_vld_r[STG_COUNT+1] <= blk_r[STG_COUNT].vld && blk_r[STG_COUNT].latch_vld;
+    end
+    latch_r[STG_COUNT+1].valid       <= 1'b1;
+    latch_r[STG_COUNT+1].slot        <= blk_r[STG_COUNT].latch_slot;
+    latch_r[STG_COUNT+1].chan        <= blk_r[STG_COUNT].chan;
+    latch_r[STG_COUNT+1].stream      <= count_base.stream;
+    latch_r[STG_COUNT+1].gen         <= count_base.gen;
+    latch_r[STG_COUNT+1].code_phase  <= latch_code_phase;
+    latch_r[STG_COUNT+1].kcnt        <= latch_after_epoch ? kcnt_inc : count_base.kcnt;
+    latch_r[STG_COUNT+1].sec_idx     <= latch_after_epoch ? sec_inc : count_base.sec_idx;
+    latch_r[STG_COUNT+1].carr_cycles <= latch_carr[PH_W-1:CARR_W];
+    latch_r[STG_COUNT+1].carr_frac   <= latch_carr[CARR_W-1:0];
+    for (int stage = STG_COUNT + 2; stage <= STG_MIX; stage++) begin
+      if (!i_rst_n) begin
+        latch_vld_r[stage] <= 1'b0;
+      end else begin
+        latch_vld_r[stage] <= latch_vld_r[stage-1];
+      end
+      latch_r[stage] <= latch_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_latch_vld <= 1'b0;
+    end else begin
+      o_latch_vld <= latch_vld_r[STG_MIX];
+    end
+    o_latch       <= latch_r[STG_MIX];
+    o_latch.valid <= !dead_now;
+  end
+
   // ACCUMULATORS
   acc_t [2*NUM_TAPS-1:0] wb_acc;
   acc_t [2*NUM_TAPS-1:0] dump_acc;
 
   chb_corr_acc u_acc (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_mix_sector   (sector_r[STG_MIX]),
-      .i_mix_data     (i_ring_rsp.data),
-      .i_tap_vld      (ctl_r[STG_TAP].vld),
-      .i_tap_taps     (i_taps),
-      .i_tap_mask_dump(ctl_r[STG_TAP].mask_dump),
-      .i_tap_mask_next(ctl_r[STG_TAP].mask_next),
-      .i_acc_vld      (ctl_r[STG_ACC].vld),
-      .i_acc_first    (ctl_r[STG_ACC].first),
-      .i_acc_dump_keep(ctl_r[STG_ACC].dump_keep),
-      .i_acc_next_keep(ctl_r[STG_ACC].next_keep),
-      .i_ctx_acc      (view_acc),
-      .o_wb_acc       (wb_acc),
-      .o_dump_acc     (dump_acc)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_mix_sector    (sector_r[STG_MIX]),
+      .i_mix_data      (i_ring_rsp.data),
+      .i_tap_vld       (ctl_r[STG_TAP].vld),
+      .i_tap_taps      (i_taps),
+      .i_tap_mask_dump (ctl_r[STG_TAP].mask_dump),
+      .i_tap_mask_next (ctl_r[STG_TAP].mask_next),
+      .i_read_first    (ctl_r[STG_ACC_READ].first),
+      .i_read_dump_keep(ctl_r[STG_ACC_READ].dump_keep),
+      .i_read_next_keep(ctl_r[STG_ACC_READ].next_keep),
+      .i_acc_vld       (ctl_r[STG_ACC].vld),
+      .i_ctx_acc       (view_acc_r),
+      .o_wb_acc        (wb_acc),
+      .o_dump_acc      (dump_acc)
   );
 
   // CONTEXT SLOT WRITES
@@ -659,6 +703,7 @@ module chb_corr
     end
     if (blk_r[STG_PHASE].vld && blk_r[STG_PHASE].last) begin
       ent_r[slot_r[STG_PHASE]].carr_phase <= wb_carr_phase;
+      ent_r[slot_r[STG_PHASE]].carr_carry <= wb_carr_carry;
       ent_r[slot_r[STG_PHASE]].code_phase <= wb_code_phase;
       ent_r[slot_r[STG_PHASE]].code_len   <= wb_code_len;
     end
@@ -754,6 +799,25 @@ module chb_corr
 
   ring_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r[STG_MIX].vld |-> i_ring_rsp.vld);
+
+  latch_with_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      latch_vld_r[STG_MIX] |-> ctl_r[STG_MIX].vld && latch_r[STG_MIX].chan == ctl_r[STG_MIX].head.chan);
+
+  // The early reads of a first block see no write to their slot.
+  phase_read_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blk_r[STG_PHASE_READ].vld && blk_r[STG_PHASE_READ].first |->
+      !(blk_r[STG_PHASE].vld && blk_r[STG_PHASE].last &&
+        slot_r[STG_PHASE] == slot_r[STG_PHASE_READ]) &&
+      !(fill_r && fill_slot_r == slot_r[STG_PHASE_READ]));
+
+  sums_read_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_r[STG_ACC_READ].vld && ctl_r[STG_ACC_READ].first |->
+      !(ctl_r[STG_ACC].vld && ctl_r[STG_ACC].last &&
+        ctl_r[STG_ACC].slot == ctl_r[STG_ACC_READ].slot) &&
+      !(fill_r && fill_slot_r == ctl_r[STG_ACC_READ].slot));
 
   dump_at_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

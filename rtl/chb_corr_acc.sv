@@ -10,13 +10,14 @@ module chb_corr_acc
     // tap stage
     input  logic                             i_tap_vld,
     input  code_taps_t                       i_tap_taps,
-    input  logic       [     LANES-1:0]      i_tap_mask_dump,  // lanes of the closing integration
-    input  logic       [     LANES-1:0]      i_tap_mask_next,  // lanes of the open integration
+    input  logic       [     LANES-1:0]      i_tap_mask_dump,   // lanes of the closing integration
+    input  logic       [     LANES-1:0]      i_tap_mask_next,   // lanes of the open integration
+    // read stage, one before the accumulate stage
+    input  logic                             i_read_first,
+    input  logic                             i_read_dump_keep,  // dump adds to the stored sums
+    input  logic                             i_read_next_keep,  // open sums add to the stored sums
     // accumulate stage
     input  logic                             i_acc_vld,
-    input  logic                             i_acc_first,
-    input  logic                             i_acc_dump_keep,  // dump adds to the stored sums
-    input  logic                             i_acc_next_keep,  // open sums add to the stored sums
     input  acc_t       [2*NUM_TAPS-1:0]      i_ctx_acc,
     output acc_t       [2*NUM_TAPS-1:0]      o_wb_acc,
     // one stage after the accumulate stage
@@ -96,17 +97,37 @@ module chb_corr_acc
     end
   end
 
+  // READ STAGE
+  // The choice between the running sums, the stored sums and zero is decoded a stage early, so
+  // the accumulate stage sees one AND-OR in front of its adders. Each sum has its own copy of
+  // the choice flags to keep their fan-out small.
+  logic [NUM_SUMS-1:0] dump_run_r;
+  logic [NUM_SUMS-1:0] dump_ctx_r;
+  logic [NUM_SUMS-1:0] next_run_r;
+  logic [NUM_SUMS-1:0] next_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    dump_run_r <= {NUM_SUMS{!i_read_first && i_read_dump_keep}};
+    dump_ctx_r <= {NUM_SUMS{i_read_first && i_read_dump_keep}};
+    next_run_r <= {NUM_SUMS{!i_read_first && i_read_next_keep}};
+    next_ctx_r <= {NUM_SUMS{i_read_first && i_read_next_keep}};
+  end
+
   // ACCUMULATE STAGE
   acc_t [NUM_SUMS-1:0] acc_r;
-  acc_t [NUM_SUMS-1:0] acc0;
+  acc_t [NUM_SUMS-1:0] dump_base;
+  acc_t [NUM_SUMS-1:0] next_base;
   acc_t [NUM_SUMS-1:0] acc_next;
   acc_t [NUM_SUMS-1:0] dump_acc;
 
   always_comb begin
     for (int sum = 0; sum < NUM_SUMS; sum++) begin
-      acc0[sum] = i_acc_first ? i_ctx_acc[sum] : acc_r[sum];
-      dump_acc[sum] = (i_acc_dump_keep ? acc0[sum] : '0) + ACC_W'(sum4_r[0][sum]);
-      acc_next[sum] = (i_acc_next_keep ? acc0[sum] : '0) + ACC_W'(sum4_r[1][sum]);
+      dump_base[sum] = (acc_t'({ACC_W{dump_run_r[sum]}}) & acc_r[sum]) |
+          (acc_t'({ACC_W{dump_ctx_r[sum]}}) & i_ctx_acc[sum]);
+      next_base[sum] = (acc_t'({ACC_W{next_run_r[sum]}}) & acc_r[sum]) |
+          (acc_t'({ACC_W{next_ctx_r[sum]}}) & i_ctx_acc[sum]);
+      dump_acc[sum] = dump_base[sum] + ACC_W'(sum4_r[0][sum]);
+      acc_next[sum] = next_base[sum] + ACC_W'(sum4_r[1][sum]);
     end
   end
 

@@ -23,17 +23,23 @@ module chb_corr_nco
     output logic                                                  o_wb_active,
     output logic     [               CARR_W-1:0]                  o_wb_carr_rate,
     output logic     [          CODE_RATE_W-1:0]                  o_wb_code_rate,
+    // read stage, one before the phase stage
+    input  logic                                                  i_read_vld,
+    input  logic                                                  i_read_first,
+    input  logic                                                  i_read_start_vld,
+    input  logic     [           CODE_INT_W-1:0]                  i_read_start_len,
+    input  logic     [         CYC_W+CARR_W-1:0]                  i_ctx_carr_phase,
+    input  logic                                                  i_ctx_carr_carry,
+    input  code_ph_t                                              i_ctx_code_phase,
+    input  logic     [           CODE_INT_W-1:0]                  i_ctx_code_len,
     // phase stage
     input  logic                                                  i_phase_vld,
     input  logic                                                  i_phase_first,
     input  logic                                                  i_phase_start_vld,
     input  logic     [               CARR_W-1:0]                  i_phase_start_carr,
     input  code_ph_t                                              i_phase_start_code,
-    input  logic     [           CODE_INT_W-1:0]                  i_phase_start_len,
-    input  logic     [         CYC_W+CARR_W-1:0]                  i_ctx_carr_phase,
-    input  code_ph_t                                              i_ctx_code_phase,
-    input  logic     [           CODE_INT_W-1:0]                  i_ctx_code_len,
     output logic     [         CYC_W+CARR_W-1:0]                  o_wb_carr_phase,
+    output logic                                                  o_wb_carr_carry,
     output code_ph_t                                              o_wb_code_phase,
     output logic     [           CODE_INT_W-1:0]                  o_wb_code_len,
     // base stage
@@ -57,6 +63,7 @@ module chb_corr_nco
   localparam int ADV_W = $clog2(MAX_ADVANCE + 1);
   localparam int PH_W = CYC_W + CARR_W;
   localparam int PINT_W = CODE_INT_W + 1;
+  localparam int LESS_W = CODE_PH_W + 2;
 
   typedef logic [LANES-1:0][CSUM_W-1:0] csum_t;
   typedef logic [LANES-1:0][PSUM_W-1:0] psum_t;
@@ -178,20 +185,56 @@ module chb_corr_nco
     end
   end
 
+  // READ STAGE
+  // The context phases, the length and the block's code sum less the length are registered one
+  // stage ahead, so the phase recurrences select no slot and add two terms.
+  logic [CODE_INT_W-1:0] len_read;
+  logic [CODE_INT_W-1:0] len_read_r;
+  logic [PSUM_W-1:0] code_total;
+  logic [CARR_W-1:0] ctx_frac_r;
+  logic [CYC_W-1:0] ctx_cycles_r;
+  logic ctx_carry_r;
+  code_ph_t ctx_code_r;
+  logic [CODE_INT_W-1:0] phase_len_r;
+  logic [LESS_W-1:0] code_less_r;  // block code sum less the length, two's complement
+
+  assign len_read = i_read_start_vld ? i_read_start_len : i_read_first ? i_ctx_code_len : len_read_r;
+  assign code_total = psum_r[LEVELS-1][LANES-1] + psum_r[LEVELS-1][LANES/2-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      len_read_r <= '0;
+    end else if (i_read_vld) begin
+      len_read_r <= len_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_frac_r   <= i_ctx_carr_phase[CARR_W-1:0];
+    ctx_cycles_r <= i_ctx_carr_phase[PH_W-1:CARR_W];
+    ctx_carry_r  <= i_ctx_carr_carry;
+    ctx_code_r   <= i_ctx_code_phase;
+    phase_len_r  <= len_read;
+    code_less_r  <= LESS_W'(code_total) - {2'b00, len_read, {CODE_FRAC_W{1'b0}}};
+  end
+
   // PHASE STAGE
   ride_t ride;
   logic [LANES:0][CSUM_W-1:0] carr_ofs;  // rate sum before each lane, lane 16 is the next block
   logic [LANES:0][PSUM_W-1:0] code_ofs;
-  logic [PH_W-1:0] carr_phase_r;
+  logic [CYC_W-1:0] ofs_cycles;
+  logic [CARR_W-1:0] carr_frac_r;
+  logic [CYC_W-1:0] carr_cycles_r;
+  logic carr_carry_r;
   code_ph_t code_phase_r;
-  logic [CODE_INT_W-1:0] code_len_r;
   logic fresh;
-  logic [PH_W-1:0] carr_fresh;
+  logic [CARR_W-1:0] frac_fresh;
+  logic [CYC_W-1:0] cycles_fresh;
+  logic carry_fresh;
   code_ph_t code_fresh;
-  logic [CODE_INT_W-1:0] len_fresh;
-  logic [PH_W-1:0] carr_next;
+  logic [CARR_W:0] frac_next;
+  logic [CYC_W-1:0] cycles_next;
   code_ph_t code_next;
-  logic [CODE_INT_W-1:0] len_next;
 
   assign ride = ride_r[LEVELS];
 
@@ -204,49 +247,57 @@ module chb_corr_nco
     end
   end
 
+  assign ofs_cycles = CYC_W'($signed(carr_ofs[LANES][CSUM_W-1:CARR_W]));
+
   // Phase after the block from the given base, with the wrap found by adding the sum less L
   // in parallel and keeping it when it is not negative.
-  function automatic code_ph_t code_step(code_ph_t base, logic [CODE_INT_W-1:0] len,
-                                         logic [PSUM_W-1:0] sum);
-    code_ph_t                 plain;
-    logic     [CODE_PH_W+1:0] less;
+  function automatic code_ph_t code_step(code_ph_t base, logic [PSUM_W-1:0] sum,
+                                         logic [LESS_W-1:0] sum_less);
+    code_ph_t              plain;
+    logic     [LESS_W-1:0] less;
     plain = base + CODE_PH_W'(sum);
-    less  = {2'b00, base} + ((CODE_PH_W + 2)'(sum) - {2'b00, len, {CODE_FRAC_W{1'b0}}});
-    return less[CODE_PH_W+1] ? plain : less[CODE_PH_W-1:0];
+    less  = {2'b00, base} + sum_less;
+    return less[LESS_W-1] ? plain : less[CODE_PH_W-1:0];
   endfunction
 
   // The recurrence keeps one add and a final select: the base of a run's first block or of a
   // start is summed beside the loop instead of being muxed in front of its adder.
+  // The carrier phase is kept as fraction, cycles and the carry out of the fraction, which is
+  // added into the cycles one block later, so neither loop holds more than a 32-bit add.
   assign fresh = i_phase_first || i_phase_start_vld;
-  assign carr_fresh = i_phase_start_vld ? {{CYC_W{1'b0}}, i_phase_start_carr} : i_ctx_carr_phase;
-  assign code_fresh = i_phase_start_vld ? i_phase_start_code : i_ctx_code_phase;
-  assign len_fresh = i_phase_start_vld ? i_phase_start_len : i_ctx_code_len;
+  assign frac_fresh = i_phase_start_vld ? i_phase_start_carr : ctx_frac_r;
+  assign cycles_fresh = i_phase_start_vld ? '0 : ctx_cycles_r;
+  assign carry_fresh = !i_phase_start_vld && ctx_carry_r;
+  assign code_fresh = i_phase_start_vld ? i_phase_start_code : ctx_code_r;
 
   always_comb begin
     if (fresh) begin
-      carr_next = carr_fresh + PH_W'($signed(carr_ofs[LANES]));
-      code_next = code_step(code_fresh, len_fresh, code_ofs[LANES]);
-      len_next  = len_fresh;
+      frac_next   = {1'b0, frac_fresh} + {1'b0, carr_ofs[LANES][CARR_W-1:0]};
+      cycles_next = cycles_fresh + ofs_cycles + CYC_W'(carry_fresh);
+      code_next   = code_step(code_fresh, code_ofs[LANES], code_less_r);
     end else begin
-      carr_next = carr_phase_r + PH_W'($signed(carr_ofs[LANES]));
-      code_next = code_step(code_phase_r, code_len_r, code_ofs[LANES]);
-      len_next  = code_len_r;
+      frac_next   = {1'b0, carr_frac_r} + {1'b0, carr_ofs[LANES][CARR_W-1:0]};
+      cycles_next = carr_cycles_r + ofs_cycles + CYC_W'(carr_carry_r);
+      code_next   = code_step(code_phase_r, code_ofs[LANES], code_less_r);
     end
   end
 
-  assign o_wb_carr_phase = carr_next;
+  assign o_wb_carr_phase = {cycles_next, frac_next[CARR_W-1:0]};
+  assign o_wb_carr_carry = frac_next[CARR_W];
   assign o_wb_code_phase = code_next;
-  assign o_wb_code_len   = len_next;
+  assign o_wb_code_len   = phase_len_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carr_phase_r <= '0;
-      code_phase_r <= '0;
-      code_len_r   <= '0;
+      carr_frac_r   <= '0;
+      carr_cycles_r <= '0;
+      carr_carry_r  <= 1'b0;
+      code_phase_r  <= '0;
     end else if (i_phase_vld) begin
-      carr_phase_r <= carr_next;
-      code_phase_r <= code_next;
-      code_len_r   <= len_next;
+      carr_frac_r   <= frac_next[CARR_W-1:0];
+      carr_cycles_r <= cycles_next;
+      carr_carry_r  <= frac_next[CARR_W];
+      code_phase_r  <= code_next;
     end
   end
 
@@ -255,19 +306,21 @@ module chb_corr_nco
   logic [LANES:0][CSUM_W-1:0] carr_ofs_r;
   logic [LANES:0][PSUM_W-1:0] code_ofs_r;
   logic [PH_W-1:0] carr_base_r;
+  logic carry_base_r;
   code_ph_t code_base_r;
   logic [CODE_INT_W-1:0] len_base_r;
   code_ph_t code0_r;
   ride_t ride_base_r;
 
   always_ff @(posedge i_clk) begin
-    carr_ofs_r  <= carr_ofs;
-    code_ofs_r  <= code_ofs;
-    carr_base_r <= fresh ? carr_fresh : carr_phase_r;
-    code_base_r <= fresh ? code_fresh : code_phase_r;
-    len_base_r  <= len_next;
-    code0_r     <= i_phase_first ? i_ctx_code_phase : code_phase_r;
-    ride_base_r <= ride;
+    carr_ofs_r   <= carr_ofs;
+    code_ofs_r   <= code_ofs;
+    carr_base_r  <= fresh ? {cycles_fresh, frac_fresh} : {carr_cycles_r, carr_frac_r};
+    carry_base_r <= fresh ? carry_fresh : carr_carry_r;
+    code_base_r  <= fresh ? code_fresh : code_phase_r;
+    len_base_r   <= phase_len_r;
+    code0_r      <= i_phase_first ? ctx_code_r : code_phase_r;
+    ride_base_r  <= ride;
   end
 
   // Lane phases from the block base
@@ -326,7 +379,7 @@ module chb_corr_nco
     len_r             <= len_base_r;
     latch_code_frac_r <= latch_code_frac;
     latch_carr_lo_r   <= latch_carr_lo;
-    carr_hi_r         <= carr_base_r[PH_W-1:CARR_W];
+    carr_hi_r         <= carr_base_r[PH_W-1:CARR_W] + CYC_W'(carry_base_r);
     latch_carr_top_r  <= latch_carr_ofs[CSUM_W-1:CARR_W];
   end
 
@@ -394,11 +447,11 @@ module chb_corr_nco
   phase_below_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_phase_vld && (ride.active0 || ride.started) |->
-      code_next[CODE_PH_W-1:CODE_FRAC_W] < len_next);
+      code_next[CODE_PH_W-1:CODE_FRAC_W] < phase_len_r);
 
   length_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase_vld && (ride.active0 || ride.started) |-> len_next >= CODE_INT_W'(CODE_LEN_MIN));
+      i_phase_vld && (ride.active0 || ride.started) |-> phase_len_r >= CODE_INT_W'(CODE_LEN_MIN));
 `endif
 
 endmodule

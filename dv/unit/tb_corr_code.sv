@@ -377,6 +377,8 @@ module tb;
   int overruns_seen;
   bit saw_negative;
   int latches_seen;
+  int invalid_latches_seen;
+  bit run_lost[NUM_CHAN];  // an overrun has ended the channel's current run
   int errors;
 
   // Lane coverage of the directed cases
@@ -402,6 +404,16 @@ module tb;
       if (b.start_vld && b.start_lane == lane) a = 1'b1;
       if (b.stop_vld && b.stop_lane == lane) a = 1'b0;
       any_act |= a;
+    end
+    // A latch in a lost block or after it in the same run comes back marked invalid.
+    if (b.first) run_lost[ch] = 1'b0;
+    if (!ok && any_act) run_lost[ch] = 1'b1;
+    if (b.latch_vld && run_lost[ch]) begin
+      latch_t l;
+      l = '0;
+      l.slot = b.latch_slot;
+      l.chan = chan_t'(ch);
+      exp_latch.push_back(l);
     end
     if (!ok) begin
       if (any_act) exp_overrun.push_back(ch);
@@ -613,10 +625,13 @@ module tb;
       end else begin
         latch_t e;
         e = exp_latch.pop_front();
-        if (latch !== e) begin
-          $display("ERROR: latch mismatch: got ch %0d p %h K %0d j %0d c %h.%h, exp ch %0d p %h K %0d j %0d c %h.%h",
-                 latch.chan, latch.code_phase, latch.kcnt, latch.sec_idx, latch.carr_cycles,
-                 latch.carr_frac, e.chan, e.code_phase, e.kcnt, e.sec_idx, e.carr_cycles,
+        if (!latch.valid) invalid_latches_seen++;
+        if (!e.valid && latch.valid === 1'b0 && latch.slot === e.slot && latch.chan === e.chan) begin
+          // the fields of an invalid latch are not defined
+        end else if (latch !== e) begin
+          $display("ERROR: latch mismatch: got v %0d ch %0d p %h K %0d j %0d c %h.%h, exp v %0d ch %0d p %h K %0d j %0d c %h.%h",
+                 latch.valid, latch.chan, latch.code_phase, latch.kcnt, latch.sec_idx, latch.carr_cycles,
+                 latch.carr_frac, e.valid, e.chan, e.code_phase, e.kcnt, e.sec_idx, e.carr_cycles,
                  e.carr_frac);
           errors++;
         end
@@ -948,7 +963,9 @@ module tb;
     got_dumps.delete();
     dumps_seen = 0;
     latches_seen = 0;
+    invalid_latches_seen = 0;
     overruns_seen = 0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) run_lost[ch] = 1'b0;
     reg_req <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1341,6 +1358,45 @@ module tb;
     end
   endtask
 
+  // Latches before, in and after a word lost in the middle of a run, beside other channels
+  task automatic case_lost_latch();
+    int chans[$];
+    case_name = "lost_latch";
+    reset_all(64'h1a2e5_000b);
+    for (int v = 0; v < 3; v++) begin
+      int ch;
+      ch = 4 + v;
+      chans.push_back(ch);
+      mem_code(ch, 32 * v, 0, 1'b0, 1'b0, 16384);
+      cmd_start(ch, 16 * 3 + v, 32'(rng_next()), 32'(rng_next()), 46'(rng_next() % (64'd100 << 32)),
+                32'h2000_0000 + 32'(v), 100, 1, 0, 1, v, v == 0 ? 1 : 0);
+      cmd_stop(ch, 16 * 200);
+    end
+    // Channel 4 reads stream 1, which loses word 60 inside its run over words 40 to 79.
+    cmd_latch(4, 16 * 50 + 9, 1'b0);
+    cmd_latch(4, 16 * 60 + 3, 1'b1);
+    cmd_latch(4, 16 * 70 + 12, 1'b0);
+    cmd_latch(4, 16 * 79 + 15, 1'b1);
+    cmd_latch(5, 16 * 60 + 3, 1'b1);
+    cmd_latch(6, 16 * 61, 1'b0);
+    ring_bad[1][longint'(60)] = 1'b1;
+    fill_cram();
+    configure(chans);
+    add_run(4, 3, 37, 0);
+    add_run(5, 3, 57, 0);
+    add_run(6, 3, 58, 0);
+    add_run(4, 40, 40, 0);
+    add_run(5, 60, 1, 0);
+    add_run(6, 61, 20, 0);
+    finish_case(3);
+    if (invalid_latches_seen != 3 || latches_seen != 6 || overruns_seen != 1) begin
+      $display(
+          "ERROR: lost_latch: %0d latches, %0d of them invalid, %0d overruns, expected 6, 3 and 1",
+          latches_seen, invalid_latches_seen, overruns_seen);
+      errors++;
+    end
+  endtask
+
   // One-block runs back to back
   task automatic case_short_runs();
     int chans[$];
@@ -1396,6 +1452,7 @@ module tb;
     case_codes();
     case_short_runs();
     case_runs();
+    case_lost_latch();
     case_data_bit();
     errors += tap_errors;
     if (errors != 0) begin
