@@ -12,6 +12,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+NOTE = "# Deliberate test bugs: each row is one fault, applied only to a copy of the tree.\n"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # Unit, its files and the unit test that must catch its faults
@@ -47,7 +48,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|state|\w*_(vld|valid|ready|first|last|full|empty|busy|pend|done|en|cnt|count)\w*)\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|function"
-                  r"|end|begin|assert|assume|cover|genvar|\w+\s*:\s*assert|$)")
+                  r"|end|begin|assert|assume|cover|genvar|\w+\s*:\s*assert|$"
+                  r"|(logic|wire|reg|bit|int|\w+_t)\b(?!\s*(<=|=)))")
 
 
 def split_rhs(text):
@@ -59,12 +61,17 @@ def split_rhs(text):
     return "", text
 
 
+def outside_brackets(text, position):
+    return text[:position].count("[") == text[:position].count("]")
+
+
 def mutate(text):
+    """Apply the first operator that matches outside a bit or part select."""
     head, tail = split_rhs(text)
     for pattern, replacement in OPERATORS:
-        new_tail, count = re.subn(pattern, replacement, tail, count=1)
-        if count and new_tail != tail:
-            return head + new_tail
+        for match in re.finditer(pattern, tail):
+            if outside_brackets(tail, match.start()):
+                return head + tail[:match.start()] + replacement + tail[match.end():]
     return None
 
 
@@ -79,7 +86,7 @@ def candidates(pattern):
             body = line.split("//")[0].rstrip()
             if in_assertions or SKIP.match(body) or mutate(body) is None:
                 continue
-            kind = "control" if CONTROL.search(body) else "data"
+            kind = "control" if CONTROL.search(body) or re.search(r"<=\s*1'b[01]\s*;", body) else "data"
             rows.append((str(path.relative_to(ROOT)), number, body, kind))
     return rows
 
@@ -100,8 +107,8 @@ def main():
     parser.add_argument("--seed-name", default="cahaba-mutant-draw-one")
     args = parser.parse_args()
 
-    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    taken = {tuple(r.split("\t")[2:4]) for r in rows[1:]}
+    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
+    taken = {tuple(r.split("\t")[2:4]) for r in rows[2:]}
     for unit in args.units:
         pattern, test = UNITS[unit]
         pool = {f"{f}:{n}": (t, k) for f, n, t, k in candidates(pattern) if (f, str(n)) not in taken}
@@ -110,10 +117,10 @@ def main():
             for key in shuf(keys, count, f"{args.seed_name}-{unit}-{kind}"):
                 file, number = key.rsplit(":", 1)
                 text = pool[key][0]
-                rows.append(f"M{len(rows):02d}\t{unit}\t{file}\t{number}\t{kind}\t{text.strip()}\t"
+                rows.append(f"M{len(rows) - 1:02d}\t{unit}\t{file}\t{number}\t{kind}\t{text.strip()}\t"
                             f"{mutate(text).strip()}\t{test}\n")
     TABLE.write_text("".join(rows))
-    print(f"{len(rows) - 1} rows in {TABLE.relative_to(ROOT)}")
+    print(f"{len(rows) - 2} rows in {TABLE.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":

@@ -59,7 +59,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
-    rows = [r.rstrip("\n").split("\t") for r in TABLE.read_text().splitlines()[1:]]
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    rows = [line.split("\t") for line in lines[1:]]
     if args.units is not None:
         rows = [r for r in rows if r[1] in args.units]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
