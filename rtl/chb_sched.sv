@@ -71,8 +71,18 @@ module chb_sched
   end
 
   assign loop_owned = i_has_loop ? i_owner : '0;
-  assign loop_cap = loop_delay_r[15:LANE_W] >= 12'(RUN_MAX) ? RUN_W'(RUN_MAX)
-      : RUN_W'(loop_delay_r[15:LANE_W]);
+
+  // The cap follows a write of the loop delay one cycle later.
+  localparam int LOOP_CAP_RESET = (int'(LOOP_DELAY_RESET) >> LANE_W) >= RUN_MAX ? RUN_MAX
+      : int'(LOOP_DELAY_RESET) >> LANE_W;
+  logic [RUN_W-1:0] loop_cap_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loop_cap_r <= RUN_W'(LOOP_CAP_RESET);
+    else
+      loop_cap_r <= loop_delay_r[15:LANE_W] >= 12'(RUN_MAX) ? RUN_W'(RUN_MAX)
+          : RUN_W'(loop_delay_r[15:LANE_W]);
+  end
+  assign loop_cap = loop_cap_r;
 
   // REGISTER STAGING
   logic [31:0] cmd_idx_lo_r;

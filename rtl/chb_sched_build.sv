@@ -37,7 +37,7 @@ module chb_sched_build
       && !i_view[i_cand_chan].busy && !(i_judge_busy && i_judge_chan == i_cand_chan)
       && !i_arm_mask[i_cand_chan];
 
-  // only the fields the run needs are kept
+  // only the fields the run needs are kept, the update queue in sample order
   typedef struct packed {
     ch_state_e   st;
     widx_t       pos;
@@ -66,8 +66,18 @@ module chb_sched_build
           slot_op: i_view[i_cand_chan].slot_op,
           slot_idx: i_view[i_cand_chan].slot_idx,
           slot_chosen: i_view[i_cand_chan].slot_chosen,
-          q_vld: i_view[i_cand_chan].q_vld,
-          q_idx: i_view[i_cand_chan].q_idx,
+          q_vld:
+          i_view[i_cand_chan].q_head
+          ?
+          {i_view[i_cand_chan].q_vld[0], i_view[i_cand_chan].q_vld[1]}
+          :
+          i_view[i_cand_chan].q_vld,
+          q_idx:
+          i_view[i_cand_chan].q_head
+          ?
+          {i_view[i_cand_chan].q_idx[0], i_view[i_cand_chan].q_idx[1]}
+          :
+          i_view[i_cand_chan].q_idx,
           q_head: i_view[i_cand_chan].q_head,
           stream: i_view[i_cand_chan].stream,
           hold_vld: i_view[i_cand_chan].hold_vld,
@@ -80,27 +90,34 @@ module chb_sched_build
     end
   end
 
-  // B1: DISTANCES FROM THE POSITION
-  logic [LAG_W-1:0] lag_r, stop_d_r, hold_d_r;
-  logic [1:0][LAG_W-1:0] upd_d_r;
+  // B1: DISTANCES FROM THE POSITION, LOW PART AND FLAGS
+  dist_part_t lag_r, stop_r, hold_r;
+  dist_part_t [1:0] upd_r;
   logic [1:0] upd_p_r;
   logic [1:0] upd_entry_r;
   logic ok_r;
   always_ff @(posedge i_clk) begin
-    lag_r    <= word_dist(wr_r, view_r.pos);
-    stop_d_r <= word_dist(view_r.slot_idx[SIDX_W-1:LANE_W], view_r.pos);
-    hold_d_r <= word_dist(view_r.hold_word, view_r.pos);
+    lag_r  <= dist_part(wr_r, view_r.pos);
+    stop_r <= dist_part(view_r.slot_idx[SIDX_W-1:LANE_W], view_r.pos);
+    hold_r <= dist_part(view_r.hold_word, view_r.pos);
     for (int k = 0; k < 2; k++) begin
-      logic entry;
-      entry = view_r.q_head ^ k[0];
-      upd_entry_r[k] <= entry;
-      upd_p_r[k] <= view_r.q_vld[entry];
-      upd_d_r[k] <= word_dist(view_r.q_idx[entry][SIDX_W-1:LANE_W], view_r.pos);
+      upd_entry_r[k] <= view_r.q_head ^ k[0];
+      upd_p_r[k] <= view_r.q_vld[k];
+      upd_r[k] <= dist_part(view_r.q_idx[k][SIDX_W-1:LANE_W], view_r.pos);
     end
     ok_r <= !view_r.busy && (view_r.st == CH_ACTIVE || (view_r.st == CH_ARMED && view_r.primed));
   end
 
-  // B2: RUN LENGTH AND EVENTS
+  // B2: SATURATION, RUN LENGTH AND EVENTS
+  logic [LAG_W-1:0] lag_d, stop_d, hold_d;
+  logic [1:0][LAG_W-1:0] upd_d;
+  assign lag_d  = dist_join(lag_r);
+  assign stop_d = dist_join(stop_r);
+  assign hold_d = dist_join(hold_r);
+  for (genvar k = 0; k < 2; k++) begin : g_upd_dist
+    assign upd_d[k] = dist_join(upd_r[k]);
+  end
+
   logic stop_p, hold_p, start_p;
   assign stop_p  = view_r.slot_op == SLOT_STOP && !view_r.slot_chosen;
   assign start_p = view_r.st == CH_ARMED && view_r.slot_op == SLOT_START;
@@ -110,14 +127,14 @@ module chb_sched_build
   logic run_ok, overrun;
   always_comb begin
     logic stop_in_lag;
-    avail = lag_r;
+    avail = lag_d;
     if (avail > LAG_W'(RUN_MAX)) avail = LAG_W'(RUN_MAX);
     if (loop_r && avail > LAG_W'(i_loop_cap)) avail = LAG_W'(i_loop_cap);
-    if (hold_p && avail > hold_d_r) avail = hold_d_r;
-    if (stop_p && avail > stop_d_r) avail = stop_d_r + 1'b1;
-    stop_in_lag = stop_p && stop_d_r < lag_r;
-    overrun = lag_r > LAG_W'(OVERRUN_LAG);
-    run_ok = avail != '0 && (lag_r >= LAG_W'(i_min_run) || stop_in_lag);
+    if (hold_p && avail > hold_d) avail = hold_d;
+    if (stop_p && avail > stop_d) avail = stop_d + 1'b1;
+    stop_in_lag = stop_p && stop_d < lag_d;
+    overrun = lag_d > LAG_W'(OVERRUN_LAG);
+    run_ok = avail != '0 && (lag_d >= LAG_W'(i_min_run) || stop_in_lag);
   end
 
   run_t run_nxt;
@@ -132,13 +149,13 @@ module chb_sched_build
     run_nxt.active = view_r.st == CH_ACTIVE;
     run_nxt.start_vld = start_p;
     run_nxt.start_lane = view_r.slot_idx[LANE_W-1:0];
-    run_nxt.stop_vld = stop_p && stop_d_r < avail;
-    run_nxt.stop_ofs = OFS_W6'(stop_d_r);
+    run_nxt.stop_vld = stop_p && stop_d < avail;
+    run_nxt.stop_ofs = OFS_W6'(stop_d);
     run_nxt.stop_lane = view_r.slot_idx[LANE_W-1:0];
     for (int k = 0; k < 2; k++) begin
-      run_nxt.upd_vld[k]   = upd_p_r[k] && upd_d_r[k] < avail;
-      run_nxt.upd_ofs[k]   = OFS_W6'(upd_d_r[k]);
-      run_nxt.upd_lane[k]  = view_r.q_idx[upd_entry_r[k]][LANE_W-1:0];
+      run_nxt.upd_vld[k]   = upd_p_r[k] && upd_d[k] < avail;
+      run_nxt.upd_ofs[k]   = OFS_W6'(upd_d[k]);
+      run_nxt.upd_lane[k]  = view_r.q_idx[k][LANE_W-1:0];
       run_nxt.upd_entry[k] = upd_entry_r[k];
       if (run_nxt.upd_vld[k]) q_chosen[upd_entry_r[k]] = 1'b1;
     end

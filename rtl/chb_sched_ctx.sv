@@ -49,8 +49,17 @@ module chb_sched_ctx
   sidx_t                            prog_r        [NUM_CHAN];
 
   // DUMP HOLD
-  widx_t                            hold_word;
-  assign hold_word = WIDX_W'((i_dump_evt.epoch_idx + SIDX_W'(i_loop_delay)) >> LANE_W);
+  // The sum is split at the width of the delay and the upper part is chosen by the carry, so
+  // that no 48-bit carry chain sits in front of the 64 hold words.
+  localparam int DELAY_W = 16;
+  logic [DELAY_W:0] hold_low;
+  logic [SIDX_W-DELAY_W-1:0] epoch_high;
+  widx_t hold_word;
+  assign hold_low = {1'b0, i_dump_evt.epoch_idx[DELAY_W-1:0]} + {1'b0, i_loop_delay};
+  assign epoch_high = i_dump_evt.epoch_idx[SIDX_W-1:DELAY_W];
+  assign hold_word = {
+    hold_low[DELAY_W] ? epoch_high + 1'b1 : epoch_high, hold_low[DELAY_W-1:LANE_W]
+  };
 
   // OVERRUN STOPS
   logic [NUM_CHAN-1:0] overrun_stop;

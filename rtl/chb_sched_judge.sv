@@ -95,6 +95,31 @@ module chb_sched_judge
     end
   end
 
+  // LOOP-DELAY PRODUCT
+  // D * rate / 2^32 is formed from two 16-bit partial products in stage 1 and summed in stage 2,
+  // because one 16x32 multiply does not fit a cycle. Both factors are taken into flops of their
+  // own with the arm, so that each multiply starts at a flop.
+  localparam int HALF_W = CODE_RATE_W / 2;
+  localparam int DELAY_W = 16;
+  logic [CODE_RATE_W-1:0] rate_in, rate_r;
+  logic [DELAY_W-1:0] loop_delay_r;
+  logic [HALF_W+DELAY_W-1:0] delay_lo_r, delay_hi_r;
+  always_comb begin
+    if (take_loop) rate_in = i_loop.op == OP_START ? i_loop.start.code_rate : i_loop.upd.code_rate;
+    else if (take_hand)
+      rate_in = i_hand.op == OP_START ? i_hand.start.code_rate : i_hand.upd.code_rate;
+    else rate_in = i_host.op == OP_START ? i_host.start.code_rate : i_host.upd.code_rate;
+  end
+  always_ff @(posedge i_clk) begin
+    if (take_loop || take_hand || take_host) begin
+      rate_r <= rate_in;
+      loop_delay_r <= i_loop_delay;
+    end
+    delay_lo_r <= (HALF_W + DELAY_W)'(loop_delay_r) * (HALF_W + DELAY_W)'(rate_r[HALF_W-1:0]);
+    delay_hi_r <= (HALF_W + DELAY_W)'(loop_delay_r)
+        * (HALF_W + DELAY_W)'(rate_r[CODE_RATE_W-1:HALF_W]);
+  end
+
   // STAGE 1: READ THE CHANNEL
   typedef struct packed {
     ch_state_e             st;
@@ -147,12 +172,10 @@ module chb_sched_judge
   logic stream_sel;
   logic [INT_LEN_W-1:0] int_len_sel;
   logic [CODE_INT_W-1:0] code_len_sel;
-  logic [CODE_RATE_W-1:0] code_rate_sel;
   assign stream_sel = is_start ? arm_r.start.stream : view_r.stream;
   assign int_len_sel = is_start ? arm_r.start.int_len
       : (arm_r.upd.set_int ? arm_r.upd.int_len : view_r.int_len);
   assign code_len_sel = is_start ? arm_r.start.code_len : view_r.code_len;
-  assign code_rate_sel = is_start ? arm_r.start.code_rate : arm_r.upd.code_rate;
 
   logic f_stream, f_range_base, f_owner, f_stale, f_state, f_slot, f_queue, f_order, f_late;
   logic f_old, f_epoch;
@@ -270,8 +293,8 @@ module chb_sched_judge
         loop_check: owner_loop_r && (is_start || is_update)
     };
     period_r <= period_prod;
-    delay_r  <= (16 + CODE_RATE_W - 32)'(((16 + CODE_RATE_W)'(i_loop_delay)
-        * (16 + CODE_RATE_W)'(code_rate_sel)) >> 32);
+    delay_r <= (16 + CODE_RATE_W - 32)'((delay_hi_r + (HALF_W + DELAY_W)'(delay_lo_r >> HALF_W))
+        >> HALF_W);
     arm2_r <= arm_r;
     gen2_r <= view_r.gen;
     slot_op2_r <= view_r.slot_op;

@@ -100,13 +100,36 @@ package chb_sched_pkg;
     logic [1:0]             upd_entry;
   } run_t;
 
-  // Saturating difference of two word indices, zero when negative
-  function automatic logic [LAG_W-1:0] word_dist(input widx_t to, input widx_t from);
-    logic [WIDX_W:0] diff;
-    diff = {1'b0, to} - {1'b0, from};
-    if (diff[WIDX_W]) word_dist = '0;
-    else if (|diff[WIDX_W-1:LAG_W]) word_dist = '1;
-    else word_dist = diff[LAG_W-1:0];
+  // Saturating word distance in two stages: the low difference and two flags of the upper part
+  // are registered, then joined into the saturated value.
+  typedef struct packed {
+    logic             neg;   // to < from
+    logic             fits;  // the difference fits the low part
+    logic [LAG_W-1:0] low;
+  } dist_part_t;
+
+  function automatic dist_part_t dist_part(input widx_t to, input widx_t from);
+    logic [LAG_W:0] low;
+    logic [WIDX_W-LAG_W-1:0] hi_to, hi_from;
+    logic borrow, hi_eq, hi_lt, hi_next;
+    low = {1'b0, to[LAG_W-1:0]} - {1'b0, from[LAG_W-1:0]};
+    borrow = low[LAG_W];
+    hi_to = to[WIDX_W-1:LAG_W];
+    hi_from = from[WIDX_W-1:LAG_W];
+    hi_eq = hi_to == hi_from;
+    hi_lt = hi_to < hi_from;
+    // hi_to + ~hi_from is zero exactly when hi_to is hi_from + 1, and the zero test of a sum
+    // needs no carry chain
+    hi_next = (hi_to ^ ~hi_from) == ((hi_to | ~hi_from) << 1) && !(&hi_from);
+    dist_part.neg = hi_lt || (hi_eq && borrow);
+    dist_part.fits = borrow ? hi_next : hi_eq;
+    dist_part.low = low[LAG_W-1:0];
+  endfunction
+
+  function automatic logic [LAG_W-1:0] dist_join(input dist_part_t part);
+    if (part.neg) return '0;
+    if (part.fits) return part.low;
+    return '1;
   endfunction
 
 endpackage

@@ -1,7 +1,6 @@
 // Minimum progress over all channels, for the completion of measurement epochs.
 module chb_sched_prog
   import chb_pkg::*;
-  import chb_sched_pkg::*;
 (
     input  logic                 i_clk,
     input  logic                 i_rst_n,

@@ -25,8 +25,8 @@ module chb_sched_tree
     return b;
   endfunction
 
-  // STAGE A: DISTANCES
-  logic [NUM_CHAN-1:0][LAG_W-1:0] lag_r, stop_r, hold_r;
+  // STAGE A: DISTANCES, LOW PART AND FLAGS
+  dist_part_t [NUM_CHAN-1:0] lag_r, stop_r, hold_r;
   logic [NUM_CHAN-1:0] ok_r, stop_p_r, hold_p_r, loop_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -40,35 +40,38 @@ module chb_sched_tree
   end
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      lag_r[c]    <= word_dist(i_wr_word, i_view[c].pos);
-      stop_r[c]   <= word_dist(i_view[c].slot_idx[SIDX_W-1:LANE_W], i_view[c].pos);
-      hold_r[c]   <= word_dist(i_view[c].hold_word, i_view[c].pos);
+      lag_r[c]    <= dist_part(i_wr_word, i_view[c].pos);
+      stop_r[c]   <= dist_part(i_view[c].slot_idx[SIDX_W-1:LANE_W], i_view[c].pos);
+      hold_r[c]   <= dist_part(i_view[c].hold_word, i_view[c].pos);
       stop_p_r[c] <= i_view[c].slot_op == SLOT_STOP && !i_view[c].slot_chosen;
       hold_p_r[c] <= i_view[c].hold_vld;
       loop_r[c]   <= i_loop_owned[c];
     end
   end
 
-  // STAGE B: ELIGIBILITY
+  // STAGE B: SATURATION AND ELIGIBILITY
   node_t [NUM_CHAN-1:0] leaf_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leaf_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CHAN; c++) begin
-        logic [LAG_W-1:0] avail;
+        logic [LAG_W-1:0] lag, stop, hold, avail;
         logic stop_in_lag;
         logic overrun;
-        avail = lag_r[c];
+        lag   = dist_join(lag_r[c]);
+        stop  = dist_join(stop_r[c]);
+        hold  = dist_join(hold_r[c]);
+        avail = lag;
         if (avail > LAG_W'(RUN_MAX)) avail = LAG_W'(RUN_MAX);
         if (loop_r[c] && avail > LAG_W'(i_loop_cap)) avail = LAG_W'(i_loop_cap);
-        if (hold_p_r[c] && avail > hold_r[c]) avail = hold_r[c];
-        if (stop_p_r[c] && avail > stop_r[c]) avail = stop_r[c] + 1'b1;
-        stop_in_lag = stop_p_r[c] && stop_r[c] < lag_r[c];
-        overrun = lag_r[c] > LAG_W'(OVERRUN_LAG);
+        if (hold_p_r[c] && avail > hold) avail = hold;
+        if (stop_p_r[c] && avail > stop) avail = stop + 1'b1;
+        stop_in_lag = stop_p_r[c] && stop < lag;
+        overrun = lag > LAG_W'(OVERRUN_LAG);
         leaf_r[c].vld <= ok_r[c]
-            && (overrun || (avail != '0 && (lag_r[c] >= LAG_W'(i_min_run) || stop_in_lag)));
-        leaf_r[c].key <= lag_r[c];
+            && (overrun || (avail != '0 && (lag >= LAG_W'(i_min_run) || stop_in_lag)));
+        leaf_r[c].key <= lag;
         leaf_r[c].chan <= chan_t'(c);
       end
     end
