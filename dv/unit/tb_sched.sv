@@ -831,7 +831,7 @@ module tb;
       i_reg <= reg_pend;
       reg_sent <= 1'b1;
     end
-    if (o_reg.vld) begin
+    if (rst_n && o_reg.vld) begin
       if (!reg_busy || !reg_sent) fail("register response without a request");
       reg_rdata  <= o_reg.rdata;
       reg_busy   <= 1'b0;
