@@ -74,8 +74,8 @@ module chb_sched_issue
       lane = i_epoch_idx[j][LANE_W-1:0];
       active_at = (cur_r.active || (start_here && cur_r.start_lane <= lane))
           && !(stop_here && cur_r.stop_lane <= lane);
-      latch_hit[j] = !brk && i_epoch_vld[j] && i_epoch_idx[j][SIDX_W-1:LANE_W] == cur_r.word
-          && active_at;
+      latch_hit[j] = emit && !brk && i_epoch_vld[j]
+          && i_epoch_idx[j][SIDX_W-1:LANE_W] == cur_r.word && active_at;
     end
     latch_here = |latch_hit;
     latch_slot = !latch_hit[0];
@@ -159,6 +159,25 @@ module chb_sched_issue
     end
   end
 
+  // current run descriptor and block counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_r          <= '0;
+      cur_b_r        <= '0;
+      cur_word_inc_r <= '0;
+    end else if (load) begin
+      cur_r          <= nx_r;
+      cur_b_r        <= '0;
+      cur_word_inc_r <= nx_r.word + 1'b1;
+    end else if (emit) begin
+      cur_b_r        <= cur_b_r + 1'b1;
+      cur_r.word     <= cur_word_inc_r;
+      cur_word_inc_r <= cur_word_inc_r + 1'b1;
+      if (start_here) cur_r.active <= 1'b1;
+    end
+  end
+
+  // run payloads
   always_ff @(posedge i_clk) begin
     if (i_run_vld) nx_r <= i_run;
     if (nx_fill_r) begin
@@ -167,16 +186,8 @@ module chb_sched_issue
       nx_upd_r[1] <= i_upd_pay[nx_r.upd_entry[1]];
     end
     if (load) begin
-      cur_r          <= nx_r;
-      cur_start_r    <= nx_start_r;
-      cur_upd_r      <= nx_upd_r;
-      cur_b_r        <= '0;
-      cur_word_inc_r <= nx_r.word + 1'b1;
-    end else if (emit) begin
-      cur_b_r        <= cur_b_r + 1'b1;
-      cur_r.word     <= cur_word_inc_r;
-      cur_word_inc_r <= cur_word_inc_r + 1'b1;
-      if (start_here) cur_r.active <= 1'b1;
+      cur_start_r <= nx_start_r;
+      cur_upd_r   <= nx_upd_r;
     end
   end
 
@@ -232,6 +243,10 @@ module chb_sched_issue
       && !(blk_r.stop_vld && blk_r.upd_vld[1] && blk_r.upd_lane[1] >= blk_r.stop_lane));
   one_latch_per_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&latch_hit));
+  latch_in_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      latch_here |-> emit && i_epoch_vld[latch_slot] && !i_epoch_open[latch_slot]
+      && i_epoch_idx[latch_slot] == {cur_r.word, latch_lane});
 `endif
 
 endmodule
