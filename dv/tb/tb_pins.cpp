@@ -14,15 +14,18 @@ void SampleDriver::set_reset(bool asserted)
 
 void SampleDriver::pre_smp()
 {
+  // o_smp_run means nothing until the reset has been sampled
   auto& top = sim_.top();
-  bool run = top.o_smp_run;
+  bool run = top.o_smp_run && top.i_smp_rst_n;
   if (run && !running_) {
     running_ = true;
     taken_ = 0;
     run_start_ps_ = sim_.now_ps();
     runs_++;
+    transitions_.push_back({sim_.now_ps(), true});
   } else if (!run && running_) {
     running_ = false;
+    transitions_.push_back({sim_.now_ps(), false});
   }
   if (run) taken_++;
 }

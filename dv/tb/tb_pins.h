@@ -29,6 +29,8 @@ class SampleDriver : public Agent {
   bool running() const { return running_; }
   uint64_t run_start_ps() const { return run_start_ps_; }
   unsigned runs() const { return runs_; }
+  // Edge times at which o_smp_run was first seen high or low
+  const std::vector<std::pair<uint64_t, bool>>& transitions() const { return transitions_; }
   // Instant of a sample of the current run, in ps.
   double instant_ps(double index) const { return double(run_start_ps_) + index * double(sim_.clocks().smp_ps); }
 
@@ -47,6 +49,7 @@ class SampleDriver : public Agent {
   uint64_t taken_ = 0;
   uint64_t run_start_ps_ = 0;
   unsigned runs_ = 0;
+  std::vector<std::pair<uint64_t, bool>> transitions_;
 };
 
 // Records every rising edge of o_pps and its width in core cycles.

@@ -105,6 +105,10 @@ TB_TEST(smp_reset_mid_traffic, seed_smp_reset_mid_traffic, true)
   // Enable is still set, so the front end restarts at sample 0 once ready
   env.sim().wait_until([&] { return (env.rd(CHB_STATUS) & CHB_STATUS_TIME_VALID) != 0; }, 100000, "restart");
   env.check(env.samples().runs() == 2, strf("%u runs of the front end", env.samples().runs()));
+  if (env.samples().runs() != 2)
+    for (const auto& change : env.samples().transitions())
+      env.note(strf("o_smp_run %s at %llu ps", change.second ? "rose" : "fell", (unsigned long long)change.first));
+  env.note(strf("reset asserted at %llu ps, sampled at %llu ps", (unsigned long long)assert_ps, (unsigned long long)edge_ps));
   uint64_t index = env.now_index();
   env.check(index < bench.now() + 64 && index + 64 > bench.now(),
             strf("TIME_NOW %llu after the restart, pins at %llu", (unsigned long long)index, (unsigned long long)bench.now()));
