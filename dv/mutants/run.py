@@ -55,6 +55,7 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units (those whose tests pass)")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
@@ -63,6 +64,8 @@ def main():
     rows = [line.split("\t") for line in lines[1:]]
     if args.units is not None:
         rows = [r for r in rows if r[1] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r[0] in args.ids]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(lambda r: run_one(r, args.timeout), rows))
     killed = 0

@@ -525,6 +525,28 @@ module tb;
     end
     reg_write(REG_TIME_CTRL, 32'h0);
 
+    // A period above 2^16 samples steps the upper part of the target too.
+    pps_rise.delete();
+    reg_read(REG_TIME_NOW_LO, lo);
+    reg_read(REG_TIME_NOW_HI, hi);
+    next = longint'({hi[15:0], lo}) + 3000;
+    frac = 16'h1234;
+    period = 69857;
+    pfrac = 16'h4001;
+    reg_write(REG_PPS_NEXT_LO, next[31:0]);
+    reg_write(REG_PPS_NEXT_HI, {16'(frac), next[47:32]});
+    reg_write(REG_PPS_PERIOD_INT, period[31:0]);
+    reg_write(REG_PPS_PERIOD_FRAC, pfrac);
+    reg_write(REG_TIME_CTRL, 32'h2);
+    for (int e = 0; e < 3; e++) begin
+      longint total = longint'(frac) + longint'(e) * (period * 65536 + pfrac);
+      wait (pps_rise.size() > e);
+      check_pps_edge(next + total / 65536, int'(total % 65536), e);
+    end
+    reg_write(REG_TIME_CTRL, 32'h0);
+    period = 7001;
+    reg_write(REG_PPS_PERIOD_INT, period[31:0]);
+
     // A target already in the past raises no edge until the next period in the future.
     pps_rise.delete();
     reg_read(REG_TIME_NOW_LO, lo);
@@ -692,6 +714,12 @@ module tb;
     expect_reg_val(REG_TIME_SUB_STEP, 32'h29E6_A76A);
     expect_reg_val(REG_PPS_PERIOD_INT, 65470400);
     expect_reg_val(REG_PPS_WIDTH, 40000000);
+    expect_reg_val(REG_PPS_NEXT_LO, 32'h0);
+    expect_reg_val(REG_PPS_NEXT_HI, 32'h0);
+    expect_reg_val(REG_PPS_PERIOD_FRAC, 32'h0);
+    expect_reg_val(REG_TIME_CTRL, 32'h0);
+    expect_reg_val(REG_EPOCH_PER_INT, 65470);
+    expect_reg_val(REG_EPOCH_PER_FRAC, 32'h0005_0002);
     sub_step = longint'(CORE_PERIOD / SMP_PERIOD * 4294967296.0 + 0.5);
     reg_write(REG_TIME_SUB_STEP, sub_step[31:0]);
     if (time_valid) fail("time valid before the stream");
