@@ -783,6 +783,12 @@ module tb;
           b.stream = b.start.stream;
         end
         model_block(b, !ring_bad[b.stream].exists(longint'(b.word)));
+      end else begin
+        // An idle cycle carries junk in every field but vld
+        logic [(($bits(blk_t) + 31) / 32) * 32 - 1:0] junk;
+        for (int i = 0; i < $bits(junk); i += 32) junk[i+:32] = $urandom();
+        b = blk_t'(junk[$bits(blk_t)-1:0]);
+        b.vld = 1'b0;
       end
       blk <= b;
 
