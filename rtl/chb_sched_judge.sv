@@ -193,7 +193,8 @@ module chb_sched_judge
     if (is_start) begin
       f_range_base = arm_r.start.code_rate > CODE_RATE_MAX
           || arm_r.start.code_phase[CODE_PH_W-1:CODE_FRAC_W] >= arm_r.start.code_len
-          || arm_r.start.code_len < CODE_INT_W'(CODE_LEN_MIN) || int_bad;
+          || arm_r.start.code_len < CODE_INT_W'(CODE_LEN_MIN)
+          || arm_r.start.sec_idx > arm_r.start.sec_len_m1 || int_bad;
     end else if (is_update) begin
       f_range_base = arm_r.upd.code_rate > CODE_RATE_MAX || (arm_r.upd.set_int && int_bad);
     end else if (!is_stop && !is_cancel) begin

@@ -154,6 +154,7 @@ static uint32_t range_check(const Model& model, const ChannelModel& m, const Cha
     if (c.code_len < 64 || c.code_len > 16383) return kRange;
     if (c.code_phase >= (static_cast<uint64_t>(c.code_len) << 32)) return kRange;
     if (c.int_len < 1 || c.int_len > 20) return kRange;
+    if (c.sec_index >= c.sec_len) return kRange;
     if (loop_owned && static_cast<uint64_t>(c.int_len) * (static_cast<uint64_t>(c.code_len) << 32) <=
                           static_cast<uint64_t>(ctx.loop_delay & 0xFFFF) * c.code_rate)
       return kRange;
