@@ -27,7 +27,16 @@ UNIT_TESTS += tb_corr_code
 
 # A top-level test is <build>.<label>, run by the harness of that build (dv/tb/tb.mk) with
 # --test <label>, or with the arguments in TOP_ARGS_<label> where the label names a variant.
-TOP_TESTS +=
+TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15 \
+  negative_doppler_wrap data_bit_edge start_stop_every_lane same_block_events \
+  two_updates_one_block gain_dc_under_traffic real_if_track refused_reasons overrun_lagging \
+  ring_fill axi_errors meas_overrun smp_reset_mid_traffic core_reset_quiesce pps_edges \
+  pps_edges_16m time_mark time_mark_16m ca_one_channel_16m throughput_short
+TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
+TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
+TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
+TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
+TOP_ARGS_throughput_short := --test throughput --length-ms 1
 
 SIM_TESTS := $(UNIT_TESTS)
 
@@ -35,7 +44,8 @@ RESULTS := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   $(foreach test,$(TOP_TESTS),build/top/$(test).result)
 
-.PHONY: all ci lint lint-common elab test coverage formal synth pnr mutants mutants-ci format FORCE
+.PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
+  FORCE
 .PRECIOUS: build/%/tb
 .SECONDEXPANSION:
 
@@ -135,6 +145,10 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	  && $$harness/tb_top $(or $(TOP_ARGS_$(call top_test,$*)),--test $(call top_test,$*)) \
 	  > build/top/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The throughput target's full 20 ms of 64 channels takes minutes, so it runs outside CI.
+throughput-full: build/tb/default/harness.status
+	build/tb/default/tb_top --test throughput --length-ms 20
 
 # SUMMARY
 test: $(RESULTS)
