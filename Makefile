@@ -168,7 +168,7 @@ format:
 # MUTANTS
 # dv/mutants/mutants.tsv lists deliberate one-line test bugs. Each runs on a copy of the tree
 # against its unit test. A unit's rows join CI once its own tests pass.
-MUTANT_UNITS_CI :=
+MUTANT_UNITS_CI := fe buf time host code corr sched
 
 mutants:
 	python3 dv/mutants/run.py

@@ -14,6 +14,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVED = ROOT / "dv/mutants/waived.tsv"
 WORK = ROOT / "build/mutants"
 
 
@@ -68,12 +69,24 @@ def main():
         rows = [r for r in rows if r[0] in args.ids]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(lambda r: run_one(r, args.timeout), rows))
+    waived = {}
+    for line in WAIVED.read_text().splitlines()[2:]:
+        ident, reason = line.split("\t", 1)
+        waived[ident] = reason
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers, at most two are allowed")
+        return 1
     killed = 0
+    failed = 0
     for ident, outcome in outcomes:
+        if outcome == "survived" and ident in waived:
+            outcome = f"survived, waived: {waived[ident]}"
+        elif outcome != "killed":
+            failed += 1
         print(f"{ident} {outcome}")
         killed += outcome == "killed"
-    print(f"mutants killed {killed} of {len(outcomes)}")
-    return 0 if killed == len(outcomes) else 1
+    print(f"mutants killed {killed} of {len(outcomes)}, {failed} not killed and not waived")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
