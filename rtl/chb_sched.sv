@@ -615,6 +615,8 @@ module chb_sched
       o_prime_vld && !i_prime_ready |=> o_prime_vld && $stable(
       o_prime
   ));
+  prime_only_after_retires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prime_vld |-> !view[o_prime.chan].busy);
   prefetch_not_in_write_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_vld |-> !view[run.chan].busy);
   issue_only_chosen :
