@@ -24,8 +24,9 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - An epoch completes only when every progress index is past it and the
        latches written equal the latches issued for its slot.
-     - ``tb_time`` (completion waits for the written count);
-       top-level ``epoch_lane15``
+     - ``tb_time`` (completion waits for the written count); top-level
+       ``code_epoch_lane15`` (one channel alone, then channel 0 lagging,
+       measurement epochs on lane 15)
    * - 2
      - An update armed for a sample inside a run already chosen is accepted
        against the position, never applied, and jams the queue.
@@ -40,8 +41,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - A control slot for start and stop written by host or handoff, a
        two-entry update queue for the owner, stop wins over pending updates.
-     - ``tb_sched`` (stop meets pending updates, owner refusal); handoff
-       not built
+     - ``tb_sched`` (stop meets pending updates, owner refusal); top-level
+       ``refused_reasons``; handoff not built
    * - 4
      - A reused channel's first loop update runs from the previous
        satellite's state.
@@ -58,7 +59,7 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
        gain and DC shift changed on the fly at a word boundary, disable is a
        stream break.
      - ``tb_fe`` (apply at the reported index, bit-exact); top-level
-       ``gain_change``
+       ``gain_dc_under_traffic`` and ``smp_reset_mid_traffic``
    * - 6
      - A rewritten memory code or a changed FFT size hits the spectrum cache
        on an old tag.
@@ -104,7 +105,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - A minimum run before a caught-up channel is runnable, and channels in
        flight masked at the minimum tree.
-     - ``tb_sched`` (64 caught-up channels); top-level ``throughput``
+     - ``tb_sched`` (64 caught-up channels); top-level
+       ``throughput_short`` in CI and ``make throughput-full``
    * - 12
      - The acquisition budget left out the capture time.
      - high
@@ -154,14 +156,15 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - An acknowledged stop sequence resets both FIFO sides and the index
        before ``FE_STATUS.ready`` allows a new start.
      - ``tb_fe`` (short enable pulse, one-cycle core reset, sample reset
-       alone)
+       alone); top-level ``smp_reset_mid_traffic``
    * - R5
      - Two accepted updates in one block, of which the correlator applies
        one.
      - high
      - A block carries two updates, each applied at its own lane with three
        rate segments.
-     - ``tb_corr_code`` and ``tb_sched`` (two updates in one block)
+     - ``tb_corr_code``, ``tb_sched`` and top-level
+       ``two_updates_one_block``
    * - R6
      - A start armed for a far-future sample fills the slot and cannot be
        withdrawn.
