@@ -95,8 +95,55 @@ chips the block consumed (at most four) and appends chips from the LFSR pair
 off the throughput path by a prime engine that steps the LFSRs to the start
 chip before the scheduler may run the channel.
 
-Issue is credit-based. A block is issued only when the host's dump queue has
-room for every dump the blocks inside the correlator can produce.
+Issue is credit-based. A run starts only when the host's dump queue has more
+than ``CORR_PIPE_MAX + 4`` free entries, so it can finish without a gap: a
+64-block run closes at most four dumps because the shortest code period is
+256 samples at the top code rate. The dump queue holds 64 entries.
+
+Fixed latencies in the tracking pipeline, counted from the block at the
+correlator input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Code request and ring read
+     - 9
+   * - Ring word back (``BUF_RD_LAT`` = 3)
+     - 12
+   * - Taps back (``CODE_LAT`` = 4)
+     - 13
+   * - Measurement latch and overrun report
+     - 13
+   * - Dump
+     - 17
+   * - Retire of a run
+     - last block plus 18
+
+A latch waits until the ring response of its block is known, so a latch in a
+block lost to an overrun, or in a later block of that run, is sent with its
+valid bit clear and the epoch record shows the channel as invalid. Every
+block with a latch still sends one, because the time base completes an epoch
+by counting them.
+
+The correlator keeps six run contexts in flight, read one stage ahead of the
+phase and accumulator recurrences. The carrier phase is added as two 32-bit
+halves, with the carry of the fraction taken into the cycle count one block
+later, and the code phase subtracts the code length one stage ahead, so each
+recurrence is one add and a select.
+
+Code generator
+--------------
+
+The configuration of each channel sits in flops and is captured with the
+prefetch. The code context (281 bits) holds the window, the LFSR states, the
+secondary bits of the current and next period and a 96-chip memory-code
+buffer, which asks for a refill at 64 chips or fewer. The code RAM port
+serves, in order, refills of the running and prefetched contexts, a host
+access that has waited 32 cycles, the prime engine, the acquisition port and
+the host. A Gold-code prime takes about a quarter of the start chip in cycles
+(up to about 4,100 for a 16,383-chip code), a memory-code prime 20 to 30.
 
 Commands
 --------
@@ -104,9 +151,34 @@ Commands
 The scheduler keeps, per channel in flops, the state, position, the
 scheduled-through index, the control slot and the two-entry update queue.
 Commands from the host, the acquisition handoff and the loop engine are
-judged one at a time against the scheduled-through index. A run includes only
-commands armed before it was chosen, so a command is applied exactly at its
-sample or refused.
+judged one at a time against the scheduled-through index, in a four-stage
+judge. A run includes only commands armed before it was chosen, so a command
+is applied exactly at its sample or refused. The candidate tree finds the
+most-lagging runnable channel in two levels per stage. Distances between
+44-bit word indices are split across two stages (a low difference with
+negative and fits flags, then saturation), so no stage holds a wide subtract
+in front of a compare. The progress minimum towards the time base holds back
+freshly armed starts so that it never runs ahead of the latch counts.
+
+Measurement epochs
+------------------
+
+An epoch opens when a slot is free and its sample is beyond the ring writer.
+It completes when the writer has passed it, the progress minimum is past it
+and the latches written equal the latches issued. The completed index the
+scheduler uses for the start rule moves as soon as an epoch looks complete,
+and the epoch is final only if that still holds six cycles later, which
+covers a start judged against the older value.
+
+Front end restart
+-----------------
+
+A stream break runs an acknowledged stop: the core raises a stop request that
+is held until the sample side answers, the sample side clears its index and
+both FIFO sides are reset together, and only then is ``FE_STATUS.ready`` set.
+The request synchronizer reads high while the sample side is in reset, and
+the core waits for a toggle from the sample side after its own reset, so a
+one-cycle reset of either domain still ends in a full restart at index 0.
 
 Clock crossings
 ---------------
