@@ -55,3 +55,49 @@ synth: check-top-default
 	  --stat build/synth/$(TOP).stat -o build/synth/$(TOP).v -f $(FILES_default) \
 	  > build/synth/$(TOP).log 2>&1 || { tail -40 build/synth/$(TOP).log; exit 1; }
 	@tail -5 build/synth/$(TOP).stat
+
+# TOP-LEVEL HARNESS IN THE SIMULATOR
+# The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
+# sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
+# the harness, which passes +verilator+rand+reset+2 and a seed drawn from the test's seed.
+SIM_TOP_NAMES := ca_one_channel refused_reasons smp_reset_mid_traffic pps_edges
+SIM_TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(SIM_TOP_NAMES),build/tb/sim-$(build)/$(test)))
+SIM_TOP_JOBS ?= $(shell nproc)
+
+.PHONY: sim-top sim-top-runs
+
+build/tb/sim-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* TB_DIR=$(@D) \
+	  VERILATOR='$(POPPY) verilate' build > $(@D)/harness.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
+
+build/tb/sim-%.result: FORCE | build/tb/sim-$$(firstword $$(subst /, ,$$*))/build.status
+	@harness=$(dir $@); \
+	if [ "$$(cat $${harness}build.status)" != ok ]; then \
+	  echo "FAIL $(notdir $*): harness build failed ($${harness}harness.out)" > $@; \
+	elif $${harness}tb_top --test $(notdir $*) > build/tb/sim-$*.log 2>&1 \
+	  && tail -n 1 build/tb/sim-$*.log | grep -q '^PASS $(notdir $*) '; then \
+	  tail -n 1 build/tb/sim-$*.log > $@; \
+	else \
+	  { tail -n 1 build/tb/sim-$*.log | grep '^FAIL ' \
+	    || echo "FAIL $(notdir $*): no result line (build/tb/sim-$*.log)"; } > $@; \
+	fi
+
+sim-top-runs: $(addsuffix .result,$(SIM_TOP_RUNS))
+
+# Each test takes minutes in poppy, so the runs go in parallel.
+sim-top:
+	@$(MAKE) --no-print-directory -j $(SIM_TOP_JOBS) sim-top-runs
+	@passed=0; failed=0; \
+	for run in $(SIM_TOP_RUNS); do \
+	  build=$${run#build/tb/sim-}; build=$${build%%/*}; \
+	  echo "$$build: $$(cat $$run.result)"; \
+	  if grep -q '^PASS ' $$run.result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	for build in $(BUILDS); do \
+	  [ "$$(cat build/tb/sim-$$build/build.status)" = ok ] \
+	    || { echo "$$build: harness build failed"; tail -20 build/tb/sim-$$build/harness.out; }; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
