@@ -45,16 +45,16 @@ elab-macros-%:
 
 # SYNTHESIS
 # Full size, default build, slow corner, on the ASAP7 macros. Macro libraries go last because the
-# first library sets the time unit.
+# first library sets the time unit. The script writes the estimate and the worst paths of each
+# clock beside the netlist.
 synth: check-top-default
 	@mkdir -p build/synth
-	$(GATESYN) --top $(TOP) $(PARAMS_default) -D CHB_ASAP7_MACROS \
-	  $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
-	  $(foreach cells,$(ASAP7_DONT_USE),--dont-use '$(cells)') \
-	  --sdc syn/chb_top.sdc --same-polarity --threads $(SYNTH_THREADS) \
-	  --stat build/synth/$(TOP).stat -o build/synth/$(TOP).v -f $(FILES_default) \
+	$(GATESYN) tools/synth.tcl build/synth $(TOP) $(SYNTH_THREADS) syn/chb_top.sdc $(FILES_default) \
+	  '$(patsubst -G%,%,$(PARAMS_default))' CHB_ASAP7_MACROS \
+	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
 	  > build/synth/$(TOP).log 2>&1 || { tail -40 build/synth/$(TOP).log; exit 1; }
 	@tail -5 build/synth/$(TOP).stat
+	@grep -h 'FLOW-040' build/synth/$(TOP).log
 
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
