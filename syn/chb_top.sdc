@@ -15,6 +15,14 @@ set_max_delay $core_period -ignore_clock_latency -from [get_clocks smp_clk] -to 
 set_false_path -hold -from [get_clocks core_clk] -to [get_clocks smp_clk]
 set_false_path -hold -from [get_clocks smp_clk] -to [get_clocks core_clk]
 
+# Lone control bits need no skew limit, and at these first stages it would also bind i_smp_rst_n.
+set_false_path -setup -from [get_clocks core_clk] -to [get_cells {
+  u_fe.u_sync_req.stage_r[0]*
+  u_fe.u_sync_apply.u_sync_request.stage_r[0]*
+  u_fe.u_sync_applied.u_sync_acknowledge.stage_r[0]*
+  u_fe.u_sync_hist.u_sync_acknowledge.stage_r[0]*
+}]
+
 # PORTS
 proc ports_except {ports excluded} {
   set kept {}
