@@ -8,8 +8,9 @@ create_clock -name smp_clk -period $sample_period [get_ports i_smp_clk]
 set_clock_uncertainty 50 [all_clocks]
 
 # CLOCK CROSSINGS
-# Every crossing is a synchronizer or a gray pointer. The data path between the clocks is held
-# under one core period so that pointer bits arrive within one destination cycle of each other.
+# Every crossing is a synchronizer, a gray pointer or a front-end setting held from the start of a
+# run to its acknowledged stop. The data path between the clocks is held under one core period so
+# that pointer bits arrive within one destination cycle of each other.
 set_max_delay $core_period -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks smp_clk]
 set_max_delay $core_period -ignore_clock_latency -from [get_clocks smp_clk] -to [get_clocks core_clk]
 set_false_path -hold -from [get_clocks core_clk] -to [get_clocks smp_clk]
