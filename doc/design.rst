@@ -168,7 +168,8 @@ It completes when the writer has passed it, the progress minimum is past it
 and the latches written equal the latches issued. The completed index the
 scheduler uses for the start rule moves as soon as an epoch looks complete,
 and the epoch is final only if that still holds six cycles later, which
-covers a start judged against the older value.
+covers a start judged against the older value. If it no longer holds, the
+scheduler's index goes back to the last final epoch.
 
 Front end restart
 -----------------

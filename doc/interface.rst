@@ -640,6 +640,11 @@ nearest the instant of receiver time ``PPS_NEXT``, so within one core cycle of i
 ``PPS_NEXT`` is written while ``pps_en`` is set, raises no edge until the next
 period that lies in the future. ``PPS_WIDTH`` = 0 gives a one-cycle pulse.
 
+``PPS_NEXT`` is written as ``PPS_NEXT_LO`` and then ``PPS_NEXT_HI``. The lower
+word is held until the write to ``PPS_NEXT_HI``, which sets both words at once,
+so the target never holds half of a new value. A write to ``PPS_NEXT_HI``
+alone keeps the lower word of the current target.
+
 Time mark. A rising edge of ``i_time_mark`` (high and low each for at least
 three core cycles) is timestamped with the sample index and 2^-16 fraction of
 the instant of the edge, within two core cycles. Marks are ignored while the
@@ -650,6 +655,10 @@ the host reads ``TMARK_IDX_LO`` leaves the registers with the first stamp,
 sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
 header bit 48 set. Up to eight time-mark records wait for the ring; beyond
 that a record is lost while the registers and interrupt still update.
+
+``PPS_NEXT`` and ``TMARK_IDX`` are read lower word first. As for ``TIME_NOW``,
+reading the lower word latches the upper one, so the two reads give one value
+even if the hardware changes it in between.
 
 
 Memory rings and records
@@ -759,7 +768,10 @@ Dump record (type 0x01, 10 words):
      - I, Q of VE, E, P, L, VL, noise (word 4 VE to word 9 noise)
 
 Epoch record (type 0x02, 2 + 3 x 64 = 194 words). Header bits 63:48 hold the
-number of valid entries. Word 1: bits 47:0 the epoch sample ``E``, bits
+number of valid entries. A channel that latches ``E`` twice (stopped and
+started again before ``E``) has one entry, its last latch, and a latch lost to
+a ring overrun leaves its entry invalid, so neither is counted. Word 1: bits
+47:0 the epoch sample ``E``, bits
 63:48 the epoch number ``k`` modulo 2^16. Then an entry of three words per
 channel, in channel order:
 
@@ -1167,11 +1179,12 @@ Time (0x0300)
    * - 0x330
      - ``PPS_NEXT_LO``
      - RW
-     - 31:0
+     - 31:0, takes effect at the next ``PPS_NEXT_HI`` write, a read latches
+       ``PPS_NEXT_HI``
    * - 0x334
      - ``PPS_NEXT_HI``
      - RW
-     - 15:0 bits 47:32, 31:16 ``PPS_NEXT_FRAC``
+     - 15:0 bits 47:32, 31:16 ``PPS_NEXT_FRAC``, a write sets ``PPS_NEXT``
    * - 0x338
      - ``PPS_PERIOD_INT``
      - RW
@@ -1187,7 +1200,7 @@ Time (0x0300)
    * - 0x344
      - ``TMARK_IDX_LO``
      - RO
-     - 31:0, a read clears ``TMARK_STATUS.valid``
+     - 31:0, a read clears ``TMARK_STATUS.valid`` and latches ``TMARK_IDX_HI``
    * - 0x348
      - ``TMARK_IDX_HI``
      - RO

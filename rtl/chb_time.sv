@@ -59,6 +59,8 @@ module chb_time
   logic  [25:0] pps_width_r;
   logic  [15:0] now_hi_r;
   logic  [15:0] now_frac_r;
+  logic  [31:0] pps_next_hi_r;
+  logic  [31:0] tmark_hi_r;
   sidx_t        tmark_idx_r;
   logic  [15:0] tmark_frac_r;
   logic         tmark_valid_r;
@@ -269,28 +271,38 @@ module chb_time
       REG_TIME_FRAC:       rdata = {16'h0, now_frac_r};
       REG_TIME_SUB_STEP:   rdata = sub_step_r;
       REG_PPS_NEXT_LO:     rdata = pps_next_idx[31:0];
-      REG_PPS_NEXT_HI:     rdata = {pps_next_frac, pps_next_idx[SIDX_W-1:32]};
+      REG_PPS_NEXT_HI:     rdata = pps_next_hi_r;
       REG_PPS_PERIOD_INT:  rdata = pps_period_int_r;
       REG_PPS_PERIOD_FRAC: rdata = {16'h0, pps_period_frac_r};
       REG_PPS_WIDTH:       rdata = {6'h0, pps_width_r};
       REG_TMARK_IDX_LO:    rdata = tmark_idx_r[31:0];
-      REG_TMARK_IDX_HI:    rdata = {tmark_frac_r, tmark_idx_r[SIDX_W-1:32]};
+      REG_TMARK_IDX_HI:    rdata = tmark_hi_r;
       REG_TMARK_STATUS:    rdata = {30'h0, tmark_overflow_r, tmark_valid_r};
       default:             rdata = '0;
     endcase
   end
 
+  // Reading the lower word of TIME_NOW, PPS_NEXT or TMARK_IDX latches the upper one, so the
+  // two reads give one value even if the hardware moves it in between.
   always_ff @(posedge i_core_clk) begin
     if (!i_core_rst_n) begin
-      rsp_r      <= '0;
-      now_hi_r   <= '0;
-      now_frac_r <= '0;
+      rsp_r         <= '0;
+      now_hi_r      <= '0;
+      now_frac_r    <= '0;
+      pps_next_hi_r <= '0;
+      tmark_hi_r    <= '0;
     end else begin
       rsp_r.vld   <= i_reg.vld;
       rsp_r.rdata <= reg_rd ? rdata : '0;
       if (reg_rd && i_reg.addr == REG_TIME_NOW_LO) begin
         now_hi_r   <= time_valid ? time_index[SIDX_W-1:32] : '0;
         now_frac_r <= time_valid ? time_frac[31:16] : '0;
+      end
+      if (reg_rd && i_reg.addr == REG_PPS_NEXT_LO) begin
+        pps_next_hi_r <= {pps_next_frac, pps_next_idx[SIDX_W-1:32]};
+      end
+      if (tmark_read) begin
+        tmark_hi_r <= {tmark_frac_r, tmark_idx_r[SIDX_W-1:32]};
       end
     end
   end

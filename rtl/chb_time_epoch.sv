@@ -74,7 +74,8 @@ module chb_time_epoch
   logic       [ 1:0]               slot_vld_r;
   sidx_t      [ 1:0]               slot_idx_r;
   logic       [ 1:0][        15:0] slot_k_r;
-  logic       [ 1:0][         6:0] slot_cnt_r;
+  logic       [ 1:0][         6:0] slot_cnt_r;  // latches taken
+  logic       [ 1:0][         6:0] slot_valid_cnt_r;  // entries with the valid bit set
   logic       [ 1:0][NUM_CHAN-1:0] slot_valid_bits_r;
   logic                            oldest_r;
   logic                            free_slot;
@@ -202,8 +203,12 @@ module chb_time_epoch
           end
         end
         DONE_GUARD: begin
+          // A failed guard hands the judge the last epoch that did complete, so starts up to the
+          // epoch that only looked complete are accepted again.
           if (i_break || !complete) begin
-            done_state_r <= DONE_WAIT;
+            epoch_done_r     <= completed_r;
+            epoch_done_vld_r <= completed_vld_r && !i_break;
+            done_state_r     <= DONE_WAIT;
           end else if (guard_r == '0) begin
             completed_r     <= slot_idx_r[oldest_r];
             completed_vld_r <= 1'b1;
@@ -223,7 +228,9 @@ module chb_time_epoch
 
   // SLOT STATE
   logic streaming;
+  logic latch_was_valid;
   assign streaming = done_state_r == DONE_STREAM;
+  assign latch_was_valid = slot_valid_bits_r[i_latch.slot][i_latch.chan];
   assign latch_take = i_latch_vld && slot_vld_r[i_latch.slot] &&
                       !(streaming && i_latch.slot == oldest_r);
 
@@ -233,12 +240,20 @@ module chb_time_epoch
       slot_idx_r        <= '0;
       slot_k_r          <= '0;
       slot_cnt_r        <= '0;
+      slot_valid_cnt_r  <= '0;
       slot_valid_bits_r <= '0;
       oldest_r          <= 1'b0;
     end else begin
+      // A second latch of a channel replaces its entry, so the valid count follows the change
+      // of that channel's valid bit rather than the number of latches.
       if (latch_take) begin
         slot_cnt_r[i_latch.slot]                      <= slot_cnt_r[i_latch.slot] + 1'b1;
         slot_valid_bits_r[i_latch.slot][i_latch.chan] <= i_latch.valid;
+        if (i_latch.valid && !latch_was_valid) begin
+          slot_valid_cnt_r[i_latch.slot] <= slot_valid_cnt_r[i_latch.slot] + 1'b1;
+        end else if (!i_latch.valid && latch_was_valid) begin
+          slot_valid_cnt_r[i_latch.slot] <= slot_valid_cnt_r[i_latch.slot] - 1'b1;
+        end
       end
 
       if (stream_done) begin
@@ -258,6 +273,7 @@ module chb_time_epoch
         slot_idx_r[free_slot]        <= gen_idx_r;
         slot_k_r[free_slot]          <= gen_k_r;
         slot_cnt_r[free_slot]        <= '0;
+        slot_valid_cnt_r[free_slot]  <= '0;
         slot_valid_bits_r[free_slot] <= '0;
         if (slot_vld_r == 2'b00) begin
           oldest_r <= free_slot;
@@ -338,7 +354,7 @@ module chb_time_epoch
   assign entry_valid = slot_valid_bits_r[oldest_r][chan_r];
 
   assign header = '{
-          spec: 16'(slot_cnt_r[oldest_r]),
+          spec: 16'(slot_valid_cnt_r[oldest_r]),
           seq: '0,
           rsvd: '0,
           len: REC_LEN_W'(REC_EPOCH_WORDS),
@@ -452,6 +468,16 @@ module chb_time_epoch
   latch_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_cnt_r[0] <= 7'(NUM_CHAN) && slot_cnt_r[1] <= 7'(NUM_CHAN));
+
+  valid_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_cnt_r[0] == 7'($countones(slot_valid_bits_r[0]))
+      && slot_valid_cnt_r[1] == 7'($countones(slot_valid_bits_r[1])));
+
+  done_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_state_r == DONE_WAIT && epoch_done_vld_r |->
+      completed_vld_r && epoch_done_r == completed_r);
 
   slots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

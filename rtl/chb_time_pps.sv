@@ -106,7 +106,7 @@ module chb_time_pps
       state_r <= PPS_OFF;
     end else if (!run) begin
       state_r <= PPS_OFF;
-    end else if (i_wr_lo || i_wr_hi) begin
+    end else if (i_wr_hi) begin
       state_r <= PPS_CHECK;
     end else begin
       case (state_r)
@@ -118,6 +118,23 @@ module chb_time_pps
   end
 
   // TARGET
+  // A write to PPS_NEXT_LO is held aside and takes effect with the next PPS_NEXT_HI write, so
+  // the target never holds half of a new value that the advance could move.
+  logic [31:0] low_held_r;
+  logic        low_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_held_r    <= '0;
+      low_pending_r <= 1'b0;
+    end else if (i_wr_lo) begin
+      low_held_r    <= i_wdata;
+      low_pending_r <= 1'b1;
+    end else if (i_wr_hi) begin
+      low_pending_r <= 1'b0;
+    end
+  end
+
   logic [32:0] low_sum;
   assign low_sum = {1'b0, target_idx_r[15:0], target_frac_r} + {1'b0, i_period_int[15:0], i_period_frac};
 
@@ -134,10 +151,10 @@ module chb_time_pps
         settle_r <= settle_r - 1'b1;
       end
 
-      if (i_wr_lo) begin
-        target_idx_r[31:0] <= i_wdata;
-        settle_r           <= SETTLE;
-      end else if (i_wr_hi) begin
+      if (i_wr_hi) begin
+        if (low_pending_r) begin
+          target_idx_r[31:0] <= low_held_r;
+        end
         target_idx_r[SIDX_W-1:32] <= i_wdata[15:0];
         target_frac_r             <= i_wdata[31:16];
         settle_r                  <= SETTLE;
@@ -187,6 +204,9 @@ module chb_time_pps
 `ifndef SYNTHESIS
   fire_needs_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> i_valid && i_en);
+
+  one_write_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_lo && i_wr_hi));
 
   no_write_during_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_hi_r |-> !start_advance);

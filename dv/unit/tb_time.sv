@@ -180,6 +180,7 @@ module tb;
   pend_t pend[$];
   int active_pct = 50;
   int latch_delay_max = 40;
+  bit directed = 1'b0;  // the directed cases drive the scheduler side themselves
 
   function automatic latch_t random_latch(input int slot, input int chan);
     latch_t l;
@@ -247,7 +248,7 @@ module tb;
       progress_min <= '1;
       issued = '0;
       pend.delete();
-    end else begin
+    end else if (!directed) begin
       wr_sched <= wr_word;
       if (writer_on) begin
         if (word_timer == 0) begin
@@ -436,8 +437,8 @@ module tb;
       repeat (20) @(posedge clk);
       reg_read(REG_TMARK_STATUS, st);
       if (st[1:0] != 2'b01) fail($sformatf("TMARK_STATUS %0h after one mark", st));
-      reg_read(REG_TMARK_IDX_HI, hi);
       reg_read(REG_TMARK_IDX_LO, lo);
+      reg_read(REG_TMARK_IDX_HI, hi);
       got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
       err = (got - theta(mark_times[i])) * SMP_PERIOD;
       if (err < 0) err = -err;
@@ -452,8 +453,8 @@ module tb;
     repeat (20) @(posedge clk);
     reg_read(REG_TMARK_STATUS, st);
     if (st[1:0] != 2'b11) fail("overflow not flagged");
-    reg_read(REG_TMARK_IDX_HI, hi);
     reg_read(REG_TMARK_IDX_LO, lo);
+    reg_read(REG_TMARK_IDX_HI, hi);
     got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
     err = (got - theta(mark_times[30])) * SMP_PERIOD;
     if (err > 2 * CORE_PERIOD || err < -2 * CORE_PERIOD) fail("register lost the first stamp");
@@ -469,6 +470,29 @@ module tb;
       err = (got - theta(mark_times[i])) * SMP_PERIOD;
       if (err > 2 * CORE_PERIOD || err < -2 * CORE_PERIOD) fail("time-mark record stamp");
     end
+
+    // A mark between the two reads leaves TMARK_IDX_HI with the stamp that TMARK_IDX_LO gave.
+    // The second mark falls half a sample period away from the phase of the first.
+    mark_at(100);
+    repeat (20) @(posedge clk);
+    reg_read(REG_TMARK_IDX_LO, lo);
+    begin
+      realtime since = $realtime - mark_times[32];
+      mark_at((real'(longint'(since / SMP_PERIOD)) + 100.5) * SMP_PERIOD - since);
+    end
+    repeat (20) @(posedge clk);
+    reg_read(REG_TMARK_IDX_HI, hi);
+    got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
+    err = (got - theta(mark_times[32])) * SMP_PERIOD;
+    if (err > CORE_PERIOD || err < -CORE_PERIOD)
+      fail($sformatf("TMARK_IDX read as LO then HI across a second mark off by %f ns", err));
+    reg_read(REG_TMARK_IDX_LO, lo);
+    reg_read(REG_TMARK_IDX_HI, hi);
+    got = real'({hi[15:0], lo}) + real'(hi[31:16]) / 65536.0;
+    err = (got - theta(mark_times[33])) * SMP_PERIOD;
+    if (err > CORE_PERIOD || err < -CORE_PERIOD) fail("second stamp lost after the split read");
+    repeat (20) @(posedge clk);
+    check_records();
   endtask
 
   real worst_pps = 0;
@@ -559,6 +583,24 @@ module tb;
     reg_write(REG_TIME_CTRL, 32'h2);
     wait (pps_rise.size() > 0);
     check_pps_edge(next + 3 * period, frac, 0);
+
+    // A new PPS_NEXT written as LO, then HI nine cycles later, while the PPS runs. The lower
+    // word alone with the old upper word is a target in the past, and the full value lies
+    // 2^32 samples ahead, so it must read back exactly as written.
+    reg_read(REG_TIME_NOW_LO, lo);
+    reg_read(REG_TIME_NOW_HI, hi);
+    next = longint'({hi[15:0], lo}) - 1000 + 64'h1_0000_0000;
+    frac = 16'h0200;
+    reg_write(REG_PPS_NEXT_LO, next[31:0]);
+    repeat (9) @(posedge clk);
+    reg_write(REG_PPS_NEXT_HI, {16'(frac), next[47:32]});
+    repeat (100) @(posedge clk);
+    reg_read(REG_PPS_NEXT_LO, lo);
+    reg_read(REG_PPS_NEXT_HI, hi);
+    if ({hi[15:0], lo} != next[47:0] || hi[31:16] != 16'(frac))
+      fail($sformatf("PPS_NEXT written in two words reads %h.%h, written %h.%h", {hi[15:0], lo},
+                     hi[31:16], next[47:0], 16'(frac)));
+    reg_write(REG_TIME_CTRL, 32'h0);
   endtask
 
   task automatic configure_epochs(input longint first, input longint per_int, input int num,
@@ -690,6 +732,123 @@ module tb;
     rec_done.delete();
   endtask
 
+  // SCHEDULER SIDE DRIVEN DIRECTLY
+  task automatic send_latch(input latch_t value);
+    latch_vld <= 1'b1;
+    latch <= value;
+    @(posedge clk);
+    latch_vld <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_record(input string what, output logic [AXI_DW-1:0] words[$]);
+    longint start = cycle;
+    while (rec_done.size() == 0 && cycle - start < 5000) @(posedge clk);
+    if (rec_done.size() == 0) begin
+      fail($sformatf("no record for %s", what));
+      words.delete();
+    end else begin
+      words = rec_done.pop_front();
+    end
+  endtask
+
+  task automatic check_epoch_done(input longint e, input string what);
+    logic [31:0] lo, hi;
+    if (!epoch_done_vld || longint'(epoch_done) != e)
+      fail($sformatf("%s: epoch index for the start rule %0d (valid %0b), expected %0d", what,
+                     epoch_done, epoch_done_vld, e));
+    reg_read(REG_EPOCH_DONE_LO, lo);
+    reg_read(REG_EPOCH_DONE_HI, hi);
+    if (hi[31] || longint'({hi[15:0], lo}) != e)
+      fail($sformatf("%s: TIME_EPOCH_DONE %0h_%08h, expected %0d", what, hi, lo, e));
+  endtask
+
+  // Channel 3 latches epoch E, is stopped and restarted before E and latches it again, and
+  // channel 7's latch comes with the valid bit clear, so the record has one valid entry. The
+  // next epoch then looks complete until a start before it lowers the progress: the start
+  // rule goes back to E until that epoch really completes.
+  task automatic test_epoch_directed();
+    logic [AXI_DW-1:0] got[$];
+    latch_t first_latch, second_latch, lost_latch;
+    sidx_t e0, e1;
+    int s0;
+    directed = 1'b1;
+    rec_ready_pct = 100;
+    latch_vld <= 1'b0;
+    latch_cnt <= '0;
+    progress_min <= '0;
+    fe_running <= 1'b1;
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    reg_write(REG_TIME_CTRL, 32'h0);
+    e0 = sidx_t'({wr_word, 4'h0}) + 800;
+    e1 = e0 + 65470;
+    configure_epochs(longint'(e0), 65470, 2, 5);
+    reg_write(REG_TIME_CTRL, 32'h1);
+    repeat (50) @(posedge clk);
+    if (epoch_vld != 2'b11 || epoch_idx[0] == epoch_idx[1]) fail("directed epochs not open");
+    s0 = epoch_idx[0] == e0 ? 0 : 1;
+    if (epoch_idx[s0] != e0 || epoch_idx[1-s0] != e1) fail("directed epochs at the wrong samples");
+
+    first_latch = random_latch(s0, 3);
+    second_latch = random_latch(s0, 3);
+    lost_latch = random_latch(s0, 7);
+    lost_latch.valid = 1'b0;
+    send_latch(first_latch);
+    send_latch(second_latch);
+    send_latch(lost_latch);
+    latch_cnt[s0] <= 7'd3;
+    wr_word <= widx_t'(e0 >> 4) + 2'd2;
+    progress_min <= e0 + 100;
+    wait_record("the epoch with a repeated and a lost latch", got);
+    if (got.size() == 194) begin
+      if (got[0][63:48] != 16'd1)
+        fail($sformatf("epoch record header counts %0d entries, 1 valid", got[0][63:48]));
+      if (got[1] != {16'd0, e0}) fail("epoch record index word");
+      if (got[2+3*3] != {second_latch.sec_idx, 2'b00, second_latch.gen, second_latch.stream, 1'b1,
+                         second_latch.code_phase}
+          || got[3+3*3] != {second_latch.carr_cycles, second_latch.kcnt}
+          || got[4+3*3] != {32'h0, second_latch.carr_frac})
+        fail("channel 3 entry is not its last latch");
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (c != 3 && (got[2+3*c] != '0 || got[3+3*c] != '0 || got[4+3*c] != '0))
+          fail($sformatf("entry of channel %0d not all zero", c));
+    end else if (got.size() != 0) begin
+      fail("epoch record length");
+    end
+    repeat (20) @(posedge clk);
+    check_epoch_done(longint'(e0), "first directed epoch");
+
+    // the next epoch looks complete, then a start judged against the older index shows
+    latch_cnt <= '0;
+    wr_word <= widx_t'(e1 >> 4) + 2'd2;
+    progress_min <= e1 + 100;
+    begin
+      longint start = cycle;
+      while (!(epoch_done_vld && epoch_done == e1) && cycle - start < 200) @(posedge clk);
+      if (epoch_done != e1) fail("second directed epoch never looked complete");
+    end
+    progress_min <= e1 - 16;
+    repeat (40) @(posedge clk);
+    if (rec_done.size() != 0) fail("record for an epoch that did not complete");
+    check_epoch_done(longint'(e0), "after a failed guard");
+
+    // it completes once the progress passes it for good
+    progress_min <= e1 + 100;
+    wait_record("the epoch after a failed guard", got);
+    if (got.size() == 194 && (got[1] != {16'd1, e1} || got[0][63:48] != 16'd0))
+      fail("record of the epoch after a failed guard");
+    repeat (20) @(posedge clk);
+    check_epoch_done(longint'(e1), "second directed epoch");
+
+    reg_write(REG_TIME_CTRL, 32'h0);
+    fe_running <= 1'b0;
+    progress_min <= '1;
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    directed = 1'b0;
+  endtask
+
   task automatic expect_reg_val(input logic [AXIL_AW-1:0] addr, input logic [31:0] value);
     logic [31:0] data;
     reg_read(addr, data);
@@ -754,6 +913,7 @@ module tb;
 
     test_epochs();
     $display("%0d epoch records checked, %0d epochs lost to overrun", records_checked, lost_seen);
+    test_epoch_directed();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
