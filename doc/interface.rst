@@ -274,6 +274,12 @@ absent from the build gets an overrun, never stale data.
 ``RING_OVERRUNS`` counts overruns of both readers (2 when both overrun in one
 cycle) and is cleared by a core reset only.
 
+A stream break ends the run, but reads of it that were issued before the break
+still reach the ring for a few cycles. From the break until ``RING_WR_WORD``
+is nonzero again, a read of a word that the ended run held is answered
+without data, like an overrun, but is not counted. Any other failed read in
+that time is an overrun as usual.
+
 
 Channels
 --------

@@ -173,6 +173,7 @@ module chb_buf
         .ROW_W (ROW_W)
     ) u_ring (
         .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_corr_en  (access_corr_r && access_corr_stream_r == 1'(stream)),
         .i_corr_bank(access_corr_bank_r),
         .i_corr_row (access_corr_row_r),
@@ -250,8 +251,53 @@ module chb_buf
   assign o_corr_rsp = corr_rsp_r;
   assign o_acq_rsp = acq_rsp_r;
 
+  // PREVIOUS RUN
+  // Reads of a run issued before its break still reach the ring for a few cycles after it.
+  // Until the new run's first word is in the RAM, a read that the old run's window held is
+  // taken as one of those and is not counted if it fails.
+  widx_t last_count_r;
+  widx_t last_oldest_r;
+  logic  last_filled_r;
+  logic  last_vld_r;
+  logic  corr_last;
+  logic  acq_last;
+  logic  access_corr_last_r;
+  logic  access_acq_last_r;
+  logic  data_corr_last_r;
+  logic  data_acq_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_count_r  <= '0;
+      last_oldest_r <= '0;
+      last_filled_r <= 1'b0;
+      last_vld_r    <= 1'b0;
+    end else if (i_break && write_count_r != '0) begin
+      last_count_r  <= write_count_r;
+      last_oldest_r <= oldest_r;
+      last_filled_r <= filled_r;
+      last_vld_r    <= 1'b1;
+    end else if (wr_word_r != '0) begin
+      last_vld_r <= 1'b0;
+    end
+  end
+
+  // In the break cycle itself the window registers still belong to the old run.
+  assign corr_last = i_break ? corr_held : last_vld_r && i_corr_rd.word < last_count_r
+                     && (!last_filled_r || i_corr_rd.word >= last_oldest_r);
+  assign acq_last = i_break ? acq_held : last_vld_r && i_acq_rd.word < last_count_r
+                    && (!last_filled_r || i_acq_rd.word >= last_oldest_r);
+
+  always_ff @(posedge i_clk) begin
+    access_corr_last_r <= stream_present(i_corr_rd.stream) && corr_last;
+    access_acq_last_r  <= stream_present(i_acq_rd.stream) && acq_last;
+    data_corr_last_r   <= access_corr_last_r;
+    data_acq_last_r    <= access_acq_last_r;
+  end
+
   // OVERRUN COUNT
-  assign overrun_add = 2'(data_corr_r && !data_corr_ok_r) + 2'(data_acq_r && !data_acq_ok_r);
+  assign overrun_add = 2'(data_corr_r && !data_corr_ok_r && !data_corr_last_r)
+                       + 2'(data_acq_r && !data_acq_ok_r && !data_acq_last_r);
   assign overruns_sum = {1'b0, overruns_r} + 33'(overrun_add);
 
   always_ff @(posedge i_clk) begin
@@ -304,6 +350,9 @@ module chb_buf
 
   wr_word_behind_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break) wr_word_r <= write_count_r);
+
+  previous_run_dropped_at_first_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_vld_r |-> wr_word_r <= widx_t'(1));
 
   response_without_stale_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ module chb_buf_ring
     localparam int BANKS  = 1 << BANK_W
 ) (
     input  logic                    i_clk,
+    input  logic                    i_rst_n,  // assertions only
     input  logic                    i_corr_en,
     input  logic       [BANK_W-1:0] i_corr_bank,
     input  logic       [ ROW_W-1:0] i_corr_row,
@@ -72,5 +73,29 @@ module chb_buf_ring
 
   assign o_corr_data = bank_rdata[corr_bank_r];
   assign o_acq_data  = bank_rdata[acq_bank_r];
+
+  // ASSERTIONS
+  // The arbiter in front gives every bank at most one access per cycle, so the write never
+  // displaces a read and the two readers never share an address.
+`ifndef SYNTHESIS
+  one_access_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (corr_hit & wr_hit) == '0 && (acq_hit & wr_hit) == '0 && (corr_hit & acq_hit) == '0);
+
+  corr_answer_from_its_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_corr_en |=> corr_bank_r == $past(i_corr_bank));
+
+  acq_answer_from_its_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acq_en |=> acq_bank_r == $past(i_acq_bank));
+
+  request_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown({i_corr_en, i_acq_en, i_wr_en})
+      && (!i_corr_en || !$isunknown({i_corr_bank, i_corr_row}))
+      && (!i_acq_en || !$isunknown({i_acq_bank, i_acq_row}))
+      && (!i_wr_en || !$isunknown({i_wr_bank, i_wr_row})));
+`endif
 
 endmodule

@@ -96,6 +96,7 @@ module tb;
     longint word;
     bit     ok_known;
     bit     ok;
+    bit     late;  // a read of the run before a break, never counted
   } read_t;
 
   read_t corr_q[$];
@@ -120,9 +121,17 @@ module tb;
   longint acq_word = 0;
   bit first_reads = 1'b0;
   bit break_request = 1'b0;
+  longint last_count = 0;  // words the run before the last break had written
+  bit last_vld = 1'b0;  // no word of the new run written yet
+  longint directed_corr[$];  // words read one per cycle while the random reader is off
+  int restart_gap = 2;
 
   function automatic bit held(input longint count, input longint word);
     return word < count && word >= count - RING_WORDS;
+  endfunction
+
+  function automatic bit previous_run(input logic stream, input longint word);
+    return last_vld && held(last_count, word) && (NUM_STREAMS > 1 || !stream);
   endfunction
 
   function automatic longint clamp_low(input longint value);
@@ -161,7 +170,7 @@ module tb;
       end else begin
         checked_overrun[which]++;
       end
-      if (rsp.vld && !rsp.ok) begin
+      if (rsp.vld && !rsp.ok && !expect_read.late) begin
         expected_overruns++;
       end
     end else if (rsp.vld) begin
@@ -202,7 +211,7 @@ module tb;
     run_id++;
     delivered = 0;
     delivered_at.delete();
-    next_word_cycle = cycle + 2;
+    next_word_cycle = cycle + restart_gap;
     corr_left = 0;
     acq_word = 0;
     wr_word_prev = 0;
@@ -222,7 +231,8 @@ module tb;
       check_response("acq", 1, acq_q, o_acq_rsp);
 
       if (i_acq_rd.vld && o_acq_rd_ready) begin
-        request = '{cycle - 1, run_id, i_acq_rd.stream, longint'(i_acq_rd.word), 1'b0, 1'b0};
+        request = '{cycle - 1, run_id, i_acq_rd.stream, longint'(i_acq_rd.word), 1'b0, 1'b0,
+                    previous_run(i_acq_rd.stream, longint'(i_acq_rd.word))};
         acq_q.push_back(request);
         acq_accepts++;
       end else if (i_acq_rd.vld) begin
@@ -233,6 +243,10 @@ module tb;
         $error("overrun count %0d, expected %0d", o_overruns, expected_overruns);
         errors++;
         expected_overruns = longint'(o_overruns);
+      end
+
+      if (delivered != 0 && wr_word_seen != 0) begin
+        last_vld = 1'b0;
       end
 
       if (!i_break) begin
@@ -259,6 +273,7 @@ module tb;
       corr_q.delete();
       acq_q.delete();
       expected_overruns = 0;
+      last_vld = 1'b0;
       restart_run();
     end
 
@@ -268,6 +283,10 @@ module tb;
     if (break_request) begin
       // Reads already judged keep their count; the break only resets the count
       // for later accesses.
+      if (delivered != 0) begin
+        last_count = delivered;
+        last_vld   = 1'b1;
+      end
       restart_run();
       break_request = 1'b0;
     end else if (writer_on && cycle >= next_word_cycle) begin
@@ -286,11 +305,16 @@ module tb;
     i_corr_rd.vld <= 1'b0;
     if (first_reads) begin
       i_corr_rd <= '{1'b1, 1'b0, '0};
-      corr_q.push_back('{cycle, run_id, 1'b0, 0, 1'b0, 1'b0});
+      corr_q.push_back('{cycle, run_id, 1'b0, 0, 1'b0, 1'b0, previous_run(1'b0, 0)});
       corr_started_last = 1'b1;
+    end else if (!corr_on && directed_corr.size() != 0) begin
+      start = directed_corr.pop_front();
+      i_corr_rd <= '{1'b1, 1'b0, widx_t'(start)};
+      corr_q.push_back('{cycle, run_id, 1'b0, start, 1'b0, 1'b0, previous_run(1'b0, start)});
     end else if (corr_on && corr_left > 0) begin
       i_corr_rd <= '{1'b1, corr_stream, widx_t'(corr_word)};
-      corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0});
+      corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0,
+                         previous_run(corr_stream, corr_word)});
       corr_word++;
       corr_left--;
       corr_started_last = 1'b0;
@@ -300,7 +324,8 @@ module tb;
       if (start >= 0) begin
         corr_stream = 1'(pick(NUM_STREAMS));
         i_corr_rd <= '{1'b1, corr_stream, widx_t'(start)};
-        corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0});
+        corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0,
+                           previous_run(corr_stream, start)});
         corr_word = start + 1;
         corr_left = length - 1;
         corr_started_last = 1'b1;
@@ -350,9 +375,44 @@ module tb;
     i_rst_n <= 1'b1;
   endtask
 
+  // The break waits until every delivered word is in the ring and the next one is some cycles
+  // away, so the words of the ending run are known exactly.
   task automatic stream_break();
+    do @(posedge i_clk); while (delivered_at.size() != 0 || next_word_cycle < cycle + 8);
     break_request = 1'b1;
     wait_cycles(2);
+  endtask
+
+  // Reads of the ending run that reach the ring in the break cycle and the eleven after it
+  // fail without being counted. A read outside that run's window and one of a word it never
+  // wrote are still overruns.
+  task automatic test_break_in_flight();
+    longint count;
+    longint count_before;
+    corr_on = 1'b0;
+    acq_on  = 1'b0;
+    wait_cycles(20);
+    do @(posedge i_clk); while (delivered_at.size() != 0 || next_word_cycle < cycle + 20);
+    count = wr_word_seen;
+    for (int i = 0; i < 12; i++) begin
+      directed_corr.push_back(count - 1 - longint'(i) * 37);
+    end
+    directed_corr.push_back(count - RING_WORDS - 5);
+    directed_corr.push_back(count + 3);
+    count_before = longint'(o_overruns);
+    break_request = 1'b1;
+    wait_cycles(40);
+    if (directed_corr.size() != 0) begin
+      $error("directed reads not all issued");
+      errors++;
+    end
+    if (longint'(o_overruns) - count_before != 2) begin
+      $error("break with reads in flight: overrun count rose by %0d, expected 2",
+             longint'(o_overruns) - count_before);
+      errors++;
+    end
+    corr_on = 1'b1;
+    acq_on  = 1'b1;
   endtask
 
   initial begin
@@ -385,7 +445,12 @@ module tb;
     wait_cycles(100 * WORD_GAP_MIN);
     $display("tb_buf: overrun traffic done, %0d overruns", expected_overruns);
 
-    // Stream break in mid-traffic
+    // Breaks with reads in flight, then in mid-traffic. The front end takes far longer to
+    // restart than the reads in flight take to drain.
+    restart_gap = 200;
+    test_break_in_flight();
+    wait_cycles(400 * WORD_GAP_MIN);
+    $display("tb_buf: break with reads in flight done");
     corr_mode = READ_MIXED;
     acq_mode  = READ_MIXED;
     acq_future = 1'b0;
