@@ -729,6 +729,20 @@ void test_records() {
   check(ew[2 + 6] == 0xFFCF7FFFFFFFFFFFULL && ew[2 + 7] == 0xFFFFFFFF00000000ULL && ew[2 + 8] == 1 && ew[2] == 0,
         "epoch_entry_bits");
 
+  // a channel latched twice holds one entry, and a latch lost to an overrun is no entry
+  Epoch twice;
+  twice.sample = 5000;
+  for (uint32_t pass = 0; pass < 2; ++pass) {
+    twice.entry[3].valid = true;
+    twice.entry[3].code_phase = 100 + pass;
+  }
+  twice.entry[7].code_phase = 77;
+  twice.entry[7].carr_phase = 0x1234;
+  std::vector<uint64_t> tw = epoch_record(twice, 0);
+  check((tw[0] >> 48) == 1 && (tw[2 + 9] & ((uint64_t(1) << 46) - 1)) == 101 && tw[2 + 21] == 0 && tw[2 + 22] == 0 &&
+            tw[2 + 23] == 0,
+        "epoch_header_counts_valid_entries");
+
   std::vector<uint64_t> tm = time_mark_record(77, 0x8000, true, 5);
   check(tm[0] == 0x0001000500000204ULL && tm[1] == (77 | (uint64_t(0x8000) << 48)), "time_mark_record");
   check(lost_marker(w[0]) == 0x0001123400000AFFULL, "lost_marker");
