@@ -101,3 +101,11 @@ sim-top:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# FORMAL PROPERTIES IN THE SIMULATOR
+# The wrappers of dv/formal under random clocks and stimulus, with their assertions live.
+build/formal/sim.result: FORCE
+	@mkdir -p $(@D)
+	@if $(POPPY) sim --timescale $(TIMESCALE) -f dv/formal/tb_fv.f --top tb --seed $(SEED) \
+	  > build/formal/sim.log 2>&1 && grep -qx PASS build/formal/sim.log; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
