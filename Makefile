@@ -176,7 +176,32 @@ mutants:
 mutants-ci:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS_CI)
 
-coverage formal pnr:
+# FORMAL
+# Every dv/formal/<name>.sby runs with its tasks in build/formal, and any result but PASS fails.
+# The same properties then run as concurrent assertions in the simulator (build/formal/sim.result).
+SBY ?= sby
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_RESULTS := $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
+
+build/formal/%.result: dv/formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(SBY) -f --prefix build/formal/$* $< > build/formal/$*.log 2>&1; status=$$?; \
+	done_lines=$$(grep -c 'DONE (' build/formal/$*.log); \
+	passed=$$(grep -c 'DONE (PASS, rc=0)' build/formal/$*.log); \
+	if [ $$status -eq 0 ] && [ $$done_lines -gt 0 ] && [ $$passed -eq $$done_lines ]; \
+	  then result=PASS; else result=FAIL; fi; \
+	echo "$$result $$(( $$(date +%s) - start )) s" > $@
+
+formal: $(FORMAL_RESULTS) build/formal/sim.result
+	@failed=0; \
+	for result in $(FORMAL_RESULTS) build/formal/sim.result; do \
+	  echo "$$(cat $$result) $${result%.result}"; \
+	  grep -q '^PASS' $$result || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed failed (logs in build/formal)"; exit 1; fi
+
+coverage pnr:
 	@echo "$@: not built yet"; exit 1
 
 FORCE:

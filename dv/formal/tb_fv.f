@@ -1,0 +1,10 @@
+rtl/common/chb_sync_bit.sv
+rtl/common/chb_async_fifo.sv
+rtl/common/chb_fifo.sv
+rtl/common/chb_sync_pulse.sv
+rtl/common/chb_sync_data.sv
+dv/formal/chb_async_fifo_fv.sv
+dv/formal/chb_fifo_fv.sv
+dv/formal/chb_sync_pulse_fv.sv
+dv/formal/chb_sync_data_fv.sv
+dv/formal/tb_fv.sv

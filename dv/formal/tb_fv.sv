@@ -1,0 +1,136 @@
+// Random stimulus that runs the formal wrappers and their assertions in the simulator.
+module tb;
+
+  localparam int RUN_NS = 200_000;
+  localparam int NUM_CLOCKS = 8;
+
+  // CLOCKS
+  // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
+  // order. Inputs change on the half nanosecond, away from the edges.
+  logic [NUM_CLOCKS-1:0] clk = '0;
+
+  for (genvar index = 0; index < NUM_CLOCKS; index++) begin : g_clock
+    initial begin
+      forever begin
+        #($urandom_range(7, 1));
+        clk[index] = !clk[index];
+      end
+    end
+  end
+
+  // STIMULUS
+  logic [1:0] wr_valid;
+  logic [3:0] wr_data;
+  logic [1:0] rd_ready;
+  logic [1:0] pick;
+  logic       fifo_rst_n;
+  logic [1:0] fifo_valid;
+  logic [3:0] fifo_data;
+  logic [1:0] fifo_ready;
+  logic [1:0] fifo_pick;
+  logic       pulse;
+  logic       data_valid;
+  logic [1:0] data;
+  logic       data_pick;
+
+  initial begin
+    #0.5;
+    forever begin
+      wr_valid   = 2'($urandom);
+      wr_data    = 4'($urandom);
+      rd_ready   = 2'($urandom);
+      pick       = {$urandom_range(199) == 0, $urandom_range(29) == 0};
+      fifo_rst_n = $urandom_range(499) != 0;
+      fifo_valid = 2'($urandom);
+      fifo_data  = 4'($urandom);
+      fifo_ready = 2'($urandom);
+      fifo_pick  = {$urandom_range(9) == 0, $urandom_range(9) == 0};
+      pulse      = $urandom_range(3) == 0;
+      data_valid = $urandom_range(3) == 0;
+      data       = 2'($urandom);
+      data_pick  = $urandom_range(19) == 0;
+      #1;
+    end
+  end
+
+  // WRAPPERS
+  chb_async_fifo_fv u_async_fast_to_slow (
+      .i_wr_clk  (clk[0]),
+      .i_rd_clk  (clk[1]),
+      .i_wr_valid(wr_valid[0]),
+      .i_wr_data (wr_data[1:0]),
+      .i_rd_ready(rd_ready[0]),
+      .i_pick    (pick[0])
+  );
+
+  chb_async_fifo_fv u_async_slow_to_fast (
+      .i_wr_clk  (clk[1]),
+      .i_rd_clk  (clk[0]),
+      .i_wr_valid(wr_valid[1]),
+      .i_wr_data (wr_data[3:2]),
+      .i_rd_ready(rd_ready[1]),
+      .i_pick    (pick[1])
+  );
+
+  chb_fifo_fv #(
+      .DEPTH(3)
+  ) u_fifo_depth3 (
+      .i_clk  (clk[2]),
+      .i_rst_n(fifo_rst_n),
+      .i_valid(fifo_valid[0]),
+      .i_data (fifo_data[1:0]),
+      .i_ready(fifo_ready[0]),
+      .i_pick (fifo_pick[0])
+  );
+
+  chb_fifo_fv #(
+      .DEPTH(4)
+  ) u_fifo_depth4 (
+      .i_clk  (clk[3]),
+      .i_rst_n(fifo_rst_n),
+      .i_valid(fifo_valid[1]),
+      .i_data (fifo_data[3:2]),
+      .i_ready(fifo_ready[1]),
+      .i_pick (fifo_pick[1])
+  );
+
+  chb_sync_pulse_fv u_sync_pulse (
+      .i_src_clk(clk[4]),
+      .i_dst_clk(clk[5]),
+      .i_pulse  (pulse)
+  );
+
+  chb_sync_data_fv u_sync_data (
+      .i_src_clk(clk[6]),
+      .i_dst_clk(clk[7]),
+      .i_valid  (data_valid),
+      .i_data   (data),
+      .i_pick   (data_pick)
+  );
+
+  // END
+  // The tracked words of the two-clock wrappers must have been read and pulses must have
+  // crossed, or the checks never fired.
+  int pulses_out = 0;
+
+  always @(posedge clk[5]) begin
+    if (u_sync_pulse.dst_pulse) begin
+      pulses_out++;
+    end
+  end
+
+  initial begin
+    #(RUN_NS);
+    if (!u_async_fast_to_slow.pick_read_r || !u_async_slow_to_fast.pick_read_r
+        || !u_sync_data.pick_read_r) begin
+      $error("a tracked word was never read");
+    end else if (pulses_out == 0) begin
+      $error("no pulse crossed");
+    end else begin
+      $display("%0d pulses crossed", pulses_out);
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule
