@@ -2,7 +2,7 @@
 module tb;
 
   localparam int RUN_NS = 200_000;
-  localparam int NUM_CLOCKS = 8;
+  localparam int NUM_CLOCKS = 9;
 
   // CLOCKS
   // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
@@ -19,19 +19,23 @@ module tb;
   end
 
   // STIMULUS
-  logic [1:0] wr_valid;
-  logic [3:0] wr_data;
-  logic [1:0] rd_ready;
-  logic [1:0] pick;
-  logic       fifo_rst_n;
-  logic [1:0] fifo_valid;
-  logic [3:0] fifo_data;
-  logic [1:0] fifo_ready;
-  logic [1:0] fifo_pick;
-  logic       pulse;
-  logic       data_valid;
-  logic [1:0] data;
-  logic       data_pick;
+  logic [ 1:0] wr_valid;
+  logic [ 3:0] wr_data;
+  logic [ 1:0] rd_ready;
+  logic [ 1:0] pick;
+  logic        fifo_rst_n;
+  logic [ 1:0] fifo_valid;
+  logic [ 3:0] fifo_data;
+  logic [ 1:0] fifo_ready;
+  logic [ 1:0] fifo_pick;
+  logic        pulse;
+  logic        data_valid;
+  logic [ 1:0] data;
+  logic        data_pick;
+  logic        rec_start;
+  logic [11:0] rec_len;
+  logic [ 2:0] axi_ready;
+  logic [ 1:0] axi_bresp;
 
   initial begin
     #0.5;
@@ -49,6 +53,10 @@ module tb;
       data_valid = $urandom_range(3) == 0;
       data       = 2'($urandom);
       data_pick  = $urandom_range(19) == 0;
+      rec_start  = $urandom_range(3) == 0;
+      rec_len    = 12'($urandom_range(5));
+      axi_ready  = 3'($urandom);
+      axi_bresp  = $urandom_range(7) == 0 ? 2'($urandom_range(3, 2)) : 2'b00;
       #1;
     end
   end
@@ -108,14 +116,41 @@ module tb;
       .i_pick   (data_pick)
   );
 
+  // Ring offset and base are drawn once, so the bursts split at other places on every seed.
+  logic [23:3] start_ofs = 21'($urandom);
+  logic [11:3] base_low = 9'($urandom);
+
+  chb_host_master_fv u_host_master (
+      .i_clk        (clk[8]),
+      .i_start      (rec_start),
+      .i_len        (rec_len),
+      .i_start_ofs  (start_ofs),
+      .i_base_low   (base_low),
+      .i_axi_awready(axi_ready[0]),
+      .i_axi_wready (axi_ready[1]),
+      .i_axi_bvalid (axi_ready[2]),
+      .i_axi_bresp  (axi_bresp)
+  );
+
   // END
-  // The tracked words of the two-clock wrappers must have been read and pulses must have
-  // crossed, or the checks never fired.
+  // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
+  // and a record must have been published over its marker, or the checks never fired.
   int pulses_out = 0;
+  int records_published = 0;
+  int markers_published = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
       pulses_out++;
+    end
+  end
+
+  always @(posedge clk[8]) begin
+    if (u_host_master.rst_n && u_host_master.publish[0]) begin
+      records_published++;
+      if (u_host_master.err_r[u_host_master.pub_slot]) begin
+        markers_published++;
+      end
     end
   end
 
@@ -126,8 +161,11 @@ module tb;
       $error("a tracked word was never read");
     end else if (pulses_out == 0) begin
       $error("no pulse crossed");
+    end else if (markers_published == 0) begin
+      $error("no record was published over a lost-record marker");
     end else begin
-      $display("%0d pulses crossed", pulses_out);
+      $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
+               records_published, markers_published);
       $display("PASS");
     end
     $finish;
