@@ -62,7 +62,8 @@ module tb;
   end
 
   // WRAPPERS
-  chb_async_fifo_fv u_async_fast_to_slow (
+  // The two gray-pointer FIFOs cross the same pair of clocks in opposite directions.
+  chb_async_fifo_fv u_async_forward (
       .i_wr_clk  (clk[0]),
       .i_rd_clk  (clk[1]),
       .i_wr_valid(wr_valid[0]),
@@ -71,7 +72,7 @@ module tb;
       .i_pick    (pick[0])
   );
 
-  chb_async_fifo_fv u_async_slow_to_fast (
+  chb_async_fifo_fv u_async_reverse (
       .i_wr_clk  (clk[1]),
       .i_rd_clk  (clk[0]),
       .i_wr_valid(wr_valid[1]),
@@ -156,7 +157,7 @@ module tb;
 
   initial begin
     #(RUN_NS);
-    if (!u_async_fast_to_slow.pick_read_r || !u_async_slow_to_fast.pick_read_r
+    if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
         || !u_sync_data.pick_read_r) begin
       $error("a tracked word was never read");
     end else if (pulses_out == 0) begin
