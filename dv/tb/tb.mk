@@ -1,6 +1,7 @@
 TB_BUILD ?= default
-TB_DIR := build/tb/$(TB_BUILD)
+TB_DIR ?= build/tb/$(TB_BUILD)
 TB_RTL_F ?= rtl/chb_$(TB_BUILD).f
+TB_VERILATOR_FLAGS ?=
 VERILATOR ?= verilator
 ROOT := $(abspath .)
 
@@ -25,7 +26,7 @@ $(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_RTL_F) $(shell sed -e '
 	$(VERILATOR) --cc --exe --build -j 0 -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_RTL_F) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
-	  $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 test: $(TB_DIR)/tb_top
 	bash dv/tb/run_tests.sh $(TB_DIR)/tb_top dv/tb/tests.list

@@ -14,7 +14,8 @@ void usage()
 {
   std::printf(
       "usage: tb_top --test NAME [--seed N] [--core-ps PS] [--smp-ps PS] [--smp-phase-ps PS]\n"
-      "              [--length-ms MS] [--no-backpressure] [--verbose] [+plusargs]\n"
+      "              [--length-ms MS] [--no-backpressure] [--verbose] [--coverage-file PATH]\n"
+      "              [+plusargs]\n"
       "       tb_top --list [--ci]\n");
 }
 
@@ -29,12 +30,30 @@ uint64_t number(const char* text)
   return value;
 }
 
+// Writes the model's coverage as the test ends, also when a check throws, while the model is
+// still alive.
+class CoverageWriter {
+ public:
+  CoverageWriter(Env& env, const std::string& path) : env_(env), path_(path) {}
+  ~CoverageWriter()
+  {
+#if VM_COVERAGE
+    if (!path_.empty()) env_.sim().top().contextp()->coveragep()->write(path_);
+#endif
+  }
+
+ private:
+  Env& env_;
+  std::string path_;
+};
+
 }  // namespace
 
 int main(int argc, char** argv)
 {
   Options options;
   bool list = false, ci_only = false;
+  std::string coverage_file;
   for (int k = 1; k < argc; k++) {
     std::string arg = argv[k];
     auto value = [&]() -> const char* {
@@ -54,6 +73,7 @@ int main(int argc, char** argv)
     else if (arg == "--length-ms") options.length_ms = std::atof(value());
     else if (arg == "--no-backpressure") options.backpressure = false;
     else if (arg == "--verbose") options.verbose = true;
+    else if (arg == "--coverage-file") coverage_file = value();
     else if (arg == "--list") list = true;
     else if (arg == "--ci") ci_only = true;
     else if (arg[0] == '+') options.plusargs.push_back(arg);
@@ -61,6 +81,11 @@ int main(int argc, char** argv)
       usage();
       return 2;
     }
+  }
+
+  if (!coverage_file.empty() && !VM_COVERAGE) {
+    std::fprintf(stderr, "--coverage-file needs a harness built with coverage\n");
+    return 2;
   }
 
   if (list) {
@@ -85,6 +110,7 @@ int main(int argc, char** argv)
   uint64_t sim_ps = 0;
   try {
     Env env(options);
+    CoverageWriter coverage(env, coverage_file);
     found->body(env);
     env.collect_ring_errors();
     sim_ps = env.sim().now_ps();
