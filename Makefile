@@ -201,8 +201,52 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed failed (logs in build/formal)"; exit 1; fi
 
-coverage pnr:
+pnr:
 	@echo "$@: not built yet"; exit 1
+
+# COVERAGE
+# Line and branch coverage of the RTL from Verilator's line points over the runs of make test,
+# with the exclusions of dv/coverage/exclusions.tsv. Use make -j3 coverage. The two harness
+# builds come first, one after the other, with three compile jobs each.
+COVERAGE_DIR := build/coverage
+COVERAGE_JOBS ?= 3
+COVERAGE_UNITS := $(foreach test,$(UNIT_TESTS),$(COVERAGE_DIR)/unit/$(test).dat)
+coverage_tops = $(foreach name,$(TOP_NAMES),$(COVERAGE_DIR)/top/$(1).$(name).dat)
+
+.PHONY: coverage-harness
+.PRECIOUS: $(COVERAGE_DIR)/unit/%/tb
+
+coverage: $(COVERAGE_UNITS) $(foreach build,$(BUILDS),$(call coverage_tops,$(build)))
+	@python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.tsv --out $(COVERAGE_DIR) \
+	  --units $(COVERAGE_UNITS) $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
+
+$(COVERAGE_DIR)/unit/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) | coverage-harness
+	@mkdir -p $(@D)
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
+	  --x-assign unique --x-initial unique --top-module tb -f $< --coverage-line \
+	  --Mdir $(@D)/obj --build-jobs 1 -o $(CURDIR)/$@ \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
+
+$(COVERAGE_DIR)/unit/%.dat: $(COVERAGE_DIR)/unit/%/tb FORCE
+	@rm -f $@
+	@if $< +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$@ \
+	  > $(basename $@).log 2>&1 && grep -qx PASS $(basename $@).log; \
+	  then echo PASS; else echo FAIL; fi > $(basename $@).result
+	@echo "$*: $$(cat $(basename $@).result)"
+
+coverage-harness:
+	@for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$$build TB_DIR=$(COVERAGE_DIR)/$$build/tb \
+	    TB_VERILATOR_FLAGS="--coverage-line -j $(COVERAGE_JOBS)" build || exit 1; \
+	done
+
+$(COVERAGE_DIR)/top/%.dat: FORCE | coverage-harness
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(COVERAGE_DIR)/$(call top_build,$*)/tb/tb_top \
+	  $(or $(TOP_ARGS_$(call top_test,$*)),--test $(call top_test,$*)) --coverage-file $@ \
+	  > $(basename $@).log 2>&1; then echo PASS; else echo FAIL; fi > $(basename $@).result
+	@echo "$*: $$(cat $(basename $@).result)"
 
 FORCE:
 
