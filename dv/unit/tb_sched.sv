@@ -13,6 +13,8 @@ module tb;
   localparam int LATCH_LAT = 10;
   localparam int OVERRUN_LAT = 5;
   localparam int PRIME_LAT = 12;
+  localparam int PRIME_LONG_LAT = 4100;  // Gold prime of 16,383 chips at 4 chips a cycle
+  localparam int START_OLD_WORDS = 4096 - 72;  // start_old limit behind the writer
   localparam int HOST_J1 = 4;  // register response to the judge's read of the channel
   localparam int PORT_J1 = 3;  // handoff and loop results to the judge's read
   localparam int MODEL_LAG = 4;
@@ -143,6 +145,8 @@ module tb;
   int loop_wait_span = 500;
   logic [NUM_CHAN-1:0] dump_period_vld = '0;
   int dump_period[NUM_CHAN];
+  logic ep_freeze = 1'b0;  // no epoch completes
+  int prime_lat = PRIME_LAT;
 
   // register access
   logic reg_busy = 1'b0;
@@ -179,6 +183,8 @@ module tb;
   bit m_slot_vld[NUM_CHAN];
   bit m_slot_start[NUM_CHAN];
   sidx_t m_slot_idx[NUM_CHAN];
+  int m_slot_run[NUM_CHAN];  // first run that can hold the stop in the slot
+  bit m_start_chosen[NUM_CHAN];  // start in a chosen run, not yet applied
   start_t m_start_pay[NUM_CHAN];
   sidx_t m_q_idx[NUM_CHAN][$];
   upd_t m_q_pay[NUM_CHAN][$];
@@ -195,6 +201,7 @@ module tb;
   bit m_overrun_flag[NUM_CHAN];
   bit m_break_flag[NUM_CHAN];
   int latch_seen[NUM_CHAN];
+  int blk_seen[NUM_CHAN];
   bit m_hold_vld[NUM_CHAN];
   longint m_hold_end[NUM_CHAN];  // last sample a run may reach
   int hold_binds = 0;
@@ -207,6 +214,7 @@ module tb;
   int applied_cmds = 0;
   int discarded_cmds = 0;
   int accepted_cmds = 0;
+  int stopping_cmds = 0;  // judged while a chosen stop waits
 
   // runs in prefetch order
   typedef struct {
@@ -264,6 +272,8 @@ module tb;
   logic [6:0] h_free[HIST];
   int irq_overruns = 0;
   sidx_t [1:0] h_ep_idx[HIST];
+  logic h_brk[HIST];
+  logic [NUM_CHAN-1:0] h_stopped[HIST];
 
   // STAND-IN STATE
   int wr_acc = 0;
@@ -315,8 +325,10 @@ module tb;
   endfunction
 
   // rule order of the command table
+  // With stopping set, the stop in the slot is taken as chosen and not yet applied.
   function automatic cmd_result_e model_judge(input int src, input arm_t a, input longint j1,
-                                              output bit defer, output int run_ref);
+                                              input bit stopping, output bit defer,
+                                              output int run_ref);
     int c;
     bit owner_loop;
     bit int_bad;
@@ -366,8 +378,9 @@ module tb;
     end
     if (a.op == OP_UPDATE && src == 2 && a.gen != m_gen[c]) return RES_STALE;
 
-    if (a.op == OP_START && m_st[c] != CH_IDLE) return RES_STATE;
-    if ((a.op == OP_STOP || a.op == OP_UPDATE) && m_st[c] == CH_IDLE) return RES_STATE;
+    if (a.op == OP_START && m_st[c] != CH_IDLE && !stopping) return RES_STATE;
+    if ((a.op == OP_STOP || a.op == OP_UPDATE) && (m_st[c] == CH_IDLE || stopping))
+      return RES_STATE;
     if (a.op == OP_CANCEL) begin
       // the slot command must not be in a chosen run yet
       if (!m_slot_vld[c]) return RES_STATE;
@@ -383,7 +396,8 @@ module tb;
       end
       return RES_ACCEPTED;
     end
-    if ((a.op == OP_START || a.op == OP_STOP) && m_slot_vld[c]) return RES_SLOT_FULL;
+    if ((a.op == OP_START || a.op == OP_STOP) && m_slot_vld[c] && !stopping)
+      return RES_SLOT_FULL;
     if (a.op == OP_UPDATE && m_q_idx[c].size() >= 2) return RES_QUEUE_FULL;
     if (a.op == OP_UPDATE) begin
       foreach (m_q_idx[c][k]) if (a.idx <= m_q_idx[c][k]) return RES_ORDER;
@@ -407,19 +421,26 @@ module tb;
       if (late) return RES_LATE;
       return RES_ACCEPTED;
     end
-    old_limit = longint'(h_wr[(j1-1)%HIST]) - (RING_WORDS - START_MARGIN_WORDS);
+    old_limit = longint'(h_wr[(j1-1)%HIST]) - START_OLD_WORDS;
     if (old_limit > 0 && longint'(a.idx >> 4) < old_limit) return RES_START_OLD;
     if (h_done_vld[(j1+1)%HIST] && a.idx <= h_done[(j1+1)%HIST]) return RES_START_EPOCH;
     return RES_ACCEPTED;
   endfunction
 
   // apply an accepted command to the model
-  task automatic model_accept(input arm_t a, input arm_result_t r);
+  task automatic model_accept(input arm_t a, input arm_result_t r, input bit stopping,
+                              input int stop_run);
     int c = a.chan;
     int removed = 0;
     accepted_cmds++;
     case (a.op)
       OP_START: begin
+        // the rest of the stopping run belongs to the old generation
+        if (stopping) begin
+          m_dead_run[c] = stop_run;
+          m_q_idx[c].delete();
+          m_q_pay[c].delete();
+        end
         m_st[c] = CH_ARMED;
         m_slot_vld[c] = 1'b1;
         m_slot_start[c] = 1'b1;
@@ -434,6 +455,7 @@ module tb;
         m_accept_cyc[c] = cyc;
         m_primed[c] = 1'b0;
         m_last_run[c] = -1;
+        m_start_chosen[c] = 1'b0;
         m_next_word[c] = a.idx >> 4;
         if (m_q_idx[c].size() != 0) fail($sformatf("start on channel %0d with queued updates", c));
       end
@@ -446,6 +468,7 @@ module tb;
         m_slot_vld[c]   = 1'b1;
         m_slot_start[c] = 1'b0;
         m_slot_idx[c]   = a.idx;
+        m_slot_run[c]   = runs.size();
       end
       OP_UPDATE: begin
         m_q_idx[c].push_back(a.idx);
@@ -475,16 +498,44 @@ module tb;
     discarded_cmds += m_q_idx[c].size() + (m_slot_vld[c] ? 1 : 0);
     m_st[c] = CH_IDLE;
     m_slot_vld[c] = 1'b0;
+    m_start_chosen[c] = 1'b0;
     m_q_idx[c].delete();
     m_q_pay[c].delete();
   endtask
 
+  // a stop in the slot whose run may hold it, chosen and still issuing
+  function automatic bit stop_maybe_chosen(input int c, output int r);
+    r = m_last_run[c];
+    return m_slot_vld[c] && !m_slot_start[c] && r >= m_slot_run[c] && !runs[r].done;
+  endfunction
+
   // judge one result against the model
   task automatic check_result(input int src, input arm_t a, input arm_result_t r, input longint j1);
-    cmd_result_e exp;
-    bit defer;
-    int run_ref;
-    exp = model_judge(src, a, j1, defer, run_ref);
+    cmd_result_e exp, exp_stopping;
+    bit defer, defer_stopping;
+    int run_ref, run_stopping;
+    bit maybe_stopping, ok_now, ok_stopping, stopping;
+    bit kill_break, kill_stop;
+    int stop_run;
+    exp = model_judge(src, a, j1, 1'b0, defer, run_ref);
+    maybe_stopping = a.op != OP_CANCEL && stop_maybe_chosen(a.chan, stop_run);
+    exp_stopping = maybe_stopping ? model_judge(src, a, j1, 1'b1, defer_stopping, run_stopping)
+        : exp;
+
+    // a break, or an overrun stop of the channel, between the read and the write of the judge
+    kill_break = 1'b0;
+    kill_stop = 1'b0;
+    for (longint k = j1; k < j1 + 3; k++) begin
+      kill_break |= h_brk[k%HIST];
+      kill_stop |= h_stopped[k%HIST][a.chan];
+    end
+    if (kill_break || (kill_stop && a.op != OP_START)) begin
+      if (kill_break) exp = RES_STREAM;
+      else if (exp != RES_STREAM && exp != RES_RANGE && exp != RES_OWNER && exp != RES_STALE)
+        exp = RES_STATE;
+      defer = 1'b0;
+      maybe_stopping = 1'b0;
+    end
     results_seen++;
     last_result = r;
     reason_count[r.result]++;
@@ -494,6 +545,19 @@ module tb;
       if (r.result == RES_LATE) loop_late++;
     end
     if (r.chan != a.chan || r.op != a.op) fail("result names another command");
+
+    // the result tells whether the stop's run was chosen, checked when that run ends
+    ok_now = defer ? r.result == RES_ACCEPTED || r.result == RES_LATE : r.result == exp;
+    ok_stopping = maybe_stopping && r.result == exp_stopping;
+    stopping = ok_stopping && !ok_now;
+    if (maybe_stopping && ok_now != ok_stopping)
+      defer_q.push_back('{run: stop_run, chan: a.chan, idx: m_slot_idx[a.chan], late: stopping});
+    if (stopping) begin
+      defer = 1'b0;
+      exp = exp_stopping;
+      stopping_cmds++;
+    end
+
     if (defer) begin
       // T is the end of a run still issuing: accepted or late, checked when the run ends
       if (r.result != RES_ACCEPTED && !(a.op == OP_CANCEL ? r.result == RES_STATE
@@ -521,7 +585,7 @@ module tb;
            h_tv[(j1+1)%HIST]
            ));
     end
-    if (r.result == RES_ACCEPTED) model_accept(a, r);
+    if (r.result == RES_ACCEPTED) model_accept(a, r, stopping, stop_run);
     else if (r.result != RES_ACCEPTED) m_refused[a.chan] |= 1 << (r.result - 1);
   endtask
 
@@ -590,19 +654,19 @@ module tb;
 
     // expected events
     active_before = m_st[c] == CH_ACTIVE;
-    exp_start = m_slot_vld[c] && m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
+    exp_start = m_start_chosen[c] && (m_start_idx[c] >> 4) == w;
     exp_stop = m_slot_vld[c] && !m_slot_start[c] && (m_slot_idx[c] >> 4) == w;
     if (m_slot_vld[c] && (m_slot_idx[c] >> 4) < w)
       fail($sformatf("channel %0d lost its slot command", c));
     if (b.start_vld != exp_start)
       fail($sformatf("channel %0d word %0d: start %0d expected %0d", c, w, b.start_vld, exp_start));
-    if (exp_start && (b.start_lane != m_slot_idx[c][3:0] || b.start != m_start_pay[c]))
+    if (exp_start && (b.start_lane != m_start_idx[c][3:0] || b.start != m_start_pay[c]))
       fail("start lane or payload");
     if (b.stop_vld != exp_stop)
       fail($sformatf("channel %0d word %0d: stop %0d expected %0d", c, w, b.stop_vld, exp_stop));
     if (exp_stop && b.stop_lane != m_slot_idx[c][3:0]) fail("stop lane");
     if (exp_stop && !b.last) fail("stop not in the last block of its run");
-    start_lane = m_slot_idx[c][3:0];
+    start_lane = m_start_idx[c][3:0];
     stop_lane = m_slot_idx[c][3:0];
     n_upd = 0;
     while (m_q_idx[c].size() > n_upd && (m_q_idx[c][n_upd] >> 4) <= w) begin
@@ -644,7 +708,7 @@ module tb;
     // apply
     if (exp_start) begin
       m_st[c] = CH_ACTIVE;
-      m_slot_vld[c] = 1'b0;
+      m_start_chosen[c] = 1'b0;
       applied_cmds++;
     end
     for (int k = 0; k < n_upd; k++) begin
@@ -678,7 +742,7 @@ module tb;
       case (e.kind)
         EV_BLK:  model_block(e);
         EV_OVERRUN: begin
-          if (m_st[e.chan] == CH_ACTIVE) begin
+          if (m_st[e.chan] != CH_IDLE) begin
             model_stop_all(e.chan);
             m_overrun_flag[e.chan] = 1'b1;
             m_dead_run[e.chan] = run_cur;
@@ -717,6 +781,8 @@ module tb;
       if (o_blk.vld && o_blk.first && h_free[(t-2)%HIST] <= 7'(CORR_PIPE_MAX + 4))
         fail("run started without credit");
       h_ep_idx[t%HIST] = i_epoch_idx;
+      h_brk[t%HIST] = i_break;
+      h_stopped[t%HIST] = dut.overrun_set;
 
       // an armed channel holds the progress at its start sample from the cycle after the judge
       for (int c = 0; c < NUM_CHAN; c++) begin
@@ -740,9 +806,17 @@ module tb;
         runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
                        wr_at_pf: h_wr[t%HIST], hold_vld: m_hold_vld[o_pf.chan],
                        hold: m_hold_end[o_pf.chan]});
+        // the start's slot is free once its run is chosen
+        if (m_st[o_pf.chan] == CH_ARMED && m_last_run[o_pf.chan] < 0) begin
+          if (!m_slot_vld[o_pf.chan] || !m_slot_start[o_pf.chan])
+            fail($sformatf("channel %0d chosen without its start", o_pf.chan));
+          m_slot_vld[o_pf.chan] = 1'b0;
+          m_start_chosen[o_pf.chan] = 1'b1;
+        end
         m_last_run[o_pf.chan] = runs.size() - 1;
       end
       if (o_blk.vld) begin
+        blk_seen[o_blk.chan]++;
         ev_q.push_back('{kind: EV_BLK, cyc: t, blk: o_blk, ep_vld: h_ep_vld[(t-1)%HIST],
                        ep_idx: h_ep_idx[(t-1)%HIST], chan: o_blk.chan});
         if (o_blk.first) begin
@@ -889,7 +963,7 @@ module tb;
     if (rst_n && o_prime_vld && i_prime_ready) begin
       int pc;
       pc = o_prime.chan;
-      prime_done_q.push_back('{due: t + PRIME_LAT, chan: o_prime.chan});
+      prime_done_q.push_back('{due: t + prime_lat, chan: o_prime.chan});
       prime_out[pc]++;
       if (m_st[pc] == CH_ARMED && m_slot_vld[pc] && m_slot_start[pc]
           && o_prime.code_int == m_start_pay[pc].code_phase[45:32]
@@ -939,7 +1013,8 @@ module tb;
     i_epoch_open <= '0;
     while (longint'(ep_next) < longint'(wr_word) * 16) ep_next = ep_next + EPOCH_PERIOD;
     for (int j = 0; j < 2; j++) begin
-      if (ep_open[j] && o_progress_min > ep_idx[j] && ep_written[j] == int'(o_latch_cnt[j])
+      if (ep_open[j] && !ep_freeze && o_progress_min > ep_idx[j]
+          && ep_written[j] == int'(o_latch_cnt[j])
           && sidx_t'(wr_word) * 16 > ep_idx[j]) begin
         ep_open[j]  = 1'b0;
         ep_done_idx = ep_idx[j];
@@ -1228,7 +1303,7 @@ module tb;
     for (int k = 0; k < 4; k++) begin
       port_arm(
           1, 2, OP_START,
-          (longint'(wr_word) - (RING_WORDS - START_MARGIN_WORDS) - 1 + k / 2) * 16 + 15 * (k % 2),
+          (longint'(wr_word) - START_OLD_WORDS - 1 + k / 2) * 16 + 15 * (k % 2),
           good_start(0), '0, '0, res);
       if (res == RES_ACCEPTED) port_arm(1, 2, OP_CANCEL, 0, '0, '0, '0, res);
     end
@@ -1498,6 +1573,140 @@ module tb;
     for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail("channel survived the break");
   endtask
 
+  // the control slot is free once the run holding its command is chosen
+  task automatic phase_slot_free();
+    int c = 20;
+    longint s, x;
+    // a stop and an update while the chosen start waits for the issuer
+    s = past_idx(30, 5);
+    start_host(c, s);
+    while (!(o_pf.vld && o_pf.chan == c)) @(posedge clk);
+    dump_free_set <= 7'd0;
+    host_cmd(c, OP_START, s + 64, good_start(0), '0, res);
+    expect_result(res, RES_STATE, "start on a chosen start");
+    host_cmd(c, OP_STOP, s + 16 * 100000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop while the chosen start waits");
+    host_cmd(c, OP_UPDATE, s + 16 * 50000, '0, good_upd(), res);
+    expect_result(res, RES_ACCEPTED, "update while the chosen start waits");
+    host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of that stop");
+    if (m_st[c] != CH_ARMED) fail("cancel of the stop dropped the chosen start");
+    dump_free_set <= 7'd32;
+    wait_active(c, 20000);
+    host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop after the start was applied");
+
+    // commands while the chosen stop waits, with runs held back to the one that ends at the stop
+    c = 21;
+    start_host(c, past_idx(20, 2));
+    wait_active(c, 20000);
+    wait_cycles(3000);
+    reg_write(REG_SCHED_MIN_RUN, 32'd100);
+    wait_cycles(300);
+    x = (longint'(wr_word) + 2) * 16 + 7;
+    host_cmd(c, OP_STOP, x, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop two words ahead of the writer");
+    while (!(o_pf.vld && o_pf.chan == c)) @(posedge clk);
+    dump_free_set <= 7'd0;
+    port_arm(1, c, OP_STOP, x + 1000, '0, '0, '0, res);
+    expect_result(res, RES_STATE, "stop while the chosen stop waits");
+    host_cmd(c, OP_UPDATE, x - 3, '0, good_upd(), res);
+    expect_result(res, RES_STATE, "update while the chosen stop waits");
+    host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_STATE, "cancel of a chosen stop");
+    // the new start lies before the old stop, so those samples are run twice
+    s = past_idx(60, 9);
+    host_cmd(c, OP_START, s, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "start while the chosen stop waits");
+    host_cmd(c, OP_START, s + 16, good_start(0), '0, res);
+    expect_result(res, RES_STATE, "second start");
+    dump_free_set <= 7'd32;
+    reg_write(REG_SCHED_MIN_RUN, 32'd8);
+    wait_active(c, 20000);
+    host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop of the restarted channel");
+    wait_idle(20, 30000);
+    wait_idle(c, 30000);
+    check_status(20);
+    check_status(c);
+  endtask
+
+  // a restart while the run that met an overrun still issues
+  task automatic phase_overrun_restart();
+    int c = 23;
+    int seen;
+    longint s;
+    ep_freeze <= 1'b1;
+    s = past_idx(300, 4);
+    overrun_next_run[c] <= 1'b1;
+    start_host(c, s);
+    while (!dut.overrun_set[c]) @(posedge clk);
+    port_arm(1, c, OP_START, s + 1, good_start(0), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "restart after the overrun");
+    seen = blk_seen[c];
+    while (m_st[c] == CH_ARMED) @(posedge clk);
+    if (blk_seen[c] - seen < 2) fail("the restart did not meet the old run");
+    ep_freeze <= 1'b0;
+    wait_active(c, 20000);
+    host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop of the restarted channel");
+    wait_idle(c, 30000);
+    check_status(c);
+  endtask
+
+  // starts near the start_old limit with a prime of the longest Gold code
+  task automatic phase_prime_margin();
+    int c = 24;
+    ep_freeze <= 1'b1;
+    ring_burst <= 1'b1;
+    wait_cycles(4100);
+    ring_burst <= 1'b0;
+    wait_cycles(4);
+    prime_lat = PRIME_LONG_LAT;
+    port_arm(1, c, OP_START, (longint'(wr_word) - 4080) * 16 + 3, good_start(0), '0, '0, res);
+    expect_result(res, RES_START_OLD, "start 4,080 words behind the writer");
+    if (res == RES_ACCEPTED) begin
+      int n = 0;
+      while (m_st[c] == CH_ARMED && n < 10000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (m_overrun_flag[c]) fail("accepted start stopped by an overrun during its prime");
+    end
+    port_arm(1, c + 1, OP_START, (longint'(wr_word) - START_OLD_WORDS + 10) * 16 + 3,
+             good_start(0), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "start 10 words inside the start_old limit");
+    wait_active(c + 1, 10000);
+    check_status(c);
+    check_status(c + 1);
+    prime_lat = PRIME_LAT;
+    ep_freeze <= 1'b0;
+  endtask
+
+  // a start in the judge when a break comes, at every cycle up to the write
+  task automatic phase_break_judge();
+    int c = 30;
+    int refused = 0;
+    int taken = 0;
+    for (int d = 0; d < 6; d++) begin
+      fork
+        port_arm(1, c, OP_START, past_idx(10, d), good_start(0), '0, '0, res);
+        begin
+          do @(posedge clk); while (!(i_hand_vld && o_hand_ready));
+          repeat (d) @(posedge clk);
+          break_req <= 1'b1;
+        end
+      join
+      if (res == RES_STREAM) refused++;
+      if (res == RES_ACCEPTED) taken++;
+      wait_cycles(200);
+      check_status(c);
+      if (m_st[c] != CH_IDLE) fail("channel survived the break");
+    end
+    if (refused == 0 || taken == 0)
+      fail($sformatf("break against the judge: %0d refused, %0d accepted", refused, taken));
+  endtask
+
   task automatic model_reset();
     for (int c = 0; c < NUM_CHAN; c++) begin
       m_st[c] = CH_IDLE;
@@ -1505,6 +1714,7 @@ module tb;
       m_last_run[c] = -1;
       m_dead_run[c] = -2;
       m_slot_vld[c] = 1'b0;
+      m_start_chosen[c] = 1'b0;
       m_q_idx[c].delete();
       m_q_pay[c].delete();
       m_refused[c] = 0;
@@ -1587,6 +1797,8 @@ module tb;
     phase_offsets(3000);
     $display("offsets done at cycle %0d", cyc);
     phase_directed();
+    phase_slot_free();
+    phase_overrun_restart();
     $display("directed cases done at cycle %0d", cyc);
     phase_epoch_lanes();
     $display("epoch lanes done at cycle %0d", cyc);
@@ -1595,6 +1807,9 @@ module tb;
     phase_full();
     phase_errors();
     $display("errors and break done at cycle %0d", cyc);
+    phase_prime_margin();
+    phase_break_judge();
+    $display("prime margin and break in the judge done at cycle %0d", cyc);
     phase_reset();
     phase_no_loop();
     wait_cycles(500);
@@ -1604,6 +1819,8 @@ module tb;
     $display(
         "%0d results, %0d accepted, %0d applied, %0d discarded, %0d run-end checks, %0d epochs",
         results_seen, accepted_cmds, applied_cmds, discarded_cmds, defer_checked, epochs_done);
+    $display("%0d commands met a chosen stop not yet applied", stopping_cmds);
+    if (stopping_cmds < 3) fail("too few commands met a chosen stop");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
