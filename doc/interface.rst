@@ -528,16 +528,37 @@ A command is judged by the first rule that fails, in this order:
      - Stop and update: the sample is later than ``T``.
    * - 2
      - ``start_old``
-     - Start: ``CMD_IDX >= 16 * (RING_WR_WORD - 4096 + 8)``.
+     - Start: ``CMD_IDX >= 16 * (RING_WR_WORD - 4096 + 72)``.
    * - 3
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch.
 
 Outcome code 0 is ``accepted``. The control slot is free again once the
 run that contains its command's sample has been chosen, so a stop armed
-while a start is still pending is refused as ``slot_full``. ``T`` never
+while a start is still pending is refused as ``slot_full``, and one armed
+after the start's run has been chosen is judged by the later rules. ``T`` never
 passes the last sample written to the ring. A refusal sets the matching bit of
 ``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
+
+Once the run that contains a stop has been chosen, the channel is stopping
+until the stop is applied, and a stopping channel is judged as idle. A further
+stop or an update is refused as ``state``, and a start follows the rules of an
+idle channel. An accepted start takes the channel over. The chosen run still
+ends at the stop's sample, and the new start's first run follows it. The start's
+sample is normally after the stop's. It can also lie before it, back to the
+``start_old`` limit, and then the samples between the two are run again in the
+new generation, as for a start into the past on an idle channel.
+
+The ``start_old`` limit keeps 8 words for the ring reader and 64 words for the
+code prime of the start, because the first run of a start is chosen only
+after its prime. A Gold-code prime takes about a quarter of the start chip in
+core cycles, up to about 4,100 cycles (42 words at 65.4704 Msps) for a
+16,383-chip code. Primes run one at a time, so several Gold-code starts armed
+together far in the past wait for each other's primes. A start whose first run
+is still unchosen when its sample is more than 4,088 words behind the ring
+writer is stopped with ``CH_STATUS.overrun``. This is a usage limit: the host
+must place the ``k``-th of several pending Gold-code starts at least
+``42 * k`` words inside the ``start_old`` limit, or arm them one at a time.
 
 * Two updates in one block are both applied at their own samples.
 * A stop wins over pending updates. When a stop is accepted, queued updates at
@@ -557,7 +578,11 @@ passes the last sample written to the ring. A refusal sets the matching bit of
 
 Arms from the host, the acquisition handoff and the loop engine in the same
 cycle are judged one after another in a free order, each against the state
-left by the one before.
+left by the one before. A stream break or an overrun stop that meets a command
+still being judged comes first, and the command is judged against the state
+after it. It is refused as ``stream`` after a break. After an overrun stop of
+its channel a stop, update or cancel is refused as ``state``, and a start is
+judged as on an idle channel.
 
 Loop-owned channels
 ~~~~~~~~~~~~~~~~~~~

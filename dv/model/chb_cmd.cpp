@@ -7,7 +7,9 @@ namespace chb {
 
 namespace {
 
-// Channel control state for one value of the scheduled-through index T
+// Channel control state for one value of the scheduled-through index T. Once T
+// has reached the stop, its run is chosen and the channel is judged as idle,
+// whether or not the stop has been applied.
 struct SlotView {
   bool idle = true;
   bool armed = false;
@@ -75,7 +77,8 @@ uint32_t rules_after_stale(const Command& c, const Session* s, const Probe& p, b
 
   // start_old, start_epoch
   if (c.op == kOpStart) {
-    int64_t oldest = 16 * (static_cast<int64_t>(p.wr_word) - 4096 + 8);
+    // 8 words for the ring reader and 64 for the start's code prime
+    int64_t oldest = 16 * (static_cast<int64_t>(p.wr_word) - 4096 + 72);
     if (idx < oldest) return kStartOld;
     if (epoch_done_valid && c.idx <= p.epoch_done) return kStartEpoch;
   }

@@ -658,8 +658,27 @@ void test_judge() {
   v = m.judge(cancel, later);
   check(v.allowed == 1u << kAccepted, "judge_cancel_stop", fmt("allowed %g", v.allowed));
 
+  // once the stop's run is chosen the channel is stopping and judged as idle
+  JudgeContext stopping = later;
+  stopping.ring_wr_word_min = stopping.ring_wr_word_max = 1520;
+  m.note_progress(3, 24200);
+  Command stop_again = stop;
+  stop_again.idx = 30000;
+  v = m.judge(stop_again, stopping);
+  check(v.allowed == 1u << kState, "judge_stop_while_stopping", fmt("allowed %g", v.allowed));
+  Command up_stopping = up;
+  up_stopping.idx = 24050;
+  v = m.judge(up_stopping, stopping);
+  check(v.allowed == 1u << kState, "judge_update_while_stopping", fmt("allowed %g", v.allowed));
+  v = m.judge(cancel, stopping);
+  check(v.allowed == 1u << kState, "judge_cancel_while_stopping", fmt("allowed %g", v.allowed));
+  v = m.judge(start_command(3, 24300), stopping);
+  check(v.allowed == 1u << kAccepted, "judge_start_while_stopping", fmt("allowed %g", v.allowed));
+  v = m.judge(start_command(3, 20500), stopping);
+  check(v.allowed == 1u << kAccepted, "judge_start_before_the_stop", fmt("allowed %g", v.allowed));
+
   // start_old and start_epoch
-  Command old = start_command(7, 16 * (5000 - 4096 + 8) - 1);
+  Command old = start_command(7, 16 * (5000 - 4096 + 72) - 1);
   m.set_channel_config(7, cfg);
   JudgeContext far = running_context(5000);
   check(m.judge(old, far).allowed == 1u << kStartOld, "judge_start_old");
