@@ -189,9 +189,9 @@ module chb_sched
 
   always_comb begin
     o_hand_result = result;
-    o_hand_result.vld = result.vld && result_src == 2'd1;
+    o_hand_result.vld = result.vld && result_src == SRC_HAND;
     o_loop_result = result;
-    o_loop_result.vld = result.vld && result_src == 2'd2;
+    o_loop_result.vld = result.vld && result_src == SRC_LOOP;
   end
 
   // CHANNEL STATE
@@ -218,8 +218,12 @@ module chb_sched
       .o_break_set  (break_set)
   );
 
+  logic [NUM_CHAN-1:0] armed;
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) o_chan_idle[c] = view[c].st == CH_IDLE;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      o_chan_idle[c] = view[c].st == CH_IDLE;
+      armed[c] = view[c].st == CH_ARMED;
+    end
   end
 
   // RUN CHOICE
@@ -330,6 +334,7 @@ module chb_sched
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_prog        (prog),
+      .i_armed       (armed),
       .i_start_vld   (judge_wr.vld && judge_wr.start),
       .i_start_idx   (judge_wr.idx),
       .o_progress_min(o_progress_min)
@@ -510,7 +515,7 @@ module chb_sched
   logic rsp_vld_r;
   logic [31:0] rsp_data_r;
   logic host_result;
-  assign host_result = result.vld && result_src == 2'd0;
+  assign host_result = result.vld && result_src == SRC_HOST;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -43,7 +43,6 @@ module chb_sched_build
     widx_t       pos;
     slot_op_e    slot_op;
     sidx_t       slot_idx;
-    logic        slot_chosen;
     logic [1:0]  q_vld;
     sidx_t [1:0] q_idx;
     logic        q_head;
@@ -65,7 +64,6 @@ module chb_sched_build
           pos: i_view[i_cand_chan].pos,
           slot_op: i_view[i_cand_chan].slot_op,
           slot_idx: i_view[i_cand_chan].slot_idx,
-          slot_chosen: i_view[i_cand_chan].slot_chosen,
           q_vld:
           i_view[i_cand_chan].q_head
           ?
@@ -119,7 +117,7 @@ module chb_sched_build
   end
 
   logic stop_p, hold_p, start_p;
-  assign stop_p  = view_r.slot_op == SLOT_STOP && !view_r.slot_chosen;
+  assign stop_p  = view_r.slot_op == SLOT_STOP;
   assign start_p = view_r.st == CH_ARMED && view_r.slot_op == SLOT_START;
   assign hold_p  = view_r.hold_vld;
 
@@ -198,7 +196,8 @@ module chb_sched_build
     o_commit.overrun = overrun_r;
     o_commit.chan = run_r.chan;
     o_commit.pos = run_r.word + WIDX_W'(run_r.len);
-    o_commit.slot_chosen = run_r.start_vld || run_r.stop_vld;
+    o_commit.start_chosen = run_r.start_vld;
+    o_commit.stop_chosen = run_r.stop_vld;
     o_commit.q_chosen = overrun_r ? 2'b00 : q_chosen_r;
   end
   assign o_run_vld = commit && !overrun_r;

@@ -26,27 +26,28 @@ module chb_sched_ctx
 );
 
   // STATE
-  ch_state_e                        st_r          [NUM_CHAN];
-  widx_t                            pos_r         [NUM_CHAN];
+  ch_state_e                        st_r           [NUM_CHAN];
+  widx_t                            pos_r          [NUM_CHAN];
   logic      [   NUM_CHAN-1:0]      any_chosen_r;
-  slot_op_e                         slot_op_r     [NUM_CHAN];
-  sidx_t                            slot_idx_r    [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      slot_chosen_r;
+  slot_op_e                         slot_op_r      [NUM_CHAN];
+  sidx_t                            slot_idx_r     [NUM_CHAN];
+  logic      [   NUM_CHAN-1:0]      start_chosen_r;
+  logic      [   NUM_CHAN-1:0]      stop_chosen_r;
   logic      [   NUM_CHAN-1:0][1:0] q_vld_r;
   sidx_t     [   NUM_CHAN-1:0][1:0] q_idx_r;
   logic      [   NUM_CHAN-1:0][1:0] q_chosen_r;
   logic      [   NUM_CHAN-1:0]      q_head_r;
-  gen_t                             gen_r         [NUM_CHAN];
+  gen_t                             gen_r          [NUM_CHAN];
   logic      [   NUM_CHAN-1:0]      stream_r;
-  logic      [ CODE_INT_W-1:0]      code_len_r    [NUM_CHAN];
-  logic      [  INT_LEN_W-1:0]      int_len_r     [NUM_CHAN];
+  logic      [ CODE_INT_W-1:0]      code_len_r     [NUM_CHAN];
+  logic      [  INT_LEN_W-1:0]      int_len_r      [NUM_CHAN];
   logic      [   NUM_CHAN-1:0]      hold_vld_r;
-  widx_t                            hold_word_r   [NUM_CHAN];
+  widx_t                            hold_word_r    [NUM_CHAN];
   logic      [   NUM_CHAN-1:0]      prime_pend_r;
-  logic      [PRIME_OUT_W-1:0]      prime_out_r   [NUM_CHAN];
+  logic      [PRIME_OUT_W-1:0]      prime_out_r    [NUM_CHAN];
   logic      [   NUM_CHAN-1:0]      corr_busy_r;
   logic      [   NUM_CHAN-1:0]      code_busy_r;
-  sidx_t                            prog_r        [NUM_CHAN];
+  sidx_t                            prog_r         [NUM_CHAN];
 
   // DUMP HOLD
   // The sum is split at the width of the delay and the upper part is chosen by the carry, so
@@ -71,8 +72,12 @@ module chb_sched_ctx
   end
   assign o_overrun_set = i_break ? '0 : overrun_stop;
 
+  // a start written in the cycle of a break counts as armed when the break comes
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) o_break_set[c] = i_break && st_r[c] != CH_IDLE;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      o_break_set[c] = i_break && (st_r[c] != CH_IDLE
+          || (i_judge.vld && i_judge.start && i_judge.chan == chan_t'(c)));
+    end
   end
 
   // UPDATE
@@ -90,50 +95,50 @@ module chb_sched_ctx
         prime_out_r[c] <= '0;
         prog_r[c]      <= '1;
       end
-      any_chosen_r  <= '0;
-      slot_chosen_r <= '0;
-      q_vld_r       <= '0;
-      q_idx_r       <= '0;
-      q_chosen_r    <= '0;
-      q_head_r      <= '0;
-      stream_r      <= '0;
-      hold_vld_r    <= '0;
-      prime_pend_r  <= '0;
-      corr_busy_r   <= '0;
-      code_busy_r   <= '0;
+      any_chosen_r   <= '0;
+      start_chosen_r <= '0;
+      stop_chosen_r  <= '0;
+      q_vld_r        <= '0;
+      q_idx_r        <= '0;
+      q_chosen_r     <= '0;
+      q_head_r       <= '0;
+      stream_r       <= '0;
+      hold_vld_r     <= '0;
+      prime_pend_r   <= '0;
+      corr_busy_r    <= '0;
+      code_busy_r    <= '0;
     end else begin
       for (int c = 0; c < NUM_CHAN; c++) begin
         automatic logic judge_here = i_judge.vld && i_judge.chan == chan_t'(c);
         automatic logic commit_here = i_commit.vld && i_commit.chan == chan_t'(c);
         automatic logic apply_here = i_apply.vld && i_apply.chan == chan_t'(c);
-        automatic logic stop_all = i_break || overrun_stop[c];
-        automatic
-        logic
-        apply_start = apply_here && i_apply.start && slot_chosen_r[c] && slot_op_r[c] == SLOT_START;
-        automatic
-        logic
-        apply_stop = apply_here && i_apply.stop && slot_chosen_r[c] && slot_op_r[c] == SLOT_STOP;
+        automatic logic judge_start = judge_here && i_judge.start;
+        // A start judged on a stopping channel takes it over, so the old run's stop and an
+        // overrun stop of the old run in the same cycle leave the new start alone.
+        automatic logic stop_all = i_break || (overrun_stop[c] && !judge_start);
+        automatic logic apply_start = apply_here && i_apply.start && start_chosen_r[c];
+        automatic logic apply_stop = apply_here && i_apply.stop && stop_chosen_r[c] && !judge_start;
 
         // judge
-        if (judge_here && i_judge.start) begin
-          st_r[c]          <= CH_ARMED;
-          pos_r[c]         <= i_judge.idx[SIDX_W-1:LANE_W];
-          any_chosen_r[c]  <= 1'b0;
-          slot_op_r[c]     <= SLOT_START;
-          slot_idx_r[c]    <= i_judge.idx;
-          slot_chosen_r[c] <= 1'b0;
-          gen_r[c]         <= gen_r[c] + 1'b1;
-          stream_r[c]      <= i_judge.stream;
-          code_len_r[c]    <= i_judge.code_len;
-          int_len_r[c]     <= i_judge.int_len;
-          hold_vld_r[c]    <= 1'b0;
-          prime_pend_r[c]  <= 1'b1;
-          prog_r[c]        <= i_judge.idx;
+        if (judge_start) begin
+          st_r[c]           <= CH_ARMED;
+          pos_r[c]          <= i_judge.idx[SIDX_W-1:LANE_W];
+          any_chosen_r[c]   <= 1'b0;
+          slot_op_r[c]      <= SLOT_START;
+          slot_idx_r[c]     <= i_judge.idx;
+          start_chosen_r[c] <= 1'b0;
+          stop_chosen_r[c]  <= 1'b0;
+          gen_r[c]          <= gen_r[c] + 1'b1;
+          stream_r[c]       <= i_judge.stream;
+          code_len_r[c]     <= i_judge.code_len;
+          int_len_r[c]      <= i_judge.int_len;
+          hold_vld_r[c]     <= 1'b0;
+          prime_pend_r[c]   <= 1'b1;
+          prog_r[c]         <= i_judge.idx;
         end
         if (judge_here && i_judge.stop) begin
-          slot_op_r[c]     <= SLOT_STOP;
-          slot_idx_r[c]    <= i_judge.idx;
-          slot_chosen_r[c] <= 1'b0;
+          slot_op_r[c]  <= SLOT_STOP;
+          slot_idx_r[c] <= i_judge.idx;
         end
         if (judge_here && i_judge.update) begin
           q_idx_r[c][i_judge.upd_entry] <= i_judge.idx;
@@ -156,6 +161,7 @@ module chb_sched_ctx
           if (judge_here && i_judge.update) q_set[i_judge.upd_entry] = 1'b1;
           if (judge_here) q_clr = q_clr | i_judge.q_remove;
           if (judge_here && i_judge.cancel_start) q_clr = 2'b11;
+          if (judge_start) q_clr = 2'b11;
           if (apply_here) q_clr = q_clr | (i_apply.q_clear & q_chosen_r[c]);
           if (apply_stop || stop_all) q_clr = 2'b11;
           q_vld_r[c] <= (q_vld_r[c] | q_set) & ~q_clr;
@@ -165,27 +171,29 @@ module chb_sched_ctx
             q_head_r[c] <= ~q_head_r[c];
         end
 
-        // builder
+        // builder, the slot is free again once its command is in a chosen run
         if (commit_here && !i_commit.overrun) begin
           pos_r[c]        <= i_commit.pos;
           any_chosen_r[c] <= 1'b1;
-          if (i_commit.slot_chosen) slot_chosen_r[c] <= 1'b1;
+          if (i_commit.start_chosen) start_chosen_r[c] <= 1'b1;
+          if (i_commit.stop_chosen) stop_chosen_r[c] <= 1'b1;
+          if (i_commit.start_chosen || i_commit.stop_chosen) slot_op_r[c] <= SLOT_NONE;
           corr_busy_r[c] <= 1'b1;
           code_busy_r[c] <= 1'b1;
         end
 
         // issue
-        if (apply_here && st_r[c] != CH_IDLE && !(judge_here && i_judge.start))
+        // Blocks of a run that an overrun or a new start left behind can still issue, so the
+        // progress follows only an active channel and the block that applies its start.
+        if (apply_here && (st_r[c] == CH_ACTIVE || apply_start) && !judge_start)
           prog_r[c] <= i_apply.prog;
         if (apply_start) begin
-          st_r[c]          <= CH_ACTIVE;
-          slot_op_r[c]     <= SLOT_NONE;
-          slot_chosen_r[c] <= 1'b0;
+          st_r[c]           <= CH_ACTIVE;
+          start_chosen_r[c] <= 1'b0;
         end
         if (apply_stop) begin
           st_r[c]          <= CH_IDLE;
-          slot_op_r[c]     <= SLOT_NONE;
-          slot_chosen_r[c] <= 1'b0;
+          stop_chosen_r[c] <= 1'b0;
           hold_vld_r[c]    <= 1'b0;
           prog_r[c]        <= '1;
         end
@@ -195,7 +203,7 @@ module chb_sched_ctx
         if (i_code_retire.vld && i_code_retire.chan == chan_t'(c)) code_busy_r[c] <= 1'b0;
 
         // prime
-        if (i_prime_take.vld && i_prime_take.chan == chan_t'(c) && !(judge_here && i_judge.start))
+        if (i_prime_take.vld && i_prime_take.chan == chan_t'(c) && !judge_start)
           prime_pend_r[c] <= 1'b0;
         prime_out_r[c] <= prime_out_r[c]
             + PRIME_OUT_W'(i_prime_take.vld && i_prime_take.chan == chan_t'(c))
@@ -210,12 +218,13 @@ module chb_sched_ctx
 
         // break and overrun stops win over everything above
         if (stop_all) begin
-          st_r[c]          <= CH_IDLE;
-          slot_op_r[c]     <= SLOT_NONE;
-          slot_chosen_r[c] <= 1'b0;
-          hold_vld_r[c]    <= 1'b0;
-          prime_pend_r[c]  <= 1'b0;
-          prog_r[c]        <= '1;
+          st_r[c]           <= CH_IDLE;
+          slot_op_r[c]      <= SLOT_NONE;
+          start_chosen_r[c] <= 1'b0;
+          stop_chosen_r[c]  <= 1'b0;
+          hold_vld_r[c]     <= 1'b0;
+          prime_pend_r[c]   <= 1'b0;
+          prog_r[c]         <= '1;
         end
       end
     end
@@ -224,25 +233,25 @@ module chb_sched_ctx
   // VIEW
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      o_view[c].st          = st_r[c];
-      o_view[c].pos         = pos_r[c];
-      o_view[c].any_chosen  = any_chosen_r[c];
-      o_view[c].slot_op     = slot_op_r[c];
-      o_view[c].slot_idx    = slot_idx_r[c];
-      o_view[c].slot_chosen = slot_chosen_r[c];
-      o_view[c].q_vld       = q_vld_r[c];
-      o_view[c].q_idx       = q_idx_r[c];
-      o_view[c].q_chosen    = q_chosen_r[c];
-      o_view[c].q_head      = q_head_r[c];
-      o_view[c].gen         = gen_r[c];
-      o_view[c].stream      = stream_r[c];
-      o_view[c].code_len    = code_len_r[c];
-      o_view[c].int_len     = int_len_r[c];
-      o_view[c].hold_vld    = hold_vld_r[c];
-      o_view[c].hold_word   = hold_word_r[c];
-      o_view[c].primed      = !prime_pend_r[c] && prime_out_r[c] == '0;
-      o_view[c].busy        = corr_busy_r[c] || code_busy_r[c];
-      o_prog[c]             = prog_r[c];
+      o_view[c].st         = st_r[c];
+      o_view[c].pos        = pos_r[c];
+      o_view[c].any_chosen = any_chosen_r[c];
+      o_view[c].slot_op    = slot_op_r[c];
+      o_view[c].slot_idx   = slot_idx_r[c];
+      o_view[c].stopping   = stop_chosen_r[c];
+      o_view[c].q_vld      = q_vld_r[c];
+      o_view[c].q_idx      = q_idx_r[c];
+      o_view[c].q_chosen   = q_chosen_r[c];
+      o_view[c].q_head     = q_head_r[c];
+      o_view[c].gen        = gen_r[c];
+      o_view[c].stream     = stream_r[c];
+      o_view[c].code_len   = code_len_r[c];
+      o_view[c].int_len    = int_len_r[c];
+      o_view[c].hold_vld   = hold_vld_r[c];
+      o_view[c].hold_word  = hold_word_r[c];
+      o_view[c].primed     = !prime_pend_r[c] && prime_out_r[c] == '0;
+      o_view[c].busy       = corr_busy_r[c] || code_busy_r[c];
+      o_prog[c]            = prog_r[c];
     end
   end
   assign o_prime_pend = prime_pend_r;
@@ -276,26 +285,35 @@ module chb_sched_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) q_vld_r[c] != (2'b01 << ~q_head_r[c]));
     start_applied_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.start
-        |-> slot_chosen_r[c] && slot_op_r[c] == SLOT_START);
+        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.start |-> start_chosen_r[c]);
     stop_applied_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop
-        |-> (slot_chosen_r[c] && slot_op_r[c] == SLOT_STOP) || st_r[c] == CH_IDLE);
+        |-> stop_chosen_r[c] || st_r[c] != CH_ACTIVE);
     stop_finds_no_pending_update :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop && st_r[c] != CH_IDLE
+        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop && stop_chosen_r[c]
         |-> (q_vld_r[c] & ~q_chosen_r[c]) == '0);
+    chosen_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(start_chosen_r[c] && stop_chosen_r[c]) && !(start_chosen_r[c] && st_r[c] != CH_ARMED)
+        && !(stop_chosen_r[c] && st_r[c] != CH_ACTIVE));
+    slot_freed_by_choice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit.vld && i_commit.chan == chan_t'(c) && (i_commit.start_chosen || i_commit.stop_chosen)
+        |=> slot_op_r[c] == SLOT_NONE);
     for (genvar e = 0; e < 2; e++) begin : g_entry
       chosen_update_leaves_by_issue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           q_chosen_r[c][e] && !(i_apply.vld && i_apply.chan == chan_t'(c)
           && (i_apply.q_clear[e] || i_apply.stop)) && !i_break && !overrun_stop[c]
+          && !(i_judge.vld && i_judge.chan == chan_t'(c) && i_judge.start)
           |=> q_chosen_r[c][e] && q_vld_r[c][e]);
       update_kept_until_issue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           q_vld_r[c][e] && !q_chosen_r[c][e] && !(i_judge.vld && i_judge.chan == chan_t'(c)
-          && (i_judge.q_remove[e] || i_judge.cancel_start)) && !i_break && !overrun_stop[c]
+          && (i_judge.q_remove[e] || i_judge.cancel_start || i_judge.start)) && !i_break
+          && !overrun_stop[c]
           |=> q_vld_r[c][e] && $stable(
           q_idx_r[c][e]
       ));

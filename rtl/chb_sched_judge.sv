@@ -46,10 +46,6 @@ module chb_sched_judge
     output upd_t                       o_upd_data
 );
 
-  localparam logic [1:0] SRC_HOST = 2'd0;
-  localparam logic [1:0] SRC_HAND = 2'd1;
-  localparam logic [1:0] SRC_LOOP = 2'd2;
-
   // STAGE VALIDS
   logic s1_r, s2_r, s3_r;
   logic [1:0] src_r;
@@ -127,7 +123,7 @@ module chb_sched_judge
     logic                  any_chosen;
     slot_op_e              slot_op;
     sidx_t                 slot_idx;
-    logic                  slot_chosen;
+    logic                  stopping;
     logic [1:0]            q_vld;
     sidx_t [1:0]           q_idx;
     logic                  q_head;
@@ -148,7 +144,7 @@ module chb_sched_judge
         any_chosen: i_view[arm_r.chan].any_chosen,
         slot_op: i_view[arm_r.chan].slot_op,
         slot_idx: i_view[arm_r.chan].slot_idx,
-        slot_chosen: i_view[arm_r.chan].slot_chosen,
+        stopping: i_view[arm_r.chan].stopping,
         q_vld: i_view[arm_r.chan].q_vld,
         q_idx: i_view[arm_r.chan].q_idx,
         q_head: i_view[arm_r.chan].q_head,
@@ -158,8 +154,8 @@ module chb_sched_judge
         int_len: i_view[arm_r.chan].int_len
     };
     owner_loop_r <= i_has_loop && i_owner[arm_r.chan];
-    old_limit_r <= i_wr_word - WIDX_W'(OVERRUN_LAG);
-    old_limit_vld_r <= i_wr_word >= WIDX_W'(OVERRUN_LAG);
+    old_limit_r <= i_wr_word - WIDX_W'(START_OLD_LAG);
+    old_limit_vld_r <= i_wr_word >= WIDX_W'(START_OLD_LAG);
   end
 
   // STAGE 2: COMPARES
@@ -209,9 +205,10 @@ module chb_sched_judge
     end
     f_stale = is_update && src_r == SRC_LOOP && arm_r.gen != view_r.gen;
 
-    if (is_start) f_state = view_r.st != CH_IDLE;
-    else if (is_cancel) f_state = view_r.slot_op == SLOT_NONE || view_r.slot_chosen;
-    else f_state = view_r.st == CH_IDLE;
+    // a channel whose stop is in a chosen run counts as idle
+    if (is_start) f_state = view_r.st != CH_IDLE && !view_r.stopping;
+    else if (is_cancel) f_state = view_r.slot_op == SLOT_NONE;
+    else f_state = view_r.st == CH_IDLE || view_r.stopping;
 
     f_slot = view_r.slot_op != SLOT_NONE;
     f_queue = &view_r.q_vld;
@@ -261,18 +258,26 @@ module chb_sched_judge
   logic [1:0] q_vld2_r;
   logic [1:0] src2_r;
 
-  // A break or an overrun stop between the read and the write discards the command.
-  logic kill_r;
-  logic kill_now;
-  assign kill_now = i_break || i_stopped[arm_r.chan];
+  // A break between the read and the write discards the command, which is refused as stream as if
+  // judged after the break. An overrun stop of the channel discards a stop, update or cancel,
+  // refused as state. A start is still written, because the stop leaves the channel idle.
+  typedef struct packed {
+    logic by_break;
+    logic by_stop;
+  } kill_t;
+  kill_t kill_r;
+  kill_t kill_now;
+  logic  kill;
+  assign kill_now = '{by_break: i_break, by_stop: i_stopped[arm_r.chan] && arm_r.op != OP_START};
+  assign kill = |(kill_r | kill_now);
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_r   <= 1'b0;
-      kill_r <= 1'b0;
+      kill_r <= '0;
     end else begin
       s2_r <= s1_r;
-      if (take_loop || take_hand || take_host) kill_r <= 1'b0;
-      else if ((s1_r || s2_r || s3_r) && kill_now) kill_r <= 1'b1;
+      if (take_loop || take_hand || take_host) kill_r <= '0;
+      else if (s1_r || s2_r || s3_r) kill_r <= kill_r | kill_now;
     end
   end
 
@@ -328,15 +333,25 @@ module chb_sched_judge
     else res = RES_ACCEPTED;
   end
 
+  // a command caught by a break or an overrun stop is judged against the state after it
+  cmd_result_e outcome;
+  always_comb begin
+    outcome = res;
+    if (kill_r.by_break || kill_now.by_break) outcome = RES_STREAM;
+    else if ((kill_r.by_stop || kill_now.by_stop)
+        && !(res inside {RES_STREAM, RES_RANGE, RES_OWNER, RES_STALE}))
+      outcome = RES_STATE;
+  end
+
   logic accept;
   logic [1:0] disc;
   judge_wr_t wr_nxt;
-  assign accept = res == RES_ACCEPTED;
+  assign accept = outcome == RES_ACCEPTED;
 
   always_comb begin
     wr_nxt = '0;
     disc = '0;
-    wr_nxt.vld = s3_r && !kill_r && !kill_now;
+    wr_nxt.vld = s3_r && !kill;
     wr_nxt.chan = arm2_r.chan;
     wr_nxt.idx = arm2_r.idx;
     wr_nxt.stream = arm2_r.start.stream;
@@ -379,7 +394,13 @@ module chb_sched_judge
     end else begin
       s3_r <= s2_r;
       wr_r <= wr_nxt;
-      result_r <= '{vld: s3_r, chan: arm2_r.chan, op: arm2_r.op, result: res, discarded: disc};
+      result_r <= '{
+          vld: s3_r,
+          chan: arm2_r.chan,
+          op: arm2_r.op,
+          result: outcome,
+          discarded: disc
+      };
       result_src_r <= src2_r;
     end
   end

@@ -8,11 +8,20 @@ package chb_sched_pkg;
   localparam int OFS_W6 = 6;  // block offset inside a run
   localparam int LAG_W = 14;  // saturated lag in words
   localparam int OVERRUN_LAG = RING_WORDS - START_MARGIN_WORDS;
+  // A start must leave room for one code prime before its first run is chosen. The longest Gold
+  // prime (16,383 chips at 4 chips a cycle) takes about 4,100 cycles, 42 words at the top rate.
+  localparam int START_PRIME_WORDS = 64;
+  localparam int START_OLD_LAG = OVERRUN_LAG - START_PRIME_WORDS;
   localparam int RUN_DUMPS_MAX = 4;  // dumps one run of 64 blocks can close
   localparam int PRIME_OUT_W = 2;
   localparam int DISC_W = 3;
   localparam int NUM_REASONS = 11;
   localparam int NUM_BINS = 7;  // run-length histogram
+
+  // arm sources
+  localparam logic [1:0] SRC_HOST = 2'd0;
+  localparam logic [1:0] SRC_HAND = 2'd1;
+  localparam logic [1:0] SRC_LOOP = 2'd2;
 
   typedef enum logic [1:0] {
     SLOT_NONE  = 2'd0,
@@ -23,23 +32,23 @@ package chb_sched_pkg;
   // Channel state as the judge and the run builder see it
   typedef struct packed {
     ch_state_e             st;
-    widx_t                 pos;          // next word not yet in a chosen run
-    logic                  any_chosen;   // a block was chosen since the start was armed
-    slot_op_e              slot_op;
+    widx_t                 pos;         // next word not yet in a chosen run
+    logic                  any_chosen;  // a block was chosen since the start was armed
+    slot_op_e              slot_op;     // a start or stop not yet in a chosen run
     sidx_t                 slot_idx;
-    logic                  slot_chosen;
+    logic                  stopping;    // the stop is in a chosen run and not yet applied
     logic [1:0]            q_vld;
     sidx_t [1:0]           q_idx;
     logic [1:0]            q_chosen;
-    logic                  q_head;       // entry holding the oldest update
+    logic                  q_head;      // entry holding the oldest update
     gen_t                  gen;
     logic                  stream;
     logic [CODE_INT_W-1:0] code_len;
     logic [INT_LEN_W-1:0]  int_len;
     logic                  hold_vld;
-    widx_t                 hold_word;    // first word the hold forbids
-    logic                  primed;       // no prime pending or outstanding
-    logic                  busy;         // chosen and not retired by both units
+    widx_t                 hold_word;   // first word the hold forbids
+    logic                  primed;      // no prime pending or outstanding
+    logic                  busy;        // chosen and not retired by both units
   } chan_view_t;
 
   // Judge write-back of one accepted command
@@ -64,10 +73,11 @@ package chb_sched_pkg;
   // Run builder commit
   typedef struct packed {
     logic       vld;
-    logic       overrun;      // stop the channel instead of running it
+    logic       overrun;       // stop the channel instead of running it
     chan_t      chan;
-    widx_t      pos;          // new position
-    logic       slot_chosen;
+    widx_t      pos;           // new position
+    logic       start_chosen;
+    logic       stop_chosen;
     logic [1:0] q_chosen;
   } commit_t;
 

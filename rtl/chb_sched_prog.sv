@@ -5,6 +5,7 @@ module chb_sched_prog
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  sidx_t [NUM_CHAN-1:0] i_prog,
+    input  logic  [NUM_CHAN-1:0] i_armed,
     input  logic                 i_start_vld,    // a start armed this cycle
     input  sidx_t                i_start_idx,
     output sidx_t                o_progress_min
@@ -58,5 +59,21 @@ module chb_sched_prog
   end
 
   assign o_progress_min = min_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_check
+    armed_progress_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed[c] && $past(
+        i_armed[c]
+    ) |-> $stable(
+        i_prog[c]
+    ));
+    progress_below_armed_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed[c] && $past(
+        i_armed[c]
+    ) |-> o_progress_min <= i_prog[c]);
+  end
+`endif
 
 endmodule

@@ -43,7 +43,7 @@ module chb_sched_tree
       lag_r[c]    <= dist_part(i_wr_word, i_view[c].pos);
       stop_r[c]   <= dist_part(i_view[c].slot_idx[SIDX_W-1:LANE_W], i_view[c].pos);
       hold_r[c]   <= dist_part(i_view[c].hold_word, i_view[c].pos);
-      stop_p_r[c] <= i_view[c].slot_op == SLOT_STOP && !i_view[c].slot_chosen;
+      stop_p_r[c] <= i_view[c].slot_op == SLOT_STOP;
       hold_p_r[c] <= i_view[c].hold_vld;
       loop_r[c]   <= i_loop_owned[c];
     end
