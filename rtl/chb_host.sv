@@ -80,19 +80,6 @@ module chb_host
     input  logic                     i_fe_ready
 );
 
-  localparam int TGT_N = 11;
-  localparam int TGT_FE = 0;
-  localparam int TGT_ITF = 1;
-  localparam int TGT_TIME = 2;
-  localparam int TGT_SCHED = 3;
-  localparam int TGT_CODE = 4;
-  localparam int TGT_ACQ = 5;
-  localparam int TGT_LOOP = 6;
-  localparam int TGT_GLOBAL = 7;
-  localparam int TGT_TRK = 8;
-  localparam int TGT_MEAS = 9;
-  localparam int TGT_NONE = 10;
-
   // REGISTER SLAVE
   reg_req_t             req;
   logic     [TGT_N-1:0] req_vld;

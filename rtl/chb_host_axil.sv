@@ -1,9 +1,7 @@
 // AXI4-Lite slave that passes one register access at a time to the unit owning the address.
 module chb_host_axil
   import chb_pkg::*;
-#(
-    localparam int TGT_N = 11
-) (
+(
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     // AXI4-Lite slave
@@ -26,24 +24,11 @@ module chb_host_axil
     input  logic                   i_axil_rready,
     output logic     [       31:0] o_axil_rdata,
     output logic     [        1:0] o_axil_rresp,
-    // Register buses, in the order of the target enumeration below
+    // Register buses, in the order of the targets in the package
     output reg_req_t               o_req,
     output logic     [  TGT_N-1:0] o_req_vld,
     input  reg_rsp_t [  TGT_N-1:0] i_rsp
 );
-
-  // TARGETS
-  localparam int TGT_FE = 0;
-  localparam int TGT_ITF = 1;
-  localparam int TGT_TIME = 2;
-  localparam int TGT_SCHED = 3;
-  localparam int TGT_CODE = 4;
-  localparam int TGT_ACQ = 5;
-  localparam int TGT_LOOP = 6;
-  localparam int TGT_GLOBAL = 7;
-  localparam int TGT_TRK = 8;
-  localparam int TGT_MEAS = 9;
-  localparam int TGT_NONE = 10;
 
   typedef enum logic [1:0] {
     ST_IDLE,

@@ -55,6 +55,21 @@ package chb_pkg;
   localparam int AXI_DW = 64;
   localparam int AXI_IDW = 4;
 
+  // REGISTER TARGETS
+  // Units behind the host's register decoder, one request valid each
+  localparam int TGT_FE = 0;
+  localparam int TGT_ITF = 1;
+  localparam int TGT_TIME = 2;
+  localparam int TGT_SCHED = 3;
+  localparam int TGT_CODE = 4;
+  localparam int TGT_ACQ = 5;
+  localparam int TGT_LOOP = 6;
+  localparam int TGT_GLOBAL = 7;
+  localparam int TGT_TRK = 8;
+  localparam int TGT_MEAS = 9;
+  localparam int TGT_NONE = 10;
+  localparam int TGT_N = 11;
+
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [SIDX_W-1:0] sidx_t;
