@@ -716,13 +716,20 @@ host read offset ``RD``, both byte offsets and multiples of 8.
   every burst of the record has its response. If that write returns OKAY,
   ``WR`` advances over the marker. If it fails, the ring freezes: ``WR`` stays,
   ``STATUS.fatal`` is set, and later records for the ring are dropped and
-  counted until the ring is disabled and enabled again. Every error response
-  sets ``STATUS.axi_error`` and ``IRQ_STATUS.axi_error``.
+  counted until the ring is disabled and enabled again. Records already
+  taken for the ring behind the failed one are not published either, and
+  each is counted as a drop when its last response returns. The failed
+  record itself is not counted, because ``STATUS.fatal`` reports it. Every
+  error response sets ``STATUS.axi_error`` and ``IRQ_STATUS.axi_error``.
 * ``RING_CTRL.enable`` 0 to 1 clears ``WR`` and the sequence number. Records
-  in flight when a ring is disabled are not published, and no marker is
-  written for a disabled or frozen ring. ``BASE`` and ``SIZE_LOG2`` are
-  written only while the ring is disabled. Records
-  for a disabled ring are dropped and counted.
+  for a disabled ring are dropped and counted. Records in flight when a ring
+  is disabled are neither published nor counted, and no marker is written
+  for a disabled or frozen ring.
+* ``BASE`` and ``SIZE_LOG2`` take writes only while the ring is disabled. A
+  write to them while the ring is enabled is ignored, and the ``RING_CTRL``
+  write that sets ``enable`` takes its ``SIZE_LOG2`` field as well. A record
+  keeps the base and size it was taken with, so a record still in flight
+  when its ring is disabled and moved is written inside the old ring.
 * A watermark interrupt (``IRQ_STATUS.trk_wm`` or ``meas_wm``) is set when,
   after ``WR`` advances, the used space ``(WR - RD) mod SIZE`` is at least
   ``WATERMARK``.

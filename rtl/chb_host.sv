@@ -194,6 +194,7 @@ module chb_host
   logic [ 1:0][ SEQ_W-1:0] ring_seq;
   logic [ 1:0]             ring_take;
   logic [ 1:0]             ring_drop;
+  logic [ 1:0]             ring_lost;
   logic [ 1:0]             ring_accept;
   logic [14:0]             accept_bytes;
   logic [ 1:0]             ring_publish;
@@ -220,6 +221,7 @@ module chb_host
         .o_seq         (ring_seq[r]),
         .i_take        (ring_take[r]),
         .i_drop        (ring_drop[r]),
+        .i_lost        (ring_lost[r]),
         .i_accept      (ring_accept[r]),
         .i_accept_bytes(accept_bytes),
         .i_publish     (ring_publish[r]),
@@ -315,6 +317,7 @@ module chb_host
       .i_seq         (ring_seq),
       .o_take        (ring_take),
       .o_drop        (ring_drop),
+      .o_lost        (ring_lost),
       .o_accept      (ring_accept),
       .o_accept_bytes(accept_bytes),
       .o_publish     (ring_publish),

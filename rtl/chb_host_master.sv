@@ -41,6 +41,7 @@ module chb_host_master
     input  logic      [         1:0][ SEQ_W-1:0] i_seq,
     output logic      [         1:0]             o_take,
     output logic      [         1:0]             o_drop,
+    output logic      [         1:0]             o_lost,
     output logic      [         1:0]             o_accept,
     output logic      [        14:0]             o_accept_bytes,
     output logic      [         1:0]             o_publish,
@@ -102,6 +103,8 @@ module chb_host_master
   logic                       first_r;
   logic      [          23:0] off_r;
   logic      [    AXI_AW-1:0] addr_r;
+  logic      [    AXI_AW-1:0] base_r;  // ring of the current record, taken at accept
+  logic      [          23:0] mask_r;
   logic      [      23:LOW_W] off_up_r;  // off_r[23:LOW_W] + 1
   logic      [AXI_AW-1:LOW_W] addr_up_r;  // addr_r[AXI_AW-1:LOW_W] + 1
   logic      [           4:0] beats_left_r;
@@ -152,6 +155,7 @@ module chb_host_master
   entry_t head;
   logic   head_done;
   logic   head_skip_marker;
+  logic   head_frozen;
   logic   marker_req;
   logic   retire;
 
@@ -159,10 +163,13 @@ module chb_host_master
   assign head_done = head.vld && head.issued && head.out == '0;
   assign head_skip_marker = i_frozen[head.ring] || i_gen[head.ring] != head.gen ||
                             !i_enable[head.ring];
+  assign head_frozen = i_frozen[head.ring] && i_gen[head.ring] == head.gen && i_enable[head.ring];
   assign marker_req = head_done && head.err && head.mark == MARK_NONE && !head_skip_marker;
   assign retire = head_done && (!head.err || head.mark == MARK_SENT || head_skip_marker);
 
   // BURST SIZE
+  // The bursts follow the base and size the record was taken with, so a ring disabled and moved
+  // under a record in flight never sends it outside that ring.
   // A burst ends at 16 beats, at the 4 KiB page, at the ring end or at the end of the record.
   logic [20:0] end_words_m1;
   logic [ 4:0] beats;
@@ -172,7 +179,7 @@ module chb_host_master
   logic        page_near;
   logic        wraps;
 
-  assign end_words_m1 = 21'((~off_r & i_mask[ring_r]) >> 3);
+  assign end_words_m1 = 21'((~off_r & mask_r) >> 3);
   assign end_near     = end_words_m1[20:4] == '0;
   assign to_end       = {1'b0, end_words_m1[3:0]} + 5'd1;
   assign page_near    = addr_r[11:7] == 5'b11111;
@@ -325,6 +332,8 @@ module chb_host_master
       first_r      <= 1'b0;
       off_r        <= '0;
       addr_r       <= '0;
+      base_r       <= '0;
+      mask_r       <= '0;
       off_up_r     <= '0;
       addr_up_r    <= '0;
       beats_left_r <= '0;
@@ -378,6 +387,8 @@ module chb_host_master
             off_up_r  <= i_wr_issue[ring_r][23:LOW_W] + 1'b1;
             addr_r    <= addr_start;
             addr_up_r <= addr_start_up;
+            base_r    <= i_base[ring_r];
+            mask_r    <= i_mask[ring_r];
             rem_r     <= len_r;
             first_r   <= 1'b1;
             state_r   <= M_SETUP;
@@ -405,10 +416,10 @@ module chb_host_master
             if (wraps) begin
               off_r     <= '0;
               off_up_r  <= (24 - LOW_W)'(1);
-              addr_r    <= i_base[ring_r];
-              addr_up_r <= i_base[ring_r][AXI_AW-1:LOW_W] + 1'b1;
+              addr_r    <= base_r;
+              addr_up_r <= base_r[AXI_AW-1:LOW_W] + 1'b1;
             end else begin
-              off_r     <= off_next & i_mask[ring_r];
+              off_r     <= off_next & mask_r;
               off_up_r  <= off_low_sum[LOW_W] ? off_up_r + 1'b1 : off_up_r;
               addr_r    <= addr_next;
               addr_up_r <= addr_low_sum[LOW_W] ? addr_up_r + 1'b1 : addr_up_r;
@@ -490,6 +501,7 @@ module chb_host_master
   always_comb begin
     o_take           = '0;
     o_drop           = '0;
+    o_lost           = '0;
     o_accept         = '0;
     o_publish        = '0;
     o_error          = '0;
@@ -507,6 +519,10 @@ module chb_host_master
       end else begin
         o_freeze[head.ring] = 1'b1;
       end
+    end
+    // Records behind the one that froze the ring retire unpublished and count as drops.
+    if (retire && head_frozen) begin
+      o_lost[head.ring] = 1'b1;
     end
     if (b_error) begin
       o_error[table_r[tag_out.idx].ring] = 1'b1;
@@ -572,6 +588,9 @@ module chb_host_master
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == M_SETUP |-> off_up_r == off_r[23:LOW_W] + 1'b1
       && addr_up_r == addr_r[AXI_AW-1:LOW_W] + 1'b1);
+
+  lost_not_published :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lost & o_publish) == '0);
 
   publish_after_responses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,7 @@ module chb_host_ring
     output logic     [ SEQ_W-1:0] o_seq,
     input  logic                  i_take,
     input  logic                  i_drop,
+    input  logic                  i_lost,          // taken earlier, lost to a freeze
     input  logic                  i_accept,
     input  logic     [      14:0] i_accept_bytes,
     input  logic                  i_publish,
@@ -38,7 +39,6 @@ module chb_host_ring
   logic                  gen_r;
   logic     [       4:0] size_log2_r;
   logic     [      23:0] mask_r;
-  logic     [      24:0] limit_r;
   logic     [AXI_AW-1:3] base_r;
   logic     [      23:0] wr_r;
   logic     [      23:0] wr_issue_r;
@@ -61,6 +61,9 @@ module chb_host_ring
   logic     [       5:0] offset;
   logic                  enabling;
   logic     [       4:0] size_clamped;
+  logic     [      24:0] limit;
+  logic                  dropping;
+  logic     [      32:0] drops_sum;
   logic                  publish_ok;
   logic                  freeze_ok;
   logic     [       1:0] status_clear;
@@ -80,30 +83,46 @@ module chb_host_ring
     end
   end
 
+  assign dropping     = i_drop || i_lost;
+  assign drops_sum    = {1'b0, drops_r} + 33'(i_drop) + 33'(i_lost);
   assign publish_ok   = i_publish && i_publish_gen == gen_r && enable_r && !frozen_r;
   assign freeze_ok    = i_freeze && i_freeze_gen == gen_r && enable_r;
   assign status_clear = write && offset == RING_STATUS_OFS[5:0] ? i_reg.wdata[1:0] : 2'b00;
 
   // CONFIGURATION
+  // BASE and SIZE_LOG2 take writes only while the ring is disabled, the enabling write included,
+  // so they never change under records of the running ring.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r    <= 1'b0;
       gen_r       <= 1'b0;
       size_log2_r <= SIZE_LOG2_MIN;
+      mask_r      <= 24'h000FFF;
       base_r      <= '0;
       rd_r        <= '0;
       watermark_r <= '0;
     end else if (write) begin
       case (offset)
         RING_CTRL_OFS[5:0]: begin
-          enable_r    <= i_reg.wdata[0];
-          size_log2_r <= size_clamped;
+          enable_r <= i_reg.wdata[0];
+          if (!enable_r) begin
+            size_log2_r <= size_clamped;
+            mask_r      <= 24'hFFFFFF >> (5'd24 - size_clamped);
+          end
           if (enabling) begin
             gen_r <= !gen_r;
           end
         end
-        RING_BASE_LO_OFS[5:0]:   base_r[31:3] <= i_reg.wdata[31:3];
-        RING_BASE_HI_OFS[5:0]:   base_r[AXI_AW-1:32] <= i_reg.wdata[7:0];
+        RING_BASE_LO_OFS[5:0]: begin
+          if (!enable_r) begin
+            base_r[31:3] <= i_reg.wdata[31:3];
+          end
+        end
+        RING_BASE_HI_OFS[5:0]: begin
+          if (!enable_r) begin
+            base_r[AXI_AW-1:32] <= i_reg.wdata[7:0];
+          end
+        end
         RING_RD_OFS[5:0]:        rd_r <= i_reg.wdata[23:3];
         RING_WATERMARK_OFS[5:0]: watermark_r <= i_reg.wdata;
         default:                 ;
@@ -111,15 +130,8 @@ module chb_host_ring
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mask_r  <= 24'h000FFF;
-      limit_r <= 25'h0FF8;
-    end else begin
-      mask_r  <= 24'hFFFFFF >> (5'd24 - size_log2_r);
-      limit_r <= {1'b0, mask_r} - 25'd7;
-    end
-  end
+  // The size is at least 4 KiB, so the limit SIZE - 8 is the mask with its low three bits clear.
+  assign limit = {1'b0, mask_r[23:3], 3'b000};
 
   // WRITE STATE
   always_ff @(posedge i_clk) begin
@@ -144,10 +156,10 @@ module chb_host_ring
       if (freeze_ok) begin
         frozen_r <= 1'b1;
       end
-      if (i_drop && drops_r != 32'hFFFF_FFFF) begin
-        drops_r <= drops_r + 1'b1;
+      if (dropping) begin
+        drops_r <= drops_sum[32] ? 32'hFFFF_FFFF : drops_sum[31:0];
       end
-      dropped_r <= (dropped_r && !status_clear[0]) || i_drop;
+      dropped_r <= (dropped_r && !status_clear[0]) || dropping;
       error_r   <= (error_r && !status_clear[1]) || i_error;
 
       if (enabling) begin
@@ -177,7 +189,7 @@ module chb_host_ring
       published_r   <= publish_ok;
       published_d_r <= published_r;
       evt_wm_r      <= published_d_r && {8'h00, used_r} >= watermark_r;
-      evt_drop_r    <= i_drop;
+      evt_drop_r    <= dropping;
       evt_error_r   <= i_error;
       evt_fatal_r   <= freeze_ok;
     end
@@ -212,7 +224,7 @@ module chb_host_ring
   assign o_gen        = gen_r;
   assign o_frozen     = frozen_r;
   assign o_mask       = mask_r;
-  assign o_limit      = limit_r;
+  assign o_limit      = limit;
   assign o_base       = {base_r, 3'b000};
   assign o_wr_issue   = wr_issue_r;
   assign o_used_issue = used_issue_r;
@@ -230,6 +242,15 @@ module chb_host_ring
 
   offsets_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_r & ~mask_r) == '0 || !enable_r);
+
+  config_held_while_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r && $past(
+      enable_r
+  ) |-> $stable(
+      base_r
+  ) && $stable(
+      mask_r
+  ));
 
   no_publish_when_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> !publish_ok);

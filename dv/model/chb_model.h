@@ -253,10 +253,12 @@ bool decode_dump(const std::vector<uint64_t>& words, Dump& dump);
 
 // Memory ring as the host sees it: offsets, drops, sequence numbers and the
 // words memory must hold. Records are offered in the order the master takes
-// them.
+// them, and each one completes before the next, so records taken behind one
+// that freezes the ring show up here as later records, dropped and counted.
 class RecordRing {
  public:
-  void configure(uint64_t base, uint32_t size_log2); // size_log2 clamped to 12..24
+  // size_log2 clamped to 12..24; ignored while the ring is enabled
+  void configure(uint64_t base, uint32_t size_log2);
   void enable();  // 0 to 1: WR, sequence and drops cleared
   void disable();
   void set_rd(uint32_t rd) { rd_ = rd & ~7u; }

@@ -89,6 +89,7 @@ std::vector<uint64_t> time_mark_record(uint64_t index, uint32_t frac, bool overf
 // MEMORY RING
 
 void RecordRing::configure(uint64_t base, uint32_t size_log2) {
+  if (enabled_) return;
   base_ = base & ~uint64_t(7) & ((uint64_t(1) << 40) - 1);
   size_log2_ = std::min(24u, std::max(12u, size_log2));
 }

@@ -779,8 +779,19 @@ void test_records() {
   check(ring.produce(dump_record(d, 0), true) && ring.image().at(64) == lost_marker(dump_record(d, 61)[0]) &&
             ring.known(72) == false,
         "ring_error_marker");
-  check(!ring.produce(dump_record(d, 0), true, true) && ring.fatal() && !ring.produce(time_mark_record(0, 0, 0, 0)),
+  uint32_t drops_before = ring.drops();
+  check(!ring.produce(dump_record(d, 0), true, true) && ring.fatal() && ring.drops() == drops_before,
         "ring_fatal");
+  check(!ring.produce(time_mark_record(0, 0, 0, 0)) && !ring.produce(dump_record(d, 0)) &&
+            ring.drops() == drops_before + 2,
+        "ring_fatal_drops_later");
+  ring.configure(0x20000, 16);
+  check(ring.address(8) == 0x10008 && ring.size() == 4096, "ring_config_held_while_enabled");
+  ring.disable();
+  ring.configure(0x20000, 16);
+  ring.enable();
+  check(ring.address(8) == 0x20008 && ring.size() == 65536 && ring.wr() == 0 && ring.drops() == 0 && !ring.fatal(),
+        "ring_config_while_disabled");
   check(RecordRing::burst_legal(0x10FF8, 1, 0x10000, 4096) && !RecordRing::burst_legal(0x10FF8, 2, 0x10000, 8192),
         "burst_4k_rule");
 }

@@ -243,6 +243,7 @@ module tb;
   b_t b_q[$];
   int aw_ready_pct = 70;
   int w_ready_pct = 70;
+  int b_delay_min = 0;
   int b_delay_max = 12;
   logic [AXI_AW-1:0] victim_addr;
   int victim_count = 0;
@@ -315,7 +316,7 @@ module tb;
           if (w.last != (i == aw.beats - 1)) fail("wlast not on the last beat");
           if (b.resp == OKAY) mem[(aw.addr>>3)+AXI_AW'(i)] = w.data;
         end
-        b.due = cycle + longint'(rnd() % (b_delay_max + 1));
+        b.due = cycle + longint'(b_delay_min) + longint'(rnd() % (b_delay_max + 1));
         b_q.push_back(b);
         bursts_total++;
       end
@@ -814,6 +815,89 @@ module tb;
     expect_all_seen("freeze");
   endtask
 
+  // The marker fails while later records of the ring are in flight: they are counted as drops.
+  task automatic test_freeze_in_flight();
+    logic [31:0] status;
+    logic [31:0] wr_before;
+    irq_take(status);
+    axil_read(REG_TRK_RING + RING_WR_OFS, wr_before);
+    victim_addr = TRK_BASE + AXI_AW'(sw_rd[0]);
+    victim_resp = DECERR;
+    victim_count = 2;
+    b_delay_min = 60;
+    dump_pct = 100;
+    for (int i = 0; i < 4; i++) produce(SRC_DUMP);
+    while (!dut.g_ring[0].u_ring.frozen_r) @(posedge clk);
+    if (dut.u_master.count_r < 2) fail("no record in flight behind the failed one");
+    b_delay_min = 0;
+    dump_pct = 60;
+    settle();
+    if (victim_count != 0) fail("marker not written");
+    for (int i = 0; i < 2; i++) produce(SRC_DUMP);
+    settle();
+    expect_reg(REG_TRK_RING + RING_WR_OFS, wr_before);
+    expect_reg(REG_TRK_RING + RING_DROPS_OFS, 5);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h7);
+    axil_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_RING_FATAL] || !status[IRQ_RING_DROP]) fail("freeze and drop interrupts");
+    axil_write(REG_IRQ_STATUS, status);
+    exp_q[SRC_DUMP].delete();
+    ring_enable(0);
+    axil_write(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
+    for (int i = 0; i < 3; i++) produce(SRC_DUMP);
+    settle();
+    drain(0);
+    expect_reg(REG_TRK_RING + RING_DROPS_OFS, 0);
+    expect_all_seen("freeze in flight");
+  endtask
+
+  // BASE and SIZE_LOG2 hold while the ring is enabled, and a record in flight across a disable
+  // keeps the ring it was taken for.
+  task automatic test_config_locked();
+    logic [31:0] ctrl;
+    record r;
+    ctrl = (MEAS_LOG2 << 8) | 1;
+    ring_enable(1);
+    axil_write(REG_MEAS_RING + RING_BASE_LO_OFS, 32'h0000_4000);
+    axil_write(REG_MEAS_RING + RING_BASE_HI_OFS, 32'h0000_0003);
+    axil_write(REG_MEAS_RING + RING_CTRL_OFS, (12 << 8) | 1);
+    expect_reg(REG_MEAS_RING + RING_BASE_LO_OFS, MEAS_BASE[31:0]);
+    expect_reg(REG_MEAS_RING + RING_BASE_HI_OFS, {24'h0, MEAS_BASE[39:32]});
+    expect_reg(REG_MEAS_RING + RING_CTRL_OFS, ctrl);
+    // five epoch records leave WR 432 bytes before the ring end
+    for (int i = 0; i < 5; i++) begin
+      r = new();
+      r.w.push_back(header(8'h02, 194, 16'(i)));
+      for (int j = 1; j < 194; j++) r.w.push_back({rnd(), rnd()});
+      src_q[SRC_TIME].push_back(r);
+      exp_q[SRC_TIME].push_back(r);
+    end
+    settle();
+    drain(1);
+    expect_reg(REG_MEAS_RING + RING_WR_OFS, 5 * 194 * 8);
+    // the next one wraps, and the ring is disabled and moved while its bursts wait
+    aw_ready_pct = 0;
+    r = new();
+    r.w.push_back(header(8'h02, 194, 16'h0005));
+    for (int j = 1; j < 194; j++) r.w.push_back({rnd(), rnd()});
+    src_q[SRC_TIME].push_back(r);
+    while (dut.u_master.count_r == 0) @(posedge clk);
+    axil_write(REG_MEAS_RING + RING_CTRL_OFS, MEAS_LOG2 << 8);
+    axil_write(REG_MEAS_RING + RING_BASE_LO_OFS, 32'h0000_4000);
+    axil_write(REG_MEAS_RING + RING_BASE_HI_OFS, 32'h0000_0003);
+    axil_write(REG_MEAS_RING + RING_CTRL_OFS, 24 << 8);
+    expect_reg(REG_MEAS_RING + RING_BASE_LO_OFS, 32'h0000_4000);
+    expect_reg(REG_MEAS_RING + RING_CTRL_OFS, 24 << 8);
+    aw_ready_pct = 70;
+    settle();
+    expect_reg(REG_MEAS_RING + RING_WR_OFS, 5 * 194 * 8);
+    ring_enable(1);
+    produce(SRC_ACQ);
+    settle();
+    drain(1);
+    expect_all_seen("configuration locked");
+  endtask
+
   // RD held: exactly the records that fit are written, the rest dropped at full speed.
   task automatic test_full_ring();
     logic [31:0] status;
@@ -822,9 +906,15 @@ module tb;
     ring_enable(0);
     axil_write(REG_TRK_RING + RING_WATERMARK_OFS, 800);
     dump_pct = 100;
+    // Memory at full speed, so the bound below measures the master alone.
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
     for (int i = 0; i < 80; i++) produce(SRC_DUMP);
     start = cycle;
     while (dump_q.size() != 0 || dump_free != 7'(DUMP_DEPTH)) @(posedge clk);
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    $display("full ring: 80 dumps through the queue in %0d cycles", cycle - start);
     // 51 records of 80 bytes fit in 4 KiB less 8, so the queue drains in bounded time
     if (cycle - start > 80 * 14 + 200) fail($sformatf("dump queue took %0d cycles", cycle - start));
     settle();
@@ -994,8 +1084,14 @@ module tb;
     test_freeze();
     $display("freeze done at %0d", cycle);
 
+    test_freeze_in_flight();
+    $display("freeze in flight done at %0d", cycle);
+
     test_disabled();
     $display("disabled ring done at %0d", cycle);
+
+    test_config_locked();
+    $display("configuration locked done at %0d", cycle);
 
     test_full_ring();
     $display("full ring done at %0d", cycle);
