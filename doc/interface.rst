@@ -881,8 +881,8 @@ when quiesce is set and the master has nothing outstanding.
 Interrupts
 ----------
 
-``o_irq = |(IRQ_STATUS & IRQ_ENABLE)``. ``IRQ_STATUS`` bits are set by events
-and cleared by writing 1. An event in the same cycle as the clearing write
+``o_irq`` is registered and equals ``|(IRQ_STATUS & IRQ_ENABLE)`` one cycle
+later. ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in the same cycle as the clearing write
 leaves its bit set.
 
 .. list-table::

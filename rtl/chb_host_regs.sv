@@ -90,6 +90,11 @@ module chb_host_regs
   )) == $past(
       i_irq_evt
   ));
+
+  irq_one_cycle_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+      |(irq_status_r & irq_enable_r)
+  ));
 `endif
 
 endmodule
