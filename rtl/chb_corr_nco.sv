@@ -415,19 +415,42 @@ module chb_corr_nco
       latch_carr_top_r
   )) + CYC_W'(latch_carr_lo_r[CARR_W]);
 
+  // OUTPUT REGISTERS
+  logic     [      LANES-1:0]            out_act_r;
+  logic                                  out_epoch_vld_r;
+  lane_t                                 out_epoch_lane_r;
+  logic     [     CARR_W-1:0]            out_rate0_carr_r;
+  logic     [CODE_RATE_W-1:0]            out_rate0_code_r;
+  logic     [      LANES-1:0][      2:0] out_sector_r;
+  logic     [      LANES-1:0][OFS_W-1:0] out_ofs_r;
+  logic     [      ADV_W-1:0]            out_advance_r;
+  code_ph_t                              out_latch_code_r;
+  logic     [       PH_W-1:0]            out_latch_carr_r;
+
   always_ff @(posedge i_clk) begin
-    o_act <= ride_lane_r.act;
-    o_epoch_vld <= epoch_lane0_r || wrapped[LANES-1];
-    o_epoch_lane <= epoch_lane0_r ? '0 : epoch_lane;
-    o_rate0_carr <= ride_lane_r.rate0_carr;
-    o_rate0_code <= ride_lane_r.rate0_code;
-    o_sector <= sector_r;
-    o_ofs <= ofs;
-    o_advance          <= (ride_lane_r.active0 || ride_lane_r.started) ?
+    out_act_r <= ride_lane_r.act;
+    out_epoch_vld_r <= epoch_lane0_r || wrapped[LANES-1];
+    out_epoch_lane_r <= epoch_lane0_r ? '0 : epoch_lane;
+    out_rate0_carr_r <= ride_lane_r.rate0_carr;
+    out_rate0_code_r <= ride_lane_r.rate0_code;
+    out_sector_r <= sector_r;
+    out_ofs_r <= ofs;
+    out_advance_r    <= (ride_lane_r.active0 || ride_lane_r.started) ?
         ADV_W'(lane_code_frac_r[LANES][CODE_FRAC_W+2:CODE_FRAC_W]) : '0;
-    o_latch_code_phase <= latch_code;
-    o_latch_carr <= {latch_cycles, latch_carr_lo_r[CARR_W-1:0]};
+    out_latch_code_r <= latch_code;
+    out_latch_carr_r <= {latch_cycles, latch_carr_lo_r[CARR_W-1:0]};
   end
+
+  assign o_act              = out_act_r;
+  assign o_epoch_vld        = out_epoch_vld_r;
+  assign o_epoch_lane       = out_epoch_lane_r;
+  assign o_rate0_carr       = out_rate0_carr_r;
+  assign o_rate0_code       = out_rate0_code_r;
+  assign o_sector           = out_sector_r;
+  assign o_ofs              = out_ofs_r;
+  assign o_advance          = out_advance_r;
+  assign o_latch_code_phase = out_latch_code_r;
+  assign o_latch_carr       = out_latch_carr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
