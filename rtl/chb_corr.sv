@@ -1,6 +1,7 @@
 // Time-multiplexed 16-lane block correlator with per-channel contexts, dumps and measurement latches.
 module chb_corr
   import chb_pkg::*;
+  import chb_corr_pkg::*;
 #(
     parameter int CTX_SLOTS = 6  // prefetched and in-flight run contexts
 ) (
@@ -23,7 +24,6 @@ module chb_corr
 
   localparam int SLOT_W = $clog2(CTX_SLOTS);
   localparam int ADV_W = $clog2(MAX_ADVANCE + 1);
-  localparam int PH_W = CYC_W + CARR_W;
 
   // Stages, counted in cycles after the block is presented
   localparam int STG_RATE = 1;
@@ -43,58 +43,6 @@ module chb_corr
     $error("ring data must arrive one cycle before the taps");
   end
 
-  // Channel context as stored in the RAM
-  typedef struct packed {
-    logic                   active;
-    logic [CARR_W-1:0]      carr_rate;
-    logic [CODE_RATE_W-1:0] code_rate;
-    logic [PH_W-1:0]        carr_phase;
-    logic                   carr_carry;  // owed to the cycle count of carr_phase
-    code_ph_t               code_phase;
-    logic [CODE_INT_W-1:0]  code_len;
-    logic [KCNT_W-1:0]      kcnt;
-    logic [SEC_W-1:0]       sec_idx;
-    logic [SEC_W-1:0]       sec_len_m1;
-    logic [INT_LEN_W-1:0]   epoch_cnt;   // code epochs since the integration began
-    logic [INT_LEN_W-1:0]   int_len;
-    logic                   first;
-    logic                   restarted;
-    logic [SEQ_W-1:0]       seq;
-    gen_t                   gen;
-    logic                   stream;
-    acc_t [2*NUM_TAPS-1:0]  acc;
-  } ctx_t;
-
-  // Counters of the count stage
-  typedef struct packed {
-    logic [KCNT_W-1:0]    kcnt;
-    logic [SEC_W-1:0]     sec_idx;
-    logic [SEC_W-1:0]     sec_len_m1;
-    logic [INT_LEN_W-1:0] epoch_cnt;
-    logic [INT_LEN_W-1:0] int_len;
-    logic                 first;
-    logic                 restarted;
-    logic [SEQ_W-1:0]     seq;
-    gen_t                 gen;
-    logic                 stream;
-  } count_t;
-
-  // Dump record without the sums
-  typedef struct packed {
-    chan_t                  chan;
-    gen_t                   gen;
-    logic                   first;
-    logic                   restarted;
-    logic                   stream;
-    sidx_t                  epoch_idx;
-    logic [SEQ_W-1:0]       seq;
-    logic [KCNT_W-1:0]      kcnt;
-    logic [SEC_W-1:0]       sec_idx;
-    logic [INT_LEN_W-1:0]   int_len;
-    logic [CARR_W-1:0]      carr_rate;
-    logic [CODE_RATE_W-1:0] code_rate;
-  } head_t;
-
   // Block control after the count stage
   typedef struct packed {
     logic             vld;
@@ -107,39 +55,26 @@ module chb_corr
     logic             dump_keep;
     logic             next_keep;
     logic             dump;
-    head_t            head;
+    corr_head_t       head;
   } ctl_t;
 
   // CONTEXT SLOTS
   // A slot is taken at prefetch, read by each stage on the first block of its run, written by
   // each stage on the last block, and written to the RAM when the last block leaves.
-  ctx_t                          ent_r         [          CTX_SLOTS];
-  logic  [   CTX_SLOTS-1:0]      ent_dead_r;
-  chan_t                         ent_chan_r    [          CTX_SLOTS];
-  slot_t                         pf_ptr_r;
-  slot_t                         run_ptr_r;
-  logic  [        SLOT_W:0]      used_r;
-  slot_t                         run_slot_r;
-  logic                          pf_pend_r;
-  chan_t                         pf_chan_r;
-  slot_t                         pf_slot_r;
-  logic                          fill_r;
-  slot_t                         fill_slot_r;
-  logic                          fill_active_r;
-  logic  [    NUM_CHAN-1:0]      chan_active_r;
-  logic                          ram_read;
-  logic                          ram_write;
-  ctx_t                          ram_wdata;
-  logic  [$bits(ctx_t)-1:0]      ram_rdata;
-  slot_t                         blk_slot;
+  corr_ctx_t                              ent_r       [          CTX_SLOTS];
+  logic      [        CTX_SLOTS-1:0]      ent_dead_r;
+  logic                                   fill;
+  slot_t                                  fill_slot;
+  logic                                   fill_active;
+  corr_ctx_t                              ram_wdata;
+  logic      [$bits(corr_ctx_t)-1:0]      ram_rdata;
+  slot_t                                  blk_slot;
 
   // BLOCK PIPELINE
-  blk_t                          blk_r         [ STG_RATE:STG_COUNT];
-  slot_t                         slot_r        [ STG_RATE:STG_COUNT];
-  ctl_t                          ctl_r         [STG_COUNT+1:STG_OUT];
-  logic  [       LANES-1:0][2:0] sector_r      [STG_COUNT+1:STG_MIX];
-
-  assign blk_slot = i_blk.first ? run_ptr_r : run_slot_r;
+  blk_t                                   blk_r       [ STG_RATE:STG_COUNT];
+  slot_t                                  slot_r      [ STG_RATE:STG_COUNT];
+  ctl_t                                   ctl_r       [STG_COUNT+1:STG_OUT];
+  logic      [            LANES-1:0][2:0] sector_r    [STG_COUNT+1:STG_MIX];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,50 +96,27 @@ module chb_corr
   end
 
   // PREFETCH AND WRITE-BACK
-  function automatic slot_t slot_inc(slot_t slot);
-    return slot == slot_t'(CTX_SLOTS - 1) ? '0 : slot + 1'b1;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf_ptr_r   <= '0;
-      run_ptr_r  <= '0;
-      used_r     <= '0;
-      run_slot_r <= '0;
-      pf_pend_r  <= 1'b0;
-      fill_r     <= 1'b0;
-    end else begin
-      if (i_pf.vld) begin
-        pf_ptr_r  <= slot_inc(pf_ptr_r);
-        pf_pend_r <= 1'b1;
-      end else if (ram_read) begin
-        pf_pend_r <= 1'b0;
-      end
-      if (i_blk.vld && i_blk.first) begin
-        run_ptr_r  <= slot_inc(run_ptr_r);
-        run_slot_r <= run_ptr_r;
-      end
-      used_r <= used_r + (SLOT_W + 1)'(i_pf.vld) - (SLOT_W + 1)'(ram_write);
-      fill_r <= ram_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_pf.vld) begin
-      pf_chan_r            <= i_pf.chan;
-      pf_slot_r            <= pf_ptr_r;
-      ent_chan_r[pf_ptr_r] <= i_pf.chan;
-    end
-    if (ram_read) begin
-      fill_slot_r   <= pf_slot_r;
-      fill_active_r <= chan_active_r[pf_chan_r];
-    end
-  end
-
-  // The write-back wins the port and a waiting prefetch reads in the next cycle, which is still
-  // well inside the prefetch lead.
-  assign ram_write = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].last;
-  assign ram_read  = pf_pend_r && !ram_write;
+  chb_corr_ctx #(
+      .CTX_SLOTS(CTX_SLOTS),
+      .WIDTH    ($bits(corr_ctx_t))
+  ) u_ctx (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pf         (i_pf),
+      .i_blk_vld    (i_blk.vld),
+      .i_blk_first  (i_blk.first),
+      .i_blk_chan   (i_blk.chan),
+      .o_blk_slot   (blk_slot),
+      .i_wb_vld     (ctl_r[STG_OUT].vld && ctl_r[STG_OUT].last),
+      .i_wb_chan    (ctl_r[STG_OUT].head.chan),
+      .i_wb_active  (ram_wdata.active),
+      .i_wb_data    (ram_wdata),
+      .o_fill       (fill),
+      .o_fill_slot  (fill_slot),
+      .o_fill_active(fill_active),
+      .o_fill_data  (ram_rdata),
+      .o_retire     (o_retire)
+  );
 
   // Slots past CTX_SLOTS - 1 never occur, and the compare keeps the mux defined for them.
   always_comb begin
@@ -217,49 +129,19 @@ module chb_corr
     end
   end
 
-  // The active flags sit in flops beside the RAM so that a reset leaves every channel idle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chan_active_r <= '0;
-    end else if (ram_write) begin
-      chan_active_r[ctl_r[STG_OUT].head.chan] <= ram_wdata.active;
-    end
-  end
-
-  chb_ram_sp #(
-      .DEPTH(NUM_CHAN),
-      .WIDTH($bits(ctx_t))
-  ) u_ctx_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_read || ram_write),
-      .i_we   (ram_write),
-      .i_addr (ram_write ? ctl_r[STG_OUT].head.chan : pf_chan_r),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_retire <= '0;
-    end else begin
-      o_retire.vld  <= ram_write;
-      o_retire.chan <= ctl_r[STG_OUT].head.chan;
-    end
-  end
-
   // SLOT VIEWS
   // Each stage reads its own fields of its run's slot. Slots past CTX_SLOTS - 1 never occur,
   // and the compares keep the muxes defined for them.
-  logic                       view_active;
-  logic     [     CARR_W-1:0] view_carr_rate;
-  logic     [CODE_RATE_W-1:0] view_code_rate;
-  logic     [       PH_W-1:0] view_carr_phase;
-  logic                       view_carr_carry;
-  code_ph_t                   view_code_phase;
-  logic     [ CODE_INT_W-1:0] view_code_len;
-  count_t                     view_count;
-  acc_t     [ 2*NUM_TAPS-1:0] view_acc;
-  acc_t     [ 2*NUM_TAPS-1:0] view_acc_r;
+  logic                          view_active;
+  logic        [     CARR_W-1:0] view_carr_rate;
+  logic        [CODE_RATE_W-1:0] view_code_rate;
+  logic        [       PH_W-1:0] view_carr_phase;
+  logic                          view_carr_carry;
+  code_ph_t                      view_code_phase;
+  logic        [ CODE_INT_W-1:0] view_code_len;
+  corr_count_t                   view_count;
+  acc_t        [ 2*NUM_TAPS-1:0] view_acc;
+  acc_t        [ 2*NUM_TAPS-1:0] view_acc_r;
 
   always_comb begin
     view_active     = 1'b0;
@@ -394,36 +276,36 @@ module chb_corr
   end
 
   // COUNT STAGE
-  count_t                   count_r;
-  count_t                   count0;
-  count_t                   count_base;
-  count_t                   count_next;
-  logic                     epoch_on;
-  logic   [            1:0] upd_on;
-  logic   [            1:0] upd_pre;
-  logic   [            1:0] upd_post;
-  logic   [            1:0] upd_restart;
-  logic   [            1:0] upd_set_int;
-  logic                     restart_pre;
-  logic                     restart_post;
-  logic   [  INT_LEN_W-1:0] int_len_at_epoch;
-  logic   [  INT_LEN_W-1:0] epoch_cnt_at_epoch;
-  logic                     closes;
-  logic   [     KCNT_W-1:0] kcnt_inc;
-  logic   [      SEC_W-1:0] sec_inc;
-  lane_t                    clear_pre;
-  logic                     clear_pre_vld;
-  lane_t                    clear_post;
-  lane_t                    clear_last;
-  logic                     clear_any;
-  logic   [      LANES-1:0] mask_dump;
-  logic   [      LANES-1:0] mask_next_close;
-  logic   [      LANES-1:0] mask_next_open;
-  logic   [     CARR_W-1:0] epoch_carr_rate;
-  logic   [CODE_RATE_W-1:0] epoch_code_rate;
-  logic                     latch_after_epoch;
-  head_t                    head;
-  ctl_t                     count_ctl;
+  corr_count_t                   count_r;
+  corr_count_t                   count0;
+  corr_count_t                   count_base;
+  corr_count_t                   count_next;
+  logic                          epoch_on;
+  logic        [            1:0] upd_on;
+  logic        [            1:0] upd_pre;
+  logic        [            1:0] upd_post;
+  logic        [            1:0] upd_restart;
+  logic        [            1:0] upd_set_int;
+  logic                          restart_pre;
+  logic                          restart_post;
+  logic        [  INT_LEN_W-1:0] int_len_at_epoch;
+  logic        [  INT_LEN_W-1:0] epoch_cnt_at_epoch;
+  logic                          closes;
+  logic        [     KCNT_W-1:0] kcnt_inc;
+  logic        [      SEC_W-1:0] sec_inc;
+  lane_t                         clear_pre;
+  logic                          clear_pre_vld;
+  lane_t                         clear_post;
+  lane_t                         clear_last;
+  logic                          clear_any;
+  logic        [      LANES-1:0] mask_dump;
+  logic        [      LANES-1:0] mask_next_close;
+  logic        [      LANES-1:0] mask_next_open;
+  logic        [     CARR_W-1:0] epoch_carr_rate;
+  logic        [CODE_RATE_W-1:0] epoch_code_rate;
+  logic                          latch_after_epoch;
+  corr_head_t                    head;
+  ctl_t                          count_ctl;
 
   always_comb begin
     count0 = view_count;
@@ -576,10 +458,11 @@ module chb_corr
   // CONTROL PIPELINE
   // An overwritten ring word stops the channel at lane 0 of its block: from here on the run
   // adds nothing and dumps nothing.
-  logic dead_r;
-  logic dead0;
-  logic dead_now;
-  logic overrun_hit;
+  logic      dead_r;
+  chan_evt_t overrun_r;
+  logic      dead0;
+  logic      dead_now;
+  logic      overrun_hit;
   assign dead0       = ctl_r[STG_MIX].first ? 1'b0 : dead_r;
   assign overrun_hit = ctl_r[STG_MIX].vld && !i_ring_rsp.ok && ctl_r[STG_MIX].any_act;
   assign dead_now    = dead0 || overrun_hit;
@@ -587,15 +470,17 @@ module chb_corr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dead_r    <= 1'b0;
-      o_overrun <= '0;
+      overrun_r <= '0;
     end else begin
       if (ctl_r[STG_MIX].vld) begin
         dead_r <= dead_now;
       end
-      o_overrun.vld  <= overrun_hit && !dead0;
-      o_overrun.chan <= ctl_r[STG_MIX].head.chan;
+      overrun_r.vld  <= overrun_hit && !dead0;
+      overrun_r.chan <= ctl_r[STG_MIX].head.chan;
     end
   end
+
+  assign o_overrun = overrun_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -624,49 +509,30 @@ module chb_corr
   end
 
   // MEASUREMENT LATCH
-  // A latch waits in the pipeline until the ring response of its block is known. A block lost
-  // to an overrun, and every later block of its run, still sends its latch so that the
-  // scheduler's count holds, but with the valid bit clear.
-  logic   latch_vld_r[STG_COUNT+1:STG_MIX];
-  latch_t latch_r    [STG_COUNT+1:STG_MIX];
-
+  // A latch waits in the pipeline until the ring response of its block is known.
   assign latch_after_epoch = epoch_on && epoch_lane <= blk_r[STG_COUNT].latch_lane;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      latch_vld_r[STG_COUNT+1] <= 1'b0;
-    end else begin
-      latch_vld_r[STG_COUNT+1] <= blk_r[STG_COUNT].vld && blk_r[STG_COUNT].latch_vld;
-    end
-    latch_r[STG_COUNT+1].valid       <= 1'b1;
-    latch_r[STG_COUNT+1].slot        <= blk_r[STG_COUNT].latch_slot;
-    latch_r[STG_COUNT+1].chan        <= blk_r[STG_COUNT].chan;
-    latch_r[STG_COUNT+1].stream      <= count_base.stream;
-    latch_r[STG_COUNT+1].gen         <= count_base.gen;
-    latch_r[STG_COUNT+1].code_phase  <= latch_code_phase;
-    latch_r[STG_COUNT+1].kcnt        <= latch_after_epoch ? kcnt_inc : count_base.kcnt;
-    latch_r[STG_COUNT+1].sec_idx     <= latch_after_epoch ? sec_inc : count_base.sec_idx;
-    latch_r[STG_COUNT+1].carr_cycles <= latch_carr[PH_W-1:CARR_W];
-    latch_r[STG_COUNT+1].carr_frac   <= latch_carr[CARR_W-1:0];
-    for (int stage = STG_COUNT + 2; stage <= STG_MIX; stage++) begin
-      if (!i_rst_n) begin
-        latch_vld_r[stage] <= 1'b0;
-      end else begin
-        latch_vld_r[stage] <= latch_vld_r[stage-1];
-      end
-      latch_r[stage] <= latch_r[stage-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_latch_vld <= 1'b0;
-    end else begin
-      o_latch_vld <= latch_vld_r[STG_MIX];
-    end
-    o_latch       <= latch_r[STG_MIX];
-    o_latch.valid <= !dead_now;
-  end
+  chb_corr_latch #(
+      .STAGES(STG_MIX - STG_COUNT)
+  ) u_latch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_vld        (blk_r[STG_COUNT].vld && blk_r[STG_COUNT].latch_vld),
+      .i_slot       (blk_r[STG_COUNT].latch_slot),
+      .i_chan       (blk_r[STG_COUNT].chan),
+      .i_stream     (count_base.stream),
+      .i_gen        (count_base.gen),
+      .i_code_phase (latch_code_phase),
+      .i_after_epoch(latch_after_epoch),
+      .i_kcnt       (count_base.kcnt),
+      .i_kcnt_inc   (kcnt_inc),
+      .i_sec_idx    (count_base.sec_idx),
+      .i_sec_inc    (sec_inc),
+      .i_carr       (latch_carr),
+      .i_dead       (dead_now),
+      .o_latch_vld  (o_latch_vld),
+      .o_latch      (o_latch)
+  );
 
   // ACCUMULATORS
   acc_t [2*NUM_TAPS-1:0] wb_acc;
@@ -692,9 +558,9 @@ module chb_corr
 
   // CONTEXT SLOT WRITES
   always_ff @(posedge i_clk) begin
-    if (fill_r) begin
-      ent_r[fill_slot_r]        <= ram_rdata;
-      ent_r[fill_slot_r].active <= fill_active_r;
+    if (fill) begin
+      ent_r[fill_slot]        <= ram_rdata;
+      ent_r[fill_slot].active <= fill_active;
     end
     if (blk_r[STG_RATE].vld && blk_r[STG_RATE].last) begin
       ent_r[slot_r[STG_RATE]].active    <= wb_active;
@@ -728,8 +594,8 @@ module chb_corr
     if (!i_rst_n) begin
       ent_dead_r <= '0;
     end else begin
-      if (fill_r) begin
-        ent_dead_r[fill_slot_r] <= 1'b0;
+      if (fill) begin
+        ent_dead_r[fill_slot] <= 1'b0;
       end
       if (ctl_r[STG_MIX].vld && ctl_r[STG_MIX].last) begin
         ent_dead_r[ctl_r[STG_MIX].slot] <= dead_now;
@@ -788,21 +654,12 @@ module chb_corr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_blk.vld && in_run_r |-> i_blk.chan == run_chan_r && i_blk.word == run_word_r + 1'b1);
 
-  prefetch_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pf.vld |-> !pf_pend_r && used_r < (SLOT_W + 1)'(CTX_SLOTS));
-
-  context_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk.vld && i_blk.first |-> run_ptr_r != pf_ptr_r && !pf_pend_r && !fill_r &&
-      ent_chan_r[run_ptr_r] == i_blk.chan);
-
   ring_response_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r[STG_MIX].vld |-> i_ring_rsp.vld);
 
   latch_with_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      latch_vld_r[STG_MIX] |-> ctl_r[STG_MIX].vld && latch_r[STG_MIX].chan == ctl_r[STG_MIX].head.chan);
+      o_latch_vld |-> ctl_r[STG_MIX+1].vld && o_latch.chan == ctl_r[STG_MIX+1].head.chan);
 
   // The early reads of a first block see no write to their slot.
   phase_read_unwritten :
@@ -810,14 +667,14 @@ module chb_corr
       blk_r[STG_PHASE_READ].vld && blk_r[STG_PHASE_READ].first |->
       !(blk_r[STG_PHASE].vld && blk_r[STG_PHASE].last &&
         slot_r[STG_PHASE] == slot_r[STG_PHASE_READ]) &&
-      !(fill_r && fill_slot_r == slot_r[STG_PHASE_READ]));
+      !(fill && fill_slot == slot_r[STG_PHASE_READ]));
 
   sums_read_unwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctl_r[STG_ACC_READ].vld && ctl_r[STG_ACC_READ].first |->
       !(ctl_r[STG_ACC].vld && ctl_r[STG_ACC].last &&
         ctl_r[STG_ACC].slot == ctl_r[STG_ACC_READ].slot) &&
-      !(fill_r && fill_slot_r == ctl_r[STG_ACC_READ].slot));
+      !(fill && fill_slot == ctl_r[STG_ACC_READ].slot));
 
   dump_at_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

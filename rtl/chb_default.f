@@ -1,5 +1,6 @@
 rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
+rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
@@ -17,6 +18,8 @@ rtl/chb_code_cfg.sv
 rtl/chb_code_gen.sv
 rtl/chb_code_prime.sv
 rtl/chb_code_taps.sv
+rtl/chb_corr_ctx.sv
+rtl/chb_corr_latch.sv
 rtl/chb_corr.sv
 rtl/chb_corr_acc.sv
 rtl/chb_corr_nco.sv
