@@ -173,10 +173,10 @@ TB_TEST(overrun_lagging, seed_overrun_lagging, true)
   bench.run_to(16 * 4400);
   for (int ch = 0; ch < count; ch++) bench.config_ca(ch, 20 + ch % 4);
 
-  // Channel 0 starts at the oldest sample the ring still holds, the others now.
+  // Channel 0 starts at the oldest sample that the start rule accepts, the others now.
   // The model waits at that sample until the overruns are known.
   uint64_t wr = env.ring_wr_word();
-  uint64_t oldest = 16 * (wr - 4096 + 8) + 16;
+  uint64_t oldest = 16 * (wr - 4096 + 72) + 16;
   bench.hold(oldest);
   uint32_t outcome = issue(bench, bench.start_for(0, 0, oldest, 1));
   env.check(outcome == chb::kAccepted || outcome == chb::kStartOld, strf("oldest start: outcome %u", outcome));
