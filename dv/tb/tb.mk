@@ -15,6 +15,10 @@ endif
 
 TB_SRCS := $(filter-out dv/model/test_%.cpp dv/gen/test_%.cpp,$(wildcard dv/tb/*.cpp) $(wildcard dv/model/*.cpp) $(wildcard dv/gen/*.cpp)) $(TB_EXTRA_SRCS)
 TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h) sw/include/chb_regs.h
+# Under a parallel make the C++ compile takes its jobs from that make, so the two builds and
+# the tests share the machine. Alone, it takes every core.
+TB_BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
+
 TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
   -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/sw/include
 
@@ -23,7 +27,8 @@ build: $(TB_DIR)/tb_top
 
 $(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_RTL_F) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) --cc --exe --build -j 0 -O2 --assert --x-assign unique --x-initial unique \
+	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
+	  --output-split 5000 --output-split-cfuncs 5000 \
 	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_RTL_F) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
 	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
