@@ -40,26 +40,49 @@ TOP_ARGS_throughput_short := --test throughput --length-ms 1
 
 SIM_TESTS := $(UNIT_TESTS)
 
-RESULTS := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
+# The longest top-level tests start first, as soon as their harness is built.
+TOP_LONGEST := code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+  start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
+  ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
+  same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
+  throughput_short meas_overrun
+TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
+  $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
+
+HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status)
+RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
+  $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
-  $(foreach test,$(TOP_TESTS),build/top/$(test).result)
+  build/model/test_model.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  FORCE
+  run-model FORCE
 .PRECIOUS: build/%/tb
 .SECONDEXPANSION:
 
 all: lint elab test
 
-# Lint, elab, test and the mutants run in this order, and every step runs even after a failure.
-ci:
+# CI
+# Lint, elab, test and the mutants form one graph, so the quick steps and the unit testbenches
+# run while the two harnesses compile. Every step runs to its end even after a failure, and the
+# reports follow in that order.
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $$(MUTANT_OUTCOMES_CI)
 	@status=0; summary=""; \
-	for step in lint elab test mutants-ci; do \
-	  if $(MAKE) --no-print-directory $$step; then summary="$$summary $$step:ok"; \
+	for step in lint elab; do \
+	  cat build/ci/$$step.log; \
+	  if [ "$$(cat build/ci/$$step.status)" = ok ]; then summary="$$summary $$step:ok"; \
 	  else summary="$$summary $$step:FAILED"; status=1; fi; \
 	done; \
+	if $(test_report); then summary="$$summary test:ok"; \
+	else summary="$$summary test:FAILED"; status=1; fi; \
+	if $(mutants_ci_report); then summary="$$summary mutants-ci:ok"; \
+	else summary="$$summary mutants-ci:FAILED"; status=1; fi; \
 	echo "ci:$$summary"; \
 	exit $$status
+
+build/ci/%.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory $* > $(@D)/$*.log 2>&1; then echo ok > $@; else echo FAILED > $@; fi
 
 # LINT
 check-top-%:
@@ -106,12 +129,23 @@ unit_sources = $(filter-out -% +%,$(shell sed -e 's://.*::' $(1) 2>/dev/null))
 
 build-%: build/%/tb ;
 
+# Verilator writes its C++ into gen, and only the files that changed are copied into obj. A
+# mutant's copy of the tree starts from this obj, so it compiles only what the mutant changed.
+# Under a parallel make the compile takes its jobs from that make.
 build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f)
-	@mkdir -p $(@D)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
-	  --x-assign unique --x-initial unique --top-module tb -f $< \
-	  --Mdir $(@D)/obj --build-jobs $(VERILATOR_JOBS) -o $(CURDIR)/$@ \
+	@mkdir -p $(@D)/obj
+	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
+	    --x-assign unique --x-initial unique --top-module tb -f $< --Mdir $(@D)/gen -o ../tb \
+	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
+	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
+	  done \
+	  && $(MAKE) -C $(@D)/obj -f Vtb.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
+
+build/%/build.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory build/$*/tb > $(@D)/build.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
 
 run-%: build/%/tb FORCE
 	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) > build/$*/run.log 2>&1 \
@@ -119,7 +153,7 @@ run-%: build/%/tb FORCE
 	  || { tail -20 build/$*/run.log; echo "$*: FAIL (build/$*/run.log)"; exit 1; }
 	@echo "$*: PASS"
 
-build/%/verilator.result: FORCE
+build/%/verilator.result: FORCE | build/%/build.status
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-$* > $(@D)/verilator.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
@@ -150,31 +184,65 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
 
+# MODEL SELF-TEST
+# It prints its own count and exits 1 on a failure.
+build/model/test_model: dv/model/test_model.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
+  dv/gen/siggen.cpp
+	@mkdir -p $(@D)
+	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_model.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+
+run-model: build/model/test_model
+	@$< > build/model/run.log 2>&1 \
+	  && tail -n 1 build/model/run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/model/run.log; echo "model: FAIL (build/model/run.log)"; exit 1; }
+	@echo "model: PASS"
+
+build/model/test_model.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
 # SUMMARY
+test_report = ( passed=0; failed=0; \
+  for result in $(RESULTS); do \
+    name=$${result\#build/}; name=$${name%.result}; \
+    if [ "$$(cat $$result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); echo "PASS $$name"; \
+    else failed=$$((failed + 1)); echo "FAIL $$name (logs in $$(dirname $$result))"; fi; \
+  done; \
+  echo "$$passed passed, $$failed failed"; \
+  [ $$failed -eq 0 ] && [ $$passed -gt 0 ] )
+
 test: $(RESULTS)
-	@passed=0; failed=0; \
-	for result in $(RESULTS); do \
-	  name=$${result#build/}; name=$${name%.result}; \
-	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); echo "PASS $$name"; \
-	  else failed=$$((failed + 1)); echo "FAIL $$name (logs in $$(dirname $$result))"; fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	@$(test_report)
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(shell find rtl -name '*.sv')
 
-# NOT BUILT YET
 # MUTANTS
 # dv/mutants/mutants.tsv lists deliberate one-line test bugs. Each runs on a copy of the tree
-# against its unit test. A unit's rows join CI once its own tests pass.
+# against its unit test, after that test's own build, whose objects the copy starts from. A
+# unit's rows join CI once its own tests pass.
 MUTANT_UNITS_CI := fe buf time host code corr sched
 
-mutants:
-	python3 dv/mutants/run.py
+MUTANT_ROWS := $(shell awk -F '\t' '!/^\#/ && $$1 != "id" {print $$1 ":" $$2 ":" $$8}' \
+  dv/mutants/mutants.tsv)
+row_field = $(word $(2),$(subst :, ,$(1)))
+mutant_test = $(call row_field,$(filter $(1):%,$(MUTANT_ROWS)),3)
+MUTANT_OUTCOMES := $(foreach row,$(MUTANT_ROWS),build/mutants/$(call row_field,$(row),1).outcome)
+MUTANT_OUTCOMES_CI := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call row_field,$(row),2),\
+  $(MUTANT_UNITS_CI)),build/mutants/$(call row_field,$(row),1).outcome))
 
-mutants-ci:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS_CI)
+mutants_ci_report = python3 dv/mutants/run.py --report --units $(MUTANT_UNITS_CI)
+
+build/mutants/%.outcome: FORCE | build/$$(call mutant_test,$$*)/build.status
+	+@python3 dv/mutants/run.py --ids $* --outcome $@ || echo "crashed in run.py" > $@
+
+mutants: $(MUTANT_OUTCOMES)
+	@python3 dv/mutants/run.py --report
+
+mutants-ci: $(MUTANT_OUTCOMES_CI)
+	@$(mutants_ci_report)
+
 
 # FORMAL
 # Every dv/formal/<name>.sby runs with its tasks in build/formal, and any result but PASS fails.
@@ -201,6 +269,7 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed failed (logs in build/formal)"; exit 1; fi
 
+# NOT BUILT YET
 pnr:
 	@echo "$@: not built yet"; exit 1
 

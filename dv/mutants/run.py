@@ -3,7 +3,9 @@
 
 The mutants are deliberate test bugs. A mutant is killed when its test fails
 in simulation (an assertion, a check or the cycle watchdog). A build error is
-reported as such and is no kill.
+reported as such and is no kill. With --outcome, one mutant runs and its
+outcome is written to a file; --report reads those files back, and a mutant
+without one counts as not killed.
 """
 import argparse
 import concurrent.futures
@@ -22,7 +24,9 @@ def run_one(row, timeout):
     ident, unit, file, line, kind, old, new, test = row
     copy = WORK / ident
     shutil.rmtree(copy, ignore_errors=True)
-    for part in ("rtl", "dv/unit", "Makefile", "tools"):
+    # The test's own objects come along with their times, so only the sources that the
+    # mutant changes are compiled again.
+    for part in ("rtl", "dv/unit", "Makefile", "tools", f"build/{test}/obj"):
         source = ROOT / part
         target = copy / part
         target.parent.mkdir(parents=True, exist_ok=True)
@@ -59,6 +63,8 @@ def main():
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--outcome", help="run the one row of --ids and write its outcome here")
+    parser.add_argument("--report", action="store_true", help="report the outcomes already written")
     args = parser.parse_args()
 
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
@@ -67,8 +73,21 @@ def main():
         rows = [r for r in rows if r[1] in args.units]
     if args.ids:
         rows = [r for r in rows if r[0] in args.ids]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = list(pool.map(lambda r: run_one(r, args.timeout), rows))
+    if args.outcome:
+        if len(rows) != 1:
+            print(f"--outcome takes one row, {len(rows)} selected")
+            return 1
+        ident, outcome = run_one(rows[0], args.timeout)
+        pathlib.Path(args.outcome).write_text(outcome + "\n")
+        return 0
+    if args.report:
+        outcomes = []
+        for row in rows:
+            path = WORK / f"{row[0]}.outcome"
+            outcomes.append((row[0], path.read_text().strip() if path.exists() else "no outcome, not run"))
+    else:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            outcomes = list(pool.map(lambda r: run_one(r, args.timeout), rows))
     waived = {}
     for line in WAIVED.read_text().splitlines()[2:]:
         ident, reason = line.split("\t", 1)
