@@ -57,7 +57,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
   run-model FORCE
-.PRECIOUS: build/%/tb
+.PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
 all: lint elab test
