@@ -55,6 +55,22 @@ uint64_t PhaseTrack::carrier(uint64_t n) const
   return phase;
 }
 
+int32_t PhaseTrack::carr_rate_at(uint64_t n) const
+{
+  int32_t rate = segments_.empty() ? 0 : segments_.front().carr_rate;
+  for (const Segment& seg : segments_)
+    if (seg.from <= n) rate = seg.carr_rate;
+  return rate;
+}
+
+uint32_t PhaseTrack::code_rate_at(uint64_t n) const
+{
+  uint32_t rate = segments_.empty() ? 0 : segments_.front().code_rate;
+  for (const Segment& seg : segments_)
+    if (seg.from <= n) rate = seg.code_rate;
+  return rate;
+}
+
 uint64_t PhaseTrack::code_phase(uint64_t n) const
 {
   unsigned __int128 period = (unsigned __int128)code_len_ << 32;
@@ -254,7 +270,10 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
     } else if (cmd.op == chb::kOpStop) {
       track_[ch].stop(cmd.idx);
     } else if (cmd.op == chb::kOpCancel) {
-      if (model.channel(ch).state == 0) active_[ch] = false;
+      if (model.channel(ch).state == 0)
+        active_[ch] = false;
+      else
+        track_[ch].stop(~0ull);  // a cancelled stop
     }
   }
   if (discarded) *discarded = result.discarded;
@@ -416,6 +435,11 @@ void Bench::on_trk(const Record& record)
 void Bench::on_meas(const Record& record)
 {
   if (record.type == CHB_REC_EPOCH) {
+    // An epoch completes only after the ring writer has written its word
+    uint64_t sample = record.data[1] & chb::kIndexMask;
+    env.check(!env.samples().running() || sample < now(),
+              strf("epoch record for sample %llu read while the pins had taken only %llu samples",
+                   (unsigned long long)sample, (unsigned long long)now()));
     epoch_q_.push_back(record);
   } else if (record.type == CHB_REC_TMARK) {
     tmarks_.push_back(record);
@@ -431,8 +455,12 @@ void Bench::compare_dump(int ch, const Record& record, const chb::Dump& dump)
 {
   if (!expect.dumps) return;
   std::vector<uint64_t> want = chb::dump_record(dump, record.seq);
+  auto unchecked = expect.sums_unchecked.find(ch);
+  bool sums = unchecked == expect.sums_unchecked.end() || dump.epoch_sample < unchecked->second.first ||
+              dump.epoch_sample > unchecked->second.second;
+  size_t words = sums ? want.size() : 4;
   int bad = 0;
-  for (size_t k = 0; k < want.size() && k < record.data.size(); k++) {
+  for (size_t k = 0; k < words && k < record.data.size(); k++) {
     if (want[k] == record.data[k]) continue;
     if (bad++ < 4)
       env.check(false, strf("channel %d dump closed at %llu, word %zu: expected 0x%016llx, seen 0x%016llx", ch,
@@ -459,6 +487,11 @@ void Bench::check_invariants(int ch, const Record& record)
                                         (unsigned long long)x, k, track.periods(x)));
   env.check(track.sec_index(x) == j, strf("channel %d: dump at %llu has j %u, phase arithmetic gives %u", ch,
                                           (unsigned long long)x, j, track.sec_index(x)));
+  int32_t carr_rate = int32_t(uint32_t(record.data[3]));
+  uint32_t code_rate = uint32_t(record.data[3] >> 32);
+  env.check(carr_rate == track.carr_rate_at(x) && code_rate == track.code_rate_at(x),
+            strf("channel %d: dump at %llu carries rates %d and %u, the commands give %d and %u", ch,
+                 (unsigned long long)x, carr_rate, code_rate, track.carr_rate_at(x), track.code_rate_at(x)));
   if (int_changed_[ch]) {
   } else if (first && !restarted)
     env.check(k == int_len, strf("channel %d: first dump at %llu has K %u for int_len %u", ch,
@@ -492,6 +525,10 @@ void Bench::compare_epoch(const Record& record)
     uint64_t w0 = record.data[2 + 3 * ch], w1 = record.data[3 + 3 * ch], w2 = record.data[4 + 3 * ch];
     bool valid = (w0 >> 46) & 1;
     const PhaseTrack& track = track_[ch];
+    // The track holds the latest start only
+    if (valid && sample >= track.start_sample() && !track.active_at(sample))
+      env.check(false, strf("epoch %llu: valid entry for channel %d, which is not active there",
+                            (unsigned long long)sample, ch));
     if (!valid || !track.active_at(sample)) continue;
     uint64_t carrier = (w1 & 0xFFFFFFFF00000000ull) | (w2 & 0xFFFFFFFFull);
     env.check((w0 & ((1ull << 46) - 1)) == track.code_phase(sample) && uint32_t(w1) == track.periods(sample) &&
@@ -578,6 +615,7 @@ void Bench::note_break()
     model_q_[ch].clear();
     active_[ch] = false;
     have_k_[ch] = false;
+    track_[ch].stop(0);
   }
   epoch_q_.clear();
   model.stream_break();

@@ -32,6 +32,9 @@ class PhaseTrack {
   uint64_t start_sample() const { return start_; }
   uint64_t stop_sample() const { return stop_; }
   uint32_t sec_index(uint64_t n) const { return uint32_t((sec0_ + periods(n)) % sec_len_); }
+  // Rates in force for sample n, an update at n included
+  int32_t carr_rate_at(uint64_t n) const;
+  uint32_t code_rate_at(uint64_t n) const;
 
  private:
   struct Segment {
@@ -53,6 +56,8 @@ struct Expectations {
   bool allow_markers = false; // lost-record markers may appear
   bool allow_gaps = false;    // drops may appear
   bool allow_loop = false;    // loop records may appear
+  // Per channel, dumps closed inside [first, second] have only their first four words compared
+  std::map<int, std::pair<uint64_t, uint64_t>> sums_unchecked;
 };
 
 // The model, the generator and the design side by side.
