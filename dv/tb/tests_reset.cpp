@@ -6,6 +6,7 @@ namespace {
 
 constexpr uint64_t seed_smp_reset_mid_traffic = 0x5E57'0201;
 constexpr uint64_t seed_core_reset_quiesce = 0xC0E5'0202;
+constexpr uint64_t seed_power_on_reset_order = 0x90E0'0203;
 
 void start_some(Bench& bench, int count, uint64_t at)
 {
@@ -165,5 +166,60 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   start_some(bench, 4, bench.now() + 3000);
   bench.run_to(bench.now() + 80000);
   bench.finish();
+  env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
+}
+
+// POWER-ON WITH THE RESETS RELEASED APART
+
+TB_TEST(power_on_reset_order, seed_power_on_reset_order, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 11, 46.0));
+
+  // From power-on, which leaves every register at a random value, the sample
+  // domain leaves reset first while the core stays in reset
+  unsigned high = 0;
+  env.sim().cycles(20);
+  uint64_t smp_start = env.sim().smp_edges();
+  while (env.sim().smp_edges() < smp_start + 4) {
+    env.sim().step();
+    high += env.top().o_smp_run;
+  }
+  env.check(high == 0, strf("o_smp_run high for %u core cycles in sample-domain reset", high));
+  env.samples().set_reset(false);
+  uint64_t wait = 40 + env.rand(80);
+  for (uint64_t k = 0; k < wait; k++) {
+    env.sim().step();
+    high += env.top().o_smp_run;
+  }
+  env.check(high == 0, strf("o_smp_run high for %u core cycles while the core was in reset", high));
+
+  // Core out of reset: the first access is taken at once, and the front end
+  // stays stopped until FE_CTRL.enable is written
+  env.release_core_reset();
+  env.axil().begin_read(CHB_FE_CTRL, true);
+  uint64_t issued = env.sim().core_cycle();
+  env.axil().wait_done("first access after power-on");
+  env.check(env.axil().accept_cycle() == issued + 1, "first access not accepted in the first cycle");
+  env.check(env.axil().rdata() == 0, strf("FE_CTRL 0x%08x after reset", env.axil().rdata()));
+  for (uint64_t k = 0; k < 2000; k++) {
+    env.sim().step();
+    high += env.top().o_smp_run;
+  }
+  env.check(high == 0, strf("o_smp_run high for %u core cycles with FE_CTRL.enable clear", high));
+  uint32_t status = env.rd(CHB_STATUS);
+  env.check(!(status & (CHB_STATUS_TIME_VALID | CHB_STATUS_FE_RUNNING)), strf("STATUS 0x%08x before the start", status));
+  env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_STREAM_BREAK, "IRQ_STATUS.stream_break not set after power-on");
+
+  // Then a normal start tracks bit-exactly from sample 0
+  env.setup_rings();
+  env.fe_start();
+  env.check(env.samples().runs() == 1, strf("%u runs of the front end", env.samples().runs()));
+  bench.run_to(4000);
+  bench.config_ca(9, 11);
+  expect_outcome(env, issue(bench, bench.start_for(9, 0, bench.now() + 3000, 1)), chb::kAccepted, "start");
+  bench.run_to(bench.now() + 72000);
+  bench.finish();
+  env.check(bench.dumps_checked() >= 1, "no dump checked");
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
