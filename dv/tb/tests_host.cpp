@@ -93,7 +93,11 @@ TB_TEST(watermark_irq, seed_watermark_irq, true)
         if (set && enabled) env.check(env.top().o_irq, strf("%s ring: o_irq low with its enabled bit set", ring.name));
         seen[r] = seen[r] || set;
       }
-      if (!seen[0] && !seen[1]) env.check(!env.top().o_irq, "o_irq high with no enabled bit set");
+      // The bits stay set until cleared, so a high line must show in a later read
+      bool line = env.top().o_irq;
+      uint32_t enable = env.rd(CHB_IRQ_ENABLE);
+      uint32_t later = env.rd(CHB_IRQ_STATUS);
+      env.check(!line || (later & enable), strf("o_irq high, then IRQ_STATUS 0x%08x with IRQ_ENABLE 0x%08x", later, enable));
     }
     env.check(seen[0] && seen[1], strf("pass %d: watermark interrupts seen: tracking %d, measurement %d", pass, seen[0],
                                        seen[1]));
