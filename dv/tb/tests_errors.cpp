@@ -180,6 +180,7 @@ TB_TEST(overrun_lagging, seed_overrun_lagging, true)
   bench.hold(oldest);
   uint32_t outcome = issue(bench, bench.start_for(0, 0, oldest, 1));
   env.check(outcome == chb::kAccepted || outcome == chb::kStartOld, strf("oldest start: outcome %u", outcome));
+  env.note(strf("start at the oldest sample: outcome %u (%s)", outcome, chb::outcome_name(outcome)));
   for (int ch = 1; ch < count; ch++)
     expect_outcome(env, issue(bench, bench.start_for(ch, ch % 4, bench.now() + 2000, 1, ch % NUM_STREAMS)),
                    chb::kAccepted, "start");
@@ -204,7 +205,9 @@ TB_TEST(overrun_lagging, seed_overrun_lagging, true)
     uint64_t last = dumps.empty() ? bench.track(ch).start_sample() - 1 : dumps.back().data[1] & chb::kIndexMask;
     bench.forget_channel(ch, last);
   }
-  env.check(overrun == unsigned(count), strf("%u of %d channels stopped by overrun", overrun, count));
+  // Channel 0 may have been refused as start_old while the command was written
+  unsigned started = unsigned(count) - (outcome == chb::kAccepted ? 0u : 1u);
+  env.check(overrun == started, strf("%u of %u started channels stopped by overrun", overrun, started));
   env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_CHAN_OVERRUN, "IRQ_STATUS.chan_overrun not set");
   env.note(strf("RING_OVERRUNS %u", env.rd(CHB_RING_OVERRUNS)));
   bench.release(oldest);
