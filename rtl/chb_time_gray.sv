@@ -27,9 +27,15 @@ module chb_time_gray
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // While running the count steps by one, so at most one gray bit moves per sample edge.
+  // While running the count steps by one, so at most one gray bit moves per sample edge. Both
+  // compared values must come from edges out of reset, because the inputs before a reset are
+  // power-on values.
   gray_single_step :
   assert property (@(posedge i_smp_clk) disable iff (!i_smp_rst_n) $past(
+      i_smp_rst_n
+  ) && $past(
+      i_smp_rst_n, 2
+  ) && $past(
       i_smp_run
   ) && $past(
       i_smp_run, 2

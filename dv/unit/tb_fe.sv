@@ -260,6 +260,7 @@ module tb;
   longint samples_taken = 0;
   bit run_prev = 1'b0;
   bit smp_rst_prev = 1'b1;
+  bit smp_reset_sampled = 1'b0;
   longint smp_reset_seen_at = 0;
   bit smp_reset_pending = 1'b0;
   bit in_service = 1'b0;
@@ -269,40 +270,45 @@ module tb;
     input_t sample;
     run_c new_run;
     bit was_reset;
-    was_reset = smp_rst_prev;
-    if (smp_rst_prev && o_smp_run) begin
-      $error("samples taken in the cycle after a sample-domain reset");
-      errors++;
-    end
-    // A reset that begins before the front end is back in service after the
-    // previous break belongs to the same break.
-    if (!i_smp_rst_n && !smp_rst_prev && in_service) begin
-      smp_reset_seen_at = core_cycle;
-      smp_reset_pending = 1'b1;
-    end
-    smp_rst_prev = !i_smp_rst_n;
-    if (o_smp_run) begin
-      if (!run_prev) begin
-        new_run = new(runs.size(), tb_mode, tb_step);
-        runs.push_back(new_run);
-        last_index = -1;
-      end
-      if (o_smp_cnt != sidx_t'(last_index + 1)) begin
-        $error("sample index %0d follows %0d", o_smp_cnt, last_index);
+    // The outputs hold power-on values until the first reset edge, so nothing is checked before it.
+    if (!smp_reset_sampled) begin
+      smp_reset_sampled = !i_smp_rst_n;
+    end else begin
+      was_reset = smp_rst_prev;
+      if (smp_rst_prev && o_smp_run) begin
+        $error("samples taken in the cycle after a sample-domain reset");
         errors++;
       end
-      last_index = longint'(o_smp_cnt);
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        sample.i[s] = i_smp_i[s];
-        sample.q[s] = i_smp_q[s];
+      // A reset that begins before the front end is back in service after the
+      // previous break belongs to the same break.
+      if (!i_smp_rst_n && !smp_rst_prev && in_service) begin
+        smp_reset_seen_at = core_cycle;
+        smp_reset_pending = 1'b1;
       end
-      runs[$].samples.push_back(sample);
-      samples_taken++;
-    end else if (i_smp_rst_n && !was_reset && o_smp_cnt != '0) begin
-      $error("sample index %0d while stopped", o_smp_cnt);
-      errors++;
+      smp_rst_prev = !i_smp_rst_n;
+      if (o_smp_run) begin
+        if (!run_prev) begin
+          new_run = new(runs.size(), tb_mode, tb_step);
+          runs.push_back(new_run);
+          last_index = -1;
+        end
+        if (o_smp_cnt != sidx_t'(last_index + 1)) begin
+          $error("sample index %0d follows %0d", o_smp_cnt, last_index);
+          errors++;
+        end
+        last_index = longint'(o_smp_cnt);
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          sample.i[s] = i_smp_i[s];
+          sample.q[s] = i_smp_q[s];
+        end
+        runs[$].samples.push_back(sample);
+        samples_taken++;
+      end else if (i_smp_rst_n && !was_reset && o_smp_cnt != '0) begin
+        $error("sample index %0d while stopped", o_smp_cnt);
+        errors++;
+      end
+      run_prev = o_smp_run;
     end
-    run_prev = o_smp_run;
   end
 
   // CORE-SIDE MONITOR
