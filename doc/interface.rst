@@ -271,8 +271,12 @@ the front end started. Word ``w`` is held while
 ``RING_WR_WORD - 4096 <= w < RING_WR_WORD``. A reader that reads word ``w``
 after word ``w + 4096`` was written, a word not yet written, or a stream
 absent from the build gets an overrun, never stale data.
-``RING_OVERRUNS`` counts overruns of both readers (2 when both overrun in one
-cycle) and is cleared by a core reset only.
+``RING_OVERRUNS`` counts the failed reads of both readers (2 when both fail in
+one cycle) and is cleared by a core reset only. A channel that the scheduler
+stops for lagging before it reads a lost word is reported by
+``CH_STATUS.overrun`` and ``IRQ_STATUS.chan_overrun`` and is not counted here.
+Blocks already issued for it can still fail their reads, and each of those is
+counted.
 
 A stream break ends the run, but reads of it that were issued before the break
 still reach the ring for a few cycles. From the break until ``RING_WR_WORD``
@@ -1110,7 +1114,7 @@ Front end (0x0100)
    * - 0x134
      - ``RING_OVERRUNS``
      - RO
-     - reader overruns (correlator and acquisition), saturating
+     - failed reads of the correlator and acquisition readers, saturating
    * - 0x140
      - ``FE_HIST0[0..7]``
      - RO
