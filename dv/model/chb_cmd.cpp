@@ -78,7 +78,7 @@ uint32_t rules_after_stale(const Command& c, const Session* s, const Probe& p, b
   // start_old, start_epoch
   if (c.op == kOpStart) {
     // 8 words for the ring reader and 64 for the start's code prime
-    int64_t oldest = 16 * (static_cast<int64_t>(p.wr_word) - 4096 + 72);
+    int64_t oldest = 16 * (static_cast<int64_t>(p.wr_word) - 4096 + kStartOldWords);
     if (idx < oldest) return kStartOld;
     if (epoch_done_valid && c.idx <= p.epoch_done) return kStartEpoch;
   }

@@ -125,6 +125,10 @@ std::vector<uint8_t> memory_code(const std::vector<uint32_t>& ram, uint32_t base
 
 enum Op : uint32_t { kOpStart = 1, kOpStop = 2, kOpUpdate = 3, kOpCancel = 4 };
 enum Source : uint32_t { kSrcHost = 0, kSrcAcq = 1, kSrcLoop = 2 };
+// A start is refused as start_old unless it lies at least this many words after the oldest word
+// the ring holds (8 words of slack and 64 for one code prime).
+constexpr int64_t kStartOldWords = 72;
+
 enum Outcome : uint32_t {
   kAccepted = 0,
   kLate = 1,

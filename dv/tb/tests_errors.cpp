@@ -89,7 +89,7 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
 
   // start_old
   uint64_t wr = env.ring_wr_word();
-  expect_refusal(bench, bench.start_for(3, 0, 16 * (wr - 4096 + 8) - 3000, 1), chb::kStartOld, "start older than the ring");
+  expect_refusal(bench, bench.start_for(3, 0, 16 * (wr - 4096 + chb::kStartOldWords) - 3000, 1), chb::kStartOld, "start older than the ring");
 
   // Armed channel: slot, order, queue and cancel
   uint64_t armed_at = bench.now() + 60000;
@@ -176,7 +176,7 @@ TB_TEST(overrun_lagging, seed_overrun_lagging, true)
   // Channel 0 starts at the oldest sample that the start rule accepts, the others now.
   // The model waits at that sample until the overruns are known.
   uint64_t wr = env.ring_wr_word();
-  uint64_t oldest = 16 * (wr - 4096 + 72) + 16;
+  uint64_t oldest = 16 * (wr - 4096 + chb::kStartOldWords) + 16;
   bench.hold(oldest);
   uint32_t outcome = issue(bench, bench.start_for(0, 0, oldest, 1));
   env.check(outcome == chb::kAccepted || outcome == chb::kStartOld, strf("oldest start: outcome %u", outcome));
