@@ -55,7 +55,7 @@ module chb_corr
     logic             dump_keep;
     logic             next_keep;
     logic             dump;
-    corr_head_t       head;
+    dump_head_t       head;
   } ctl_t;
 
   // CONTEXT SLOTS
@@ -304,7 +304,7 @@ module chb_corr
   logic        [     CARR_W-1:0] epoch_carr_rate;
   logic        [CODE_RATE_W-1:0] epoch_code_rate;
   logic                          latch_after_epoch;
-  corr_head_t                    head;
+  dump_head_t                    head;
   ctl_t                          count_ctl;
 
   always_comb begin
@@ -607,18 +607,7 @@ module chb_corr
 
   always_comb begin
     o_dump_vld           = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].dump;
-    o_dump.chan          = ctl_r[STG_OUT].head.chan;
-    o_dump.gen           = ctl_r[STG_OUT].head.gen;
-    o_dump.first         = ctl_r[STG_OUT].head.first;
-    o_dump.restarted     = ctl_r[STG_OUT].head.restarted;
-    o_dump.stream        = ctl_r[STG_OUT].head.stream;
-    o_dump.epoch_idx     = ctl_r[STG_OUT].head.epoch_idx;
-    o_dump.seq           = ctl_r[STG_OUT].head.seq;
-    o_dump.kcnt          = ctl_r[STG_OUT].head.kcnt;
-    o_dump.sec_idx       = ctl_r[STG_OUT].head.sec_idx;
-    o_dump.int_len       = ctl_r[STG_OUT].head.int_len;
-    o_dump.carr_rate     = ctl_r[STG_OUT].head.carr_rate;
-    o_dump.code_rate     = ctl_r[STG_OUT].head.code_rate;
+    o_dump.head          = ctl_r[STG_OUT].head;
     o_dump.acc           = dump_acc;
     o_dump_evt.vld       = o_dump_vld;
     o_dump_evt.chan      = ctl_r[STG_OUT].head.chan;
@@ -694,16 +683,16 @@ module chb_corr
 
   always_ff @(posedge i_clk) begin
     if (o_dump_vld) begin
-      last_epoch_r[o_dump.chan] <= o_dump.epoch_idx;
-      last_seq_r[o_dump.chan]   <= o_dump.seq;
+      last_epoch_r[o_dump.head.chan] <= o_dump.head.epoch_idx;
+      last_seq_r[o_dump.head.chan]   <= o_dump.head.seq;
     end
   end
 
   one_dump_per_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dump_vld && o_dump.seq != '0 |->
-      o_dump.seq == last_seq_r[o_dump.chan] + 1'b1 &&
-      o_dump.epoch_idx > last_epoch_r[o_dump.chan]);
+      o_dump_vld && o_dump.head.seq != '0 |->
+      o_dump.head.seq == last_seq_r[o_dump.head.chan] + 1'b1 &&
+      o_dump.head.epoch_idx > last_epoch_r[o_dump.head.chan]);
 `endif
 
 endmodule

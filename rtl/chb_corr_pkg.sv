@@ -40,20 +40,4 @@ package chb_corr_pkg;
     logic                 stream;
   } corr_count_t;
 
-  // Dump record without the sums
-  typedef struct packed {
-    chan_t                  chan;
-    gen_t                   gen;
-    logic                   first;
-    logic                   restarted;
-    logic                   stream;
-    sidx_t                  epoch_idx;
-    logic [SEQ_W-1:0]       seq;
-    logic [KCNT_W-1:0]      kcnt;
-    logic [SEC_W-1:0]       sec_idx;
-    logic [INT_LEN_W-1:0]   int_len;
-    logic [CARR_W-1:0]      carr_rate;
-    logic [CODE_RATE_W-1:0] code_rate;
-  } corr_head_t;
-
 endpackage

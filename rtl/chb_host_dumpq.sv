@@ -84,7 +84,14 @@ module chb_host_dumpq
   rec_hdr_t              header;
 
   assign header = '{
-          spec: {3'b000, head_r.stream, head_r.restarted, head_r.first, head_r.gen, head_r.chan},
+          spec: {
+            3'b000,
+            head_r.head.stream,
+            head_r.head.restarted,
+            head_r.head.first,
+            head_r.head.gen,
+            head_r.head.chan
+          },
           seq: '0,
           rsvd: '0,
           len: REC_LEN_W'(REC_DUMP_WORDS),
@@ -94,9 +101,9 @@ module chb_host_dumpq
   always_comb begin
     case (word_r)
       4'd0: data = header;
-      4'd1: data = {head_r.seq, head_r.epoch_idx};
-      4'd2: data = {17'h0, head_r.int_len, head_r.sec_idx, head_r.kcnt};
-      4'd3: data = {head_r.code_rate, head_r.carr_rate};
+      4'd1: data = {head_r.head.seq, head_r.head.epoch_idx};
+      4'd2: data = {17'h0, head_r.head.int_len, head_r.head.sec_idx, head_r.head.kcnt};
+      4'd3: data = {head_r.head.code_rate, head_r.head.carr_rate};
       4'd4: data = {head_r.acc[2*TAP_VE+1], head_r.acc[2*TAP_VE]};
       4'd5: data = {head_r.acc[2*TAP_E+1], head_r.acc[2*TAP_E]};
       4'd6: data = {head_r.acc[2*TAP_P+1], head_r.acc[2*TAP_P]};

@@ -162,23 +162,23 @@ package chb_pkg;
   // Events are at lanes of this block. Two updates are in sample order, and
   // every event lane is that of its own sample.
   typedef struct packed {
-    logic             vld;
-    logic             first;  // first block of a run: take the prefetched context
-    logic             last;  // last block of a run: write the context back
-    chan_t            chan;
-    logic             stream;
-    widx_t            word;
-    logic             start_vld;
-    lane_t            start_lane;
-    start_t           start;
-    logic             stop_vld;
-    lane_t            stop_lane;
-    logic [1:0]       upd_vld;
-    lane_t [1:0]      upd_lane;
-    upd_t [1:0]       upd;
-    logic             latch_vld;
-    lane_t            latch_lane;
-    logic             latch_slot;
+    logic        vld;
+    logic        first;       // first block of a run: take the prefetched context
+    logic        last;        // last block of a run: write the context back
+    chan_t       chan;
+    logic        stream;
+    widx_t       word;
+    logic        start_vld;
+    lane_t       start_lane;
+    start_t      start;
+    logic        stop_vld;
+    lane_t       stop_lane;
+    logic [1:0]  upd_vld;
+    lane_t [1:0] upd_lane;
+    upd_t [1:0]  upd;
+    logic        latch_vld;
+    lane_t       latch_lane;
+    logic        latch_slot;
   } blk_t;
 
   typedef struct packed {
@@ -188,10 +188,10 @@ package chb_pkg;
 
   // CORRELATOR TO CODE GENERATOR: ONE BLOCK
   typedef struct packed {
-    logic                        vld;
-    logic                        first;
-    logic                        last;
-    chan_t                       chan;
+    logic vld;
+    logic first;
+    logic last;
+    chan_t chan;
     logic [$clog2(MAX_ADVANCE+1)-1:0] advance;  // chips the window shifts after this block
     logic [LANES-1:0][OFS_W-1:0] ofs;  // prompt phase of each lane from window[0], 2^-15 chip
   } code_req_t;
@@ -216,11 +216,12 @@ package chb_pkg;
 
   typedef struct packed {
     logic       vld;
-    logic       ok;  // 0: the word was overwritten before the read
+    logic       ok;    // 0: the word was overwritten before the read
     ring_word_t data;
   } ring_rsp_t;
 
   // CORRELATOR OUTPUTS
+  // Dump record without the sums
   typedef struct packed {
     chan_t                  chan;
     gen_t                   gen;
@@ -234,11 +235,15 @@ package chb_pkg;
     logic [INT_LEN_W-1:0]   int_len;
     logic [CARR_W-1:0]      carr_rate;
     logic [CODE_RATE_W-1:0] code_rate;
-    acc_t [2*NUM_TAPS-1:0]  acc;  // {noise Q, noise I, ..., VE Q, VE I}: index 2*tap + (Q ? 1 : 0)
+  } dump_head_t;
+
+  typedef struct packed {
+    dump_head_t            head;
+    acc_t [2*NUM_TAPS-1:0] acc;   // {noise Q, noise I, ..., VE Q, VE I}: index 2*tap + (Q ? 1 : 0)
   } dump_t;
 
   typedef struct packed {
-    logic              valid;  // 0: the block was lost to a ring overrun
+    logic              valid;        // 0: the block was lost to a ring overrun
     logic              slot;
     chan_t             chan;
     logic              stream;
@@ -259,10 +264,10 @@ package chb_pkg;
 
   // REGISTER BUS (host to units, one access at a time)
   typedef struct packed {
-    logic                vld;
-    logic                we;
-    logic [AXIL_AW-1:0]  addr;
-    logic [31:0]         wdata;
+    logic               vld;
+    logic               we;
+    logic [AXIL_AW-1:0] addr;
+    logic [31:0]        wdata;
   } reg_req_t;
 
   typedef struct packed {

@@ -486,18 +486,18 @@ module tb;
         events++;
         if (m[ch].epoch_cnt >= m[ch].int_len) begin
           dump_t d;
-          d.chan = chan_t'(ch);
-          d.gen = m[ch].gen;
-          d.first = m[ch].first;
-          d.restarted = m[ch].restarted;
-          d.stream = m[ch].stream;
-          d.epoch_idx = sidx_t'(n);
-          d.seq = SEQ_W'(m[ch].seq);
-          d.kcnt = m[ch].kcnt;
-          d.sec_idx = SEC_W'(m[ch].sec_idx);
-          d.int_len = INT_LEN_W'(m[ch].int_len);
-          d.carr_rate = m[ch].carr_rate;
-          d.code_rate = m[ch].code_rate;
+          d.head.chan = chan_t'(ch);
+          d.head.gen = m[ch].gen;
+          d.head.first = m[ch].first;
+          d.head.restarted = m[ch].restarted;
+          d.head.stream = m[ch].stream;
+          d.head.epoch_idx = sidx_t'(n);
+          d.head.seq = SEQ_W'(m[ch].seq);
+          d.head.kcnt = m[ch].kcnt;
+          d.head.sec_idx = SEC_W'(m[ch].sec_idx);
+          d.head.int_len = INT_LEN_W'(m[ch].int_len);
+          d.head.carr_rate = m[ch].carr_rate;
+          d.head.code_rate = m[ch].code_rate;
           for (int s = 0; s < 2 * NUM_TAPS; s++) d.acc[s] = ACC_W'(m[ch].acc[s]);
           exp_dump.push_back(d);
           for (int s = 0; s < 2 * NUM_TAPS; s++) m[ch].acc[s] = 0;
@@ -579,8 +579,8 @@ module tb;
   // CHECKERS
   function automatic void show_dump(string tag, dump_t d);
     $display("  %s ch %0d gen %0d first %0d restarted %0d stream %0d epoch %0d seq %0d K %0d j %0d N %0d rc %h rp %h",
-             tag, d.chan, d.gen, d.first, d.restarted, d.stream, d.epoch_idx, d.seq, d.kcnt,
-             d.sec_idx, d.int_len, d.carr_rate, d.code_rate);
+             tag, d.head.chan, d.head.gen, d.head.first, d.head.restarted, d.head.stream, d.head.epoch_idx, d.head.seq, d.head.kcnt,
+             d.head.sec_idx, d.head.int_len, d.head.carr_rate, d.head.code_rate);
     $display("    acc %0d %0d | %0d %0d | %0d %0d | %0d %0d | %0d %0d | %0d %0d",
              $signed(d.acc[0]), $signed(d.acc[1]), $signed(d.acc[2]), $signed(d.acc[3]),
              $signed(d.acc[4]), $signed(d.acc[5]), $signed(d.acc[6]), $signed(d.acc[7]),
@@ -607,8 +607,8 @@ module tb;
           errors++;
         end
       end
-      if (!dump_evt.vld || dump_evt.chan != dump.chan || dump_evt.gen != dump.gen ||
-          dump_evt.epoch_idx != dump.epoch_idx) begin
+      if (!dump_evt.vld || dump_evt.chan != dump.head.chan || dump_evt.gen != dump.head.gen ||
+          dump_evt.epoch_idx != dump.head.epoch_idx) begin
         $display("ERROR: dump event does not match the dump");
         errors++;
       end
@@ -1232,9 +1232,9 @@ module tb;
     finish_case(8);
     // Prompt I keeps its sign before the edge, is weaker across it and flips after it.
     foreach (got_dumps[i]) begin
-      if (got_dumps[i].chan == 0) begin
+      if (got_dumps[i].head.chan == 0) begin
         prompt.push_back(int'($signed(got_dumps[i].acc[2*TAP_P])));
-        $display("  data_bit epoch %0d prompt I %0d Q %0d", got_dumps[i].epoch_idx,
+        $display("  data_bit epoch %0d prompt I %0d Q %0d", got_dumps[i].head.epoch_idx,
                  $signed(got_dumps[i].acc[2*TAP_P]), $signed(got_dumps[i].acc[2*TAP_P+1]));
       end
     end

@@ -357,28 +357,28 @@ module tb;
   // Dump record as laid out in the interface specification, Memory rings and records
   function automatic record dump_words(input dump_t d);
     record r = new();
-    r.w.push_back(header(8'h01, 10, {3'b000, d.stream, d.restarted, d.first, d.gen, d.chan}));
-    r.w.push_back({d.seq, d.epoch_idx});
-    r.w.push_back({17'h0, d.int_len, d.sec_idx, d.kcnt});
-    r.w.push_back({d.code_rate, d.carr_rate});
+    r.w.push_back(header(8'h01, 10, {3'b000, d.head.stream, d.head.restarted, d.head.first, d.head.gen, d.head.chan}));
+    r.w.push_back({d.head.seq, d.head.epoch_idx});
+    r.w.push_back({17'h0, d.head.int_len, d.head.sec_idx, d.head.kcnt});
+    r.w.push_back({d.head.code_rate, d.head.carr_rate});
     for (int t = 0; t < 6; t++) r.w.push_back({d.acc[2*t+1], d.acc[2*t]});
     return r;
   endfunction
 
   function automatic dump_t random_dump();
     dump_t d;
-    d.chan = 6'(rnd());
-    d.gen = 4'(rnd());
-    d.first = 1'(rnd());
-    d.restarted = 1'(rnd());
-    d.stream = 1'(rnd());
-    d.epoch_idx = {16'(rnd()), 32'(rnd())};
-    d.seq = 16'(rnd());
-    d.kcnt = rnd();
-    d.sec_idx = 10'(rnd());
-    d.int_len = 5'(rnd());
-    d.carr_rate = rnd();
-    d.code_rate = rnd();
+    d.head.chan = 6'(rnd());
+    d.head.gen = 4'(rnd());
+    d.head.first = 1'(rnd());
+    d.head.restarted = 1'(rnd());
+    d.head.stream = 1'(rnd());
+    d.head.epoch_idx = {16'(rnd()), 32'(rnd())};
+    d.head.seq = 16'(rnd());
+    d.head.kcnt = rnd();
+    d.head.sec_idx = 10'(rnd());
+    d.head.int_len = 5'(rnd());
+    d.head.carr_rate = rnd();
+    d.head.code_rate = rnd();
     for (int i = 0; i < 12; i++) d.acc[i] = rnd();
     return d;
   endfunction
