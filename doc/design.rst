@@ -181,6 +181,104 @@ The request synchronizer reads high while the sample side is in reset, and
 the core waits for a toggle from the sample side after its own reset, so a
 one-cycle reset of either domain still ends in a full restart at index 0.
 
+Acquisition pipeline
+--------------------
+
+Three units form one pipeline with no backpressure past the bin buffer:
+
+* ``chb_acq`` owns the registers and the sequence of a search. It checks the
+  request, reads the capture from the ring and decimates it into the capture
+  RAM, generates the code row, and produces rows (wipe-off, compression,
+  coherent fold, normalization) into a double-buffered bin buffer. Rows leave
+  it as frames of ``fft_pt_t``, one point per cycle within a frame.
+* ``chb_fft`` holds the forward and inverse pipelines, the product with the
+  cached code spectrum, and the spectrum cache with its tags. A code-row
+  frame ends in its cache slot, and a data frame leaves the inverse pipeline
+  as ``fft_cell_t`` cells in natural bin order, with the frame's tag and
+  exponent.
+* ``chb_det`` squares and accumulates the cells, tracks the peaks and the mean,
+  decides the search and each dwell (``verdict_t`` back to ``chb_acq``),
+  computes and arms the handoff, and writes the result record.
+
+The types are in ``chb_acq_pkg``. The ports between the units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``acq_rd``, ``acq_rd_ready``, ``acq_rsp``
+     - ``chb_acq``
+     - ``chb_buf``
+     - Capture reads of the ring (``ring_rd_t``, ready, response after
+       ``BUF_RD_LAT`` cycles)
+   * - ``acq_cram_*``
+     - ``chb_acq``
+     - ``chb_code``
+     - Code RAM reads for a memory code row
+   * - ``acq_req`` (``acq_req_t``)
+     - ``chb_acq``
+     - ``chb_fft``, ``chb_det``
+     - The request of the running search, held from start to end
+   * - ``acq_start``, ``acq_abort`` (``acq_abort_t``)
+     - ``chb_acq``
+     - ``chb_fft``, ``chb_det``
+     - Start pulse; end of the search with an error, which empties every
+       pipeline
+   * - ``cache_req`` / ``cache_rsp``
+     - ``chb_acq`` / ``chb_fft``
+     - ``chb_fft`` / ``chb_acq``
+     - Spectrum lookup at the start. A miss reserves the least recently used
+       slot
+   * - ``cache_flush``
+     - ``chb_acq``
+     - ``chb_fft``
+     - ``ACQ_CTRL.flush``
+   * - ``cram_wr_vld``, ``cram_wr_addr``
+     - ``chb_code``
+     - ``chb_fft``
+     - Host writes into the code RAM, for invalidation
+   * - ``fft_in`` (``fft_pt_t``)
+     - ``chb_acq``
+     - ``chb_fft``
+     - Code rows and data rows, always accepted
+   * - ``fft_out`` (``fft_cell_t``)
+     - ``chb_fft``
+     - ``chb_det``
+     - Correlation cells, always accepted
+   * - ``dwell_start`` (``dwell_start_t``)
+     - ``chb_acq``
+     - ``chb_det``
+     - ``P_g`` of each dwell as its capture begins
+   * - ``verdict`` (``verdict_t``)
+     - ``chb_det``
+     - ``chb_acq``
+     - After the search and each dwell: run a dwell, or finish
+   * - ``det_done``
+     - ``chb_det``
+     - ``chb_acq``
+     - The result record has been offered; the search is over
+   * - ``hand_*``
+     - ``chb_det``
+     - ``chb_sched``
+     - Handoff start (``arm_t``) and the judge's result
+   * - ``acq_rec``
+     - ``chb_det``
+     - ``chb_host``
+     - Result record words
+   * - ``result_words``
+     - ``chb_det``
+     - ``chb_acq``
+     - Words 0 to 9 of the last record, for ``ACQ_RESULT``
+
+Every memory that is read and written in one cycle (the coherent fold, the
+non-coherent row, the long delay lines of the transforms) is split into two
+single-port banks by address parity, so the read and the write of one cycle
+always go to different banks.
+
+
 Clock crossings
 ---------------
 

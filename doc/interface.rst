@@ -618,18 +618,258 @@ the dump's epoch sample plus ``LOOP_DELAY``, with the dump's generation, and
 a loop record follows in the tracking ring.
 
 Acquisition
-~~~~~~~~~~~
+-----------
 
-One search runs at a time over a capture read from the ring starting at
-``ACQ_CAP_IDX``. A request whose coherent periods times non-coherent count
-does not fit in the 20 ms capture is refused. The spectrum cache holds eight
-code spectra tagged by channel settings and FFT size; a host write into a
-cached memory code's words invalidates its slot before the write is
-acknowledged, and ``ACQ_CTRL`` bit 2 flushes the cache. A capture overtaken by
-the ring writer aborts with the ring-overrun error and leaves tracking alone.
-With a handoff enabled, a detection arms a start on ``ACQ_HANDOFF.channel``
-for a sample ``lead`` blocks after the result, with the code phase
-extrapolated to that sample.
+The acquisition engine searches one code over a grid of Doppler bins and
+start phases, confirms a detection on fresh samples, and can hand the signal
+to a tracking channel. One search runs at a time. The host writes the request
+registers (`Acquisition (0x0700)`_) and then ``ACQ_CTRL.start``. The request
+is copied at the start, so the registers can be rewritten for the next search
+while one runs. Acquisition is present in both builds.
+
+Notation. ``B`` is the number of bins per code period (1,024, 2,048 or 4,096,
+``ACQ_CODE.size``), ``N_B = log2(B)``, ``L`` the code length in chips, ``C``
+the coherent periods, ``K`` the non-coherent blocks, ``ND`` the Doppler count,
+``NP`` the number of start phases and ``C0`` the capture's first sample
+(``ACQ_CAP_IDX``). ``W`` is ``RING_WR_WORD`` at the cycle named.
+
+Start
+~~~~~
+
+A start is refused, with the reason in ``ACQ_STATUS.refusal``, no record and
+``IRQ_STATUS.acq_error``, by the first rule that fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Condition for acceptance
+   * - 1
+     - ``busy``
+     - No search is running. The running search is not disturbed.
+   * - 6
+     - ``stream``
+     - The front end is running, the time base is valid and the stream exists
+       in this build.
+   * - 3
+     - ``range``
+     - ``1 <= ND <= 64``, ``1 <= C <= 10``, ``K >= 1``, ``64 <= L <= B``,
+       ``ACQ_DEC_STEP`` nonzero, ``ACQ_QUANT`` nonzero, and with ``N > 0``
+       also ``1 <= M <= N``.
+   * - 2
+     - ``size``
+     - ``4 * B * C * K + 3 <= 81,920`` (the capture).
+   * - 4
+     - ``old``
+     - ``C0 >= 16 * (W - 4096 + 72)``.
+   * - 5
+     - ``ahead``
+     - ``C0 <= 16 * W + 2^24``.
+
+An accepted start sets ``ACQ_STATUS.busy``, clears ``done``, ``error`` and
+``detected``, sets ``refusal`` to 0, and restarts ``ACQ_CYCLES``.
+
+Capture
+~~~~~~~
+
+Input samples ``x[n] = (q_I, q_Q)`` are the 4-bit ring samples of the
+requested stream. With ``DS = ACQ_DEC_STEP`` the decimated index of input
+sample ``n >= C0`` is ``m(n) = floor((n - C0) * DS / 2^32)``, and decimated
+sample ``d[m]`` is the sum, per component, of every ``x[n]`` with
+``m(n) = m``. Each decimated component ``v`` is requantized to the level
+``e = s * (|v| >= T ? 3 : 1)`` with ``s = -1`` for ``v < 0`` and ``+1``
+otherwise, and ``T = ACQ_QUANT``. The host sets ``DS`` to ``4 * B`` decimated
+samples per code period.
+
+A capture holds the ``4 * B * C * K + 3`` decimated samples from a start index
+``M_cap``. The search capture has ``M_cap = 0``. The words of the ring are read
+from the word that holds ``C0``, the stored part at up to one word every
+four cycles in cycles that the correlator leaves free, and the rest as the
+writer provides it. A word is read only after it has been written.
+
+Search
+~~~~~~
+
+Rows are processed in the order Doppler bin ``i = 0 .. ND-1``, phase
+``p = 0 .. NP-1``, block ``c = 0 .. K-1``. Doppler bin ``i`` has the rate
+``f_i = ACQ_DOPP_START + i * ACQ_DOPP_STEP`` (signed 32-bit, modulo 2^32) in
+cycles per decimated sample times 2^32.
+
+Wipe-off. Decimated sample ``m`` (a global index counted from ``C0``) is
+multiplied by the carrier replica at phase ``theta = (m * f_i) mod 2^32``,
+with ``cos`` and ``sin`` from the table of `Replicas and taps`_ at
+``theta[31:29]``: ``w_I = e_I * cos + e_Q * sin`` and
+``w_Q = e_Q * cos - e_I * sin``.
+
+Compression and folding. Bin ``k`` (0 to ``B-1``) of row ``(i, p, c)`` is
+
+``b[k] = sum(r = 0 .. C-1) sum(j = 0 .. 3) w[M_cap + (c * C + r) * 4B + 4k + p + j]``
+
+per component (at most 360 in magnitude, so 10 bits signed).
+
+Normalization. With ``mx`` the largest ``|b_I[k]|`` or ``|b_Q[k]|`` of the
+row, the frame exponent ``s0`` is the largest ``s`` from 0 to 15 with
+``mx * 2^s < 2^16`` (15 when ``mx = 0``), and the transform input is
+``x[k] = b[k] * 2^s0``. Within the legal settings ``s0`` is at least 7.
+
+Transform
+~~~~~~~~~
+
+Both transforms have ``N_B`` radix-2 stages on 18-bit signed components.
+Twiddle ``t`` of size ``B`` is ``Wq[t] = (c, s)`` with
+``c = sat16(round(2^15 * cos(2 pi t / B)))`` and
+``s = sat16(round(-2^15 * sin(2 pi t / B)))``, ``round`` to nearest with
+halves away from zero and ``sat16`` to -32,768 to 32,767. A multiplication
+``y = a * W`` is exact, ``(re, im) = (a_re * c - a_im * s, a_re * s + a_im * c)``,
+followed by ``(v + 2^14) >>> 15`` on each component, except for ``t = 0``
+(``y = a``) and ``t = B/4`` (``y = (a_im, -a_re)`` forward, ``(-a_im, a_re)``
+inverse), which are exact. Stage ``st`` (0 to ``N_B - 1``) is scaled when
+``st`` is odd. A scaled sum is ``(u + v + 1) >>> 1``, an unscaled one
+``u + v``, and every stage output is saturated to -2^17 to 2^17 - 1.
+
+Forward, decimation in frequency, natural-order input. Stage ``st`` has
+``h = B / 2^(st+1)``. For every ``g`` that is a multiple of ``2h`` and
+``j = 0 .. h-1``, with ``a = x[g+j]`` and ``b = x[g+j+h]``:
+``x[g+j] = S(a + b)`` and ``x[g+j+h] = S(a - b) * Wq[j * 2^st]``, where ``S``
+is the stage's scaling and saturation. The output is ``X`` in bit-reversed
+order, ``X_out[u] = x[u]`` after the last stage, emitted for ``u = 0 .. B-1``.
+
+Product. The code spectrum ``S_out`` is the forward output of the code row,
+kept in the same order. ``Y[u] = sat18(((X_out[u] * conj(S_out[u])) + 2^18) >>> 19)``
+on each component, with ``re = Xr * Sr + Xi * Si`` and
+``im = Xi * Sr - Xr * Si`` formed exactly.
+
+Inverse, decimation in time, bit-reversed input ``y[u] = Y[u]``. Stage
+``st`` has ``h = 2^st``. For every ``g`` that is a multiple of ``2h`` and
+``j = 0 .. h-1``, with ``a = y[g+j]`` and
+``t = y[g+j+h] * conj(Wq[j * B / (2h)])``: ``y[g+j] = S(a + t)`` and
+``y[g+j+h] = S(a - t)``. The output ``z[k] = y[k]`` is in natural order, and
+``z[k]`` is the circular correlation of the data row with the code row at a
+lag of ``k`` bins.
+
+Code row. Replica sample ``u`` (0 to ``4B - 1``) uses chip
+``floor(u * L / 4B)`` of the primary code (`Codes`_, code phase 0 at
+``u = 0``, no secondary code) and, with ``boc_en``, the subcarrier bit
+``floor(u * 2L / 4B) mod 2``. Its value is +1 for a replica bit of 0 and -1
+for 1. Bin ``k`` of the code row is the sum of samples ``4k`` to ``4k + 3``,
+and the row is normalized and transformed like a data row. The code settings
+come from ``ACQ_CODE`` and ``ACQ_G1`` to ``ACQ_MEM``, with the same encoding
+as the channel registers.
+
+Detection
+~~~~~~~~~
+
+Power. ``q[k] = (z_I[k]^2 + z_Q[k]^2) >> (2 * s0 - 14)``, with the frame's
+``s0`` (a right shift of 0 when ``s0 = 7``). Non-coherent sum. The cell of
+row ``(i, p)`` at bin ``k`` is ``Q[k] = sum(c = 0 .. K-1) q[k]`` (48 bits,
+never overflowing).
+
+Peak and second peak. The cells of every row of the search are visited in
+row order and bin order. The circular distance of two bins is
+``min(|k1 - k2|, B - |k1 - k2|)``, and ``X = ACQ_EXCL``. Starting from a peak
+and second peak of 0 (at bin 0, Doppler 0, phase 0), each cell of value ``v``
+at bin ``k`` does the first that applies:
+
+* ``v > peak``: if the distance of ``k`` from the peak's bin is over ``X``,
+  the old peak becomes the second peak. The cell becomes the peak (value, bin,
+  Doppler bin and phase).
+* ``v > second`` and the distance of ``k`` from the peak's bin is over ``X``:
+  ``v`` becomes the second peak.
+
+Mean. ``T`` is the sum of every cell of the search, and the mean sum is
+``T >> N_B``. The search is above threshold when
+``peak * ND * NP * 256 > ACQ_THRESH.thresh * (T >> N_B)``.
+
+Confirmation
+~~~~~~~~~~~~
+
+With ``N = 0`` the result is the search's threshold test. With ``N > 0`` and
+a search above threshold, dwells ``g = 1, 2, ...`` follow at the peak's
+Doppler bin and phase. Dwell ``g`` captures anew, with ``M_cap = 4B * P_g``
+on the decimation grid of ``C0`` (so its bins line up with the search's),
+where ``P_0 = 0`` and
+
+``P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1)``, ``n_s = 16 * (W - 4096 + 72)``
+
+with ``W`` read when the dwell's capture begins (``m(n_s) = 0`` for
+``n_s < C0``). A dwell is one row of ``K`` blocks. Its peak is the first bin
+``k_d`` with the largest cell, and it is above threshold when
+``peak_d * 256 > thresh * (T_d >> N_B)`` with ``T_d`` the sum of its cells.
+It passes when it is above threshold and ``k_d`` lies within one bin of the
+search peak's bin (circular distance at most 1). Dwells stop as soon as ``M``
+have passed (confirmed) or ``N - M + 1`` have failed (rejected). The
+detection is confirmed when ``M`` passed.
+
+Handoff
+~~~~~~~
+
+With ``ACQ_HANDOFF.enable`` and a detection, the engine arms a start on
+``ACQ_HANDOFF.channel``, judged exactly like a host start (`Commands`_). The
+host must have written the channel's code configuration to match. With
+``W`` read when the handoff is computed, the start has:
+
+* sample ``S_h = 16 * (W + ACQ_HANDOFF.lead)``;
+* code phase at ``C0``: ``phi0 = ((4B - 4 * k_pk - p_pk) mod 4B) * L * 2^32 / 4B``,
+  with ``k_pk`` and ``p_pk`` the search peak's bin and phase (exact, since
+  ``4B`` is a power of two);
+* carrier rate ``R_c = (f_pk * DS) >>> 32`` with ``f_pk`` the peak's Doppler
+  rate, carrier phase 0;
+* code rate ``R_p = ACQ_CHIP_RATE + (((R_c - ACQ_CARR_CENTER) * ACQ_AID) >>> 32)``,
+  formed in signed 66-bit arithmetic and taken modulo 2^32;
+* code phase ``phi_h = (phi0 + R_p * (S_h - C0)) mod (L * 2^32)``;
+* code length ``L``, secondary length 1, secondary index 0, ``int_len`` from
+  ``ACQ_HANDOFF.int_len``, the search's stream.
+
+The judge's outcome is in the result record. A refused handoff (for example
+``state`` for a busy channel) leaves the detection standing.
+
+Spectrum cache
+~~~~~~~~~~~~~~
+
+Eight slots hold code spectra, tagged by every field of the code settings
+(mode, BOC, ``L``, ``B``, the LFSR settings and the memory base). A search
+looks its code up at the start. On a hit the slot becomes most recently used.
+On a miss the least recently used slot is invalidated and the code row is
+transformed into it during the capture. The slot becomes valid when the code
+row has been written, unless the search is aborted first or a write into its
+region arrived meanwhile. A host write into the code RAM words
+``base`` to ``base + ceil(L / 32) - 1`` (modulo 8,192) of a valid or filling
+memory-code slot invalidates that slot before the write is acknowledged. The
+running search keeps the spectrum it has. ``ACQ_CTRL.flush`` invalidates every
+slot. ``ACQ_CACHE`` shows the valid slots.
+
+Ends of a search
+~~~~~~~~~~~~~~~~
+
+A search ends in one of these ways, each writing one result record to the
+measurement ring, setting ``ACQ_STATUS.done`` and clearing ``busy``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - Error code
+     - Interrupt
+   * - Result (detected or not)
+     - 0
+     - ``acq_done``
+   * - A ring read of the capture failed (the writer overtook it)
+     - 2 ``overrun``
+     - ``acq_error``
+   * - Stream break (front end disabled or sample-domain reset)
+     - 3 ``break``
+     - ``acq_error``
+   * - ``ACQ_CTRL.abort``
+     - 4 ``aborted``
+     - ``acq_error``
+
+An error ends the search at once, with no handoff, and is recorded with the
+fields found so far left at zero. A failed capture read also counts in
+``RING_OVERRUNS`` and never disturbs tracking. Abort while idle is ignored. A
+core reset ends a search with no record. ``ACQ_CYCLES`` counts core cycles
+from the accepted start to the cycle the result record is offered to the ring.
+
 
 Measurement epochs
 ------------------
@@ -856,12 +1096,98 @@ An invalid entry is all zero.
 Time-mark record (type 0x04, 2 words): header bit 48 is the overflow flag;
 word 1 bits 47:0 the sample index, 63:48 the fraction.
 
-Acquisition result record (type 0x03, 6 words): header bits 53:48 the
-handoff channel, bit 54 handoff armed, bit 55 detected. Word 1: capture
-first sample (47:0). Word 2: code phase at the capture's first sample, 14.32
-chips (45:0). Word 3: Doppler in carrier-rate units (31:0), pass count (39:32),
-Doppler bin (45:40), start phase (47:46). Word 4: peak (31:0), second peak
-(63:32). Word 5: noise mean (31:0), exponent (39:32).
+Acquisition result record (type 0x03, ``10 + D`` words for ``D`` dwells run):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 53:48
+     - handoff channel
+   * - 0
+     - 54
+     - handoff armed (accepted by the judge)
+   * - 0
+     - 55
+     - detected
+   * - 0
+     - 59:56
+     - error code (`Ends of a search`_)
+   * - 0
+     - 63:60
+     - judge outcome code of the handoff (0 when none was armed)
+   * - 1
+     - 47:0
+     - ``C0``
+   * - 2
+     - 45:0
+     - code phase ``phi0`` at ``C0``, 14.32 chips
+   * - 2
+     - 47:46
+     - peak phase ``p_pk``
+   * - 2
+     - 59:48
+     - peak bin ``k_pk``
+   * - 3
+     - 31:0
+     - peak Doppler rate ``f_pk``
+   * - 3
+     - 37:32
+     - peak Doppler bin
+   * - 3
+     - 38
+     - search above threshold
+   * - 3
+     - 43:40
+     - dwells passed
+   * - 3
+     - 47:44
+     - dwells run ``D``
+   * - 4
+     - 47:0
+     - peak cell
+   * - 5
+     - 47:0
+     - second peak cell
+   * - 5
+     - 59:48
+     - second peak bin
+   * - 6
+     - 63:0
+     - mean sum ``T >> N_B``
+   * - 7
+     - 47:0
+     - handoff sample ``S_h``
+   * - 8
+     - 31:0
+     - handoff carrier rate ``R_c``
+   * - 8
+     - 63:32
+     - handoff code rate ``R_p``
+   * - 9
+     - 45:0
+     - handoff code phase ``phi_h``
+   * - 10 + g - 1
+     - 15:0
+     - dwell ``g``: ``P_g``
+   * - 10 + g - 1
+     - 27:16
+     - dwell ``g``: peak bin ``k_d``
+   * - 10 + g - 1
+     - 28
+     - dwell ``g``: above threshold
+   * - 10 + g - 1
+     - 29
+     - dwell ``g``: passed
+   * - 10 + g - 1
+     - 63:32
+     - dwell ``g``: peak cell, bits 31:0
+
+Words 7 to 9 are zero when no handoff was armed. Fields a search did not reach
+before an error are zero.
 
 Loop record (type 0x05, 4 words): header bits 53:48 channel, 57:54
 generation, 58 phase lock, 59 code lock, 60 update refused. Word 1: the dump
@@ -1400,6 +1726,8 @@ Commands (0x0600)
 Acquisition (0x0700)
 ~~~~~~~~~~~~~~~~~~~~
 
+Request registers are read-write at any time and are taken at the next start.
+
 .. list-table::
    :header-rows: 1
 
@@ -1410,54 +1738,102 @@ Acquisition (0x0700)
    * - 0x700
      - ``ACQ_CTRL``
      - WO
-     - 0 start, 1 abort, 2 flush spectrum cache
+     - 0 ``start``, 1 ``abort``, 2 ``flush`` (spectrum cache)
    * - 0x704
      - ``ACQ_STATUS``
      - RO
-     - 0 busy, 7:4 error (1 refused size, 2 ring overrun, 3 stream break,
-       4 aborted), 8 detected
+     - 0 ``busy``, 1 ``done``, 7:4 ``error`` of the last search, 8
+       ``detected``, 15:12 ``refusal`` of the last start
    * - 0x708
      - ``ACQ_CAP_IDX_LO``
      - RW
-     - capture first sample 31:0
+     - ``C0`` 31:0
    * - 0x70C
      - ``ACQ_CAP_IDX_HI``
      - RW
-     - 15:0
+     - 15:0, bits 47:32
    * - 0x710
      - ``ACQ_CODE``
      - RW
-     - 5:0 channel whose code settings are used, 8 stream, 10:9 bins per
-       period (0 1,024, 1 2,048, 2 4,096)
+     - 0 ``mode`` (0 Gold, 1 memory), 1 ``boc_en``, 2 ``stream``, 5:4
+       ``size`` (0 1,024, 1 2,048, 2 4,096 bins), 29:16 ``L``
    * - 0x714
+     - ``ACQ_G1``
+     - RW
+     - 13:0 FB, 29:16 INIT
+   * - 0x718
+     - ``ACQ_G2``
+     - RW
+     - 13:0 FB, 29:16 INIT
+   * - 0x71C
+     - ``ACQ_GOUT``
+     - RW
+     - 13:0 OUT of G1, 29:16 OUT of G2
+   * - 0x720
+     - ``ACQ_MEM``
+     - RW
+     - 12:0 ``base`` word of a memory code
+   * - 0x724
+     - ``ACQ_DEC_STEP``
+     - RW
+     - ``DS``, decimated samples per input sample times 2^32
+   * - 0x728
+     - ``ACQ_QUANT``
+     - RW
+     - 11:0 requantization threshold ``T``, reset 8
+   * - 0x72C
      - ``ACQ_DOPP_START``
      - RW
-     - signed carrier rate of Doppler bin 0
-   * - 0x718
+     - signed rate of Doppler bin 0, cycles per decimated sample times 2^32
+   * - 0x730
      - ``ACQ_DOPP_STEP``
      - RW
-     - signed carrier-rate step
-   * - 0x71C
+     - signed step between Doppler bins, same unit
+   * - 0x734
      - ``ACQ_SEARCH``
      - RW
-     - 6:0 Doppler count (1 to 64), 9:8 phases minus 1, 15:12 coherent
-       periods (1 to 10), 23:16 non-coherent count
-   * - 0x720
-     - ``ACQ_CHIP_RATE``
-     - RW
-     - code rate of the capture in chips per sample times 2^32
-   * - 0x724
+     - 6:0 ``ND`` (1 to 64), 9:8 ``NP`` minus 1, 15:12 ``C`` (1 to 10),
+       20:16 ``K``, reset ``ND`` 1, ``C`` 1, ``K`` 1
+   * - 0x738
      - ``ACQ_THRESH``
      - RW
-     - 15:0 threshold over mean in 2^-8, 19:16 M, 23:20 N (reset M 3, N 5)
-   * - 0x728
+     - 15:0 ``thresh`` over the mean in 2^-8, 19:16 ``M``, 23:20 ``N``,
+       reset ``M`` 3, ``N`` 5
+   * - 0x73C
+     - ``ACQ_CHIP_RATE``
+     - RW
+     - code rate with no Doppler, chips per input sample times 2^32
+   * - 0x740
+     - ``ACQ_CARR_CENTER``
+     - RW
+     - signed carrier rate with no Doppler, cycles per input sample times 2^32
+   * - 0x744
+     - ``ACQ_AID``
+     - RW
+     - code Doppler per carrier Doppler times 2^32 (2^32 / 1540 for GPS L1
+       C/A)
+   * - 0x748
      - ``ACQ_HANDOFF``
      - RW
-     - 5:0 channel, 8 enable, 31:16 handoff lead in blocks
-   * - 0x730
-     - ``ACQ_RESULT[0..5]``
+     - 5:0 ``channel``, 8 ``enable``, 13:9 ``int_len``, 31:16 ``lead`` in
+       ring words
+   * - 0x74C
+     - ``ACQ_EXCL``
+     - RW
+     - 11:0 second-peak exclusion half-width ``X`` in bins, reset 1
+   * - 0x750
+     - ``ACQ_CYCLES``
      - RO
-     - the last result record's words 0 to 5 as 32-bit halves
+     - core cycles of the last search, saturating
+   * - 0x754
+     - ``ACQ_CACHE``
+     - RO
+     - 7:0 valid spectrum slots
+   * - 0x780
+     - ``ACQ_RESULT[0..19]``
+     - RO
+     - 0x780 + 4b: 32-bit half ``b mod 2`` of word ``b / 2`` of the last
+       result record (words 0 to 9)
 
 Loop engine (0x0800, default build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
