@@ -236,11 +236,14 @@ consistent (all eight counters of one window), and ``IRQ_STATUS.hist``
 is set.
 
 On-the-fly settings. ``FE_GAIN``, ``FE_DC_SHIFT`` and ``FE_HIST_CFG`` are
-shadow registers. Writing 1 to ``FE_APPLY`` while ``FE_STATUS.running`` is 1
-copies all shadows into the sample domain. With ``R`` the sample taken when
+shadow registers, and so are ``ITF_CTRL``, ``ITF_BLANK`` and ``ITF_NOTCH_MU``
+in the default build (see `Interference mitigation`_). Writing 1 to
+``FE_APPLY`` while ``FE_STATUS.running`` is 1 copies all shadows into the
+sample domain. With ``R`` the sample taken when
 they arrive there, they take effect at sample ``16 * ceil((R + 64) / 16)``,
 a multiple of 16 at least 64 samples after the write (in practice at most
-about 84 samples after the ring write index at the time of the write).
+about 84 samples after the ring write index at the time of the write, 87 in
+the default build).
 ``FE_STATUS.apply_pending`` is 1 from the write until the settings have taken
 effect. ``FE_APPLIED_IDX`` then holds the first sample index processed with
 the new settings and ``IRQ_STATUS.fe_applied`` is set. A write to
@@ -252,14 +255,134 @@ size (a window ends after sample ``n`` when ``n + 1`` is a multiple of
 ``2^L`` for the ``L`` in force at ``n``). ``FE_HIST_SEQ`` is cleared at
 each start; ``FE_HIST*`` and ``FE_APPLIED_IDX`` keep their values across
 stops. At every start the sample path returns to gain 512, DC shift 8 and a
-2^16 window, whatever the shadow registers hold, so the host writes
-``FE_APPLY`` after the start to use its own settings. ``FE_CTRL.mode`` and
+2^16 window, with every interference function disabled, whatever the
+shadow registers hold, so the host writes ``FE_APPLY`` after the start to use
+its own settings. ``FE_CTRL.mode`` and
 ``FE_IF_STEP`` are taken at the start of a run. In the one-stream build
 ``FE_GAIN1``, ``FE_HIST1`` and ``FE_DC_SHIFT`` bits 7:4 read 0.
 
 While running the front end never drops a sample. The sample FIFO into the
 core domain holds 8 words, which is sufficient because the ring writer is
 never stalled for more than two core cycles.
+
+
+Interference mitigation
+-----------------------
+
+The default build has an interference unit in each stream's sample path. It
+sits between DC removal and the gain: it takes the DC-free sample ``d`` of
+`Front end`_ and hands its output ``e`` to the gain stage in place of ``d``,
+so ``p = e * g``. Requantization and the histogram then see the cleaned
+samples. The DC accumulator is updated from ``d`` before the unit, so a strong
+pulse still moves the DC estimate; a host that expects pulses should keep
+``FE_DC_SHIFT`` large. The minimal build has no unit and ``e = d``.
+
+Each stream's unit applies, in this order, a pulse blanker and two adaptive
+complex notch filters (notch 0, then notch 1 on the output of notch 0). With
+every function disabled ``e = d`` bit for bit. The input
+``x[n] = (d_I[n], d_Q[n])`` has 17-bit signed components. Below, ``n`` is the
+sample index, ``|v|_1 = |v_I| + |v_Q|``, ``>>`` is an arithmetic shift right,
+``sat_W`` clamps a value to the signed range of ``W`` bits, and
+``round`` rounds half away from zero. Every product and sum is formed at full
+width before the shift or clamp that is given.
+
+Settings in force for sample ``n`` are those of the last apply at or before
+``n``, or the start values (every function disabled) before the first apply of
+the run. Every state below is cleared at each start.
+
+Pulse blanker
+~~~~~~~~~~~~~
+
+With ``T`` = ``ITF_BLANK.threshold`` and ``H`` = ``ITF_BLANK.hold``, and a
+hold count ``h`` (0 at the start):
+
+* blanker disabled: ``b[n] = x[n]`` and ``h = 0``;
+* else if ``|x[n]|_1 > 128 * T``: ``b[n] = (0, 0)`` and ``h = H``;
+* else if ``h > 0``: ``b[n] = (0, 0)`` and ``h = h - 1``;
+* else ``b[n] = x[n]``.
+
+So the ``H`` samples after the last sample over the threshold are blanked as
+well, and ``T = 0`` blanks every sample that is not zero. ``T`` is in units of
+the 8-bit input LSB in complex mode, where ``d`` carries 128 times the input.
+Every blanked sample increments the stream's blank count, which is cleared at
+start and saturates at 2^32 - 1.
+
+Notch filters
+~~~~~~~~~~~~~
+
+Notch ``j`` of a stream takes ``v[n]`` (``b[n]`` for notch 0, the output of
+notch 0 for notch 1) and gives ``y[n]``. Its pole shift ``k`` (2 to 10) sets
+the pole radius ``1 - 2^-k``, and its step shift ``m`` (0 to 15) the
+adaptation step ``2^m``. It keeps a complex state ``s`` with 28-bit
+components and a 32-bit frequency estimate ``F`` in cycles per sample times
+2^32 (unsigned, modulo 2^32, so ``F >= 2^31`` is a negative frequency).
+At the start ``s = (0, 0)`` and ``F = 0``.
+
+The notch factor of ``F`` uses the coarse angle ``a = F[31:24]`` and the fine
+angle ``c = F[23:16]`` (``F[15:0]`` only accumulates steps):
+
+* ``A_re[a] = round(2^14 cos(2 pi a / 256))``, ``A_im[a] = round(2^14 sin(2 pi a / 256))``;
+* ``B_re[c] = round(2^14 cos(2 pi c / 65536))``, ``B_im[c] = round(2^14 sin(2 pi c / 65536))``;
+* ``z_re = (A_re * B_re - A_im * B_im + 2^13) >> 14``,
+  ``z_im = (A_re * B_im + A_im * B_re + 2^13) >> 14``.
+
+For sample ``n`` with the notch enabled, with ``z`` from ``F[n]`` and the state
+``s`` left by sample ``n - 1``:
+
+* ``w_re = (z_re * s_re - z_im * s_im + 2^13) >> 14``,
+  ``w_im = (z_re * s_im + z_im * s_re + 2^13) >> 14``;
+* ``q = (w + 2^(k-1)) >> k``, per component;
+* ``s = sat_28(v[n] + w - q)``, per component;
+* ``y[n] = sat_17(v[n] - q)``, per component;
+* ``g[n] = y_re[n] * q_im - y_im[n] * q_re``, the sign of the phase error.
+
+This is the notch ``(1 - z Z^-1) / (1 - (1 - 2^-k) z Z^-1)``, with its zero at
+``F``. With the notch disabled at ``n``, ``y[n] = v[n]``, ``s = (0, 0)`` and
+``g[n] = 0``.
+
+The frequency estimate follows a sign LMS with a delay of three samples:
+``F[n+1] = F[n] - 2^m[n-3] * sign(g[n-3])`` modulo 2^32, where ``m[i]`` is the
+step shift in force at sample ``i``, ``sign(0) = 0``, and ``g[i] = 0`` for
+``i < 0``. The step of sample ``n`` is therefore first used by sample ``n + 4``.
+``F`` holds while the notch is disabled, so a notch enabled again resumes at
+its last estimate, with its state ``s`` cleared.
+
+Snapshots and lock
+~~~~~~~~~~~~~~~~~~
+
+Window ``q`` (``q >= 1``) holds samples ``4096 (q - 1)`` to
+``4096 q - 1``. At its end the unit takes one snapshot of both streams, with
+``N = 4096 q - 1``:
+
+* ``ITF_SEQ`` = ``q`` modulo 2^32;
+* ``ITF_NOTCH_FREQ0`` and ``ITF_NOTCH_FREQ1`` of a stream are ``F[N + 1]`` of
+  its notches;
+* ``ITF_BLANKED`` of a stream is its blank count over samples 0 to ``N``;
+* ``ITF_LOCK`` bit ``j`` of a stream is 1 when
+  ``4 * sum |y[i]|_1 < 3 * sum |v[i]|_1`` for notch ``j``, both sums over the
+  4,096 samples of the window. A notch disabled over the whole window is
+  therefore never locked.
+
+The snapshot crosses to the core in one transfer, so all its registers belong
+to one window. It is readable no later than 16 sample periods plus 8 core
+cycles after sample ``N`` is taken at the pins. A snapshot that arrives while
+``FE_STATUS.running`` is 0 is dropped, and a run that stops within a window
+gives no snapshot for it. The registers keep their values across stops, and
+a core reset clears them.
+
+Latency and settings
+~~~~~~~~~~~~~~~~~~~~
+
+The unit adds three sample clocks to the path of the default build, with any
+function enabled or none. The sample index is counted at the pins (see
+`Sample index`_), so the latency only delays when a word reaches the ring and
+changes no index, timestamp, PPS edge or time mark. The minimal build has no
+such stages.
+
+``ITF_CTRL``, ``ITF_BLANK`` and ``ITF_NOTCH_MU`` are shadow registers taken by
+``FE_APPLY`` together with the front-end settings, and take effect at the same
+sample ``FE_APPLIED_IDX``. The blanker and the notches of both streams switch
+at that sample, as described above. No setting needs a stream break.
 
 
 Sample ring
@@ -1127,6 +1250,10 @@ Front end (0x0100)
 Interference (0x0200, default build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The first three are shadow registers taken by ``FE_APPLY``. Stream ``s`` has
+its status at 0x210 + 0x10 * ``s``, from the last snapshot (see
+`Snapshots and lock`_).
+
 .. list-table::
    :header-rows: 1
 
@@ -1137,27 +1264,37 @@ Interference (0x0200, default build)
    * - 0x200
      - ``ITF_CTRL``
      - RW
-     - 0 blanking enable, 1 notch 0 enable, 2 notch 1 enable
+     - stream ``s`` at bits ``4s + 2 : 4s``: ``4s`` blanking enable,
+       ``4s + 1`` notch 0 enable, ``4s + 2`` notch 1 enable
    * - 0x204
      - ``ITF_BLANK``
      - RW
-     - 7:0 magnitude threshold, 23:8 hold in samples
+     - 7:0 ``threshold``, 23:8 ``hold`` in samples
    * - 0x208
      - ``ITF_NOTCH_MU``
      - RW
-     - 3:0 adaptation shift of notch 0, 7:4 of notch 1, 15:8 pole radius
+     - 3:0 step shift of notch 0, 7:4 of notch 1, 11:8 pole shift of notch
+       0, 15:12 of notch 1 (2 to 10, clamped on write), reset 0x66AA
    * - 0x210
      - ``ITF_NOTCH_FREQ0``
      - RO
-     - frequency estimate of notch 0, cycles per sample times 2^32
+     - frequency estimate ``F`` of notch 0
    * - 0x214
      - ``ITF_NOTCH_FREQ1``
      - RO
-     - notch 1
+     - frequency estimate ``F`` of notch 1
    * - 0x218
      - ``ITF_BLANKED``
      - RO
-     - samples blanked, saturating
+     - blanked samples since start, saturating
+   * - 0x21C
+     - ``ITF_LOCK``
+     - RO
+     - 0 notch 0 locked, 1 notch 1 locked
+   * - 0x230
+     - ``ITF_SEQ``
+     - RO
+     - window number ``q`` of the snapshot
 
 Time (0x0300)
 ~~~~~~~~~~~~~

@@ -107,11 +107,27 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_ITF_NOTCH_MU0_SHIFT     0
 #define CHB_ITF_NOTCH_MU1_SHIFT     4
 #define CHB_ITF_NOTCH_MU_MASK       0xFu
-#define CHB_ITF_NOTCH_RADIUS_SHIFT  8
-#define CHB_ITF_NOTCH_RADIUS_MASK   0xFFu
+#define CHB_ITF_NOTCH_POLE0_SHIFT   8
+#define CHB_ITF_NOTCH_POLE1_SHIFT   12
+#define CHB_ITF_NOTCH_POLE_MASK     0xFu
+#define CHB_ITF_NOTCH_POLE_MIN      2u
+#define CHB_ITF_NOTCH_POLE_MAX      10u
+#define CHB_ITF_NOTCH_MU_RESET      0x000066AAu
 #define CHB_ITF_NOTCH_FREQ0         0x0210u
 #define CHB_ITF_NOTCH_FREQ1         0x0214u
 #define CHB_ITF_BLANKED             0x0218u
+#define CHB_ITF_LOCK                0x021Cu
+#define CHB_ITF_STREAM_STRIDE       0x0010u
+#define CHB_ITF_SEQ                 0x0230u
+#define CHB_ITF_WINDOW              4096u
+static inline uint32_t chb_itf_ctrl(unsigned stream, uint32_t bits)
+{
+  return bits << (4u * stream);
+}
+static inline uint32_t chb_itf_status(unsigned stream, uint32_t reg)
+{
+  return reg + CHB_ITF_STREAM_STRIDE * stream;
+}
 
 /* TIME */
 #define CHB_TIME_CTRL               0x0300u
