@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_itf_pkg.sv
+rtl/chb_itf_table_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -24,6 +26,9 @@ rtl/chb_corr.sv
 rtl/chb_corr_acc.sv
 rtl/chb_corr_nco.sv
 rtl/chb_fe.sv
+rtl/chb_itf.sv
+rtl/chb_itf_notch.sv
+rtl/chb_itf_regs.sv
 rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv
 rtl/chb_fe_path.sv

@@ -2,7 +2,8 @@
 module chb_fe
   import chb_pkg::*;
 #(
-    parameter int NUM_STREAMS = 2
+    parameter int NUM_STREAMS = 2,
+    parameter bit HAS_ITF     = 1'b0
 ) (
     input  logic                                   i_core_clk,
     input  logic                                   i_core_rst_n,
@@ -23,7 +24,13 @@ module chb_fe
     output logic                                   o_irq_applied,
     output logic                                   o_irq_hist,
     input  widx_t                                  i_wr_word,
-    input  logic     [           31:0]             i_ring_overruns
+    input  logic     [           31:0]             i_ring_overruns,
+    // interference settings and snapshots, core domain
+    input  logic     [NUM_STREAMS-1:0][ITF_EN_W-1:0] i_itf_en,
+    input  logic     [  ITF_CFG_W-1:0]             i_itf_cfg,
+    output logic                                   o_itf_snap_vld,
+    output logic     [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] o_itf_snap,
+    output logic     [           31:0]             o_itf_seq
 );
 
   localparam int GAIN_W = 12;
@@ -35,6 +42,8 @@ module chb_fe
   localparam int HIST_DATA_W = NUM_STREAMS * BINS * HIST_W;
   localparam int FIFO_W = WIDX_W + NUM_STREAMS * WORD_W;
   localparam int FIFO_ADDR_W = 3;  // eight words keep the array in flops under 4,096 bits
+  localparam int ITF_APPLY_W = NUM_STREAMS * ITF_EN_W + ITF_CFG_W;
+  localparam int ITF_SNAPS_W = NUM_STREAMS * ITF_SNAP_W + 32;
 
   // RUN HANDSHAKE
   logic core_req;
@@ -97,19 +106,47 @@ module chb_fe
   logic [NUM_STREAMS-1:0][SHIFT_W-1:0] smp_apply_shift;
   logic [     LOG2_W-1:0]              smp_apply_log2;
 
-  chb_sync_data #(
-      .WIDTH(APPLY_W)
-  ) u_sync_apply (
-      .i_src_clk  (i_core_clk),
-      .i_src_rst_n(i_core_rst_n),
-      .i_valid    (apply_vld),
-      .i_data     ({apply_gain, apply_shift, apply_log2}),
-      .o_busy     (apply_busy),
-      .i_dst_clk  (i_smp_clk),
-      .i_dst_rst_n(i_smp_rst_n),
-      .o_valid    (smp_apply_vld),
-      .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2})
-  );
+  logic [NUM_STREAMS-1:0][ITF_EN_W-1:0] smp_apply_itf_en;
+  logic [  ITF_CFG_W-1:0]               smp_apply_itf_cfg;
+
+  // The interference settings ride on the same transfer, so they reach the
+  // sample side together with the front-end settings.
+  if (HAS_ITF) begin : g_apply_itf
+    chb_sync_data #(
+        .WIDTH(APPLY_W + ITF_APPLY_W)
+    ) u_sync_apply (
+        .i_src_clk  (i_core_clk),
+        .i_src_rst_n(i_core_rst_n),
+        .i_valid    (apply_vld),
+        .i_data     ({apply_gain, apply_shift, apply_log2, i_itf_en, i_itf_cfg}),
+        .o_busy     (apply_busy),
+        .i_dst_clk  (i_smp_clk),
+        .i_dst_rst_n(i_smp_rst_n),
+        .o_valid    (smp_apply_vld),
+        .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2, smp_apply_itf_en,
+                      smp_apply_itf_cfg})
+    );
+  end else begin : g_apply
+    logic unused_itf_settings;
+
+    assign unused_itf_settings = ^{i_itf_en, i_itf_cfg};
+    assign smp_apply_itf_en    = '0;
+    assign smp_apply_itf_cfg   = '0;
+
+    chb_sync_data #(
+        .WIDTH(APPLY_W)
+    ) u_sync_apply (
+        .i_src_clk  (i_core_clk),
+        .i_src_rst_n(i_core_rst_n),
+        .i_valid    (apply_vld),
+        .i_data     ({apply_gain, apply_shift, apply_log2}),
+        .o_busy     (apply_busy),
+        .i_dst_clk  (i_smp_clk),
+        .i_dst_rst_n(i_smp_rst_n),
+        .o_valid    (smp_apply_vld),
+        .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2})
+    );
+  end
 
   // APPLIED INDEX AND HISTOGRAM TO THE CORE
   logic                                          smp_applied_vld;
@@ -151,6 +188,36 @@ module chb_fe
       .o_data     (core_hist)
   );
 
+  // INTERFERENCE SNAPSHOTS TO THE CORE
+  logic                                smp_itf_snap_vld;
+  logic      [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] smp_itf_snap;
+  logic      [           31:0]         smp_itf_seq;
+  logic                                smp_itf_snap_busy;
+
+  if (HAS_ITF) begin : g_snap_itf
+    chb_sync_data #(
+        .WIDTH(ITF_SNAPS_W)
+    ) u_sync_itf (
+        .i_src_clk  (i_smp_clk),
+        .i_src_rst_n(i_smp_rst_n),
+        .i_valid    (smp_itf_snap_vld),
+        .i_data     ({smp_itf_snap, smp_itf_seq}),
+        .o_busy     (smp_itf_snap_busy),
+        .i_dst_clk  (i_core_clk),
+        .i_dst_rst_n(i_core_rst_n),
+        .o_valid    (o_itf_snap_vld),
+        .o_data     ({o_itf_snap, o_itf_seq})
+    );
+  end else begin : g_no_snap
+    logic unused_itf_snap;
+
+    assign unused_itf_snap   = ^{smp_itf_snap_vld, smp_itf_snap, smp_itf_seq};
+    assign smp_itf_snap_busy = 1'b0;
+    assign o_itf_snap_vld    = 1'b0;
+    assign o_itf_snap        = '0;
+    assign o_itf_seq         = '0;
+  end
+
   // SAMPLE FIFO
   logic                                fifo_wr_rst_n;
   logic                                fifo_wr_vld;
@@ -187,6 +254,7 @@ module chb_fe
 
   chb_fe_smp #(
       .NUM_STREAMS(NUM_STREAMS),
+      .HAS_ITF    (HAS_ITF),
       .GAIN_W     (GAIN_W),
       .SHIFT_W    (SHIFT_W),
       .LOG2_W     (LOG2_W),
@@ -208,12 +276,18 @@ module chb_fe
       .i_apply_gain  (smp_apply_gain),
       .i_apply_shift (smp_apply_shift),
       .i_apply_log2  (smp_apply_log2),
+      .i_apply_itf_en (smp_apply_itf_en),
+      .i_apply_itf_cfg(smp_apply_itf_cfg),
       .o_applied_vld (smp_applied_vld),
       .o_applied_idx (smp_applied_idx),
       .i_applied_busy(smp_applied_busy),
       .o_hist_vld    (smp_hist_vld),
       .o_hist        (smp_hist),
       .i_hist_busy   (smp_hist_busy),
+      .o_itf_snap_vld (smp_itf_snap_vld),
+      .o_itf_snap     (smp_itf_snap),
+      .o_itf_seq      (smp_itf_seq),
+      .i_itf_snap_busy(smp_itf_snap_busy),
       .o_fifo_rst_n  (fifo_wr_rst_n),
       .o_fifo_vld    (fifo_wr_vld),
       .o_fifo_idx    (fifo_wr_idx),

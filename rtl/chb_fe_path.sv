@@ -2,6 +2,7 @@
 module chb_fe_path
   import chb_pkg::*;
 #(
+    parameter  bit HAS_ITF = 1'b0,
     parameter  int GAIN_W  = 12,
     parameter  int SHIFT_W = 4,
     localparam int IN_W    = 8,
@@ -18,6 +19,10 @@ module chb_fe_path
     input  logic signed [   IN_W-1:0] i_smp_q,
     input  logic        [ GAIN_W-1:0] i_new_gain,
     input  logic        [SHIFT_W-1:0] i_new_shift,
+    input  logic        [ ITF_EN_W-1:0] i_new_itf_en,
+    input  logic        [ITF_CFG_W-1:0] i_new_itf_cfg,
+    output logic                      o_itf_snap_vld,
+    output logic        [ITF_SNAP_W-1:0] o_itf_snap,
     output logic                      o_valid,
     output logic                      o_apply,
     output logic signed [    Q_W-1:0] o_q_i,
@@ -30,7 +35,7 @@ module chb_fe_path
   localparam int DC_W = 32;  // DC accumulator
   localparam int D_W = U_W + 1;
   localparam int P_W = D_W + GAIN_W + 1;
-  localparam int STAGES = 7;
+  localparam int STAGES = 5;  // up to the DC-free sample
   localparam int QUANT_SHIFT = 20;
   localparam logic [GAIN_W-1:0] GAIN_RESET = FE_GAIN_RESET;
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = FE_DC_SHIFT_RESET;
@@ -225,26 +230,72 @@ module chb_fe_path
     end
   end
 
+  // INTERFERENCE
+  // The unit adds the same three stages whatever is enabled, and the minimal
+  // build has none.
+  logic                  mid_valid;
+  logic                  mid_apply;
+  logic signed [D_W-1:0] mid_i;
+  logic signed [D_W-1:0] mid_q;
+
+  if (HAS_ITF) begin : g_itf
+    chb_itf u_itf (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_start   (i_start),
+        .i_valid   (valid_r[4]),
+        .i_apply   (apply_r[4]),
+        .i_new_en  (i_new_itf_en),
+        .i_new_cfg (i_new_itf_cfg),
+        .i_d_re    (d_i_r),
+        .i_d_im    (d_q_r),
+        .o_valid   (mid_valid),
+        .o_apply   (mid_apply),
+        .o_e_re    (mid_i),
+        .o_e_im    (mid_q),
+        .o_snap_vld(o_itf_snap_vld),
+        .o_snap    (o_itf_snap)
+    );
+  end else begin : g_no_itf
+    logic unused_itf;
+
+    assign unused_itf     = ^{i_new_itf_en, i_new_itf_cfg};
+    assign mid_valid      = valid_r[4];
+    assign mid_apply      = apply_r[4];
+    assign mid_i          = d_i_r;
+    assign mid_q          = d_q_r;
+    assign o_itf_snap_vld = 1'b0;
+    assign o_itf_snap     = '0;
+  end
+
   // STAGE 5: GAIN
   logic        [GAIN_W-1:0] gain_r;
   logic        [GAIN_W-1:0] gain;
   logic signed [   P_W-1:0] p_i_r;
   logic signed [   P_W-1:0] p_q_r;
+  logic                     p_valid_r;
+  logic                     p_apply_r;
 
-  assign gain = apply_r[4] ? i_new_gain : gain_r;
+  assign gain = mid_apply ? i_new_gain : gain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      gain_r <= GAIN_RESET;
-    end else if (valid_r[4]) begin
-      gain_r <= gain;
+      gain_r    <= GAIN_RESET;
+      p_valid_r <= 1'b0;
+      p_apply_r <= 1'b0;
+    end else begin
+      p_valid_r <= mid_valid;
+      p_apply_r <= mid_valid && mid_apply;
+      if (mid_valid) begin
+        gain_r <= gain;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[4]) begin
-      p_i_r <= P_W'(d_i_r) * P_W'(signed'({1'b0, gain}));
-      p_q_r <= P_W'(d_q_r) * P_W'(signed'({1'b0, gain}));
+    if (mid_valid) begin
+      p_i_r <= P_W'(mid_i) * P_W'(signed'({1'b0, gain}));
+      p_q_r <= P_W'(mid_q) * P_W'(signed'({1'b0, gain}));
     end
   end
 
@@ -263,16 +314,28 @@ module chb_fe_path
 
   logic signed [Q_W-1:0] q_i_r;
   logic signed [Q_W-1:0] q_q_r;
+  logic                  q_valid_r;
+  logic                  q_apply_r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
+    if (!i_rst_n || i_start) begin
+      q_valid_r <= 1'b0;
+      q_apply_r <= 1'b0;
+    end else begin
+      q_valid_r <= p_valid_r;
+      q_apply_r <= p_apply_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p_valid_r) begin
       q_i_r <= requantize(p_i_r);
       q_q_r <= requantize(p_q_r);
     end
   end
 
-  assign o_valid = valid_r[6];
-  assign o_apply = apply_r[6];
+  assign o_valid = q_valid_r;
+  assign o_apply = q_apply_r;
   assign o_q_i   = q_i_r;
   assign o_q_q   = q_q_r;
 

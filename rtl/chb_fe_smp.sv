@@ -3,6 +3,7 @@ module chb_fe_smp
   import chb_pkg::*;
 #(
     parameter  int NUM_STREAMS = 2,
+    parameter  bit HAS_ITF     = 1'b0,
     parameter  int GAIN_W      = 12,
     parameter  int SHIFT_W     = 4,
     parameter  int LOG2_W      = 5,
@@ -27,6 +28,8 @@ module chb_fe_smp
     input  logic  [NUM_STREAMS-1:0][ GAIN_W-1:0]             i_apply_gain,
     input  logic  [NUM_STREAMS-1:0][SHIFT_W-1:0]             i_apply_shift,
     input  logic  [     LOG2_W-1:0]                          i_apply_log2,
+    input  logic  [NUM_STREAMS-1:0][ITF_EN_W-1:0]            i_apply_itf_en,
+    input  logic  [  ITF_CFG_W-1:0]                          i_apply_itf_cfg,
     output logic                                             o_applied_vld,
     output sidx_t                                            o_applied_idx,
     input  logic                                             i_applied_busy,
@@ -34,6 +37,11 @@ module chb_fe_smp
     output logic                                             o_hist_vld,
     output logic  [NUM_STREAMS-1:0][   BINS-1:0][HIST_W-1:0] o_hist,
     input  logic                                             i_hist_busy,
+    // interference snapshot
+    output logic                                             o_itf_snap_vld,
+    output logic  [NUM_STREAMS-1:0][ITF_SNAP_W-1:0]          o_itf_snap,
+    output logic  [           31:0]                          o_itf_seq,
+    input  logic                                             i_itf_snap_busy,
     // words into the sample FIFO
     output logic                                             o_fifo_rst_n,
     output logic                                             o_fifo_vld,
@@ -103,6 +111,8 @@ module chb_fe_smp
   logic  [NUM_STREAMS-1:0][ GAIN_W-1:0] new_gain_r;
   logic  [NUM_STREAMS-1:0][SHIFT_W-1:0] new_shift_r;
   logic  [     LOG2_W-1:0]              new_log2_r;
+  logic  [NUM_STREAMS-1:0][ ITF_EN_W-1:0] new_itf_en_r;
+  logic  [  ITF_CFG_W-1:0]               new_itf_cfg_r;
   logic                                 apply_take;
   widx_t                                apply_word;
 
@@ -125,6 +135,8 @@ module chb_fe_smp
       new_gain_r  <= i_apply_gain;
       new_shift_r <= i_apply_shift;
       new_log2_r  <= i_apply_log2;
+      new_itf_en_r  <= i_apply_itf_en;
+      new_itf_cfg_r <= i_apply_itf_cfg;
     end
   end
 
@@ -137,9 +149,11 @@ module chb_fe_smp
   logic                                          out_valid;
   logic                                          out_apply;
   logic                                          window_end;
+  logic [NUM_STREAMS-1:0]                        itf_snap_vld;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     chb_fe_path #(
+        .HAS_ITF(HAS_ITF),
         .GAIN_W (GAIN_W),
         .SHIFT_W(SHIFT_W)
     ) u_path (
@@ -154,6 +168,10 @@ module chb_fe_smp
         .i_smp_q    (i_smp_q[stream]),
         .i_new_gain (new_gain_r[stream]),
         .i_new_shift(new_shift_r[stream]),
+        .i_new_itf_en(new_itf_en_r[stream]),
+        .i_new_itf_cfg(new_itf_cfg_r),
+        .o_itf_snap_vld(itf_snap_vld[stream]),
+        .o_itf_snap(o_itf_snap[stream]),
         .o_valid    (path_valid[stream]),
         .o_apply    (path_apply[stream]),
         .o_q_i      (q_i[stream]),
@@ -200,6 +218,21 @@ module chb_fe_smp
 
   assign o_hist_vld = window_end;
   assign o_hist     = counts;
+
+  // INTERFERENCE SNAPSHOT
+  logic [31:0] itf_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      itf_seq_r <= '0;
+    end else if (itf_snap_vld[0]) begin
+      itf_seq_r <= itf_seq_r + 1'b1;
+    end
+  end
+
+  // The count goes out with its own snapshot, one ahead of the register.
+  assign o_itf_snap_vld = itf_snap_vld[0];
+  assign o_itf_seq      = itf_seq_r + 1'b1;
 
   // APPLIED REPORT
   logic applied_r;
@@ -273,6 +306,13 @@ module chb_fe_smp
   streams_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       path_valid == '0 || (path_valid == '1 && path_apply == {NUM_STREAMS{out_apply}}));
+
+  snapshots_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      itf_snap_vld == '0 || itf_snap_vld == '1);
+
+  itf_handshake_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_itf_snap_vld |-> !i_itf_snap_busy);
 
   index_steps_by_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && run_r && !stop |=> count_r == $past(

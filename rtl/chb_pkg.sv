@@ -425,6 +425,11 @@ package chb_pkg;
 
   localparam logic [AXIL_AW-1:0] REG_CRAM_BASE = 17'h1_0000;
 
+  // INTERFERENCE UNIT BUSES (field layouts in chb_itf_pkg, default build only)
+  localparam int ITF_EN_W = 3;  // per stream
+  localparam int ITF_CFG_W = 40;
+  localparam int ITF_SNAP_W = 98;  // per stream
+
   // RESET VALUES
   localparam logic [11:0] FE_GAIN_RESET = 12'd512;
   localparam logic [3:0] FE_DC_SHIFT_RESET = 4'd8;

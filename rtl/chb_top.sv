@@ -153,8 +153,16 @@ module chb_top
   logic                                  acq_rec_ready;
   logic       [               IRQ_W-1:0] irq_evt;
 
+  // INTERFERENCE SETTINGS AND SNAPSHOTS
+  logic [NUM_STREAMS-1:0][  ITF_EN_W-1:0] itf_en;
+  logic [   ITF_CFG_W-1:0]               itf_cfg;
+  logic                                  itf_snap_vld;
+  logic [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] itf_snap;
+  logic [          31:0]                 itf_seq;
+
   chb_fe #(
-    .NUM_STREAMS(NUM_STREAMS)
+    .NUM_STREAMS(NUM_STREAMS),
+    .HAS_ITF    (HAS_ITF)
   ) u_fe (
     .i_core_clk     (i_core_clk),
     .i_core_rst_n   (i_core_rst_n),
@@ -175,7 +183,12 @@ module chb_top
     .o_irq_applied  (irq_fe_applied),
     .o_irq_hist     (irq_fe_hist),
     .i_wr_word      (wr_word),
-    .i_ring_overruns(ring_overruns)
+    .i_ring_overruns(ring_overruns),
+    .i_itf_en       (itf_en),
+    .i_itf_cfg      (itf_cfg),
+    .o_itf_snap_vld (itf_snap_vld),
+    .o_itf_snap     (itf_snap),
+    .o_itf_seq      (itf_seq)
   );
 
   chb_buf #(
@@ -403,16 +416,40 @@ module chb_top
     .i_fe_ready      (fe_ready)
   );
 
+  // INTERFERENCE REGISTERS
+  if (HAS_ITF) begin : g_itf
+    chb_itf_regs #(
+      .NUM_STREAMS(NUM_STREAMS)
+    ) u_itf_regs (
+      .i_clk       (i_core_clk),
+      .i_rst_n     (i_core_rst_n),
+      .i_reg       (reg_itf_req),
+      .o_reg       (reg_itf_rsp),
+      .o_en        (itf_en),
+      .o_cfg       (itf_cfg),
+      .i_fe_running(fe_running),
+      .i_snap_vld  (itf_snap_vld),
+      .i_snap      (itf_snap),
+      .i_seq       (itf_seq)
+    );
+  end else begin : g_no_itf
+    logic unused_itf;
+
+    assign itf_en     = '0;
+    assign itf_cfg    = '0;
+    assign unused_itf = ^{itf_snap_vld, itf_snap, itf_seq};
+
+    chb_reg_null u_itf_regs (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_reg  (reg_itf_req),
+      .o_reg  (reg_itf_rsp)
+    );
+  end
+
   // UNITS NOT IN THIS RELEASE
-  // The interference, acquisition and loop units are not built yet. Their
-  // register ranges read as zero, and their ports to the built units are
-  // held idle.
-  chb_reg_null u_itf_regs (
-    .i_clk  (i_core_clk),
-    .i_rst_n(i_core_rst_n),
-    .i_reg  (reg_itf_req),
-    .o_reg  (reg_itf_rsp)
-  );
+  // The acquisition and loop units are not built yet. Their register ranges
+  // read as zero, and their ports to the built units are held idle.
 
   chb_reg_null u_acq_regs (
     .i_clk  (i_core_clk),

@@ -57,7 +57,12 @@ module tb;
       .o_irq_applied  (o_irq_applied),
       .o_irq_hist     (o_irq_hist),
       .i_wr_word      (i_wr_word),
-      .i_ring_overruns(i_ring_overruns)
+      .i_ring_overruns(i_ring_overruns),
+      .i_itf_en       ('0),
+      .i_itf_cfg      ('0),
+      .o_itf_snap_vld (),
+      .o_itf_snap     (),
+      .o_itf_seq      ()
   );
 
   int errors = 0;
