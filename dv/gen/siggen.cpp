@@ -1,5 +1,6 @@
 #include "siggen.h"
 
+#include <algorithm>
 #include <cmath>
 
 namespace chb {
@@ -13,6 +14,13 @@ const uint8_t kCaTaps[32][2] = {
     {1, 3}, {4, 6}, {5, 7}, {6, 8},  {7, 9}, {8, 10}, {1, 6}, {2, 7}, {3, 8},  {4, 9}};
 
 double frac(double x) { return x - std::floor(x); }
+
+uint64_t mix64(uint64_t x) {
+  x += 0x9E3779B97F4A7C15ull;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  return x ^ (x >> 31);
+}
 
 }  // namespace
 
@@ -73,6 +81,25 @@ void SigGen::add(const Tone& tone) { tones_.push_back(tone); }
 void SigGen::add(const Pulse& pulse) { pulses_.push_back(pulse); }
 
 double SigGen::amplitude(size_t sat) const { return amp_.at(sat); }
+
+// A real signal of mean power P has amplitude sqrt(2 P), a complex one sqrt(P).
+double SigGen::tone_amplitude(const Tone& tone) const {
+  if (tone.power < 0) return tone.amplitude;
+  return std::sqrt((cfg_.real_if ? 2.0 : 1.0) * tone.power);
+}
+
+double SigGen::pulse_amplitude(const Pulse& pulse) const {
+  return std::sqrt((cfg_.real_if ? 2.0 : 1.0) * std::max(0.0, pulse.power));
+}
+
+// Hashed rather than drawn from the noise generator, so pulses never shift the
+// noise sequence and a phase does not depend on how the output is chunked.
+double SigGen::pulse_phase(size_t pulse, uint64_t repetition) const {
+  const Pulse& p = pulses_[pulse];
+  if (!p.random_phase) return p.phase;
+  uint64_t h = mix64(cfg_.seed ^ mix64(pulse + 1) ^ mix64(repetition * 0x2545F4914F6CDD1Dull + 7));
+  return static_cast<double>(h >> 11) * (1.0 / 9007199254740992.0);
+}
 
 double SigGen::doppler(size_t sat, double n) const {
   const Satellite& s = sats_.at(sat);
@@ -147,18 +174,27 @@ double SigGen::real_value(double n, double* q) const {
     im += v * std::sin(phase);
   }
   for (const Tone& tone : tones_) {
-    double phase = 2.0 * M_PI * (tone.phase + tone.freq_hz * t);
-    re += tone.amplitude * std::cos(phase);
-    im += tone.amplitude * std::sin(phase);
+    double a = tone_amplitude(tone);
+    double phase = 2.0 * M_PI * (tone.phase + tone.freq_hz * t + 0.5 * tone.rate_hz_s * t * t);
+    re += a * std::cos(phase);
+    im += a * std::sin(phase);
   }
   uint64_t sample = static_cast<uint64_t>(std::floor(n));
-  for (const Pulse& p : pulses_) {
+  for (size_t k = 0; k < pulses_.size(); ++k) {
+    const Pulse& p = pulses_[k];
     if (sample < p.start) continue;
     uint64_t off = sample - p.start;
+    uint64_t repetition = p.period ? off / p.period : 0;
     if (p.period) off %= p.period;
-    if (off < p.length) {
+    if (off >= p.length || (p.count && repetition >= p.count)) continue;
+    if (p.power < 0) {
       re += p.amplitude;
       im += p.amplitude;
+    } else {
+      double a = pulse_amplitude(p);
+      double phase = 2.0 * M_PI * (pulse_phase(k, repetition) + p.freq_hz * t);
+      re += a * std::cos(phase);
+      im += a * std::sin(phase);
     }
   }
   if (q) *q = im;

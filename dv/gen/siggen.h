@@ -37,17 +37,25 @@ struct Tone {
   double freq_hz = 0.0;  // offset from the centre (complex) or absolute (real IF)
   double amplitude = 0.0;
   double phase = 0.0;    // cycles
+  double power = -1.0;   // mean power in 8-bit LSB^2, overrides amplitude when >= 0
+  double rate_hz_s = 0.0; // frequency drift
 };
 
-// Rectangular pulses of constant amplitude, first at start, repeated every
-// period samples (0: once)
+// Rectangular pulses, first at start, repeated every period samples (0: once).
+// With power < 0 a pulse adds amplitude to both components, as a DC step. With
+// power >= 0 it is a carrier at freq_hz of that mean power, whose phase is phase
+// or, with random_phase, drawn per pulse from the generator's seed.
 struct Pulse {
   uint64_t start = 0;
   uint64_t length = 0;
   uint64_t period = 0;
   double amplitude = 0.0;
+  double power = -1.0;
+  double freq_hz = 0.0;
+  double phase = 0.0;      // cycles
+  bool random_phase = false;
+  uint64_t count = 0;      // pulses in all, 0: no limit
 };
-
 struct GenConfig {
   double fs = 65.4704e6;      // sample-clock rate (output samples per second)
   bool real_if = false;       // two real samples per clock at 2 fs
@@ -92,6 +100,9 @@ class SigGen {
 
  private:
   double real_value(double n, double* q) const;
+  double tone_amplitude(const Tone& tone) const;
+  double pulse_amplitude(const Pulse& pulse) const;
+  double pulse_phase(size_t pulse, uint64_t repetition) const;
   double chip_value(const Satellite& sat, const std::vector<uint8_t>& code, double chips) const;
 
   GenConfig cfg_;

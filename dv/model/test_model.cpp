@@ -846,6 +846,44 @@ void test_generator() {
   pg.add(pulse);
   std::vector<gen::Edge> pe = pg.generate(220);
   check(pe[9].i == 0 && pe[10].i == 90 && pe[14].i == 90 && pe[15].i == 0 && pe[112].q == 90, "generator_pulse");
+
+  // A tone given by power, and carrier pulses with a phase drawn per pulse
+  gen::GenConfig tc;
+  tc.noise_sigma = 0;
+  tc.seed = 77;
+  auto tone_and_pulses = [&]() {
+    gen::SigGen g(tc);
+    gen::Tone t;
+    t.freq_hz = 1.3e6;
+    t.power = 400.0;
+    g.add(t);
+    gen::Pulse burst;
+    burst.start = 1000;
+    burst.length = 50;
+    burst.period = 700;
+    burst.count = 2;
+    burst.power = 6400.0;
+    burst.freq_hz = -2.0e6;
+    burst.random_phase = true;
+    g.add(burst);
+    return g.generate(3000);
+  };
+  std::vector<gen::Edge> ta = tone_and_pulses();
+  std::vector<gen::Edge> tb = tone_and_pulses();
+  double tone_power = 0;
+  for (size_t i = 0; i < 1000; ++i) tone_power += ta[i].i * ta[i].i + ta[i].q * ta[i].q;
+  tone_power /= 1000;
+  bool pulses_same = true;
+  for (size_t i = 0; i < ta.size(); ++i) pulses_same = pulses_same && ta[i].i == tb[i].i && ta[i].q == tb[i].q;
+  double burst_power = 0;
+  for (size_t i = 1700; i < 1750; ++i) burst_power += ta[i].i * ta[i].i + ta[i].q * ta[i].q;
+  burst_power /= 50;
+  double after_count = 0;
+  for (size_t i = 2400; i < 2450; ++i) after_count += ta[i].i * ta[i].i + ta[i].q * ta[i].q;
+  after_count /= 50;
+  check(std::fabs(tone_power - 400.0) < 20.0, "generator_tone_power", fmt("power %g", tone_power));
+  check(pulses_same && burst_power > 4000.0 && std::fabs(after_count - 400.0) < 40.0, "generator_pulse_bursts",
+        fmt("burst %g after %g", burst_power, after_count));
 }
 
 }  // namespace
