@@ -20,6 +20,7 @@ UNIT_TESTS += tb_async_fifo
 UNIT_TESTS += tb_buf
 UNIT_TESTS += tb_code
 UNIT_TESTS += tb_fe
+UNIT_TESTS += tb_itf
 UNIT_TESTS += tb_host
 UNIT_TESTS += tb_sched
 UNIT_TESTS += tb_time
