@@ -53,8 +53,8 @@ Units
      - Registers, record formatting, memory rings, interrupts
      - Built
    * - ``chb_itf``
-     - Pulse blanking and notch filters
-     - Not built
+     - Pulse blanking and notch filters (default build)
+     - Built
    * - ``chb_acq``, ``chb_fft``, ``chb_det``
      - Acquisition
      - Not built
@@ -181,6 +181,26 @@ The request synchronizer reads high while the sample side is in reset, and
 the core waits for a toggle from the sample side after its own reset, so a
 one-cycle reset of either domain still ends in a full restart at index 0.
 
+Interference unit
+-----------------
+
+In the default build each sample path holds a ``chb_itf`` between DC removal
+and the gain: a blanker stage and two ``chb_itf_notch`` stages, three sample
+clocks in all, present whether or not a function is enabled. The minimal
+build wires DC removal straight to the gain. The settings travel with the
+front-end apply, so the sample that carries the apply flag switches every
+stage as it passes.
+
+Each notch closes one recurrence per sample, the state update through a
+complex multiply of the 28-bit state by the 16-bit rotation, a rounding
+shift by the pole shift and a saturating add. The rotation is looked up and
+multiplied from the frequency estimate over two stages off that loop, and
+the sign-LMS step lands one stage after the filter, which is where the
+three-sample delay in the estimate's update comes from. The rotation tables
+are the one generated file (``rtl/gen/chb_itf_table.py``). Each stream's
+unit collects its snapshot at the end of every 4,096-sample window, and
+``chb_fe`` sends both streams' snapshots to ``chb_itf_regs`` in one transfer.
+
 Clock crossings
 ---------------
 
@@ -193,7 +213,8 @@ Clock crossings
      - ``chb_async_fifo`` (gray pointers, 8 words)
    * - Stop request and acknowledge of the restart sequence
      - ``chb_sync_bit`` level handshake
-   * - Front-end settings and histogram snapshots
+   * - Front-end and interference settings, histogram and interference
+       snapshots
      - ``chb_sync_data``
    * - Sample-domain reset state into the core
      - ``chb_sync_bit``

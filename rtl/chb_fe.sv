@@ -44,6 +44,7 @@ module chb_fe
   localparam int FIFO_ADDR_W = 3;  // eight words keep the array in flops under 4,096 bits
   localparam int ITF_APPLY_W = NUM_STREAMS * ITF_EN_W + ITF_CFG_W;
   localparam int ITF_SNAPS_W = NUM_STREAMS * ITF_SNAP_W + 32;
+  localparam int APPLY_BUS_W = APPLY_W + (HAS_ITF ? ITF_APPLY_W : 0);
 
   // RUN HANDSHAKE
   logic core_req;
@@ -108,45 +109,38 @@ module chb_fe
 
   logic [NUM_STREAMS-1:0][ITF_EN_W-1:0] smp_apply_itf_en;
   logic [  ITF_CFG_W-1:0]               smp_apply_itf_cfg;
+  logic [APPLY_BUS_W-1:0]               apply_bus;
+  logic [APPLY_BUS_W-1:0]               smp_apply_bus;
 
   // The interference settings ride on the same transfer, so they reach the
   // sample side together with the front-end settings.
   if (HAS_ITF) begin : g_apply_itf
-    chb_sync_data #(
-        .WIDTH(APPLY_W + ITF_APPLY_W)
-    ) u_sync_apply (
-        .i_src_clk  (i_core_clk),
-        .i_src_rst_n(i_core_rst_n),
-        .i_valid    (apply_vld),
-        .i_data     ({apply_gain, apply_shift, apply_log2, i_itf_en, i_itf_cfg}),
-        .o_busy     (apply_busy),
-        .i_dst_clk  (i_smp_clk),
-        .i_dst_rst_n(i_smp_rst_n),
-        .o_valid    (smp_apply_vld),
-        .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2, smp_apply_itf_en,
-                      smp_apply_itf_cfg})
-    );
+    assign apply_bus = {apply_gain, apply_shift, apply_log2, i_itf_en, i_itf_cfg};
+    assign {smp_apply_gain, smp_apply_shift, smp_apply_log2, smp_apply_itf_en, smp_apply_itf_cfg} =
+        smp_apply_bus;
   end else begin : g_apply
     logic unused_itf_settings;
 
     assign unused_itf_settings = ^{i_itf_en, i_itf_cfg};
-    assign smp_apply_itf_en    = '0;
-    assign smp_apply_itf_cfg   = '0;
-
-    chb_sync_data #(
-        .WIDTH(APPLY_W)
-    ) u_sync_apply (
-        .i_src_clk  (i_core_clk),
-        .i_src_rst_n(i_core_rst_n),
-        .i_valid    (apply_vld),
-        .i_data     ({apply_gain, apply_shift, apply_log2}),
-        .o_busy     (apply_busy),
-        .i_dst_clk  (i_smp_clk),
-        .i_dst_rst_n(i_smp_rst_n),
-        .o_valid    (smp_apply_vld),
-        .o_data     ({smp_apply_gain, smp_apply_shift, smp_apply_log2})
-    );
+    assign apply_bus = {apply_gain, apply_shift, apply_log2};
+    assign {smp_apply_gain, smp_apply_shift, smp_apply_log2} = smp_apply_bus;
+    assign smp_apply_itf_en = '0;
+    assign smp_apply_itf_cfg = '0;
   end
+
+  chb_sync_data #(
+      .WIDTH(APPLY_BUS_W)
+  ) u_sync_apply (
+      .i_src_clk  (i_core_clk),
+      .i_src_rst_n(i_core_rst_n),
+      .i_valid    (apply_vld),
+      .i_data     (apply_bus),
+      .o_busy     (apply_busy),
+      .i_dst_clk  (i_smp_clk),
+      .i_dst_rst_n(i_smp_rst_n),
+      .o_valid    (smp_apply_vld),
+      .o_data     (smp_apply_bus)
+  );
 
   // APPLIED INDEX AND HISTOGRAM TO THE CORE
   logic                                          smp_applied_vld;

@@ -22,6 +22,7 @@ set_false_path -setup -from [get_clocks core_clk] -to [get_cells {
   u_fe.u_sync_apply.u_sync_request.stage_r[0]*
   u_fe.u_sync_applied.u_sync_acknowledge.stage_r[0]*
   u_fe.u_sync_hist.u_sync_acknowledge.stage_r[0]*
+  u_fe.g_snap_itf.u_sync_itf.u_sync_acknowledge.stage_r[0]*
 }]
 
 # PORTS
