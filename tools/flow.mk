@@ -56,6 +56,16 @@ synth: check-top-default
 	@tail -5 build/synth/$(TOP).stat
 	@grep -h 'FLOW-040' build/synth/$(TOP).log
 
+# One unit of the default build alone, at the slow corner, with its own constraints in
+# syn/<unit>.sdc (synth-chb_itf).
+synth-%: syn/%.sdc
+	@mkdir -p build/synth-$*
+	$(GATESYN) tools/synth.tcl build/synth-$* $* $(SYNTH_THREADS) syn/$*.sdc $(FILES_default) \
+	  '' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
+	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
+	@tail -5 build/synth-$*/$*.stat
+	@grep -h 'FLOW-040' build/synth-$*/$*.log
+
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
 # sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
