@@ -15,8 +15,8 @@ Every top-level test has a fixed seed named beside it in dv/tb/tests_*.cpp,
 and ``--seed`` runs it on another.
 
 The unit testbenches in dv/unit check the scheduler, the code generator with
-the correlator, the front end, the ring, the time base, the host and the
-asynchronous FIFO, each under Verilator and again in the simulator, with
+the correlator, the front end, the interference unit, the ring, the time
+base, the host and the asynchronous FIFO, each under Verilator and again in the simulator, with
 random initial state and assertions on.
 
 dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
