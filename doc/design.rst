@@ -268,6 +268,10 @@ Budgets
      - A caught-up channel runs only once it lags by the minimum run (8
        blocks), so each single-port context RAM sees one read and one write
        per run of at least 8 cycles.
+   * - Interference unit at 15.27 ns
+     - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
+       the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
+       spare on the notch 1 step from its output to its frequency estimate.
    * - Timing at 2.5 ns
      - The one-cycle recurrences are a 64-bit carrier add, a 46-bit code add
        with a parallel modulo subtract, the window shift and the four-step
