@@ -5,32 +5,32 @@ module chb_fe
     parameter int NUM_STREAMS = 2,
     parameter bit HAS_ITF     = 1'b0
 ) (
-    input  logic                                   i_core_clk,
-    input  logic                                   i_core_rst_n,
-    input  logic                                   i_smp_clk,
-    input  logic                                   i_smp_rst_n,
-    input  logic     [NUM_STREAMS-1:0][       7:0] i_smp_i,
-    input  logic     [NUM_STREAMS-1:0][       7:0] i_smp_q,
-    output logic                                   o_smp_run,
-    output sidx_t                                  o_smp_cnt,
-    input  reg_req_t                               i_reg,
-    output reg_rsp_t                               o_reg,
-    output logic                                   o_word_vld,
-    output widx_t                                  o_word_idx,
-    output logic     [NUM_STREAMS-1:0][WORD_W-1:0] o_word,
-    output logic                                   o_running,
-    output logic                                   o_ready,
-    output logic                                   o_break,
-    output logic                                   o_irq_applied,
-    output logic                                   o_irq_hist,
-    input  widx_t                                  i_wr_word,
-    input  logic     [           31:0]             i_ring_overruns,
+    input  logic                                       i_core_clk,
+    input  logic                                       i_core_rst_n,
+    input  logic                                       i_smp_clk,
+    input  logic                                       i_smp_rst_n,
+    input  logic     [NUM_STREAMS-1:0][           7:0] i_smp_i,
+    input  logic     [NUM_STREAMS-1:0][           7:0] i_smp_q,
+    output logic                                       o_smp_run,
+    output sidx_t                                      o_smp_cnt,
+    input  reg_req_t                                   i_reg,
+    output reg_rsp_t                                   o_reg,
+    output logic                                       o_word_vld,
+    output widx_t                                      o_word_idx,
+    output logic     [NUM_STREAMS-1:0][    WORD_W-1:0] o_word,
+    output logic                                       o_running,
+    output logic                                       o_ready,
+    output logic                                       o_break,
+    output logic                                       o_irq_applied,
+    output logic                                       o_irq_hist,
+    input  widx_t                                      i_wr_word,
+    input  logic     [           31:0]                 i_ring_overruns,
     // interference settings and snapshots, core domain
-    input  logic     [NUM_STREAMS-1:0][ITF_EN_W-1:0] i_itf_en,
-    input  logic     [  ITF_CFG_W-1:0]             i_itf_cfg,
-    output logic                                   o_itf_snap_vld,
+    input  logic     [NUM_STREAMS-1:0][  ITF_EN_W-1:0] i_itf_en,
+    input  logic     [  ITF_CFG_W-1:0]                 i_itf_cfg,
+    output logic                                       o_itf_snap_vld,
     output logic     [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] o_itf_snap,
-    output logic     [           31:0]             o_itf_seq
+    output logic     [           31:0]                 o_itf_seq
 );
 
   localparam int GAIN_W = 12;
@@ -97,15 +97,15 @@ module chb_fe
   );
 
   // SETTINGS TO THE SAMPLE SIDE
-  logic                                apply_vld;
-  logic                                apply_busy;
-  logic [NUM_STREAMS-1:0][ GAIN_W-1:0] apply_gain;
-  logic [NUM_STREAMS-1:0][SHIFT_W-1:0] apply_shift;
-  logic [     LOG2_W-1:0]              apply_log2;
-  logic                                smp_apply_vld;
-  logic [NUM_STREAMS-1:0][ GAIN_W-1:0] smp_apply_gain;
-  logic [NUM_STREAMS-1:0][SHIFT_W-1:0] smp_apply_shift;
-  logic [     LOG2_W-1:0]              smp_apply_log2;
+  logic                                 apply_vld;
+  logic                                 apply_busy;
+  logic [NUM_STREAMS-1:0][  GAIN_W-1:0] apply_gain;
+  logic [NUM_STREAMS-1:0][ SHIFT_W-1:0] apply_shift;
+  logic [     LOG2_W-1:0]               apply_log2;
+  logic                                 smp_apply_vld;
+  logic [NUM_STREAMS-1:0][  GAIN_W-1:0] smp_apply_gain;
+  logic [NUM_STREAMS-1:0][ SHIFT_W-1:0] smp_apply_shift;
+  logic [     LOG2_W-1:0]               smp_apply_log2;
 
   logic [NUM_STREAMS-1:0][ITF_EN_W-1:0] smp_apply_itf_en;
   logic [  ITF_CFG_W-1:0]               smp_apply_itf_cfg;
@@ -183,10 +183,10 @@ module chb_fe
   );
 
   // INTERFERENCE SNAPSHOTS TO THE CORE
-  logic                                smp_itf_snap_vld;
-  logic      [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] smp_itf_snap;
-  logic      [           31:0]         smp_itf_seq;
-  logic                                smp_itf_snap_busy;
+  logic                                   smp_itf_snap_vld;
+  logic [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] smp_itf_snap;
+  logic [           31:0]                 smp_itf_seq;
+  logic                                   smp_itf_snap_busy;
 
   if (HAS_ITF) begin : g_snap_itf
     chb_sync_data #(
@@ -254,39 +254,39 @@ module chb_fe
       .LOG2_W     (LOG2_W),
       .HIST_W     (HIST_W)
   ) u_smp (
-      .i_clk         (i_smp_clk),
-      .i_rst_n       (i_smp_rst_n),
-      .i_smp_i       (i_smp_i),
-      .i_smp_q       (i_smp_q),
-      .o_smp_run     (o_smp_run),
-      .o_smp_cnt     (o_smp_cnt),
-      .i_run_req     (smp_req),
-      .o_run_ack     (smp_ack),
-      .o_alive       (smp_alive),
-      .o_beat        (smp_beat),
-      .i_mode        (run_mode),
-      .i_if_step     (run_step),
-      .i_apply_vld   (smp_apply_vld),
-      .i_apply_gain  (smp_apply_gain),
-      .i_apply_shift (smp_apply_shift),
-      .i_apply_log2  (smp_apply_log2),
+      .i_clk          (i_smp_clk),
+      .i_rst_n        (i_smp_rst_n),
+      .i_smp_i        (i_smp_i),
+      .i_smp_q        (i_smp_q),
+      .o_smp_run      (o_smp_run),
+      .o_smp_cnt      (o_smp_cnt),
+      .i_run_req      (smp_req),
+      .o_run_ack      (smp_ack),
+      .o_alive        (smp_alive),
+      .o_beat         (smp_beat),
+      .i_mode         (run_mode),
+      .i_if_step      (run_step),
+      .i_apply_vld    (smp_apply_vld),
+      .i_apply_gain   (smp_apply_gain),
+      .i_apply_shift  (smp_apply_shift),
+      .i_apply_log2   (smp_apply_log2),
       .i_apply_itf_en (smp_apply_itf_en),
       .i_apply_itf_cfg(smp_apply_itf_cfg),
-      .o_applied_vld (smp_applied_vld),
-      .o_applied_idx (smp_applied_idx),
-      .i_applied_busy(smp_applied_busy),
-      .o_hist_vld    (smp_hist_vld),
-      .o_hist        (smp_hist),
-      .i_hist_busy   (smp_hist_busy),
+      .o_applied_vld  (smp_applied_vld),
+      .o_applied_idx  (smp_applied_idx),
+      .i_applied_busy (smp_applied_busy),
+      .o_hist_vld     (smp_hist_vld),
+      .o_hist         (smp_hist),
+      .i_hist_busy    (smp_hist_busy),
       .o_itf_snap_vld (smp_itf_snap_vld),
       .o_itf_snap     (smp_itf_snap),
       .o_itf_seq      (smp_itf_seq),
       .i_itf_snap_busy(smp_itf_snap_busy),
-      .o_fifo_rst_n  (fifo_wr_rst_n),
-      .o_fifo_vld    (fifo_wr_vld),
-      .o_fifo_idx    (fifo_wr_idx),
-      .o_fifo_word   (fifo_wr_word),
-      .i_fifo_ready  (fifo_wr_ready)
+      .o_fifo_rst_n   (fifo_wr_rst_n),
+      .o_fifo_vld     (fifo_wr_vld),
+      .o_fifo_idx     (fifo_wr_idx),
+      .o_fifo_word    (fifo_wr_word),
+      .i_fifo_ready   (fifo_wr_ready)
   );
 
   // CORE DOMAIN

@@ -8,25 +8,25 @@ module chb_fe_path
     localparam int IN_W    = 8,
     localparam int Q_W     = SMP_W
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_start,      // clear the state for a new run
-    input  logic                      i_take,       // a sample is taken at this edge
-    input  logic                      i_apply,      // the sample taken carries the new settings
-    input  logic                      i_mode,       // 0 complex, 1 real IF
-    input  logic        [       31:0] i_if_step,
-    input  logic signed [   IN_W-1:0] i_smp_i,
-    input  logic signed [   IN_W-1:0] i_smp_q,
-    input  logic        [ GAIN_W-1:0] i_new_gain,
-    input  logic        [SHIFT_W-1:0] i_new_shift,
-    input  logic        [ ITF_EN_W-1:0] i_new_itf_en,
-    input  logic        [ITF_CFG_W-1:0] i_new_itf_cfg,
-    output logic                      o_itf_snap_vld,
-    output logic        [ITF_SNAP_W-1:0] o_itf_snap,
-    output logic                      o_valid,
-    output logic                      o_apply,
-    output logic signed [    Q_W-1:0] o_q_i,
-    output logic signed [    Q_W-1:0] o_q_q
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,  // clear the state for a new run
+    input logic i_take,  // a sample is taken at this edge
+    input logic i_apply,  // the sample taken carries the new settings
+    input logic i_mode,  // 0 complex, 1 real IF
+    input logic [31:0] i_if_step,
+    input logic signed [IN_W-1:0] i_smp_i,
+    input logic signed [IN_W-1:0] i_smp_q,
+    input logic [GAIN_W-1:0] i_new_gain,
+    input logic [SHIFT_W-1:0] i_new_shift,
+    input logic [ITF_EN_W-1:0] i_new_itf_en,
+    input logic [ITF_CFG_W-1:0] i_new_itf_cfg,
+    output logic o_itf_snap_vld,
+    output logic [ITF_SNAP_W-1:0] o_itf_snap,
+    output logic o_valid,
+    output logic o_apply,
+    output logic signed [Q_W-1:0] o_q_i,
+    output logic signed [Q_W-1:0] o_q_q
 );
 
   localparam int Z_W = 16;  // mixer product and complex input

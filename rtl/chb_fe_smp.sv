@@ -10,44 +10,44 @@ module chb_fe_smp
     parameter  int HIST_W      = 22,
     localparam int BINS        = 8
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic  [NUM_STREAMS-1:0][        7:0]             i_smp_i,
-    input  logic  [NUM_STREAMS-1:0][        7:0]             i_smp_q,
-    output logic                                             o_smp_run,
-    output sidx_t                                            o_smp_cnt,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic  [NUM_STREAMS-1:0][           7:0]             i_smp_i,
+    input  logic  [NUM_STREAMS-1:0][           7:0]             i_smp_q,
+    output logic                                                o_smp_run,
+    output sidx_t                                               o_smp_cnt,
     // run handshake with the core
-    input  logic                                             i_run_req,
-    output logic                                             o_run_ack,
-    output logic                                             o_alive,
-    output logic                                             o_beat,
-    input  logic                                             i_mode,
-    input  logic  [           31:0]                          i_if_step,
+    input  logic                                                i_run_req,
+    output logic                                                o_run_ack,
+    output logic                                                o_alive,
+    output logic                                                o_beat,
+    input  logic                                                i_mode,
+    input  logic  [           31:0]                             i_if_step,
     // settings
-    input  logic                                             i_apply_vld,
-    input  logic  [NUM_STREAMS-1:0][ GAIN_W-1:0]             i_apply_gain,
-    input  logic  [NUM_STREAMS-1:0][SHIFT_W-1:0]             i_apply_shift,
-    input  logic  [     LOG2_W-1:0]                          i_apply_log2,
-    input  logic  [NUM_STREAMS-1:0][ITF_EN_W-1:0]            i_apply_itf_en,
-    input  logic  [  ITF_CFG_W-1:0]                          i_apply_itf_cfg,
-    output logic                                             o_applied_vld,
-    output sidx_t                                            o_applied_idx,
-    input  logic                                             i_applied_busy,
+    input  logic                                                i_apply_vld,
+    input  logic  [NUM_STREAMS-1:0][    GAIN_W-1:0]             i_apply_gain,
+    input  logic  [NUM_STREAMS-1:0][   SHIFT_W-1:0]             i_apply_shift,
+    input  logic  [     LOG2_W-1:0]                             i_apply_log2,
+    input  logic  [NUM_STREAMS-1:0][  ITF_EN_W-1:0]             i_apply_itf_en,
+    input  logic  [  ITF_CFG_W-1:0]                             i_apply_itf_cfg,
+    output logic                                                o_applied_vld,
+    output sidx_t                                               o_applied_idx,
+    input  logic                                                i_applied_busy,
     // histogram snapshot
-    output logic                                             o_hist_vld,
-    output logic  [NUM_STREAMS-1:0][   BINS-1:0][HIST_W-1:0] o_hist,
-    input  logic                                             i_hist_busy,
+    output logic                                                o_hist_vld,
+    output logic  [NUM_STREAMS-1:0][      BINS-1:0][HIST_W-1:0] o_hist,
+    input  logic                                                i_hist_busy,
     // interference snapshot
-    output logic                                             o_itf_snap_vld,
-    output logic  [NUM_STREAMS-1:0][ITF_SNAP_W-1:0]          o_itf_snap,
-    output logic  [           31:0]                          o_itf_seq,
-    input  logic                                             i_itf_snap_busy,
+    output logic                                                o_itf_snap_vld,
+    output logic  [NUM_STREAMS-1:0][ITF_SNAP_W-1:0]             o_itf_snap,
+    output logic  [           31:0]                             o_itf_seq,
+    input  logic                                                i_itf_snap_busy,
     // words into the sample FIFO
-    output logic                                             o_fifo_rst_n,
-    output logic                                             o_fifo_vld,
-    output widx_t                                            o_fifo_idx,
-    output logic  [NUM_STREAMS-1:0][ WORD_W-1:0]             o_fifo_word,
-    input  logic                                             i_fifo_ready
+    output logic                                                o_fifo_rst_n,
+    output logic                                                o_fifo_vld,
+    output widx_t                                               o_fifo_idx,
+    output logic  [NUM_STREAMS-1:0][    WORD_W-1:0]             o_fifo_word,
+    input  logic                                                i_fifo_ready
 );
 
   localparam int WINDOW_W = 20;  // largest histogram window
@@ -106,15 +106,15 @@ module chb_fe_smp
   // APPLY SCHEDULE
   // The new settings go with the first sample whose index is a multiple of 16
   // and at least 64 after the one taken when they arrive.
-  logic                                 armed_r;
-  sidx_t                                apply_idx_r;
-  logic  [NUM_STREAMS-1:0][ GAIN_W-1:0] new_gain_r;
-  logic  [NUM_STREAMS-1:0][SHIFT_W-1:0] new_shift_r;
-  logic  [     LOG2_W-1:0]              new_log2_r;
-  logic  [NUM_STREAMS-1:0][ ITF_EN_W-1:0] new_itf_en_r;
+  logic                                  armed_r;
+  sidx_t                                 apply_idx_r;
+  logic  [NUM_STREAMS-1:0][  GAIN_W-1:0] new_gain_r;
+  logic  [NUM_STREAMS-1:0][ SHIFT_W-1:0] new_shift_r;
+  logic  [     LOG2_W-1:0]               new_log2_r;
+  logic  [NUM_STREAMS-1:0][ITF_EN_W-1:0] new_itf_en_r;
   logic  [  ITF_CFG_W-1:0]               new_itf_cfg_r;
-  logic                                 apply_take;
-  widx_t                                apply_word;
+  logic                                  apply_take;
+  widx_t                                 apply_word;
 
   assign apply_word = count_r[SIDX_W-1:LANE_W] + APPLY_LEAD_WORDS + widx_t'(|count_r[LANE_W-1:0]);
   assign apply_take = run_r && armed_r && count_r == apply_idx_r;
@@ -132,10 +132,10 @@ module chb_fe_smp
   always_ff @(posedge i_clk) begin
     if (i_apply_vld && run_r) begin
       apply_idx_r <= {apply_word, LANE_W'(0)};
-      new_gain_r  <= i_apply_gain;
+      new_gain_r <= i_apply_gain;
       new_shift_r <= i_apply_shift;
-      new_log2_r  <= i_apply_log2;
-      new_itf_en_r  <= i_apply_itf_en;
+      new_log2_r <= i_apply_log2;
+      new_itf_en_r <= i_apply_itf_en;
       new_itf_cfg_r <= i_apply_itf_cfg;
     end
   end
@@ -157,25 +157,25 @@ module chb_fe_smp
         .GAIN_W (GAIN_W),
         .SHIFT_W(SHIFT_W)
     ) u_path (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_start    (clear),
-        .i_take     (run_r),
-        .i_apply    (apply_take),
-        .i_mode     (i_mode),
-        .i_if_step  (i_if_step),
-        .i_smp_i    (i_smp_i[stream]),
-        .i_smp_q    (i_smp_q[stream]),
-        .i_new_gain (new_gain_r[stream]),
-        .i_new_shift(new_shift_r[stream]),
-        .i_new_itf_en(new_itf_en_r[stream]),
-        .i_new_itf_cfg(new_itf_cfg_r),
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (clear),
+        .i_take        (run_r),
+        .i_apply       (apply_take),
+        .i_mode        (i_mode),
+        .i_if_step     (i_if_step),
+        .i_smp_i       (i_smp_i[stream]),
+        .i_smp_q       (i_smp_q[stream]),
+        .i_new_gain    (new_gain_r[stream]),
+        .i_new_shift   (new_shift_r[stream]),
+        .i_new_itf_en  (new_itf_en_r[stream]),
+        .i_new_itf_cfg (new_itf_cfg_r),
         .o_itf_snap_vld(itf_snap_vld[stream]),
-        .o_itf_snap(o_itf_snap[stream]),
-        .o_valid    (path_valid[stream]),
-        .o_apply    (path_apply[stream]),
-        .o_q_i      (q_i[stream]),
-        .o_q_q      (q_q[stream])
+        .o_itf_snap    (o_itf_snap[stream]),
+        .o_valid       (path_valid[stream]),
+        .o_apply       (path_apply[stream]),
+        .o_q_i         (q_i[stream]),
+        .o_q_q         (q_q[stream])
     );
 
     chb_fe_hist #(

@@ -23,8 +23,13 @@ module chb_itf
   localparam int MAG_W = ITF_V_W + 1;
   localparam int THRESHOLD_SHIFT = 7;  // the threshold counts 128 LSB of d
 
-  if ($bits(itf_en_t) != ITF_EN_W || $bits(itf_cfg_t) != ITF_CFG_W
-      || $bits(itf_snap_t) != ITF_SNAP_W) begin : g_layout_check
+  if ($bits(
+          itf_en_t
+      ) != ITF_EN_W || $bits(
+          itf_cfg_t
+      ) != ITF_CFG_W || $bits(
+          itf_snap_t
+      ) != ITF_SNAP_W) begin : g_layout_check
     $error("chb_itf_pkg layouts differ from the bus widths in chb_pkg");
   end
 
@@ -62,13 +67,13 @@ module chb_itf
   end
 
   // BLANKER
-  logic        [      MAG_W-1:0] level;
-  logic                          over;
-  logic                          blanked;
-  logic        [ ITF_HOLD_W-1:0] hold_r;
-  logic        [ITF_COUNT_W-1:0] count_r;
-  logic        [  ITF_V_W-1:0] abs_re;
-  logic        [  ITF_V_W-1:0] abs_im;
+  logic [      MAG_W-1:0] level;
+  logic                   over;
+  logic                   blanked;
+  logic [ ITF_HOLD_W-1:0] hold_r;
+  logic [ITF_COUNT_W-1:0] count_r;
+  logic [    ITF_V_W-1:0] abs_re;
+  logic [    ITF_V_W-1:0] abs_im;
 
   assign abs_re  = i_d_re < 0 ? ITF_V_W'(-i_d_re) : ITF_V_W'(i_d_re);
   assign abs_im  = i_d_im < 0 ? ITF_V_W'(-i_d_im) : ITF_V_W'(i_d_im);
@@ -95,12 +100,12 @@ module chb_itf
   end
 
   // BLANKER OUTPUT AND NOTCH 0 SETTINGS
-  logic                          b_valid_r;
-  logic                          b_apply_r;
-  logic                          b_end_r;
-  logic signed [    ITF_V_W-1:0] b_re_r;
-  logic signed [    ITF_V_W-1:0] b_im_r;
-  logic        [ITF_NOTCHES-1:0] b_enable_r;
+  logic                                           b_valid_r;
+  logic                                           b_apply_r;
+  logic                                           b_end_r;
+  logic signed [    ITF_V_W-1:0]                  b_re_r;
+  logic signed [    ITF_V_W-1:0]                  b_im_r;
+  logic        [ITF_NOTCHES-1:0]                  b_enable_r;
   logic        [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_pole_r;
   logic        [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_step_r;
 
@@ -118,20 +123,20 @@ module chb_itf
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      b_re_r  <= blanked ? '0 : i_d_re;
-      b_im_r  <= blanked ? '0 : i_d_im;
+      b_re_r <= blanked ? '0 : i_d_re;
+      b_im_r <= blanked ? '0 : i_d_im;
       b_enable_r <= {en.notch1, en.notch0};
-      b_pole_r   <= cfg.pole;
-      b_step_r   <= cfg.step;
+      b_pole_r <= cfg.pole;
+      b_step_r <= cfg.step;
     end
   end
 
   // NOTCH 0
-  logic                          n0_valid;
-  logic signed [    ITF_V_W-1:0] n0_re;
-  logic signed [    ITF_V_W-1:0] n0_im;
-  logic        [ ITF_FREQ_W-1:0] n0_freq;
-  logic                          n0_lock;
+  logic                         n0_valid;
+  logic signed [   ITF_V_W-1:0] n0_re;
+  logic signed [   ITF_V_W-1:0] n0_im;
+  logic        [ITF_FREQ_W-1:0] n0_freq;
+  logic                         n0_lock;
 
   chb_itf_notch u_notch0 (
       .i_clk       (i_clk),
@@ -177,9 +182,9 @@ module chb_itf
   end
 
   // NOTCH 1
-  logic                          n1_valid;
-  logic        [ ITF_FREQ_W-1:0] n1_freq;
-  logic                          n1_lock;
+  logic                  n1_valid;
+  logic [ITF_FREQ_W-1:0] n1_freq;
+  logic                  n1_lock;
 
   chb_itf_notch u_notch1 (
       .i_clk       (i_clk),
@@ -242,15 +247,18 @@ module chb_itf
     end
   end
 
-  assign o_snap_vld   = snap_vld_r;
-  assign o_snap.freq  = {freq1_r, freq0_r};
+  assign o_snap_vld = snap_vld_r;
+  assign o_snap.freq = {freq1_r, freq0_r};
   assign o_snap.blanked = blanked_r;
-  assign o_snap.lock  = {n1_lock, n0_lock};
+  assign o_snap.lock = {n1_lock, n0_lock};
 
   // ASSERTIONS
   notches_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      (n0_valid |-> $past(b_valid_r)) and (n1_valid |-> $past(n0_valid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) (n0_valid |-> $past(
+      b_valid_r
+  )) and(n1_valid |-> $past(
+      n0_valid
+  )));
 
   apply_with_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) o_apply |-> o_valid);

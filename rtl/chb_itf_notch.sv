@@ -31,7 +31,8 @@ module chb_itf_notch
   localparam int ACC_W = 32;  // 4,096 samples of at most 2^17, times four
   localparam int LOCK_W = ACC_W + 2;
 
-  function automatic logic signed [ITF_S_W-1:0] saturate_state(input logic signed [SUM_W-1:0] value);
+  function automatic logic signed [ITF_S_W-1:0] saturate_state(
+      input logic signed [SUM_W-1:0] value);
     if (value > SUM_W'((1 <<< (ITF_S_W - 1)) - 1)) begin
       return ITF_S_W'((1 <<< (ITF_S_W - 1)) - 1);
     end else if (value < -SUM_W'(1 <<< (ITF_S_W - 1))) begin
@@ -107,13 +108,13 @@ module chb_itf_notch
                   + SP_W'(1 <<< (FRAC - 1));
   assign w_im_sum = SP_W'(z_re_r) * SP_W'(s_im_r) + SP_W'(z_im_r) * SP_W'(s_re_r)
                   + SP_W'(1 <<< (FRAC - 1));
-  assign w_re     = W_W'(w_re_sum >>> FRAC);
-  assign w_im     = W_W'(w_im_sum >>> FRAC);
-  assign half     = W_W'(1) <<< (i_pole - 1'b1);
-  assign q_re     = (w_re + half) >>> i_pole;
-  assign q_im     = (w_im + half) >>> i_pole;
-  assign y_re     = saturate_out(SUM_W'(i_v_re) - SUM_W'(q_re));
-  assign y_im     = saturate_out(SUM_W'(i_v_im) - SUM_W'(q_im));
+  assign w_re = W_W'(w_re_sum >>> FRAC);
+  assign w_im = W_W'(w_im_sum >>> FRAC);
+  assign half = W_W'(1) <<< (i_pole - 1'b1);
+  assign q_re = (w_re + half) >>> i_pole;
+  assign q_im = (w_im + half) >>> i_pole;
+  assign y_re = saturate_out(SUM_W'(i_v_re) - SUM_W'(q_re));
+  assign y_im = saturate_out(SUM_W'(i_v_im) - SUM_W'(q_im));
 
   logic                          valid_r;
   logic                          enable_r;
@@ -179,11 +180,11 @@ module chb_itf_notch
   assign o_freq = freq_r;
 
   // LOCK
-  logic [ ACC_W-1:0] acc_v_r;
-  logic [ ACC_W-1:0] acc_y_r;
-  logic [ ACC_W-1:0] sum_v;
-  logic [ ACC_W-1:0] sum_y;
-  logic              lock_r;
+  logic [ACC_W-1:0] acc_v_r;
+  logic [ACC_W-1:0] acc_y_r;
+  logic [ACC_W-1:0] sum_v;
+  logic [ACC_W-1:0] sum_y;
+  logic             lock_r;
 
   assign sum_v = acc_v_r + ACC_W'(magnitude(v_re_r, v_im_r));
   assign sum_y = acc_y_r + ACC_W'(magnitude(y_re_r, y_im_r));
@@ -213,7 +214,6 @@ module chb_itf_notch
       i_valid && i_enable |-> i_pole >= ITF_POLE_MIN && i_pole <= ITF_POLE_MAX);
 
   state_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown(freq_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(freq_r));
 
 endmodule

@@ -33,10 +33,10 @@ package chb_itf_pkg;
 
   // Settings shared by both streams
   typedef struct packed {
-    logic [ITF_THRESHOLD_W-1:0]                    threshold;
-    logic [ITF_HOLD_W-1:0]                         hold;
-    logic [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0]       pole;
-    logic [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0]       step;
+    logic [ITF_THRESHOLD_W-1:0]              threshold;
+    logic [ITF_HOLD_W-1:0]                   hold;
+    logic [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] pole;
+    logic [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] step;
   } itf_cfg_t;
 
   localparam itf_cfg_t ITF_CFG_RESET = '{

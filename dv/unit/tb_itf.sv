@@ -69,10 +69,9 @@ module tb;
     bit     lock;
   } notch_t;
 
-  function automatic void notch_step(ref notch_t n, input bit enable, input int pole,
-                                     input int step, input longint v_re, input longint v_im,
-                                     input bit window_end, output longint y_re,
-                                     output longint y_im);
+  function automatic void notch_step(
+      ref notch_t n, input bit enable, input int pole, input int step, input longint v_re,
+      input longint v_im, input bit window_end, output longint y_re, output longint y_im);
     longint a;
     longint c;
     longint a_re, a_im, b_re, b_im, z_re, z_im, w_re, w_im, q_re, q_im, g, u;
@@ -118,14 +117,14 @@ module tb;
   // STIMULUS
   // Two tones, noise, a pulse train with a hold, full-scale corners and
   // applies that switch every function on and off.
-  longint   in_re       [SAMPLES];
-  longint   in_im       [SAMPLES];
-  bit       apply_at    [SAMPLES];
-  itf_en_t  en_at       [SAMPLES];
-  itf_cfg_t cfg_at      [SAMPLES];
-  longint   expect_re   [$];
-  longint   expect_im   [$];
-  longint   expect_snap [$][4];
+  longint   in_re      [SAMPLES];
+  longint   in_im      [SAMPLES];
+  bit       apply_at   [SAMPLES];
+  itf_en_t  en_at      [SAMPLES];
+  itf_cfg_t cfg_at     [SAMPLES];
+  longint   expect_re  [      $];
+  longint   expect_im  [      $];
+  longint   expect_snap[      $] [4];
 
   task automatic build_stimulus();
     for (int n = 0; n < SAMPLES; n++) begin
@@ -155,7 +154,12 @@ module tb;
     cfg_at[9000] = '{threshold: 8'd60, hold: 16'd3, pole: {4'd2, 4'd10}, step: {4'd0, 4'd15}};
     apply_at[12000] = 1'b1;
     en_at[12000] = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b1};
-    cfg_at[12000] = '{threshold: 8'd255, hold: 16'hFFFF, pole: {4'd8, 4'd3}, step: {4'd13, 4'd8}};
+    cfg_at[12000] = '{
+        threshold: 8'd255,
+        hold: 16'hFFFF,
+        pole: {4'd8, 4'd3},
+        step: {4'd13, 4'd8}
+    };
     apply_at[15000] = 1'b1;
     en_at[15000] = '{blank: 1'b0, notch0: 1'b1, notch1: 1'b0};
     cfg_at[15000] = '{threshold: 8'd0, hold: 16'd0, pole: {4'd6, 4'd6}, step: {4'd12, 4'd12}};
@@ -170,7 +174,7 @@ module tb;
   task automatic run_model();
     itf_en_t  en;
     itf_cfg_t cfg;
-    notch_t   notch[2];
+    notch_t   notch [2];
     longint   hold;
     longint   count;
     en    = '0;
@@ -178,7 +182,15 @@ module tb;
     hold  = 0;
     count = 0;
     foreach (notch[j]) begin
-      notch[j] = '{freq: 0, s_re: 0, s_im: 0, steps: '{0, 0, 0}, sum_v: 0, sum_y: 0, lock: 0};
+      notch[j] = '{
+          freq: 0,
+          s_re: 0,
+          s_im: 0,
+          steps: '{0, 0, 0},
+          sum_v: 0,
+          sum_y: 0,
+          lock: 0
+      };
     end
     for (int n = 0; n < SAMPLES; n++) begin
       longint b_re, b_im, y0_re, y0_im, y1_re, y1_im;
@@ -202,15 +214,15 @@ module tb;
       b_im = blank ? 0 : in_im[n];
       if (blank && count < 64'hFFFF_FFFF) count++;
       window_end = (n + 1) % WINDOW == 0;
-      notch_step(notch[0], en.notch0, int'(cfg.pole[0]), int'(cfg.step[0]), b_re, b_im,
-                 window_end, y0_re, y0_im);
+      notch_step(notch[0], en.notch0, int'(cfg.pole[0]), int'(cfg.step[0]), b_re, b_im, window_end,
+                 y0_re, y0_im);
       notch_step(notch[1], en.notch1, int'(cfg.pole[1]), int'(cfg.step[1]), y0_re, y0_im,
                  window_end, y1_re, y1_im);
       expect_re.push_back(y1_re);
       expect_im.push_back(y1_im);
       if (window_end) begin
-        expect_snap.push_back('{notch[0].freq, notch[1].freq, count,
-                                {notch[1].lock, notch[0].lock}});
+        expect_snap.push_back('{notch[0].freq, notch[1].freq, count, {notch[1].lock, notch[0].lock}
+                              });
       end
     end
   endtask
