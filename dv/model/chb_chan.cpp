@@ -245,6 +245,7 @@ Model::~Model() = default;
 
 void Model::fe_start(bool real_if, uint32_t if_step) {
   for (int s = 0; s < kMaxStreams; ++s) {
+    fe_[s].set_itf(build_.has_itf);
     fe_[s].start(real_if, if_step);
     raw_i_[s].clear();
     raw_q_[s].clear();

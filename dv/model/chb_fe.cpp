@@ -39,6 +39,7 @@ void FrontEnd::start(bool real_if, uint32_t if_step) {
   count_.fill(0);
   seq_ = 0;
   hist_.clear();
+  itf_.start();
   last_u_i = 0;
   last_u_q = 0;
 }
@@ -98,8 +99,11 @@ uint8_t FrontEnd::step(int8_t in_i, int8_t in_q) {
   last_u_i = u_i;
   last_u_q = u_q;
 
-  int32_t q_i = requant(dc_remove(0, u_i), cur_.gain);
-  int32_t q_q = requant(dc_remove(1, u_q), cur_.gain);
+  int32_t d_i = dc_remove(0, u_i);
+  int32_t d_q = dc_remove(1, u_q);
+  if (has_itf_) itf_.step(cur_, d_i, d_q);
+  int32_t q_i = requant(d_i, cur_.gain);
+  int32_t q_q = requant(d_q, cur_.gain);
 
   // histogram
   count_[std::min(7, std::abs(q_i))]++;

@@ -42,6 +42,51 @@ struct FeSettings {
   uint32_t gain = 512;     // 12 bits
   uint32_t dc_shift = 8;   // 0..15
   uint32_t hist_log2 = 16; // clamped to 10..20
+  uint32_t itf_ctrl = 0;   // this stream's ITF_CTRL bits 2:0 (blank, notch 0, notch 1)
+  uint32_t itf_blank = 0;  // ITF_BLANK, shared by the streams
+  uint32_t itf_mu = 0x66AA; // ITF_NOTCH_MU as read back, shared by the streams
+};
+
+// INTERFERENCE UNIT
+
+constexpr uint64_t kItfWindow = 4096;
+
+struct ItfSnapshot {
+  uint32_t seq = 0;         // window number q
+  uint64_t last_sample = 0; // N = 4096 q - 1
+  std::array<uint32_t, 2> freq{}; // F[N + 1] of each notch
+  uint32_t blanked = 0;
+  uint32_t lock = 0;        // bit j: notch j locked
+};
+
+// One stream's blanker and two notches, bit-exact
+class ItfUnit {
+ public:
+  void start();
+  void step(const FeSettings& settings, int32_t& re, int32_t& im); // d in, e out
+  uint32_t freq(int notch) const { return notch_[notch & 1].freq; }
+  uint32_t blanked() const { return blanked_; }
+  const std::vector<ItfSnapshot>& snapshots() const { return snaps_; }
+
+  // ITF_NOTCH_MU value a write of raw leaves (pole shifts clamped to 2..10)
+  static uint32_t mu_write(uint32_t raw);
+  // Notch factor z of a frequency estimate
+  static void factor(uint32_t freq, int64_t& z_re, int64_t& z_im);
+
+ private:
+  struct Notch {
+    int64_t s_re = 0, s_im = 0;
+    uint32_t freq = 0;
+    std::array<int64_t, 3> steps{}; // steps of samples n-3, n-2, n-1
+    uint64_t sum_v = 0, sum_y = 0;
+  };
+  void notch_step(Notch& notch, bool enable, uint32_t pole, uint32_t step, int64_t& re, int64_t& im);
+
+  uint64_t index_ = 0;
+  uint32_t hold_ = 0;
+  uint32_t blanked_ = 0;
+  std::array<Notch, 2> notch_{};
+  std::vector<ItfSnapshot> snaps_;
 };
 
 struct HistWindow {
@@ -64,6 +109,8 @@ class FrontEnd {
   uint64_t index() const { return index_; }
   const std::vector<HistWindow>& hist() const { return hist_; }
   const FeSettings& settings() const { return cur_; }
+  void set_itf(bool present) { has_itf_ = present; }
+  const ItfUnit& itf() const { return itf_; }
 
   // Single-stage helpers, exposed for self-tests
   static int32_t if_cos(int t); // C[t]
@@ -89,6 +136,8 @@ class FrontEnd {
   std::array<uint32_t, 8> count_{};
   uint32_t seq_ = 0;
   std::vector<HistWindow> hist_;
+  bool has_itf_ = false;
+  ItfUnit itf_;
 };
 
 bool ring_word_held(uint64_t w, uint64_t ring_wr_word);
@@ -389,6 +438,9 @@ class Model {
   uint8_t ring_sample(int stream, uint64_t index);
   RingWord ring_word(int stream, uint64_t word);
   const std::vector<HistWindow>& hist(int stream);
+  // Interference snapshot of window q of a stream, the samples through its end
+  // processed; false if the inputs do not reach that far or the build has no unit
+  bool itf_snapshot(int stream, uint32_t q, ItfSnapshot& out);
   uint64_t ring_words_complete() const { return fe_done_ / 16; }
 
   // Code RAM image (the harness writes the same words to the design)

@@ -886,6 +886,78 @@ void test_generator() {
         fmt("burst %g after %g", burst_power, after_count));
 }
 
+// INTERFERENCE UNIT
+
+void test_itf() {
+  // A strong tone: both notches converge near it, the output loses power
+  const double f0 = 0.0713, f1 = -0.1821;
+  auto run = [&](uint32_t ctrl, uint32_t blank, uint32_t mu, bool two, uint64_t n_samples, ItfUnit& unit,
+                 double* in_power, double* out_power) {
+    FeSettings st;
+    st.itf_ctrl = ctrl;
+    st.itf_blank = blank;
+    st.itf_mu = mu;
+    unit.start();
+    double pin = 0, pout = 0;
+    for (uint64_t n = 0; n < n_samples; ++n) {
+      std::complex<double> x = 9000.0 * std::polar(1.0, 2 * M_PI * f0 * n);
+      if (two) x += 4000.0 * std::polar(1.0, 2 * M_PI * f1 * n + 0.3);
+      int32_t re = int32_t(std::lround(x.real())) + int32_t(n * 7919 % 257) - 128;
+      int32_t im = int32_t(std::lround(x.imag())) + int32_t(n * 104729 % 263) - 131;
+      if (n >= n_samples / 2) pin += double(re) * re + double(im) * im;
+      unit.step(st, re, im);
+      if (n >= n_samples / 2) pout += double(re) * re + double(im) * im;
+    }
+    if (in_power) *in_power = pin;
+    if (out_power) *out_power = pout;
+  };
+  auto near = [](uint32_t f, double cycles) {
+    double est = double(int32_t(f)) / 4294967296.0;
+    return std::fabs(est - cycles) < 2e-4;
+  };
+  ItfUnit one;
+  double pin = 0, pout = 0;
+  run(2, 0, 0x66FF, false, 40000, one, &pin, &pout);
+  check(near(one.freq(0), f0) && one.freq(1) == 0 && pout < pin / 100, "itf_notch_converges",
+        fmt("F0 %g power ratio %g", double(int32_t(one.freq(0))) / 4294967296.0, pout / pin));
+  check(one.snapshots().size() == 9 && one.snapshots().back().lock == 1 && one.snapshots().back().seq == 9,
+        "itf_lock_snapshot");
+  ItfUnit two;
+  run(6, 0, 0x66FF, true, 80000, two, &pin, &pout);
+  bool ok = (near(two.freq(0), f0) && near(two.freq(1), f1)) || (near(two.freq(0), f1) && near(two.freq(1), f0));
+  check(ok && pout < pin / 30, "itf_two_notches",
+        fmt("F0 %g F1 %g ratio %g", double(int32_t(two.freq(0))) / 4294967296.0,
+            double(int32_t(two.freq(1))) / 4294967296.0, pout / pin));
+
+  // Blanker hold and count, and a disabled unit passes the sample through
+  ItfUnit blank;
+  FeSettings st;
+  st.itf_ctrl = 1;
+  st.itf_blank = 10 | (3 << 8);
+  int32_t seq[8] = {100, 1281, 5, 5, 5, 5, -1290, 0};
+  int32_t want[8] = {100, 0, 0, 0, 0, 5, 0, 0};
+  bool blank_ok = true;
+  blank.start();
+  for (int k = 0; k < 8; ++k) {
+    int32_t re = seq[k], im = 0;
+    blank.step(st, re, im);
+    blank_ok = blank_ok && re == want[k] && im == 0;
+  }
+  check(blank_ok && blank.blanked() == 6, "itf_blank_hold", fmt("count %g", blank.blanked()));
+  ItfUnit off;
+  off.start();
+  FeSettings none;
+  bool same = true;
+  for (int k = 0; k < 1000; ++k) {
+    int32_t re = 65535 - 131 * k, im = -65536 + 97 * k;
+    int32_t r0 = re, i0 = im;
+    off.step(none, re, im);
+    same = same && re == r0 && im == i0;
+  }
+  check(same && off.freq(0) == 0 && off.blanked() == 0, "itf_disabled_passes");
+  check(ItfUnit::mu_write(0xF1AB) == 0xA2AB && ItfUnit::mu_write(0x0000) == 0x2200, "itf_pole_clamp");
+}
+
 }  // namespace
 
 int main() {
@@ -906,6 +978,7 @@ int main() {
   test_records();
   test_time();
   test_generator();
+  test_itf();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
