@@ -35,7 +35,8 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   pps_edges_16m time_mark time_mark_16m ca_one_channel_16m throughput_short cancel_pending \
   generation_restart stop_discards_updates start_limits sched_through_limits watermark_irq irq_w1c \
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
-  start_old_margin power_on_reset_order
+  start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
+  itf_pulses itf_time_pps itf_apply_traffic
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234

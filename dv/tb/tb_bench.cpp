@@ -570,6 +570,9 @@ void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings)
   env.wr(CHB_FE_GAIN1, settings[1].gain);
   env.wr(CHB_FE_DC_SHIFT, settings[0].dc_shift | (settings[1].dc_shift << 4));
   env.wr(CHB_FE_HIST_CFG, settings[0].hist_log2);
+  env.wr(CHB_ITF_CTRL, chb_itf_ctrl(0, settings[0].itf_ctrl & 7) | chb_itf_ctrl(1, settings[1].itf_ctrl & 7));
+  env.wr(CHB_ITF_BLANK, settings[0].itf_blank);
+  env.wr(CHB_ITF_NOTCH_MU, settings[0].itf_mu);
   uint64_t before = now();
   hold(before);
   env.wr(CHB_FE_APPLY, CHB_FE_APPLY_GO);
@@ -585,6 +588,8 @@ void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings)
   env.check(model.advanced() <= applied, "harness: model passed the apply sample");
   std::array<chb::FeSettings, chb::kMaxStreams> per_stream = {settings[0], settings[1]};
   per_stream[1].hist_log2 = settings[0].hist_log2;
+  per_stream[1].itf_blank = settings[0].itf_blank;
+  per_stream[1].itf_mu = settings[0].itf_mu;
   model.fe_apply(per_stream.data(), applied);
   release(before);
 }

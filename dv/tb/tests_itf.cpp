@@ -1,0 +1,550 @@
+#include <algorithm>
+#include <cmath>
+
+#include "tb_common.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr uint64_t seed_itf_registers = 0x17F0'0701;
+constexpr uint64_t seed_itf_cw_track = 0x17F0'0702;
+constexpr uint64_t seed_itf_two_tones = 0x17F0'0703;
+constexpr uint64_t seed_itf_moving_tone = 0x17F0'0704;
+constexpr uint64_t seed_itf_pulses = 0x17F0'0705;
+constexpr uint64_t seed_itf_time_pps = 0x17F0'0706;
+constexpr uint64_t seed_itf_apply_traffic = 0x17F0'0707;
+
+constexpr bool HAS_ITF = NUM_STREAMS == 2;
+
+const uint32_t STATUS_REGS[] = {CHB_ITF_NOTCH_FREQ0, CHB_ITF_NOTCH_FREQ1, CHB_ITF_BLANKED, CHB_ITF_LOCK};
+
+uint32_t mu_value(uint32_t step0, uint32_t step1, uint32_t pole0, uint32_t pole1)
+{
+  return (step0 << CHB_ITF_NOTCH_MU0_SHIFT) | (step1 << CHB_ITF_NOTCH_MU1_SHIFT) |
+         (pole0 << CHB_ITF_NOTCH_POLE0_SHIFT) | (pole1 << CHB_ITF_NOTCH_POLE1_SHIFT);
+}
+
+uint32_t blank_value(uint32_t threshold, uint32_t hold)
+{
+  return (threshold << CHB_ITF_BLANK_THRESH_SHIFT) | (hold << CHB_ITF_BLANK_HOLD_SHIFT);
+}
+
+// Frequency word of a tone, cycles per sample times 2^32
+double freq_cycles(uint32_t word) { return double(int32_t(word)) / 4294967296.0; }
+
+struct ItfRead {
+  uint32_t seq = 0;
+  std::array<std::array<uint32_t, 4>, 2> status{};  // per stream: FREQ0, FREQ1, BLANKED, LOCK
+};
+
+// One consistent read of the status, bracketed by ITF_SEQ
+ItfRead read_itf(Env& env)
+{
+  ItfRead r;
+  for (int tries = 0; tries < 4; tries++) {
+    r.seq = env.rd(CHB_ITF_SEQ);
+    for (unsigned s = 0; s < 2; s++)
+      for (unsigned k = 0; k < 4; k++) r.status[s][k] = env.rd(chb_itf_status(s, STATUS_REGS[k]));
+    if (env.rd(CHB_ITF_SEQ) == r.seq) return r;
+  }
+  env.check(false, "ITF_SEQ moved during four reads in a row");
+  return r;
+}
+
+// The last snapshot against the model: window number, frequency estimates,
+// blank counts and lock bits of both streams. In the minimal build every
+// register of the unit reads zero.
+ItfRead check_itf(Bench& bench, const char* what)
+{
+  Env& env = bench.env;
+  uint64_t before = bench.now();
+  ItfRead r = read_itf(env);
+  uint64_t after = bench.now();
+  if (!HAS_ITF) {
+    bool zero = r.seq == 0;
+    for (auto& stream : r.status)
+      for (uint32_t v : stream) zero = zero && v == 0;
+    env.check(zero, strf("%s: an interference register reads non-zero in the minimal build", what));
+    return r;
+  }
+  // A window is readable 16 sample periods and 8 core cycles after its last sample
+  uint64_t due = before > 4096 + 20 ? (before - 20) / 4096 : 0;
+  env.check(r.seq >= due && r.seq <= after / 4096,
+            strf("%s: ITF_SEQ %u read between samples %llu and %llu", what, r.seq, (unsigned long long)before,
+                 (unsigned long long)after));
+  if (r.seq == 0) return r;
+  for (int s = 0; s < NUM_STREAMS; s++) {
+    chb::ItfSnapshot snap;
+    if (!bench.model.itf_snapshot(s, r.seq, snap)) {
+      env.check(false, strf("%s: the model has no window %u", what, r.seq));
+      continue;
+    }
+    const uint32_t want[4] = {snap.freq[0], snap.freq[1], snap.blanked, snap.lock};
+    const char* names[4] = {"ITF_NOTCH_FREQ0", "ITF_NOTCH_FREQ1", "ITF_BLANKED", "ITF_LOCK"};
+    for (int k = 0; k < 4; k++)
+      env.check(r.status[s][k] == want[k], strf("%s: window %u stream %d %s 0x%08x, model 0x%08x", what, r.seq, s,
+                                                names[k], r.status[s][k], want[k]));
+  }
+  return r;
+}
+
+// Run in steps, checking the snapshot after each
+void run_checking(Bench& bench, uint64_t until, uint64_t step, const char* what)
+{
+  while (bench.now() < until) {
+    bench.run_to(std::min(until, bench.now() + step));
+    check_itf(bench, what);
+  }
+}
+
+void check_near(Env& env, uint32_t word, double hz, double fs, double tolerance_hz, const char* what)
+{
+  double seen = freq_cycles(word) * fs;
+  env.check(std::fabs(seen - hz) <= tolerance_hz,
+            strf("%s: estimate %.0f Hz, tone at %.0f Hz", what, seen, hz));
+}
+
+// Mean prompt power over noise-arm power in the last half of a channel's dumps
+double prompt_ratio(Bench& bench, int ch)
+{
+  const auto& records = bench.design_dumps(ch);
+  double prompt = 0, noise = 0;
+  for (size_t k = records.size() / 2; k < records.size(); k++) {
+    chb::Dump dump;
+    if (!chb::decode_dump(records[k].data, dump)) continue;
+    prompt += double(dump.acc[4]) * dump.acc[4] + double(dump.acc[5]) * dump.acc[5];
+    noise += double(dump.acc[10]) * dump.acc[10] + double(dump.acc[11]) * dump.acc[11];
+  }
+  return noise > 0 ? prompt / noise : 0;
+}
+
+// Channels on a 64-chip code close a dump every 256 samples, so every
+// stretch of samples between two settings is checked
+void start_short(Bench& bench, int first, int count, uint64_t at)
+{
+  bench.hold(at);
+  for (int ch = first; ch < first + count; ch++) {
+    bench.config_ca(ch, 1 + ch % 32);
+    chb::Command cmd = bench.start_for(ch, 0, at + bench.env.rand(256), 1, ch % NUM_STREAMS);
+    cmd.code_len = 64;
+    cmd.code_rate = 1u << 30;
+    cmd.code_phase = uint64_t(bench.env.rand(64)) << 32;
+    expect_outcome(bench.env, issue(bench, cmd), chb::kAccepted, "start of a short-code channel");
+  }
+  bench.release(at);
+}
+
+void report(Env& env, Bench& bench)
+{
+  env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
+}
+
+}  // namespace
+
+// REGISTERS
+
+TB_TEST(itf_registers, seed_itf_registers, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.bring_up();
+  env.check(bool(env.rd(CHB_BUILD) & CHB_BUILD_HAS_ITF) == HAS_ITF, "BUILD.HAS_ITF");
+
+  // Reset values, field masks and the pole clamp
+  uint32_t mu_reset = HAS_ITF ? CHB_ITF_NOTCH_MU_RESET : 0;
+  env.check(env.rd(CHB_ITF_CTRL) == 0 && env.rd(CHB_ITF_BLANK) == 0 && env.rd(CHB_ITF_NOTCH_MU) == mu_reset,
+            strf("reset values 0x%08x 0x%08x 0x%08x", env.rd(CHB_ITF_CTRL), env.rd(CHB_ITF_BLANK),
+                 env.rd(CHB_ITF_NOTCH_MU)));
+  struct Case {
+    uint32_t addr, write, read;
+  };
+  const Case cases[] = {
+      {CHB_ITF_CTRL, 0xFFFFFFFF, 0x77},         {CHB_ITF_CTRL, 0x00000025, 0x25},
+      {CHB_ITF_BLANK, 0xFFFFFFFF, 0x00FFFFFF}, {CHB_ITF_BLANK, 0x12345678, 0x00345678},
+      {CHB_ITF_NOTCH_MU, 0xFFFFFFFF, 0xAAFF},  {CHB_ITF_NOTCH_MU, 0x00000000, 0x2200},
+      {CHB_ITF_NOTCH_MU, 0x000019C3, 0x29C3},  {CHB_ITF_NOTCH_MU, 0x0000A2B1, 0xA2B1},
+  };
+  for (const Case& c : cases) {
+    env.wr(c.addr, c.write);
+    uint32_t seen = env.rd(c.addr);
+    uint32_t want = HAS_ITF ? c.read : 0;
+    env.check(seen == want, strf("0x%03x written 0x%08x reads 0x%08x, expected 0x%08x", c.addr, c.write, seen, want));
+  }
+  // The status registers ignore writes
+  for (uint32_t addr = 0x210; addr <= 0x230; addr += 4) {
+    env.wr(addr, 0xFFFFFFFF);
+    env.check(env.rd(addr) == 0, strf("0x%03x reads 0x%08x after a write before any window", addr, env.rd(addr)));
+  }
+  env.wr(CHB_ITF_CTRL, 0);
+  env.wr(CHB_ITF_BLANK, 0);
+  env.wr(CHB_ITF_NOTCH_MU, CHB_ITF_NOTCH_MU_RESET);
+
+  // Traffic with every function applied: the minimal build is unchanged and reads zero
+  bench.gen.add(satellite(env, 5, 47.0));
+  chb::gen::Tone tone;
+  tone.freq_hz = 0.9e6;
+  tone.power = 900.0;
+  bench.gen.add(tone);
+  bench.run_to(3000);
+  std::array<chb::FeSettings, 2> st;
+  for (auto& s : st) {
+    s.itf_ctrl = 7;
+    s.itf_blank = blank_value(60, 8);
+    s.itf_mu = mu_value(13, 13, 6, 6);
+  }
+  bench.fe_apply(st);
+  bench.config_ca(9, 5);
+  expect_outcome(env, start_channel(bench, 9, 0, bench.now() + 2500, 1), chb::kAccepted, "start");
+  run_checking(bench, bench.now() + run_samples(env, 0.4), 8192, "traffic");
+  bench.finish();
+  check_itf(bench, "end");
+  report(env, bench);
+}
+
+// A STRONG CW IN THE BAND
+
+TB_TEST(itf_cw_track, seed_itf_cw_track, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  bench.gen.add(satellite(env, 14, 48.0));
+  chb::gen::Tone tone;
+  tone.freq_hz = 1.2e6 + double(env.rand(200000));
+  tone.power = 1600.0;  // 16 dB over the noise of each component
+  tone.phase = double(env.rand(1000)) / 1000.0;
+  bench.gen.add(tone);
+  bench.bring_up();
+  bench.run_to(2000);
+
+  // Notch 0 of both streams; the second stream sees the tone at minus its frequency
+  std::array<chb::FeSettings, 2> st;
+  for (auto& s : st) {
+    s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN;
+    s.itf_mu = mu_value(15, 10, 6, 6);
+  }
+  bench.fe_apply(st);
+  bench.config_ca(20, 14);
+  bench.config_ca(45, 14);
+  uint64_t start = bench.now() + 3000;
+  bench.hold(start);
+  expect_outcome(env, start_channel(bench, 20, 0, start, 1, 0), chb::kAccepted, "start on stream 0");
+  expect_outcome(env, start_channel(bench, 45, 0, start + 7, 1, NUM_STREAMS - 1), chb::kAccepted,
+                 "start on the last stream");
+  bench.release(start);
+  start_short(bench, 60, 2, start + 300);
+  run_checking(bench, start + run_samples(env, 1.6), 16384, "tone");
+  ItfRead last = check_itf(bench, "last window");
+  bench.finish();
+
+  if (HAS_ITF) {
+    check_near(env, last.status[0][0], tone.freq_hz, cfg.fs, 20e3, "stream 0 notch 0");
+    check_near(env, last.status[1][0], -tone.freq_hz, cfg.fs, 20e3, "stream 1 notch 0");
+    env.check(last.status[0][3] == 1 && last.status[1][3] == 1,
+              strf("ITF_LOCK 0x%x and 0x%x, expected notch 0 locked alone", last.status[0][3], last.status[1][3]));
+    // The second stream swaps I and Q, which mirrors the Doppler, so only the
+    // first one is expected to correlate
+    double ratio = prompt_ratio(bench, 20);
+    env.check(ratio > 4, strf("prompt over noise %.1f behind the notch", ratio));
+    env.note(strf("prompt over noise %.1f", ratio));
+  }
+  report(env, bench);
+}
+
+// TWO TONES ON TWO NOTCHES
+
+TB_TEST(itf_two_tones, seed_itf_two_tones, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  bench.gen.add(satellite(env, 23, 47.0));
+  chb::gen::Tone strong, weak;
+  strong.freq_hz = 2.1e6 + double(env.rand(100000));
+  strong.power = 2500.0;
+  weak.freq_hz = -3.4e6 - double(env.rand(100000));
+  weak.power = 900.0;
+  weak.phase = 0.37;
+  bench.gen.add(strong);
+  bench.gen.add(weak);
+  bench.bring_up();
+  bench.run_to(2000);
+
+  std::array<chb::FeSettings, 2> st;
+  for (auto& s : st) {
+    s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN | CHB_ITF_CTRL_NOTCH1_EN;
+    s.itf_mu = mu_value(15, 15, 6, 7);
+  }
+  bench.fe_apply(st);
+  bench.config_ca(3, 23);
+  expect_outcome(env, start_channel(bench, 3, 0, bench.now() + 3000, 2, 0), chb::kAccepted, "start");
+  run_checking(bench, bench.now() + run_samples(env, 1.3), 16384, "two tones");
+  ItfRead last = check_itf(bench, "last window");
+  bench.finish();
+
+  if (HAS_ITF) {
+    for (int s = 0; s < 2; s++) {
+      double sign = s ? -1.0 : 1.0;
+      double f0 = freq_cycles(last.status[s][0]) * cfg.fs, f1 = freq_cycles(last.status[s][1]) * cfg.fs;
+      bool straight = std::fabs(f0 - sign * strong.freq_hz) < 20e3 && std::fabs(f1 - sign * weak.freq_hz) < 20e3;
+      bool crossed = std::fabs(f1 - sign * strong.freq_hz) < 20e3 && std::fabs(f0 - sign * weak.freq_hz) < 20e3;
+      env.check(straight || crossed, strf("stream %d: estimates %.0f and %.0f Hz, tones at %.0f and %.0f Hz", s, f0,
+                                          f1, sign * strong.freq_hz, sign * weak.freq_hz));
+      env.check(last.status[s][3] & 1, strf("stream %d: notch 0 not locked (ITF_LOCK 0x%x)", s, last.status[s][3]));
+    }
+  }
+  report(env, bench);
+}
+
+// A TONE THAT MOVES
+
+TB_TEST(itf_moving_tone, seed_itf_moving_tone, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  bench.gen.add(satellite(env, 30, 47.0));
+  chb::gen::Tone tone;
+  tone.freq_hz = -1.5e6;
+  tone.rate_hz_s = 6e8 + double(env.rand(100)) * 1e6;  // about 0.6 MHz per millisecond
+  tone.power = 1600.0;
+  bench.gen.add(tone);
+  bench.bring_up();
+  bench.run_to(2000);
+
+  std::array<chb::FeSettings, 2> st;
+  for (auto& s : st) {
+    s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN;
+    s.itf_mu = mu_value(14, 10, 5, 6);
+  }
+  bench.fe_apply(st);
+  bench.config_ca(50, 30);
+  expect_outcome(env, start_channel(bench, 50, 0, bench.now() + 3000, 1), chb::kAccepted, "start");
+  uint64_t end = bench.now() + run_samples(env, 1.3);
+  unsigned followed = 0, windows = 0;
+  while (bench.now() < end) {
+    bench.run_to(bench.now() + 16384);
+    ItfRead r = check_itf(bench, "moving tone");
+    if (!HAS_ITF || r.seq < 8) continue;
+    // The tone at the end of the window
+    double n = double(uint64_t(r.seq) * 4096);
+    double hz = tone.freq_hz + tone.rate_hz_s * n / cfg.fs;
+    double seen = freq_cycles(r.status[0][0]) * cfg.fs;
+    windows++;
+    followed += std::fabs(seen - hz) < 40e3;
+  }
+  bench.finish();
+  if (HAS_ITF)
+    env.check(windows >= 8 && followed == windows, strf("estimate followed the tone in %u of %u windows", followed,
+                                                        windows));
+  report(env, bench);
+}
+
+// PULSES
+
+TB_TEST(itf_pulses, seed_itf_pulses, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  bench.gen.add(satellite(env, 9, 47.0));
+  chb::gen::Pulse pulse;
+  pulse.start = 20000;
+  pulse.length = 40 + env.rand(40);
+  pulse.period = 2900 + env.rand(300);
+  pulse.power = 8000.0;
+  pulse.freq_hz = 0.7e6;
+  pulse.random_phase = true;
+  bench.gen.add(pulse);
+  bench.bring_up();
+  bench.run_to(2000);
+
+  const uint32_t hold = 12 + uint32_t(env.rand(20));
+  std::array<chb::FeSettings, 2> st;
+  st[0].itf_ctrl = CHB_ITF_CTRL_BLANK_EN;
+  st[1].itf_ctrl = CHB_ITF_CTRL_BLANK_EN | CHB_ITF_CTRL_NOTCH0_EN;
+  for (auto& s : st) s.itf_blank = blank_value(45, hold);
+  bench.fe_apply(st);
+  bench.config_ca(33, 9);
+  bench.config_ca(34, 9);
+  uint64_t start = bench.now() + 3000;
+  bench.hold(start);
+  expect_outcome(env, start_channel(bench, 33, 0, start, 1, 0), chb::kAccepted, "start");
+  expect_outcome(env, start_channel(bench, 34, 0, start, 1, NUM_STREAMS - 1), chb::kAccepted, "start");
+  bench.release(start);
+  start_short(bench, 40, 4, start + 100);
+  run_checking(bench, start + run_samples(env, 1.0), 12288, "pulses");
+  ItfRead last = check_itf(bench, "last window");
+  bench.finish();
+
+  if (HAS_ITF) {
+    // Each pulse blanks at least its length plus the hold, less a few edge samples near zero
+    uint64_t end = uint64_t(last.seq) * 4096;
+    uint64_t pulses = end > pulse.start ? (end - pulse.start) / pulse.period : 0;
+    uint64_t least = pulses * (pulse.length + hold - 4);
+    for (int s = 0; s < 2; s++)
+      env.check(last.status[s][2] >= least, strf("stream %d: %u blanked, expected at least %llu", s,
+                                                  last.status[s][2], (unsigned long long)least));
+    env.note(strf("%u and %u samples blanked over %llu pulses", last.status[0][2], last.status[1][2],
+                  (unsigned long long)pulses));
+  }
+  report(env, bench);
+}
+
+// TIME MARK AND PPS WITH THE UNIT ON AND BYPASSED
+
+TB_TEST(itf_time_pps, seed_itf_time_pps, true)
+{
+  Bench bench(env, gen_config(env));
+  chb::gen::Tone tone;
+  tone.freq_hz = 0.6e6;
+  tone.power = 1600.0;
+  bench.gen.add(tone);
+  bench.bring_up();
+  const ClockConfig& clocks = env.sim().clocks();
+  env.wr(CHB_TIME_SUB_STEP, uint32_t(std::llround(std::ldexp(double(clocks.core_ps) / double(clocks.smp_ps), 32))));
+  bench.run_to(3000);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_TIME_MARK | CHB_IRQ_PPS);
+
+  const double pps_tolerance = double(clocks.core_ps) / 2 + double(clocks.smp_ps) / 65536.0;
+  std::vector<uint64_t> marks;
+  for (int pass = 0; pass < 4; pass++) {
+    bool on = !(pass & 1);
+    std::array<chb::FeSettings, 2> st;
+    for (auto& s : st) {
+      s.itf_ctrl = on ? 7 : 0;
+      s.itf_blank = blank_value(200, 4);
+      s.itf_mu = mu_value(12, 12, 6, 6);
+    }
+    bench.fe_apply(st);
+    const char* mode = on ? "unit enabled" : "unit bypassed";
+
+    // A time mark in the middle of a sample period: its index is exact
+    uint64_t n = bench.now() + 500 + env.rand(500);
+    uint64_t at = uint64_t(env.samples().instant_ps(double(n) + 0.5));
+    env.sim().at(at, [&] { env.top().i_time_mark = 1; });
+    env.sim().at(at + 6 * clocks.core_ps, [&] { env.top().i_time_mark = 0; });
+    marks.push_back(n);
+    env.sim().wait_until([&] { return env.sim().now_ps() > at + 40 * clocks.core_ps; }, 0, "time mark");
+    env.check(env.rd(CHB_TMARK_STATUS) & CHB_TMARK_STATUS_VALID, strf("%s: TMARK_STATUS.valid not set", mode));
+    uint32_t lo = env.rd(CHB_TMARK_IDX_LO);
+    uint32_t hi = env.rd(CHB_TMARK_IDX_HI);
+    uint64_t index = (uint64_t(hi & 0xFFFF) << 32) | lo;
+    env.check(index == n, strf("%s: time mark in sample %llu stamped %llu+%u/65536", mode, (unsigned long long)n,
+                               (unsigned long long)index, hi >> 16));
+
+    // One PPS edge at a chosen receiver time
+    env.wr(CHB_TIME_CTRL, 0);
+    env.sim().cycles(40);
+    uint64_t next = bench.now() + 3000 + env.rand(500);
+    uint32_t frac = uint32_t(env.rand(65536));
+    env.wr(CHB_PPS_NEXT_LO, uint32_t(next));
+    env.wr(CHB_PPS_NEXT_HI, uint32_t(next >> 32) | (frac << CHB_PPS_NEXT_FRAC_SHIFT));
+    env.wr(CHB_PPS_PERIOD_INT, 1000000);
+    env.wr(CHB_PPS_PERIOD_FRAC, 0);
+    env.wr(CHB_PPS_WIDTH, 30);
+    env.pps().clear();
+    env.wr(CHB_TIME_CTRL, CHB_TIME_CTRL_PPS_EN);
+    env.sim().wait_until([&] { return !env.pps().edges().empty(); }, 0, "PPS edge");
+    double error = double(env.pps().edges()[0].time_ps) - env.samples().instant_ps(double(next) + frac / 65536.0);
+    env.check(std::fabs(error) <= pps_tolerance,
+              strf("%s: PPS edge %.0f ps from receiver time %llu+%u/65536", mode, error, (unsigned long long)next, frac));
+    env.wr(CHB_TIME_CTRL, 0);
+    bench.run_cycles(2000);
+    check_itf(bench, mode);
+  }
+  bench.run_cycles(20000);
+  auto& records = bench.tmarks();
+  env.check(records.size() == marks.size(), strf("%zu time-mark records for %zu marks", records.size(), marks.size()));
+  for (size_t k = 0; k < records.size() && k < marks.size(); k++) {
+    uint64_t index = records[k].data[1] & chb::kIndexMask;
+    env.check(index == marks[k], strf("time-mark record %zu: index %llu, mark in sample %llu", k,
+                                      (unsigned long long)index, (unsigned long long)marks[k]));
+  }
+  bench.finish();
+}
+
+// EVERY SETTING CHANGED UNDER TRAFFIC
+
+TB_TEST(itf_apply_traffic, seed_itf_apply_traffic, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  for (int k = 0; k < 3; k++) bench.gen.add(satellite(env, 2 + 5 * k, 46.0));
+  chb::gen::Tone tone;
+  tone.freq_hz = 1.7e6;
+  tone.power = 1200.0;
+  bench.gen.add(tone);
+  chb::gen::Tone second;
+  second.freq_hz = -0.8e6;
+  second.power = 500.0;
+  bench.gen.add(second);
+  chb::gen::Pulse pulse;
+  pulse.start = 9000;
+  pulse.length = 30;
+  pulse.period = 1700;
+  pulse.power = 6000.0;
+  pulse.freq_hz = -2.2e6;
+  pulse.random_phase = true;
+  bench.gen.add(pulse);
+  bench.bring_up();
+  bench.run_to(3000);
+  uint64_t start = bench.now() + 3000;
+  bench.hold(start);
+  for (int k = 0; k < 3; k++) {
+    bench.config_ca(10 + 20 * k, 2 + 5 * k);
+    expect_outcome(env, start_channel(bench, 10 + 20 * k, k, start + env.rand(64), 1, k % NUM_STREAMS),
+                   chb::kAccepted, "start");
+  }
+  bench.release(start);
+  start_short(bench, 56, 4, start + 200);
+
+  // One setting at a time, then all at random
+  struct Step {
+    uint32_t ctrl0, ctrl1, threshold, hold, step0, step1, pole0, pole1;
+  };
+  const Step steps[] = {
+      {2, 2, 0, 0, 10, 10, 6, 6},      // notch 0 on
+      {3, 2, 0, 0, 10, 10, 6, 6},      // blanking on stream 0, threshold 0
+      {3, 3, 50, 0, 10, 10, 6, 6},     // threshold
+      {3, 3, 50, 40, 10, 10, 6, 6},    // hold
+      {3, 7, 50, 40, 10, 10, 6, 6},    // notch 1 on stream 1
+      {7, 7, 50, 40, 15, 10, 6, 6},    // step of notch 0
+      {7, 7, 50, 40, 15, 13, 6, 6},    // step of notch 1
+      {7, 7, 50, 40, 15, 13, 3, 6},    // pole of notch 0
+      {7, 7, 50, 40, 15, 13, 3, 15},   // pole of notch 1, clamped to 10
+      {5, 7, 50, 40, 15, 13, 3, 10},   // notch 0 off on stream 0: its estimate holds
+      {7, 6, 50, 40, 15, 13, 3, 10},   // on again, blanking off on stream 1
+      {1, 0, 20, 3, 0, 0, 2, 2},       // notches off
+  };
+  std::vector<Step> plan(std::begin(steps), std::end(steps));
+  for (int k = 0; k < 4; k++) {
+    Step s;
+    s.ctrl0 = uint32_t(env.rand(8));
+    s.ctrl1 = uint32_t(env.rand(8));
+    s.threshold = uint32_t(env.rand(256));
+    s.hold = uint32_t(env.rand(3) ? env.rand(100) : env.rand(65536));
+    s.step0 = uint32_t(env.rand(16));
+    s.step1 = uint32_t(env.rand(16));
+    s.pole0 = uint32_t(env.rand(16));
+    s.pole1 = uint32_t(env.rand(16));
+    plan.push_back(s);
+  }
+
+  uint64_t per_step = run_samples(env, 0.07);
+  for (const Step& s : plan) {
+    std::array<chb::FeSettings, 2> st;
+    st[0].itf_ctrl = s.ctrl0;
+    st[1].itf_ctrl = s.ctrl1;
+    for (auto& f : st) {
+      f.itf_blank = blank_value(s.threshold, s.hold);
+      f.itf_mu = mu_value(s.step0, s.step1, s.pole0, s.pole1);
+    }
+    bench.run_cycles(env.rand(20000));
+    check_itf(bench, "before an apply");
+    bench.fe_apply(st);
+    if (HAS_ITF)
+      env.check(env.rd(CHB_ITF_NOTCH_MU) == chb::ItfUnit::mu_write(st[0].itf_mu),
+                strf("ITF_NOTCH_MU reads 0x%08x after writing 0x%08x", env.rd(CHB_ITF_NOTCH_MU), st[0].itf_mu));
+    run_checking(bench, bench.now() + per_step, 8192, "after an apply");
+  }
+  bench.finish();
+  check_itf(bench, "end");
+  report(env, bench);
+}
