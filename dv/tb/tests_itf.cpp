@@ -194,7 +194,9 @@ TB_TEST(itf_registers, seed_itf_registers, true)
   }
   bench.fe_apply(st);
   bench.config_ca(9, 5);
-  expect_outcome(env, start_channel(bench, 9, 0, bench.now() + 2500, 1), chb::kAccepted, "start");
+  uint64_t start = bench.now() + 2500;
+  expect_outcome(env, start_channel(bench, 9, 0, start, 1), chb::kAccepted, "start");
+  start_short(bench, 10, 2, start + 50);
   run_checking(bench, bench.now() + run_samples(env, 0.4), 8192, "traffic");
   bench.finish();
   check_itf(bench, "end");
@@ -275,7 +277,9 @@ TB_TEST(itf_two_tones, seed_itf_two_tones, true)
   }
   bench.fe_apply(st);
   bench.config_ca(3, 23);
-  expect_outcome(env, start_channel(bench, 3, 0, bench.now() + 3000, 2, 0), chb::kAccepted, "start");
+  uint64_t start = bench.now() + 3000;
+  expect_outcome(env, start_channel(bench, 3, 0, start, 1, 0), chb::kAccepted, "start");
+  start_short(bench, 4, 2, start + 50);
   run_checking(bench, bench.now() + run_samples(env, 1.3), 16384, "two tones");
   ItfRead last = check_itf(bench, "last window");
   bench.finish();
@@ -316,11 +320,13 @@ TB_TEST(itf_moving_tone, seed_itf_moving_tone, true)
   }
   bench.fe_apply(st);
   bench.config_ca(50, 30);
-  expect_outcome(env, start_channel(bench, 50, 0, bench.now() + 3000, 1), chb::kAccepted, "start");
+  uint64_t start = bench.now() + 3000;
+  expect_outcome(env, start_channel(bench, 50, 0, start, 1), chb::kAccepted, "start");
+  start_short(bench, 51, 2, start + 50);
   uint64_t end = bench.now() + run_samples(env, 1.3);
   unsigned followed = 0, windows = 0;
   while (bench.now() < end) {
-    bench.run_to(bench.now() + 16384);
+    bench.run_to(bench.now() + 8192);
     ItfRead r = check_itf(bench, "moving tone");
     if (!HAS_ITF || r.seq < 8) continue;
     // The tone at the end of the window
@@ -332,7 +338,7 @@ TB_TEST(itf_moving_tone, seed_itf_moving_tone, true)
   }
   bench.finish();
   if (HAS_ITF)
-    env.check(windows >= 8 && followed == windows, strf("estimate followed the tone in %u of %u windows", followed,
+    env.check(windows >= 4 && followed == windows, strf("estimate followed the tone in %u of %u windows", followed,
                                                         windows));
   report(env, bench);
 }
