@@ -36,12 +36,13 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   generation_restart stop_discards_updates start_limits sched_through_limits watermark_irq irq_w1c \
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
-  itf_pulses itf_time_pps itf_apply_traffic
+  itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
+TOP_ARGS_itf_apply_traffic_16m := --test itf_apply_traffic --smp-ps 61094
 
 SIM_TESTS := $(UNIT_TESTS)
 

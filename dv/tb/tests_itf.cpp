@@ -14,6 +14,7 @@ constexpr uint64_t seed_itf_moving_tone = 0x17F0'0704;
 constexpr uint64_t seed_itf_pulses = 0x17F0'0705;
 constexpr uint64_t seed_itf_time_pps = 0x17F0'0706;
 constexpr uint64_t seed_itf_apply_traffic = 0x17F0'0707;
+constexpr uint64_t seed_itf_restart = 0x17F0'0708;
 
 constexpr bool HAS_ITF = NUM_STREAMS == 2;
 
@@ -553,4 +554,92 @@ TB_TEST(itf_apply_traffic, seed_itf_apply_traffic, true)
   bench.finish();
   check_itf(bench, "end");
   report(env, bench);
+}
+
+// STOP, RESTART AND CORE RESET
+
+TB_TEST(itf_restart, seed_itf_restart, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  bench.gen.add(satellite(env, 17, 46.0));
+  chb::gen::Tone tone;
+  tone.freq_hz = -2.6e6;
+  tone.power = 1600.0;
+  bench.gen.add(tone);
+  chb::gen::Pulse pulse;
+  pulse.start = 3000;
+  pulse.length = 25;
+  pulse.period = 1100;
+  pulse.power = 7000.0;
+  pulse.freq_hz = 1.1e6;
+  pulse.random_phase = true;
+  bench.gen.add(pulse);
+  bench.bring_up();
+  bench.run_to(2000);
+
+  std::array<chb::FeSettings, 2> st;
+  st[0].itf_ctrl = 7;
+  st[1].itf_ctrl = 3;
+  for (auto& s : st) {
+    s.itf_blank = blank_value(50, 10);
+    s.itf_mu = mu_value(14, 12, 6, 8);
+  }
+  bench.fe_apply(st);
+  start_short(bench, 0, 2, bench.now() + 2000);
+  run_checking(bench, 3 * 4096 + 1500, 4096, "first run");
+  bench.finish(200);
+
+  // A stop within a window gives no snapshot for it and keeps the registers
+  uint64_t mid = (bench.now() / 4096 + 1) * 4096 + 1500;
+  bench.run_to(mid);
+  ItfRead first = check_itf(bench, "first run");
+  if (HAS_ITF)
+    env.check(first.seq == mid / 4096, strf("ITF_SEQ %u at sample %llu", first.seq, (unsigned long long)mid));
+  env.fe_stop();
+  bench.note_break();
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  env.sim().cycles(20000);
+  ItfRead stopped = read_itf(env);
+  env.check(stopped.seq == first.seq && stopped.status == first.status,
+            strf("registers changed across the stop: ITF_SEQ %u, was %u", stopped.seq, first.seq));
+
+  // The next run, in real-IF mode, starts with every function disabled and
+  // every state cleared although the shadows still hold the first settings
+  env.wr(CHB_FE_IF_STEP, 0x3C000000u);
+  bench.set_real_if(true, 0x3C000000u);
+  env.fe_start(CHB_FE_CTRL_MODE_REAL_IF);
+  bench.run_to(4096 + 200);
+  ItfRead fresh = check_itf(bench, "second run before its apply");
+  if (HAS_ITF) {
+    env.check(fresh.seq == 1, strf("ITF_SEQ %u after the restart, expected 1", fresh.seq));
+    bool zero = true;
+    for (auto& stream : fresh.status)
+      for (uint32_t v : stream) zero = zero && v == 0;
+    env.check(zero, "window 1 of a restart shows an enabled function or an old state");
+    env.check(env.rd(CHB_ITF_CTRL) == 0x37, strf("ITF_CTRL shadow 0x%08x after the restart", env.rd(CHB_ITF_CTRL)));
+  }
+  bench.fe_apply(st);
+  start_short(bench, 2, 2, bench.now() + 2000);
+  run_checking(bench, bench.now() + 3 * 4096, 4096, "second run");
+  bench.finish(200);
+  env.fe_stop();
+  bench.note_break();
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+
+  // A core reset clears the status and returns the shadows to their reset values
+  env.top().i_core_rst_n = 0;
+  env.axil().abandon();
+  env.mem().reset();
+  env.sim().cycles(10);
+  env.release_core_reset();
+  bench.note_core_reset();
+  ItfRead cleared = read_itf(env);
+  bool zero = cleared.seq == 0;
+  for (auto& stream : cleared.status)
+    for (uint32_t v : stream) zero = zero && v == 0;
+  env.check(zero, "an interference status register is not zero after a core reset");
+  uint32_t mu_reset = HAS_ITF ? CHB_ITF_NOTCH_MU_RESET : 0;
+  env.check(env.rd(CHB_ITF_CTRL) == 0 && env.rd(CHB_ITF_BLANK) == 0 && env.rd(CHB_ITF_NOTCH_MU) == mu_reset,
+            "interference shadows not at their reset values after a core reset");
 }
