@@ -90,12 +90,51 @@ ItfRead check_itf(Bench& bench, const char* what)
   return r;
 }
 
+// The last histogram window of each stream against the model: the counts see
+// the unit's output through the gain
+void check_hist(Bench& bench, const char* what)
+{
+  Env& env = bench.env;
+  uint32_t seq = 0;
+  std::array<std::array<uint32_t, 8>, 2> counts{};
+  bool steady = false;
+  for (int tries = 0; tries < 4 && !steady; tries++) {
+    seq = env.rd(CHB_FE_HIST_SEQ);
+    for (int s = 0; s < NUM_STREAMS; s++)
+      for (unsigned b = 0; b < 8; b++) counts[s][b] = env.rd(chb_fe_hist(s, b));
+    steady = env.rd(CHB_FE_HIST_SEQ) == seq;
+  }
+  env.check(steady, strf("%s: FE_HIST_SEQ moved during four reads in a row", what));
+  if (!steady || seq == 0) return;
+  for (int s = 0; s < NUM_STREAMS; s++) {
+    const chb::HistWindow* window = nullptr;
+    for (const chb::HistWindow& w : bench.model.hist(s))
+      if (w.seq == seq) window = &w;
+    if (!window) {
+      env.check(false, strf("%s: the model has no histogram window %u", what, seq));
+      continue;
+    }
+    for (unsigned b = 0; b < 8; b++)
+      env.check(counts[s][b] == window->count[b], strf("%s: histogram window %u stream %d bin %u: %u, model %u", what,
+                                                       seq, s, b, counts[s][b], window->count[b]));
+  }
+}
+
+// Settings with a short histogram window, so that each check sees a new one
+std::array<chb::FeSettings, 2> short_hist()
+{
+  std::array<chb::FeSettings, 2> st;
+  for (auto& s : st) s.hist_log2 = 11;
+  return st;
+}
+
 // Run in steps, checking the snapshot after each
 void run_checking(Bench& bench, uint64_t until, uint64_t step, const char* what)
 {
   while (bench.now() < until) {
     bench.run_to(std::min(until, bench.now() + step));
     check_itf(bench, what);
+    check_hist(bench, what);
   }
 }
 
@@ -187,7 +226,7 @@ TB_TEST(itf_registers, seed_itf_registers, true)
   tone.power = 900.0;
   bench.gen.add(tone);
   bench.run_to(3000);
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   for (auto& s : st) {
     s.itf_ctrl = 7;
     s.itf_blank = blank_value(60, 8);
@@ -220,7 +259,7 @@ TB_TEST(itf_cw_track, seed_itf_cw_track, true)
   bench.run_to(2000);
 
   // Notch 0 of both streams; the second stream sees the tone at minus its frequency
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   for (auto& s : st) {
     s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN;
     s.itf_mu = mu_value(15, 10, 6, 6);
@@ -271,7 +310,7 @@ TB_TEST(itf_two_tones, seed_itf_two_tones, true)
   bench.bring_up();
   bench.run_to(2000);
 
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   for (auto& s : st) {
     s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN | CHB_ITF_CTRL_NOTCH1_EN;
     s.itf_mu = mu_value(15, 15, 6, 7);
@@ -314,7 +353,7 @@ TB_TEST(itf_moving_tone, seed_itf_moving_tone, true)
   bench.bring_up();
   bench.run_to(2000);
 
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   for (auto& s : st) {
     s.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN;
     s.itf_mu = mu_value(14, 10, 5, 6);
@@ -363,7 +402,7 @@ TB_TEST(itf_pulses, seed_itf_pulses, true)
   bench.run_to(2000);
 
   const uint32_t hold = 12 + uint32_t(env.rand(20));
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   st[0].itf_ctrl = CHB_ITF_CTRL_BLANK_EN;
   st[1].itf_ctrl = CHB_ITF_CTRL_BLANK_EN | CHB_ITF_CTRL_NOTCH0_EN;
   for (auto& s : st) s.itf_blank = blank_value(45, hold);
@@ -376,8 +415,18 @@ TB_TEST(itf_pulses, seed_itf_pulses, true)
   expect_outcome(env, start_channel(bench, 34, 0, start, 1, NUM_STREAMS - 1), chb::kAccepted, "start");
   bench.release(start);
   start_short(bench, 40, 4, start + 100);
-  run_checking(bench, start + run_samples(env, 1.0), 12288, "pulses");
+  run_checking(bench, start + run_samples(env, 0.8), 12288, "pulses");
   ItfRead last = check_itf(bench, "last window");
+
+  // With the DC estimate held, d takes few values and some sit exactly on the
+  // threshold, which does not blank
+  std::array<chb::FeSettings, 2> edge = st;
+  for (auto& s : edge) {
+    s.dc_shift = 0;
+    s.itf_blank = blank_value(12, uint32_t(env.rand(3)));
+  }
+  bench.fe_apply(edge);
+  run_checking(bench, bench.now() + 3 * 4096, 4096, "threshold edge");
   bench.finish();
 
   if (HAS_ITF) {
@@ -413,7 +462,7 @@ TB_TEST(itf_time_pps, seed_itf_time_pps, true)
   std::vector<uint64_t> marks;
   for (int pass = 0; pass < 4; pass++) {
     bool on = !(pass & 1);
-    std::array<chb::FeSettings, 2> st;
+    std::array<chb::FeSettings, 2> st = short_hist();
     for (auto& s : st) {
       s.itf_ctrl = on ? 7 : 0;
       s.itf_blank = blank_value(200, 4);
@@ -536,7 +585,7 @@ TB_TEST(itf_apply_traffic, seed_itf_apply_traffic, true)
 
   uint64_t per_step = run_samples(env, 0.07);
   for (const Step& s : plan) {
-    std::array<chb::FeSettings, 2> st;
+    std::array<chb::FeSettings, 2> st = short_hist();
     st[0].itf_ctrl = s.ctrl0;
     st[1].itf_ctrl = s.ctrl1;
     for (auto& f : st) {
@@ -578,7 +627,7 @@ TB_TEST(itf_restart, seed_itf_restart, true)
   bench.bring_up();
   bench.run_to(2000);
 
-  std::array<chb::FeSettings, 2> st;
+  std::array<chb::FeSettings, 2> st = short_hist();
   st[0].itf_ctrl = 7;
   st[1].itf_ctrl = 3;
   for (auto& s : st) {
