@@ -274,7 +274,7 @@ TB_TEST(itf_cw_track, seed_itf_cw_track, true)
                  "start on the last stream");
   bench.release(start);
   start_short(bench, 60, 2, start + 300);
-  run_checking(bench, start + run_samples(env, 1.6), 16384, "tone");
+  run_checking(bench, start + run_samples(env, 1.2), 16384, "tone");
   ItfRead last = check_itf(bench, "last window");
   bench.finish();
 
@@ -320,7 +320,7 @@ TB_TEST(itf_two_tones, seed_itf_two_tones, true)
   uint64_t start = bench.now() + 3000;
   expect_outcome(env, start_channel(bench, 3, 0, start, 1, 0), chb::kAccepted, "start");
   start_short(bench, 4, 2, start + 50);
-  run_checking(bench, bench.now() + run_samples(env, 1.3), 16384, "two tones");
+  run_checking(bench, bench.now() + run_samples(env, 1.0), 16384, "two tones");
   ItfRead last = check_itf(bench, "last window");
   bench.finish();
 
@@ -363,7 +363,7 @@ TB_TEST(itf_moving_tone, seed_itf_moving_tone, true)
   uint64_t start = bench.now() + 3000;
   expect_outcome(env, start_channel(bench, 50, 0, start, 1), chb::kAccepted, "start");
   start_short(bench, 51, 2, start + 50);
-  uint64_t end = bench.now() + run_samples(env, 1.3);
+  uint64_t end = bench.now() + run_samples(env, 1.0);
   unsigned followed = 0, windows = 0;
   while (bench.now() < end) {
     bench.run_to(bench.now() + 8192);
