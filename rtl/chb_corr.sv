@@ -34,7 +34,8 @@ module chb_corr
   localparam int STG_TAP = STG_COUNT + CODE_LAT;
   localparam int STG_ACC = STG_TAP + 3;
   localparam int STG_ACC_READ = STG_ACC - 1;  // stored sums read
-  localparam int STG_OUT = STG_ACC + 1;
+  localparam int STG_OUT = STG_ACC + 1;  // write-back
+  localparam int STG_DUMP = STG_OUT + 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
 
@@ -69,11 +70,12 @@ module chb_corr
   corr_ctx_t                              ram_wdata;
   logic      [$bits(corr_ctx_t)-1:0]      ram_rdata;
   slot_t                                  blk_slot;
+  acc_t      [       2*NUM_TAPS-1:0]      wb_acc;
 
   // BLOCK PIPELINE
   blk_t                                   blk_r       [ STG_RATE:STG_COUNT];
   slot_t                                  slot_r      [ STG_RATE:STG_COUNT];
-  ctl_t                                   ctl_r       [STG_COUNT+1:STG_OUT];
+  ctl_t                                   ctl_r       [STG_COUNT+1:STG_DUMP];
   logic      [            LANES-1:0][2:0] sector_r    [STG_COUNT+1:STG_MIX];
 
   always_ff @(posedge i_clk) begin
@@ -118,7 +120,8 @@ module chb_corr
       .o_retire     (o_retire)
   );
 
-  // Slots past CTX_SLOTS - 1 never occur, and the compare keeps the mux defined for them.
+  // Slots past CTX_SLOTS - 1 never occur, and the compare keeps the mux defined for them. The
+  // sums come straight from the accumulators, whose upper half completes in this stage.
   always_comb begin
     ram_wdata = '0;
     for (int slot = 0; slot < CTX_SLOTS; slot++) begin
@@ -127,6 +130,7 @@ module chb_corr
         ram_wdata.active = ent_r[slot].active && !ent_dead_r[slot];
       end
     end
+    ram_wdata.acc = wb_acc;
   end
 
   // SLOT VIEWS
@@ -489,7 +493,7 @@ module chb_corr
       ctl_r[STG_COUNT+1].vld <= count_ctl.vld;
     end
     ctl_r[STG_COUNT+1][$bits(ctl_t)-2:0] <= count_ctl[$bits(ctl_t)-2:0];
-    for (int stage = STG_COUNT + 2; stage <= STG_OUT; stage++) begin
+    for (int stage = STG_COUNT + 2; stage <= STG_DUMP; stage++) begin
       if (!i_rst_n) begin
         ctl_r[stage].vld <= 1'b0;
       end else begin
@@ -535,7 +539,6 @@ module chb_corr
   );
 
   // ACCUMULATORS
-  acc_t [2*NUM_TAPS-1:0] wb_acc;
   acc_t [2*NUM_TAPS-1:0] dump_acc;
 
   chb_corr_acc u_acc (
@@ -585,9 +588,6 @@ module chb_corr
       ent_r[slot_r[STG_COUNT]].gen        <= count_next.gen;
       ent_r[slot_r[STG_COUNT]].stream     <= count_next.stream;
     end
-    if (ctl_r[STG_ACC].vld && ctl_r[STG_ACC].last) begin
-      ent_r[ctl_r[STG_ACC].slot].acc <= wb_acc;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -606,13 +606,13 @@ module chb_corr
   // OUTPUTS
 
   always_comb begin
-    o_dump_vld           = ctl_r[STG_OUT].vld && ctl_r[STG_OUT].dump;
-    o_dump.head          = ctl_r[STG_OUT].head;
+    o_dump_vld           = ctl_r[STG_DUMP].vld && ctl_r[STG_DUMP].dump;
+    o_dump.head          = ctl_r[STG_DUMP].head;
     o_dump.acc           = dump_acc;
     o_dump_evt.vld       = o_dump_vld;
-    o_dump_evt.chan      = ctl_r[STG_OUT].head.chan;
-    o_dump_evt.gen       = ctl_r[STG_OUT].head.gen;
-    o_dump_evt.epoch_idx = ctl_r[STG_OUT].head.epoch_idx;
+    o_dump_evt.chan      = ctl_r[STG_DUMP].head.chan;
+    o_dump_evt.gen       = ctl_r[STG_DUMP].head.gen;
+    o_dump_evt.epoch_idx = ctl_r[STG_DUMP].head.epoch_idx;
   end
 
   // ASSERTIONS
@@ -661,8 +661,6 @@ module chb_corr
   sums_read_unwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctl_r[STG_ACC_READ].vld && ctl_r[STG_ACC_READ].first |->
-      !(ctl_r[STG_ACC].vld && ctl_r[STG_ACC].last &&
-        ctl_r[STG_ACC].slot == ctl_r[STG_ACC_READ].slot) &&
       !(fill && fill_slot == ctl_r[STG_ACC_READ].slot));
 
   dump_at_epoch :

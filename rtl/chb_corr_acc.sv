@@ -19,8 +19,9 @@ module chb_corr_acc
     // accumulate stage
     input  logic                             i_acc_vld,
     input  acc_t       [2*NUM_TAPS-1:0]      i_ctx_acc,
-    output acc_t       [2*NUM_TAPS-1:0]      o_wb_acc,
     // one stage after the accumulate stage
+    output acc_t       [2*NUM_TAPS-1:0]      o_wb_acc,
+    // two stages after the accumulate stage
     output acc_t       [2*NUM_TAPS-1:0]      o_dump_acc
 );
 
@@ -30,6 +31,9 @@ module chb_corr_acc
   localparam int SUM4_W = MIX_W + 4;
   localparam int NUM_SUMS = 2 * NUM_TAPS;  // tap and component
   localparam int SIDES = 2;  // closing and open integration
+  localparam int HALF_W = ACC_W / 2;
+
+  typedef logic [HALF_W-1:0] acc_half_t;
 
   // MIX STAGE
   logic signed [LANES-1:0][MIX_W-1:0] wipe_i_r;
@@ -114,35 +118,92 @@ module chb_corr_acc
   end
 
   // ACCUMULATE STAGE
-  acc_t [NUM_SUMS-1:0] acc_r;
-  acc_t [NUM_SUMS-1:0] dump_base;
-  acc_t [NUM_SUMS-1:0] next_base;
-  acc_t [NUM_SUMS-1:0] acc_next;
-  acc_t [NUM_SUMS-1:0] dump_acc;
+  // The 32-bit recurrence is split into halves a cycle apart, so no full-width add with its
+  // choice in front sits in one cycle. The low half adds the block sum here, and the upper half
+  // takes the carry and the sign of the block sum in the next stage, where the upper half of
+  // the previous block has just been written.
+  acc_half_t [NUM_SUMS-1:0] acc_low_r;
+  acc_half_t [NUM_SUMS-1:0] dump_low_r;
+  logic      [NUM_SUMS-1:0] dump_carry_r;
+  logic      [NUM_SUMS-1:0] next_carry_r;
+  logic      [NUM_SUMS-1:0] dump_neg_r;
+  logic      [NUM_SUMS-1:0] next_neg_r;
+  acc_half_t [NUM_SUMS-1:0] ctx_high_r;
+  logic      [NUM_SUMS-1:0] dump_run_high_r;
+  logic      [NUM_SUMS-1:0] dump_ctx_high_r;
+  logic      [NUM_SUMS-1:0] next_run_high_r;
+  logic      [NUM_SUMS-1:0] next_ctx_high_r;
+  logic                     high_vld_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int sum = 0; sum < NUM_SUMS; sum++) begin
+      acc_half_t           dump_base;
+      acc_half_t           next_base;
+      acc_half_t           dump_term;
+      acc_half_t           next_term;
+      logic      [HALF_W:0] dump_low;
+      logic      [HALF_W:0] next_low;
+      dump_base = (acc_half_t'({HALF_W{dump_run_r[sum]}}) & acc_low_r[sum]) |
+          (acc_half_t'({HALF_W{dump_ctx_r[sum]}}) & acc_half_t'(i_ctx_acc[sum][HALF_W-1:0]));
+      next_base = (acc_half_t'({HALF_W{next_run_r[sum]}}) & acc_low_r[sum]) |
+          (acc_half_t'({HALF_W{next_ctx_r[sum]}}) & acc_half_t'(i_ctx_acc[sum][HALF_W-1:0]));
+      dump_term = acc_half_t'(sum4_r[0][sum]);
+      next_term = acc_half_t'(sum4_r[1][sum]);
+      dump_low = {1'b0, dump_base} + {1'b0, dump_term};
+      next_low = {1'b0, next_base} + {1'b0, next_term};
+      dump_low_r[sum]   <= dump_low[HALF_W-1:0];
+      dump_carry_r[sum] <= dump_low[HALF_W];
+      next_carry_r[sum] <= next_low[HALF_W];
+      dump_neg_r[sum]   <= sum4_r[0][sum][SUM4_W-1];
+      next_neg_r[sum]   <= sum4_r[1][sum][SUM4_W-1];
+      ctx_high_r[sum]   <= acc_half_t'(i_ctx_acc[sum][ACC_W-1:HALF_W]);
+      if (!i_rst_n) begin
+        acc_low_r[sum] <= '0;
+      end else if (i_acc_vld) begin
+        acc_low_r[sum] <= next_low[HALF_W-1:0];
+      end
+    end
+    dump_run_high_r <= dump_run_r;
+    dump_ctx_high_r <= dump_ctx_r;
+    next_run_high_r <= next_run_r;
+    next_ctx_high_r <= next_ctx_r;
+  end
+
+  // UPPER HALF STAGE
+  acc_half_t [NUM_SUMS-1:0] acc_high_r;
+  acc_half_t [NUM_SUMS-1:0] dump_high;
+  acc_half_t [NUM_SUMS-1:0] next_high;
 
   always_comb begin
     for (int sum = 0; sum < NUM_SUMS; sum++) begin
-      dump_base[sum] = (acc_t'({ACC_W{dump_run_r[sum]}}) & acc_r[sum]) |
-          (acc_t'({ACC_W{dump_ctx_r[sum]}}) & i_ctx_acc[sum]);
-      next_base[sum] = (acc_t'({ACC_W{next_run_r[sum]}}) & acc_r[sum]) |
-          (acc_t'({ACC_W{next_ctx_r[sum]}}) & i_ctx_acc[sum]);
-      dump_acc[sum] = dump_base[sum] + ACC_W'(sum4_r[0][sum]);
-      acc_next[sum] = next_base[sum] + ACC_W'(sum4_r[1][sum]);
+      acc_half_t dump_base;
+      acc_half_t next_base;
+      dump_base = (acc_half_t'({HALF_W{dump_run_high_r[sum]}}) & acc_high_r[sum]) |
+          (acc_half_t'({HALF_W{dump_ctx_high_r[sum]}}) & ctx_high_r[sum]);
+      next_base = (acc_half_t'({HALF_W{next_run_high_r[sum]}}) & acc_high_r[sum]) |
+          (acc_half_t'({HALF_W{next_ctx_high_r[sum]}}) & ctx_high_r[sum]);
+      dump_high[sum] = dump_base + {HALF_W{dump_neg_r[sum]}} + acc_half_t'(dump_carry_r[sum]);
+      next_high[sum] = next_base + {HALF_W{next_neg_r[sum]}} + acc_half_t'(next_carry_r[sum]);
+      o_wb_acc[sum] = {next_high[sum], acc_low_r[sum]};
     end
   end
-
-  assign o_wb_acc = acc_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r <= '0;
-    end else if (i_acc_vld) begin
-      acc_r <= acc_next;
+      high_vld_r <= 1'b0;
+      acc_high_r <= '0;
+    end else begin
+      high_vld_r <= i_acc_vld;
+      if (high_vld_r) begin
+        acc_high_r <= next_high;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_dump_acc <= dump_acc;
+    for (int sum = 0; sum < NUM_SUMS; sum++) begin
+      o_dump_acc[sum] <= {dump_high[sum], dump_low_r[sum]};
+    end
   end
 
   // ASSERTIONS
@@ -151,6 +212,39 @@ module chb_corr_acc
   sides_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tap_vld |-> (i_tap_mask_dump & i_tap_mask_next) == '0);
+
+  // Full-width reference of the split recurrence
+  acc_t [NUM_SUMS-1:0] ref_acc_r;
+  acc_t [NUM_SUMS-1:0] ref_wb_r;
+  acc_t [NUM_SUMS-1:0] ref_dump_r;
+  acc_t [NUM_SUMS-1:0] ref_dump_out_r;
+  logic                dump_vld_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int sum = 0; sum < NUM_SUMS; sum++) begin
+      acc_t dump_base;
+      acc_t next_base;
+      dump_base = (acc_t'({ACC_W{dump_run_r[sum]}}) & ref_acc_r[sum]) |
+          (acc_t'({ACC_W{dump_ctx_r[sum]}}) & i_ctx_acc[sum]);
+      next_base = (acc_t'({ACC_W{next_run_r[sum]}}) & ref_acc_r[sum]) |
+          (acc_t'({ACC_W{next_ctx_r[sum]}}) & i_ctx_acc[sum]);
+      ref_wb_r[sum]   <= next_base + ACC_W'(sum4_r[1][sum]);
+      ref_dump_r[sum] <= dump_base + ACC_W'(sum4_r[0][sum]);
+      if (!i_rst_n) begin
+        ref_acc_r[sum] <= '0;
+      end else if (i_acc_vld) begin
+        ref_acc_r[sum] <= next_base + ACC_W'(sum4_r[1][sum]);
+      end
+    end
+    ref_dump_out_r <= ref_dump_r;
+    dump_vld_r     <= !i_rst_n ? 1'b0 : high_vld_r;
+  end
+
+  split_write_back_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) high_vld_r |-> o_wb_acc == ref_wb_r);
+
+  split_dump_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_vld_r |-> o_dump_acc == ref_dump_out_r);
 `endif
 
 endmodule

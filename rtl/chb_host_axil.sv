@@ -38,7 +38,6 @@ module chb_host_axil
   } state_e;
 
   state_e                 state_r;
-  logic                   live_r;
   logic                   aw_got_r;
   logic                   w_got_r;
   logic                   ar_got_r;
@@ -57,22 +56,35 @@ module chb_host_axil
   logic                   rsp_vld;
   logic     [       31:0] rsp_data;
 
+  logic                   awready_r;
+  logic                   wready_r;
+  logic                   arready_r;
+  logic                   bvalid_r;
+  logic                   rvalid_r;
+  logic                   aw_got_nxt;
+  logic                   w_got_nxt;
+  logic                   ar_got_nxt;
+
   logic                   unused_axil;
   assign unused_axil = ^{i_axil_awprot, i_axil_arprot, i_axil_wstrb, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // ACCEPT
-  // Each channel is ready as soon as the slave is out of reset and that channel holds nothing,
-  // so the first request is taken in the first cycle after reset. The reset input also gates
-  // the handshakes directly, because the flops hold any value until the first reset edge.
-  assign o_axil_awready = i_rst_n && live_r && !aw_got_r;
-  assign o_axil_wready = i_rst_n && live_r && !w_got_r;
-  assign o_axil_arready = i_rst_n && live_r && !ar_got_r;
+  // Each channel is ready from the first cycle after reset while it holds nothing. Every valid
+  // and ready output is a flop, so neither the reset input nor the bus inputs reach the ports
+  // in the same cycle.
+  assign o_axil_awready = awready_r;
+  assign o_axil_wready  = wready_r;
+  assign o_axil_arready = arready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r <= 1'b0;
+      awready_r <= 1'b0;
+      wready_r  <= 1'b0;
+      arready_r <= 1'b0;
     end else begin
-      live_r <= 1'b1;
+      awready_r <= !aw_got_nxt;
+      wready_r  <= !w_got_nxt;
+      arready_r <= !ar_got_nxt;
     end
   end
 
@@ -132,12 +144,27 @@ module chb_host_axil
     end
   end
 
+  always_comb begin
+    aw_got_nxt = aw_got_r || (i_axil_awvalid && awready_r);
+    w_got_nxt  = w_got_r || (i_axil_wvalid && wready_r);
+    ar_got_nxt = ar_got_r || (i_axil_arvalid && arready_r);
+    if (bvalid_r && i_axil_bready) begin
+      aw_got_nxt = 1'b0;
+      w_got_nxt  = 1'b0;
+    end
+    if (rvalid_r && i_axil_rready) begin
+      ar_got_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
       aw_got_r     <= 1'b0;
       w_got_r      <= 1'b0;
       ar_got_r     <= 1'b0;
+      bvalid_r     <= 1'b0;
+      rvalid_r     <= 1'b0;
       read_first_r <= 1'b0;
       target_r     <= '0;
       req_r        <= '0;
@@ -146,15 +173,9 @@ module chb_host_axil
     end else begin
       req_vld_r <= '0;
       req_r.vld <= 1'b0;
-      if (i_axil_awvalid && o_axil_awready) begin
-        aw_got_r <= 1'b1;
-      end
-      if (i_axil_wvalid && o_axil_wready) begin
-        w_got_r <= 1'b1;
-      end
-      if (i_axil_arvalid && o_axil_arready) begin
-        ar_got_r <= 1'b1;
-      end
+      aw_got_r  <= aw_got_nxt;
+      w_got_r   <= w_got_nxt;
+      ar_got_r  <= ar_got_nxt;
 
       case (state_r)
         ST_IDLE: begin
@@ -171,20 +192,21 @@ module chb_host_axil
         end
         ST_WAIT: begin
           if (rsp_vld) begin
-            rdata_r <= rsp_data;
-            state_r <= req_r.we ? ST_WRITE_RESP : ST_READ_RESP;
+            rdata_r  <= rsp_data;
+            bvalid_r <= req_r.we;
+            rvalid_r <= !req_r.we;
+            state_r  <= req_r.we ? ST_WRITE_RESP : ST_READ_RESP;
           end
         end
         ST_WRITE_RESP: begin
           if (i_axil_bready) begin
-            aw_got_r <= 1'b0;
-            w_got_r  <= 1'b0;
+            bvalid_r <= 1'b0;
             state_r  <= ST_IDLE;
           end
         end
         default: begin
           if (i_axil_rready) begin
-            ar_got_r <= 1'b0;
+            rvalid_r <= 1'b0;
             state_r  <= ST_IDLE;
           end
         end
@@ -194,14 +216,24 @@ module chb_host_axil
 
   assign o_req         = req_r;
   assign o_req_vld     = req_vld_r;
-  assign o_axil_bvalid = i_rst_n && state_r == ST_WRITE_RESP;
+  assign o_axil_bvalid = bvalid_r;
   assign o_axil_bresp  = 2'b00;
-  assign o_axil_rvalid = i_rst_n && state_r == ST_READ_RESP;
+  assign o_axil_rvalid = rvalid_r;
   assign o_axil_rdata  = rdata_r;
   assign o_axil_rresp  = 2'b00;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
   one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WAIT |-> $onehot(
       target_r
@@ -210,8 +242,17 @@ module chb_host_axil
   single_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r.vld |=> !req_r.vld);
 
-  no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !live_r);
+  no_handshake_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !(awready_r || wready_r || arready_r || bvalid_r || rvalid_r));
+
+  valid_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bvalid_r == (state_r == ST_WRITE_RESP) && rvalid_r == (state_r == ST_READ_RESP));
+
+  ready_while_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r |-> awready_r == !aw_got_r && wready_r == !w_got_r && arready_r == !ar_got_r);
 
   bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

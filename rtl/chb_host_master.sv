@@ -57,6 +57,7 @@ module chb_host_master
   localparam int IDX_W = $clog2(TABLE);
   localparam int CNT_W = $clog2(TABLE + 1);
   localparam int OUT_W = 6;
+  localparam int TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int LOW_W = 8;  // a burst moves the offset by at most 128 bytes
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -241,7 +242,12 @@ module chb_host_master
       .o_count(wq_count)
   );
 
-  assign o_axi_wvalid = i_rst_n && wq_valid;
+  // The valid and ready outputs are flops that follow the queue counts, so no input reaches
+  // them in the same cycle.
+  logic wvalid_r;
+  logic bready_r;
+
+  assign o_axi_wvalid = wvalid_r;
   assign o_axi_wdata  = wq_head[AXI_DW-1:0];
   assign o_axi_wlast  = wq_head[AXI_DW];
   assign o_axi_wstrb  = '1;
@@ -252,7 +258,7 @@ module chb_host_master
   tag_t                           tag_in;
   logic                           tag_valid;
   tag_t                           tag_out;
-  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  logic [          TAG_CNT_W-1:0] tag_count;
   logic                           b_done;
   logic                           b_error;
   logic                           marker_state;
@@ -276,7 +282,17 @@ module chb_host_master
       .o_count(tag_count)
   );
 
-  assign o_axi_bready = tag_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wvalid_r <= 1'b0;
+      bready_r <= 1'b0;
+    end else begin
+      wvalid_r <= wq_push || wq_count > 2'd1 || (wq_valid && !i_axi_wready);
+      bready_r <= aw_done || tag_count > TAG_CNT_W'(1) || (tag_valid && !i_axi_bvalid);
+    end
+  end
+
+  assign o_axi_bready = bready_r;
   assign b_done       = i_axi_bvalid && tag_valid;
   assign b_error      = b_done && i_axi_bresp != RESP_OKAY;
 
@@ -530,7 +546,7 @@ module chb_host_master
   end
 
   // AXI CONSTANTS
-  assign o_axi_awvalid = i_rst_n && awvalid_r;
+  assign o_axi_awvalid = awvalid_r;
   assign o_axi_awaddr = awaddr_r;
   assign o_axi_awlen = awlen_r;
   assign o_axi_awid = '0;
@@ -543,7 +559,7 @@ module chb_host_master
                   (state_r == M_SELECT || state_r == M_CHECK || state_r == M_DROP);
 
   logic unused_master;
-  assign unused_master = ^{i_axi_bid, wq_count, tag_count, rec.sop};
+  assign unused_master = ^{i_axi_bid, rec.sop};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -562,6 +578,10 @@ module chb_host_master
   ) && $stable(
       o_axi_wlast
   ));
+
+  valid_ready_follow_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wvalid_r == wq_valid && bready_r == tag_valid);
 
   aw_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
