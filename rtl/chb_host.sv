@@ -203,6 +203,7 @@ module chb_host
   logic [ 1:0]             ring_error;
   logic [ 1:0]             ring_freeze;
   logic                    freeze_gen;
+  logic [ 1:0]             ring_busy;
 
   for (genvar r = 0; r < 2; r++) begin : g_ring
     chb_host_ring u_ring (
@@ -230,6 +231,7 @@ module chb_host
         .i_error       (ring_error[r]),
         .i_freeze      (ring_freeze[r]),
         .i_freeze_gen  (freeze_gen),
+        .i_busy        (ring_busy[r]),
         .o_evt_wm      (evt_wm[r]),
         .o_evt_drop    (evt_drop[r]),
         .o_evt_error   (evt_error[r]),
@@ -327,7 +329,8 @@ module chb_host
       .o_freeze      (ring_freeze),
       .o_freeze_gen  (freeze_gen),
       .i_quiesce     (quiesce),
-      .o_idle        (idle)
+      .o_idle        (idle),
+      .o_ring_busy   (ring_busy)
   );
 
   // ASSERTIONS

@@ -51,7 +51,8 @@ module chb_host_master
     output logic      [         1:0]             o_freeze,
     output logic                                 o_freeze_gen,
     input  logic                                 i_quiesce,
-    output logic                                 o_idle
+    output logic                                 o_idle,
+    output logic      [         1:0]             o_ring_busy  // a burst of the ring is to come or unanswered
 );
 
   localparam int IDX_W = $clog2(TABLE);
@@ -557,6 +558,24 @@ module chb_host_master
 
   assign o_idle = i_quiesce && count_r == '0 && !wq_valid && !awvalid_r &&
                   (state_r == M_SELECT || state_r == M_CHECK || state_r == M_DROP);
+
+  // RING ACTIVITY
+  // A record keeps its ring busy until every burst has its response and no marker is due. A
+  // marker is due only for a record of the enabled, unfrozen ring generation it was taken for.
+  always_comb begin
+    o_ring_busy = '0;
+    for (int e = 0; e < TABLE; e++) begin
+      logic marker_due;
+      marker_due = table_r[e].err && table_r[e].mark == MARK_NONE && i_enable[table_r[e].ring] &&
+          !i_frozen[table_r[e].ring] && i_gen[table_r[e].ring] == table_r[e].gen;
+      if (table_r[e].vld && (!table_r[e].issued || table_r[e].out != '0 || marker_due)) begin
+        o_ring_busy[table_r[e].ring] = 1'b1;
+      end
+    end
+    if (state_r == M_MARKER) begin
+      o_ring_busy[head.ring] = 1'b1;
+    end
+  end
 
   logic unused_master;
   assign unused_master = ^{i_axi_bid, rec.sop};

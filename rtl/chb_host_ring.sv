@@ -26,6 +26,7 @@ module chb_host_ring
     input  logic                  i_error,
     input  logic                  i_freeze,
     input  logic                  i_freeze_gen,
+    input  logic                  i_busy,          // a burst of this ring is to come or unanswered
     output logic                  o_evt_wm,
     output logic                  o_evt_drop,
     output logic                  o_evt_error,
@@ -48,6 +49,7 @@ module chb_host_ring
   logic                  dropped_r;
   logic                  error_r;
   logic                  frozen_r;
+  logic                  idle_r;
   logic     [ SEQ_W-1:0] seq_r;
   logic     [      23:0] used_issue_r;
   logic     [      23:0] used_r;
@@ -143,7 +145,9 @@ module chb_host_ring
       dropped_r  <= 1'b0;
       error_r    <= 1'b0;
       frozen_r   <= 1'b0;
+      idle_r     <= 1'b0;
     end else begin
+      idle_r <= !i_busy;
       if (i_take) begin
         seq_r <= seq_r + 1'b1;
       end
@@ -205,7 +209,7 @@ module chb_host_ring
       RING_RD_OFS[5:0]:        rdata = {8'h0, rd_r, 3'b000};
       RING_WATERMARK_OFS[5:0]: rdata = watermark_r;
       RING_DROPS_OFS[5:0]:     rdata = drops_r;
-      RING_STATUS_OFS[5:0]:    rdata = {29'h0, frozen_r, error_r, dropped_r};
+      RING_STATUS_OFS[5:0]:    rdata = {28'h0, idle_r, frozen_r, error_r, dropped_r};
       default:                 rdata = '0;
     endcase
   end

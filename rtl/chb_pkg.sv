@@ -377,6 +377,7 @@ package chb_pkg;
   localparam logic [AXIL_AW-1:0] REG_TMARK_IDX_LO = 17'h0_0344;
   localparam logic [AXIL_AW-1:0] REG_TMARK_IDX_HI = 17'h0_0348;
   localparam logic [AXIL_AW-1:0] REG_TMARK_STATUS = 17'h0_034C;
+  localparam logic [AXIL_AW-1:0] REG_TMARK_LOST = 17'h0_0350;
 
   localparam logic [AXIL_AW-1:0] REG_TRK_RING = 17'h0_0400;
   localparam logic [AXIL_AW-1:0] REG_MEAS_RING = 17'h0_0440;

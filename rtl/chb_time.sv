@@ -61,6 +61,9 @@ module chb_time
   logic  [15:0] now_frac_r;
   logic  [31:0] pps_next_hi_r;
   logic  [31:0] tmark_hi_r;
+  logic  [15:0] done_hi_r;
+  logic  [15:0] tmark_lost_r;
+  logic         tmark_lost_flag_r;
   sidx_t        tmark_idx_r;
   logic  [15:0] tmark_frac_r;
   logic         tmark_valid_r;
@@ -96,6 +99,8 @@ module chb_time
   sidx_t           pps_next_idx;
   logic     [15:0] pps_next_frac;
   logic            tmark_read;
+  logic            tmark_lost;
+  logic            tmark_status_clear;
   logic     [31:0] rdata;
   reg_rsp_t        rsp_r;
 
@@ -104,6 +109,7 @@ module chb_time
   assign pps_wr_lo  = reg_wr && i_reg.addr == REG_PPS_NEXT_LO;
   assign pps_wr_hi  = reg_wr && i_reg.addr == REG_PPS_NEXT_HI;
   assign tmark_read = reg_rd && i_reg.addr == REG_TMARK_IDX_LO;
+  assign tmark_status_clear = reg_wr && i_reg.addr == REG_TMARK_STATUS && i_reg.wdata[2];
 
   // EPOCHS
   logic            epoch_overrun;
@@ -259,13 +265,13 @@ module chb_time
     rdata = '0;
     case (i_reg.addr)
       REG_TIME_CTRL:       rdata = {30'h0, pps_en_r, epoch_en_r};
-      REG_TIME_STATUS:     rdata = {14'h0, open_count, overruns_r};
+      REG_TIME_STATUS:     rdata = {13'h0, !completed_vld, open_count, overruns_r};
       REG_EPOCH_FIRST_LO:  rdata = first_r[31:0];
       REG_EPOCH_FIRST_HI:  rdata = {16'h0, first_r[SIDX_W-1:32]};
       REG_EPOCH_PER_INT:   rdata = per_int_r;
       REG_EPOCH_PER_FRAC:  rdata = {per_den_r, per_num_r};
       REG_EPOCH_DONE_LO:   rdata = completed[31:0];
-      REG_EPOCH_DONE_HI:   rdata = {!completed_vld, 15'h0, completed[SIDX_W-1:32]};
+      REG_EPOCH_DONE_HI:   rdata = {16'h0, done_hi_r};
       REG_TIME_NOW_LO:     rdata = time_valid ? time_index[31:0] : '0;
       REG_TIME_NOW_HI:     rdata = {16'h0, now_hi_r};
       REG_TIME_FRAC:       rdata = {16'h0, now_frac_r};
@@ -277,13 +283,14 @@ module chb_time
       REG_PPS_WIDTH:       rdata = {6'h0, pps_width_r};
       REG_TMARK_IDX_LO:    rdata = tmark_idx_r[31:0];
       REG_TMARK_IDX_HI:    rdata = tmark_hi_r;
-      REG_TMARK_STATUS:    rdata = {30'h0, tmark_overflow_r, tmark_valid_r};
+      REG_TMARK_STATUS:    rdata = {29'h0, tmark_lost_flag_r, tmark_overflow_r, tmark_valid_r};
+      REG_TMARK_LOST:      rdata = {16'h0, tmark_lost_r};
       default:             rdata = '0;
     endcase
   end
 
-  // Reading the lower word of TIME_NOW, PPS_NEXT or TMARK_IDX latches the upper one, so the
-  // two reads give one value even if the hardware moves it in between.
+  // Reading the lower word of TIME_NOW, PPS_NEXT, TMARK_IDX or TIME_EPOCH_DONE latches the
+  // upper one, so the two reads give one value even if the hardware moves it in between.
   always_ff @(posedge i_core_clk) begin
     if (!i_core_rst_n) begin
       rsp_r         <= '0;
@@ -291,6 +298,7 @@ module chb_time
       now_frac_r    <= '0;
       pps_next_hi_r <= '0;
       tmark_hi_r    <= '0;
+      done_hi_r     <= '0;
     end else begin
       rsp_r.vld   <= i_reg.vld;
       rsp_r.rdata <= reg_rd ? rdata : '0;
@@ -303,6 +311,9 @@ module chb_time
       end
       if (tmark_read) begin
         tmark_hi_r <= {tmark_frac_r, tmark_idx_r[SIDX_W-1:32]};
+      end
+      if (reg_rd && i_reg.addr == REG_EPOCH_DONE_LO) begin
+        done_hi_r <= completed[SIDX_W-1:32];
       end
     end
   end
@@ -330,6 +341,22 @@ module chb_time
       .o_data (tmark_head),
       .o_count(tmark_count)
   );
+
+  // A stamp that finds the queue full has no record. It is counted, sets the sticky flag and
+  // raises the measurement overrun interrupt.
+  assign tmark_lost = stamp_vld && !tmark_push_ready;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      tmark_lost_r      <= '0;
+      tmark_lost_flag_r <= 1'b0;
+    end else begin
+      if (tmark_lost && tmark_lost_r != 16'hFFFF) begin
+        tmark_lost_r <= tmark_lost_r + 1'b1;
+      end
+      tmark_lost_flag_r <= (tmark_lost_flag_r && !tmark_status_clear) || tmark_lost;
+    end
+  end
 
   // RECORD PORT
   // Records leave whole. An epoch record already started finishes before a time mark.
@@ -407,7 +434,7 @@ module chb_time
   end
 
   // INTERRUPTS
-  assign o_irq_meas_overrun = epoch_overrun;
+  assign o_irq_meas_overrun = epoch_overrun || tmark_lost;
   assign o_irq_tmark        = stamp_vld;
   assign o_irq_pps          = pps_irq;
 
@@ -420,10 +447,6 @@ module chb_time
   ) && $stable(
       o_rec.sop
   ));
-
-  tmark_queue_room :
-  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n) stamp_vld |-> tmark_push_ready)
-  else $warning("time-mark record lost: record queue full");
 
   epoch_record_starts_whole :
   assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)

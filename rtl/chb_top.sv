@@ -445,4 +445,110 @@ module chb_top
                            cram_wr_vld, cram_wr_addr, hand_ready, hand_result, loop_ready,
                            loop_result, loop_delay, loop_rec_ready, acq_rec_ready};
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Record sources hold a word until the host takes it
+  time_rec_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      time_rec.vld && !time_rec_ready |=> time_rec.vld && $stable(time_rec.data) &&
+      $stable(time_rec.sop) && $stable(time_rec.eop));
+
+  loop_rec_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      loop_rec.vld && !loop_rec_ready |=> loop_rec.vld && $stable(loop_rec.data) &&
+      $stable(loop_rec.sop) && $stable(loop_rec.eop));
+
+  acq_rec_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      acq_rec.vld && !acq_rec_ready |=> acq_rec.vld && $stable(acq_rec.data) &&
+      $stable(acq_rec.sop) && $stable(acq_rec.eop));
+
+  // AXI4 master
+  logic [7:0] axi_open_r;  // bursts with AW taken and no response yet
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      axi_open_r <= '0;
+    end else begin
+      axi_open_r <= axi_open_r + 8'(o_axi_awvalid && i_axi_awready) -
+          8'(i_axi_bvalid && o_axi_bready);
+    end
+  end
+
+  axi_aw_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(o_axi_awaddr) &&
+      $stable(o_axi_awlen) && $stable(o_axi_awid) && $stable(o_axi_awsize) &&
+      $stable(o_axi_awburst) && $stable(o_axi_awcache) && $stable(o_axi_awprot));
+
+  axi_w_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(o_axi_wdata) &&
+      $stable(o_axi_wstrb) && $stable(o_axi_wlast));
+
+  axi_b_taken_for_burst :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      i_axi_bvalid && o_axi_bready |-> axi_open_r != '0);
+
+  axi_handshakes_known :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      !$isunknown({o_axi_awvalid, o_axi_wvalid, o_axi_bready}));
+
+  // AXI4-Lite slave responses
+  logic axil_write_open_r;
+  logic axil_data_open_r;
+  logic axil_read_open_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      axil_write_open_r <= 1'b0;
+      axil_data_open_r  <= 1'b0;
+      axil_read_open_r  <= 1'b0;
+    end else begin
+      if (i_axil_awvalid && o_axil_awready) begin
+        axil_write_open_r <= 1'b1;
+      end
+      if (i_axil_wvalid && o_axil_wready) begin
+        axil_data_open_r <= 1'b1;
+      end
+      if (i_axil_arvalid && o_axil_arready) begin
+        axil_read_open_r <= 1'b1;
+      end
+      if (o_axil_bvalid && i_axil_bready) begin
+        axil_write_open_r <= 1'b0;
+        axil_data_open_r  <= 1'b0;
+      end
+      if (o_axil_rvalid && i_axil_rready) begin
+        axil_read_open_r <= 1'b0;
+      end
+    end
+  end
+
+  axil_b_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(o_axil_bresp));
+
+  axil_r_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(o_axil_rdata) &&
+      $stable(o_axil_rresp));
+
+  axil_b_after_write :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axil_bvalid |-> axil_write_open_r && axil_data_open_r);
+
+  axil_r_after_read :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      o_axil_rvalid |-> axil_read_open_r);
+
+  axil_responses_okay :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      (o_axil_bvalid |-> o_axil_bresp == 2'b00) and (o_axil_rvalid |-> o_axil_rresp == 2'b00));
+
+  axil_one_request_each :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      !(o_axil_awready && axil_write_open_r) && !(o_axil_wready && axil_data_open_r) &&
+      !(o_axil_arready && axil_read_open_r));
+`endif
+
 endmodule

@@ -210,10 +210,9 @@ chb::JudgeContext Bench::context_before()
   ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
   ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
   ctx.ring_wr_word_min = env.ring_wr_word();
-  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
-  uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
-  ctx.epoch_done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
-  ctx.epoch_done_min = ctx.epoch_done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
+  uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
+  ctx.epoch_done_min = ctx.epoch_done_valid ? done : 0;
   return ctx;
 }
 
@@ -239,10 +238,9 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
   CmdResult result = env.issue(cmd.channel, cmd.op);
 
   ctx.ring_wr_word_max = env.ring_wr_word();
-  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
-  uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
-  bool done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
-  ctx.epoch_done_max = done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  bool done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
+  uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
+  ctx.epoch_done_max = done_valid ? done : 0;
   if (done_valid && !ctx.epoch_done_valid) {
     ctx.epoch_done_valid = true;
     ctx.epoch_done_min = 0;

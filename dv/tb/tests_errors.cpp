@@ -134,7 +134,7 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
     return cfg;
   }(), true);
   bench.release_all();
-  env.sim().wait_until([&] { return !(env.rd(CHB_TIME_EPOCH_DONE_HI) & CHB_TIME_EPOCH_DONE_NONE); }, 400000,
+  env.sim().wait_until([&] { return !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH); }, 400000,
                        "a completed epoch");
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   expect_refusal(bench, bench.start_for(6, 0, done, 1), chb::kStartEpoch, "start at the last completed epoch");

@@ -458,12 +458,11 @@ TB_TEST(epoch_not_ahead, seed_epoch_not_ahead, true)
   uint64_t end = bench.now() + 40000;
   while (bench.now() < end) {
     env.sim().cycles(env.rand(60));
-    uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
-    uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
+    bool none = env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH;
+    uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
     uint64_t taken = bench.now();
     polls++;
-    if (hi & CHB_TIME_EPOCH_DONE_NONE) continue;
-    uint64_t done = (uint64_t(hi & 0xFFFF) << 32) | lo;
+    if (none) continue;
     if (done != last) completed++;
     last = done;
     env.check(16 * (done / 16 + 1) <= taken, strf("epoch %llu complete with %llu samples taken at the pins",

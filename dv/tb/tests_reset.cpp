@@ -51,7 +51,7 @@ void check_reset_values(Env& env)
   }
   uint32_t status = env.rd(CHB_STATUS);
   env.check(!(status & (CHB_STATUS_TIME_VALID | CHB_STATUS_FE_RUNNING)), strf("STATUS 0x%08x after core reset", status));
-  env.check(env.rd(CHB_TIME_EPOCH_DONE_HI) & CHB_TIME_EPOCH_DONE_NONE, "TIME_EPOCH_DONE_HI.31 clear after core reset");
+  env.check(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH, "TIME_STATUS.no_epoch clear after core reset");
   for (int ch = 0; ch < 64; ch += 7)
     env.check(ch_state(env, ch) == CHB_CH_STATE_IDLE, strf("channel %d not idle after core reset", ch));
 }

@@ -13,6 +13,7 @@ module tb;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
+  localparam logic [31:0] RING_IDLE = 32'h8;  // RING_STATUS.idle
 
   // sources
   localparam int SRC_DUMP = 0;
@@ -170,6 +171,18 @@ module tb;
     always @(posedge clk) if (unit_req[u].vld) unit_req_addr[u] <= unit_req[u].addr;
   end
 
+  // REGISTERED HANDSHAKE OUTPUTS
+  // Every valid and ready output changes only at a rising clock edge, whatever the reset and the
+  // bus inputs do in between.
+  realtime edge_time = 0;
+  always @(posedge clk) edge_time = $realtime;
+
+  always @(axil_awready or axil_wready or axil_arready or axil_bvalid or axil_rvalid or
+           axi_awvalid or axi_wvalid or axi_bready) begin
+    if ($realtime > 0 && $realtime != edge_time)
+      fail($sformatf("handshake output changed at %0t, between clock edges", $realtime));
+  end
+
   // AXI4-LITE DRIVER
   task automatic axil_write(input logic [AXIL_AW-1:0] addr, input logic [31:0] data);
     fork
@@ -253,6 +266,7 @@ module tb;
   int bursts_error = 0;
   int aw_outstanding = 0;
   logic [AXI_AW-1:0] aw_log[$];  // burst addresses in order
+  bit trk_freed = 0;  // software has taken the tracking ring memory back
 
   function automatic bit in_ring(input logic [AXI_AW-1:0] addr, input int beats);
     logic [AXI_AW-1:0] last;
@@ -284,6 +298,8 @@ module tb;
         if (int'(aw.addr[11:0]) + aw.beats * 8 > 4096) fail("burst crosses 4 KiB");
         if (aw.addr[2:0] != 3'b000) fail("unaligned burst");
         if (!in_ring(aw.addr, aw.beats)) fail($sformatf("burst outside the rings at %h", aw.addr));
+        if (trk_freed && aw.addr >= TRK_BASE && aw.addr < TRK_BASE + (1 << TRK_LOG2))
+          fail($sformatf("burst at %h into the tracking ring memory after it was idle", aw.addr));
         aw_q.push_back(aw);
         aw_log.push_back(aw.addr);
         aw_outstanding++;
@@ -611,10 +627,13 @@ module tb;
     axil_arvalid <= hold_read;
     axil_araddr <= REG_ID;
     axil_rready <= 1'b0;
+    // The outputs are flops, so they are defined from the first edge that samples the reset.
+    @(posedge clk);
     repeat (5) begin
       @(posedge clk);
       if (axil_arready || axil_awready || axil_wready) fail("slave ready during reset");
-      if (axi_awvalid || axi_wvalid) fail("master valid during reset");
+      if (axil_bvalid || axil_rvalid) fail("slave response during reset");
+      if (axi_awvalid || axi_wvalid || axi_bready) fail("master valid or ready during reset");
     end
     rst_n <= 1'b1;
     @(posedge clk);  // reset sampled high here
@@ -733,7 +752,7 @@ module tb;
     expect_all_seen("traffic");
     for (int r = 0; r < 2; r++) begin
       expect_reg(ring_reg[r] + RING_DROPS_OFS, 0);
-      if (!errors_on) expect_reg(ring_reg[r] + RING_STATUS_OFS, 0);
+      if (!errors_on) expect_reg(ring_reg[r] + RING_STATUS_OFS, RING_IDLE);
     end
   endtask
 
@@ -788,7 +807,7 @@ module tb;
     if (victim_count != 0) fail("marker not written");
     void'(exp_q[SRC_DUMP].pop_front());
     expect_reg(REG_TRK_RING + RING_WR_OFS, wr_before);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h6);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE | 32'h6);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_FATAL] || !status[IRQ_AXI_ERROR]) fail("freeze interrupts");
     axil_write(REG_IRQ_STATUS, status);
@@ -797,15 +816,15 @@ module tb;
     settle();
     expect_reg(REG_TRK_RING + RING_WR_OFS, wr_before);
     expect_reg(REG_TRK_RING + RING_DROPS_OFS, 6);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h7);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE | 32'h7);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_DROP]) fail("drop interrupt");
     axil_write(REG_IRQ_STATUS, status);
     for (int i = 0; i < 6; i++) void'(exp_q[(i == 5) ? SRC_LOOP : SRC_DUMP].pop_front());
     ring_enable(0);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE | 32'h3);
     axil_write(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h0);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE);
     expect_reg(REG_TRK_RING + RING_DROPS_OFS, 0);
     expect_reg(REG_TRK_RING + RING_WR_OFS, 0);
     for (int i = 0; i < 4; i++) produce(SRC_DUMP);
@@ -837,7 +856,7 @@ module tb;
     settle();
     expect_reg(REG_TRK_RING + RING_WR_OFS, wr_before);
     expect_reg(REG_TRK_RING + RING_DROPS_OFS, 5);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h7);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE | 32'h7);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_FATAL] || !status[IRQ_RING_DROP]) fail("freeze and drop interrupts");
     axil_write(REG_IRQ_STATUS, status);
@@ -920,7 +939,7 @@ module tb;
     settle();
     expect_reg(REG_TRK_RING + RING_WR_OFS, 51 * 80);
     expect_reg(REG_TRK_RING + RING_DROPS_OFS, 29);
-    expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h1);
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE | 32'h1);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_DROP] || !status[IRQ_TRK_WM]) fail("drop or watermark interrupt");
     if (status[IRQ_MEAS_WM]) fail("measurement watermark set");
@@ -1014,6 +1033,74 @@ module tb;
     axil_write(REG_IRQ_ENABLE, 0);
   endtask
 
+  // A ring disabled under traffic reports idle once its last burst has its response, and its
+  // memory can then be reused with nothing more written into it.
+  task automatic test_disable_under_traffic();
+    logic [31:0] status;
+    int polls;
+    ring_enable(0);
+    b_delay_min = 60;
+    dump_pct = 100;
+    for (int i = 0; i < 24; i++) produce(SRC_DUMP);
+    while (dut.u_master.count_r < 2) @(posedge clk);
+    axil_write(REG_TRK_RING + RING_CTRL_OFS, TRK_LOG2 << 8);
+    axil_read(REG_TRK_RING + RING_STATUS_OFS, status);
+    if (aw_outstanding == 0) fail("no burst outstanding when the ring was disabled");
+    if (status & RING_IDLE) fail("ring idle with bursts of its records unanswered");
+    polls = 0;
+    do begin
+      axil_read(REG_TRK_RING + RING_STATUS_OFS, status);
+      polls++;
+    end while (!(status & RING_IDLE) && polls < 200);
+    if (!(status & RING_IDLE)) fail("ring never idle after the disable");
+    if (aw_outstanding != 0) fail($sformatf("ring idle with %0d bursts unanswered", aw_outstanding));
+    // reuse: software overwrites the old ring and expects it to stay so
+    trk_freed = 1;
+    for (int i = 0; i < (1 << TRK_LOG2) / 8; i++) mem[(TRK_BASE>>3)+AXI_AW'(i)] = 64'hC0FF_EE00_0000_0000 | i;
+    b_delay_min = 0;
+    dump_pct = 60;
+    while (!sources_empty()) @(posedge clk);
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < (1 << TRK_LOG2) / 8; i++)
+      if (mem[(TRK_BASE>>3)+AXI_AW'(i)] != (64'hC0FF_EE00_0000_0000 | i))
+        fail($sformatf("reused ring memory overwritten at word %0d", i));
+    expect_reg(REG_TRK_RING + RING_STATUS_OFS, RING_IDLE, RING_IDLE);
+    trk_freed = 0;
+    exp_q[SRC_DUMP].delete();
+    axil_write(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
+    ring_enable(0);
+    for (int i = 0; i < 6; i++) produce(SRC_DUMP);
+    settle();
+    drain(0);
+    if (published[0] != 6) fail($sformatf("%0d records published after the ring was reused", published[0]));
+    expect_all_seen("disable under traffic");
+  endtask
+
+  // Reset between clock edges with bursts under way: nothing at the ports moves before the next
+  // edge, and everything is quiet after it.
+  task automatic test_reset_between_edges();
+    ring_enable(0);
+    ring_enable(1);
+    aw_ready_pct = 20;
+    w_ready_pct = 20;
+    for (int i = 0; i < 30; i++) produce(int'(rnd() % 4));
+    while (!(axi_awvalid && axi_wvalid)) @(posedge clk);
+    #0.6 rst_n = 1'b0;
+    @(posedge clk);
+    #0.1;
+    if (axi_awvalid || axi_wvalid || axi_bready || axil_awready || axil_wready || axil_arready)
+      fail("handshake outputs still high after the reset edge");
+    dump_q.delete();
+    for (int src = 1; src <= 3; src++) src_q[src].delete();
+    for (int src = 0; src < 4; src++) exp_q[src].delete();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    repeat (4) @(posedge clk);
+    expect_reg(REG_ID, CHB_ID);
+  endtask
+
   // A disabled ring drops and counts its records; enabling clears the count.
   task automatic test_disabled();
     logic [31:0] status;
@@ -1022,7 +1109,7 @@ module tb;
     produce(SRC_ACQ);
     settle();
     expect_reg(REG_MEAS_RING + RING_DROPS_OFS, 4);
-    expect_reg(REG_MEAS_RING + RING_STATUS_OFS, 32'h1);
+    expect_reg(REG_MEAS_RING + RING_STATUS_OFS, RING_IDLE | 32'h1);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_DROP]) fail("drop interrupt for a disabled ring");
     axil_write(REG_IRQ_STATUS, status);
@@ -1100,8 +1187,14 @@ module tb;
     test_alternation();
     $display("alternation done at %0d", cycle);
 
+    test_disable_under_traffic();
+    $display("disable under traffic done at %0d", cycle);
+
     test_quiesce();
     $display("quiesce done at %0d", cycle);
+
+    test_reset_between_edges();
+    $display("reset between edges done at %0d", cycle);
 
     $display("published %0d + %0d records, %0d bursts, %0d error responses", published[0],
              published[1], bursts_total, bursts_error);

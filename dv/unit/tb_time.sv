@@ -641,7 +641,9 @@ module tb;
     cfg_den = 5;
     expect_reg_val(REG_EPOCH_PER_INT, 65470);
     expect_reg_val(REG_EPOCH_PER_FRAC, 32'h0005_0002);
-    expect_reg_val(REG_EPOCH_DONE_HI, 32'h8000_0000);
+    expect_reg_val(REG_EPOCH_DONE_HI, 32'h0);
+    reg_read(REG_TIME_STATUS, st);
+    if (!st[18]) fail("TIME_STATUS.no_epoch clear before any epoch");
     configure_epochs(1000, 65470, 2, 5);
     word_period = 2;
     writer_on = 1;
@@ -650,7 +652,8 @@ module tb;
     for (int k = 0; k < 12; k++) ks.push_back(1000 + k * 65470 + (2 * k) / 5);
     reg_read(REG_EPOCH_DONE_LO, lo);
     reg_read(REG_EPOCH_DONE_HI, hi);
-    if (hi[31]) fail("TIME_EPOCH_DONE flags no epoch");
+    reg_read(REG_TIME_STATUS, st);
+    if (st[18]) fail("TIME_STATUS.no_epoch set after epochs completed");
     if (longint'({hi[15:0], lo}) < ks[11]) fail("TIME_EPOCH_DONE behind the records");
     if (epoch_done_vld !== 1'b1) fail("epoch done not valid");
 
@@ -753,13 +756,14 @@ module tb;
   endtask
 
   task automatic check_epoch_done(input longint e, input string what);
-    logic [31:0] lo, hi;
+    logic [31:0] lo, hi, st;
     if (!epoch_done_vld || longint'(epoch_done) != e)
       fail($sformatf("%s: epoch index for the start rule %0d (valid %0b), expected %0d", what,
                      epoch_done, epoch_done_vld, e));
     reg_read(REG_EPOCH_DONE_LO, lo);
     reg_read(REG_EPOCH_DONE_HI, hi);
-    if (hi[31] || longint'({hi[15:0], lo}) != e)
+    reg_read(REG_TIME_STATUS, st);
+    if (st[18] || hi[31:16] != '0 || longint'({hi[15:0], lo}) != e)
       fail($sformatf("%s: TIME_EPOCH_DONE %0h_%08h, expected %0d", what, hi, lo, e));
   endtask
 
@@ -849,6 +853,107 @@ module tb;
     directed = 1'b0;
   endtask
 
+  // An epoch whose upper word differs completes between the two reads of TIME_EPOCH_DONE. The
+  // upper word read second still belongs to the epoch that the lower word gave.
+  task automatic test_epoch_done_split();
+    logic [31:0] lo, hi;
+    sidx_t e0, e1;
+    directed = 1'b1;
+    rec_ready_pct = 100;
+    latch_vld <= 1'b0;
+    latch_cnt <= '0;
+    progress_min <= '0;
+    fe_running <= 1'b1;
+    e0 = sidx_t'(64'h1_0000_0000 - 20000);
+    e1 = e0 + 65470;
+    wr_word <= widx_t'((e0 - 3 * 65470) >> 4);
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    configure_epochs(longint'(e0) - 2 * 65470, 65470, 0, 1);
+    reg_write(REG_TIME_CTRL, 32'h1);
+    complete_through(e0);
+    check_epoch_done(longint'(e0), "epoch below 2^32");
+    reg_read(REG_EPOCH_DONE_LO, lo);
+    complete_through(e1);
+    reg_read(REG_EPOCH_DONE_HI, hi);
+    if ({hi[15:0], lo} != e0[47:0])
+      fail($sformatf("TIME_EPOCH_DONE read across a completion gives %0h_%08h, expected %0h",
+                     hi[15:0], lo, e0));
+    check_epoch_done(longint'(e1), "epoch above 2^32");
+    reg_write(REG_TIME_CTRL, 32'h0);
+    fe_running <= 1'b0;
+    progress_min <= '1;
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    directed = 1'b0;
+  endtask
+
+  // Moves the writer and the progress past the oldest open epoch, one epoch at a time, until
+  // epoch e has completed.
+  task automatic complete_through(input sidx_t e);
+    longint start = cycle;
+    while (!(epoch_done_vld && epoch_done == e) && cycle - start < 5000) begin
+      sidx_t oldest;
+      oldest = epoch_vld[0] && (!epoch_vld[1] || epoch_idx[0] < epoch_idx[1]) ? epoch_idx[0] :
+          epoch_idx[1];
+      if (epoch_vld != '0 && oldest <= e) begin
+        wr_word <= widx_t'(oldest >> 4) + 2'd2;
+        progress_min <= oldest + 100;
+      end
+      @(posedge clk);
+    end
+    if (!(epoch_done_vld && epoch_done == e)) fail($sformatf("epoch %0d did not complete", e));
+    repeat (20) @(posedge clk);
+  endtask
+
+  // With the record port held, eight time-mark records wait and later ones are lost. Each loss
+  // is counted, sets the sticky flag and raises the measurement overrun interrupt.
+  localparam int TMARK_WAITING = 8;
+  localparam int TMARK_MARKS = 12;
+
+  task automatic test_time_mark_lost();
+    logic [31:0] st, lo, hi;
+    int irqs_before;
+    expect_reg_val(REG_TMARK_LOST, 32'h0);
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    tmark_records.delete();
+    mark_times.delete();
+    irqs_before = overrun_irqs;
+    rec_ready_pct = 0;
+    repeat (5) @(posedge clk);
+    for (int i = 0; i < TMARK_MARKS; i++) begin
+      mark_at(200 + (rnd() % 10000) / 37.0);
+      repeat (20) @(posedge clk);
+      reg_read(REG_TMARK_IDX_LO, lo);
+      reg_read(REG_TMARK_IDX_HI, hi);
+    end
+    reg_read(REG_TMARK_STATUS, st);
+    if (!st[2]) fail("TMARK_STATUS.lost not set");
+    expect_reg_val(REG_TMARK_LOST, TMARK_MARKS - TMARK_WAITING);
+    if (overrun_irqs - irqs_before != TMARK_MARKS - TMARK_WAITING)
+      fail($sformatf("%0d overrun interrupts for %0d lost records", overrun_irqs - irqs_before,
+                     TMARK_MARKS - TMARK_WAITING));
+    rec_ready_pct = 100;
+    repeat (200) @(posedge clk);
+    foreach (rec_done[i]) if (rec_done[i][0][7:0] == REC_TMARK) tmark_records.push_back(rec_done[i]);
+    rec_done.delete();
+    if (tmark_records.size() != TMARK_WAITING)
+      fail($sformatf("%0d time-mark records kept, %0d expected", tmark_records.size(), TMARK_WAITING));
+    for (int i = 0; i < tmark_records.size() && i < TMARK_WAITING; i++) begin
+      real got, err;
+      got = real'(tmark_records[i][1][47:0]) + real'(tmark_records[i][1][63:48]) / 65536.0;
+      err = (got - theta(mark_times[i])) * SMP_PERIOD;
+      if (err > 2 * CORE_PERIOD || err < -2 * CORE_PERIOD) fail("kept record is not of an early mark");
+    end
+    reg_read(REG_TMARK_STATUS, st);
+    if (!st[2]) fail("TMARK_STATUS.lost not sticky");
+    reg_write(REG_TMARK_STATUS, 32'h4);
+    reg_read(REG_TMARK_STATUS, st);
+    if (st[2]) fail("TMARK_STATUS.lost not cleared by writing 1");
+    expect_reg_val(REG_TMARK_LOST, TMARK_MARKS - TMARK_WAITING);
+  endtask
+
   task automatic expect_reg_val(input logic [AXIL_AW-1:0] addr, input logic [31:0] value);
     logic [31:0] data;
     reg_read(addr, data);
@@ -914,6 +1019,10 @@ module tb;
     test_epochs();
     $display("%0d epoch records checked, %0d epochs lost to overrun", records_checked, lost_seen);
     test_epoch_directed();
+    test_epoch_done_split();
+
+    start_stream();
+    test_time_mark_lost();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");

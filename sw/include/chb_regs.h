@@ -122,6 +122,7 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_TIME_STATUS_MEAS_OVERRUNS_MASK  0xFFFFu
 #define CHB_TIME_STATUS_OPEN_SHIFT  16
 #define CHB_TIME_STATUS_OPEN_MASK   0x3u
+#define CHB_TIME_STATUS_NO_EPOCH    (1u << 18)
 #define CHB_EPOCH_FIRST_LO          0x0308u
 #define CHB_EPOCH_FIRST_HI          0x030Cu
 #define CHB_EPOCH_PER_INT           0x0310u
@@ -132,7 +133,6 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_EPOCH_PER_FRAC_MASK     0xFFFFu
 #define CHB_TIME_EPOCH_DONE_LO      0x0318u
 #define CHB_TIME_EPOCH_DONE_HI      0x031Cu
-#define CHB_TIME_EPOCH_DONE_NONE    (1u << 31)
 #define CHB_TIME_NOW_LO             0x0320u
 #define CHB_TIME_NOW_HI             0x0324u
 #define CHB_TIME_FRAC               0x0328u
@@ -153,6 +153,9 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_TMARK_STATUS            0x034Cu
 #define CHB_TMARK_STATUS_VALID      (1u << 0)
 #define CHB_TMARK_STATUS_OVERFLOW   (1u << 1)
+#define CHB_TMARK_STATUS_LOST       (1u << 2)
+#define CHB_TMARK_LOST              0x0350u
+#define CHB_TMARK_LOST_MASK         0xFFFFu
 #define CHB_IDX_HI_MASK             0xFFFFu
 
 /* MEMORY RINGS */
@@ -174,6 +177,7 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_RING_STATUS_DROPPED     (1u << 0)
 #define CHB_RING_STATUS_AXI_ERROR   (1u << 1)
 #define CHB_RING_STATUS_FATAL       (1u << 2)
+#define CHB_RING_STATUS_IDLE        (1u << 3)
 
 /* SCHEDULER */
 #define CHB_SCHED_MIN_RUN           0x0500u
