@@ -40,6 +40,10 @@ TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
+# The reset tests let some synchronizer changes resolve a cycle late (dv/sim/chb_sync_bit.sv).
+TOP_ARGS_smp_reset_mid_traffic := --test smp_reset_mid_traffic +chb_sync_jitter
+TOP_ARGS_core_reset_quiesce := --test core_reset_quiesce +chb_sync_jitter
+TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 
 SIM_TESTS := $(UNIT_TESTS)
 

@@ -135,7 +135,9 @@ while the logic behind it is in reset.
 
 * Core reset (``i_core_rst_n`` low). The AXI4-Lite slave holds ``awready``,
   ``wready`` and ``arready`` low and ``bvalid`` and ``rvalid`` low. The AXI4
-  master holds ``awvalid`` and ``wvalid`` low. Every register returns to its
+  master holds ``awvalid``, ``wvalid`` and ``bready`` low. These outputs are
+  flops with no path from any input in the same cycle, so they are low from
+  the first clock edge that samples the reset, not before it. Every register returns to its
   reset value, so the front end is disabled, every channel is idle and the
   time base is invalid. A transfer in flight on either AXI port is abandoned.
   The integrator must quiesce the block before a core reset (see
@@ -654,7 +656,9 @@ cannot open because both slots are busy when the ring writer reaches it is
 lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
 ``IRQ_STATUS.meas_overrun`` is set. Epochs that are already behind the ring
 writer when ``epoch_en`` is set, or after a restart, are skipped without an
-overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of the last completed epoch.
+overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of
+the last completed epoch, and ``TIME_STATUS.no_epoch`` is set while no epoch
+has completed since the start.
 
 
 Time base, PPS and time mark
@@ -688,12 +692,15 @@ time base is invalid. The stamp goes to
 measurement ring, and ``IRQ_STATUS.time_mark`` is set. A second edge before
 the host reads ``TMARK_IDX_LO`` leaves the registers with the first stamp,
 sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
-header bit 48 set. Up to eight time-mark records wait for the ring; beyond
-that a record is lost while the registers and interrupt still update.
+header bit 48 set. Up to eight time-mark records wait for the ring. A mark
+that finds eight waiting has no record: ``TMARK_LOST`` increments (saturating
+at 0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
+``IRQ_STATUS.meas_overrun`` is set. Its stamp still goes to the registers and
+sets ``IRQ_STATUS.time_mark``.
 
-``PPS_NEXT`` and ``TMARK_IDX`` are read lower word first. As for ``TIME_NOW``,
-reading the lower word latches the upper one, so the two reads give one value
-even if the hardware changes it in between.
+``PPS_NEXT``, ``TMARK_IDX`` and ``TIME_EPOCH_DONE`` are read lower word first.
+As for ``TIME_NOW``, reading the lower word latches the upper one, so the two
+reads give one value even if the hardware changes it in between.
 
 
 Memory rings and records
@@ -728,7 +735,10 @@ host read offset ``RD``, both byte offsets and multiples of 8.
 * ``RING_CTRL.enable`` 0 to 1 clears ``WR`` and the sequence number. Records
   for a disabled ring are dropped and counted. Records in flight when a ring
   is disabled are neither published nor counted, and no marker is written
-  for a disabled or frozen ring.
+  for a disabled or frozen ring. Their bursts still go to the ring's old
+  memory. ``STATUS.idle`` is 1 once every burst of the records taken for the
+  ring has its response and no marker is due, so the memory of a disabled
+  ring can be reused when it reads 1.
 * ``BASE`` and ``SIZE_LOG2`` take writes only while the ring is disabled. A
   write to them while the ring is enabled is ignored, and the ``RING_CTRL``
   write that sets ``enable`` takes its ``SIZE_LOG2`` field as well. A record
@@ -918,7 +928,7 @@ leaves its bit set.
      - A ring froze
    * - 7
      - ``meas_overrun``
-     - A measurement epoch was lost
+     - A measurement epoch or a time-mark record was lost
    * - 8
      - ``stream_break``
      - A stream break
@@ -1176,7 +1186,8 @@ Time (0x0300)
    * - 0x304
      - ``TIME_STATUS``
      - RO
-     - 15:0 ``meas_overruns``, 17:16 open epochs
+     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (set while
+       no epoch has completed since start)
    * - 0x308
      - ``EPOCH_FIRST_LO``
      - RW
@@ -1200,7 +1211,7 @@ Time (0x0300)
    * - 0x31C
      - ``TIME_EPOCH_DONE_HI``
      - RO
-     - 15:0, bit 31 set while no epoch has completed since start
+     - 15:0, latched by a read of ``TIME_EPOCH_DONE_LO``
    * - 0x320
      - ``TIME_NOW_LO``
      - RO
@@ -1249,8 +1260,13 @@ Time (0x0300)
      - 15:0 bits 47:32, 31:16 fraction
    * - 0x34C
      - ``TMARK_STATUS``
+     - RO/W1C
+     - 0 ``valid``, 1 ``overflow`` (RO, cleared by reading ``TMARK_IDX_LO``),
+       2 ``lost`` (W1C)
+   * - 0x350
+     - ``TMARK_LOST``
      - RO
-     - 0 ``valid``, 1 ``overflow`` (cleared by reading ``TMARK_IDX_LO``)
+     - 15:0 time-mark records lost, saturating
 
 Rings and master (0x0400)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1297,7 +1313,7 @@ Tracking ring at 0x400, measurement ring at 0x440, same layout:
      - ``RING_STATUS``
      - RO/W1C
      - 0 ``dropped``, 1 ``axi_error``, 2 ``fatal`` (RO, cleared by enable
-       0 to 1)
+       0 to 1), 3 ``idle`` (RO)
 
 Scheduler statistics (0x0500)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

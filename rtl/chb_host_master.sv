@@ -128,6 +128,8 @@ module chb_host_master
   logic      [          24:0] need;
   logic                       drop_now;
   logic                       full_r;
+  logic                       start_enable_r;
+  logic      [    AXI_AW-1:0] start_addr_r;
   logic                       check_ready_r;
   logic                       checking;
   logic                       table_full;
@@ -139,7 +141,7 @@ module chb_host_master
   assign table_full = count_r == CNT_W'(TABLE);
   assign seq_header = {i_rec[pick].data[63:48], i_seq[pick], i_rec[pick].data[31:0]};
   assign need       = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
-  assign drop_now   = !i_enable[ring_r] || i_frozen[ring_r] || i_quiesce || full_r;
+  assign drop_now   = !i_enable[ring_r] || !start_enable_r || i_frozen[ring_r] || i_quiesce || full_r;
 
   // The space check is registered, so a record spends two cycles in M_CHECK and decides in
   // the second one.
@@ -216,9 +218,22 @@ module chb_host_master
   assign addr_next = {
     addr_low_sum[LOW_W] ? addr_up_r : addr_r[AXI_AW-1:LOW_W], addr_low_sum[LOW_W-1:0]
   };
-  assign addr_start = i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
-  assign addr_start_up = (AXI_AW - LOW_W)'((i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r])
-                                            + AXI_AW'(1 << LOW_W)) >> LOW_W);
+  // The start address is summed in the first cycle of M_CHECK and used in the second, so the
+  // wide add does not follow the ring choice in one cycle. A ring that was disabled in the
+  // first cycle counts as disabled for the record, because enabling clears the write offset
+  // under the sum.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_enable_r <= 1'b0;
+      start_addr_r   <= '0;
+    end else begin
+      start_enable_r <= i_enable[ring_r];
+      start_addr_r   <= i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
+    end
+  end
+
+  assign addr_start    = start_addr_r;
+  assign addr_start_up = start_addr_r[AXI_AW-1:LOW_W] + 1'b1;
 
   // WRITE DATA QUEUE
   logic            wq_push;
@@ -622,6 +637,10 @@ module chb_host_master
   record_starts_with_sop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == M_SELECT && !marker_req && (cand_0 || cand_1) |-> i_rec[pick].sop);
+
+  start_address_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> start_addr_r == i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]));
 
   upper_parts_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

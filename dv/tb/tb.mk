@@ -13,6 +13,11 @@ TB_PARAMS := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
 TB_STREAMS := 2
 endif
 
+# The harness takes the synchronizer model of dv/sim in place of the RTL flop chain. It behaves
+# as the RTL unless the run passes +chb_sync_jitter, which lets some changes resolve a cycle late.
+TB_SYNC_MODEL := dv/sim/chb_sync_bit.sv
+TB_SIM_F := $(TB_DIR)/rtl.f
+
 TB_SRCS := $(filter-out dv/model/test_%.cpp dv/gen/test_%.cpp,$(wildcard dv/tb/*.cpp) $(wildcard dv/model/*.cpp) $(wildcard dv/gen/*.cpp)) $(TB_EXTRA_SRCS)
 TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h) sw/include/chb_regs.h
 # Under a parallel make the C++ compile takes its jobs from that make, so the two builds and
@@ -25,11 +30,16 @@ TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
 .PHONY: build test throughput-full
 build: $(TB_DIR)/tb_top
 
-$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_RTL_F) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
+$(TB_SIM_F): $(TB_RTL_F) dv/tb/tb.mk
+	@mkdir -p $(TB_DIR)
+	sed -e 's#^rtl/common/chb_sync_bit.sv$$#$(TB_SYNC_MODEL)#' $(TB_RTL_F) > $@
+	@grep -qx '$(TB_SYNC_MODEL)' $@ || { echo "$(TB_RTL_F) has no rtl/common/chb_sync_bit.sv to replace"; exit 1; }
+
+$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(TB_SYNC_MODEL) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
 	@mkdir -p $(TB_DIR)
 	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
 	  --output-split 5000 --output-split-cfuncs 5000 \
-	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_RTL_F) \
+	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
 	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 

@@ -1,5 +1,6 @@
 rtl/chb_pkg.sv
-rtl/common/chb_sync_bit.sv
+dv/sim/chb_sync_bit.sv
++define+CHB_SYNC_JITTER
 rtl/common/chb_sync_data.sv
 rtl/common/chb_async_fifo.sv
 rtl/chb_fe_path.sv

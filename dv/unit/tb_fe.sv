@@ -582,6 +582,16 @@ module tb;
   int hist_matched = 0;
 
   // HOST SEQUENCE
+  // WORD-DROP STAGE
+  // The synchronizer model lets the alive flag and the FIFO pointer bits of a sample-side reset
+  // resolve in different cycles. A word already read from the FIFO when the alive flag falls
+  // must be dropped at the second stage, and the word checks above show that none of them
+  // reached the ring.
+  int late_drops = 0;
+  always @(posedge i_core_clk) begin
+    if (i_core_rst_n && dut.u_core.hold_vld_r && !dut.u_core.i_alive) late_drops++;
+  end
+
   initial begin
     logic [31:0] value;
     int breaks_before;
@@ -808,6 +818,11 @@ module tb;
     $display("tb_fe: %0d histogram windows matched, %0d applied interrupts", hist_matched,
              applied_irqs);
     $display("tb_fe: longest sample-reset to break %0d core cycles", break_latency_max);
+    $display("tb_fe: %0d words dropped at the second stage after a sample-side reset", late_drops);
+    if (late_drops == 0) begin
+      $error("the word-drop stage never dropped a word");
+      errors++;
+    end
     if (words.size() != 0) begin
       $error("%0d words left unchecked", words.size());
       errors++;
