@@ -245,6 +245,9 @@ enum RecordType : uint32_t {
   kRecLost = 0xFF,
 };
 
+// Time-mark records that wait for the measurement ring; a mark beyond them has no record
+constexpr unsigned kTimeMarkRecordsWaiting = 8;
+
 uint64_t record_header(uint32_t type, uint32_t length, uint32_t ring_seq, uint32_t specific);
 std::vector<uint64_t> dump_record(const Dump& dump, uint32_t ring_seq);
 std::vector<uint64_t> epoch_record(const Epoch& epoch, uint32_t ring_seq);

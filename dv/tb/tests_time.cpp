@@ -8,6 +8,7 @@ namespace {
 
 constexpr uint64_t seed_pps_edges = 0x9955'0301;
 constexpr uint64_t seed_time_mark = 0x73A2'0302;
+constexpr uint64_t seed_time_mark_lost = 0x73A2'0303;
 
 void program_sub_step(Env& env)
 {
@@ -149,4 +150,41 @@ TB_TEST(time_mark, seed_time_mark, true)
     bool overflow = (records[k].data[0] >> 48) & 1;
     env.check(overflow == (k + 1 == records.size()), strf("time-mark record %zu overflow flag %d", k, overflow));
   }
+}
+
+// With the memory port held, the marks beyond those that wait have no record. Every mark is
+// either in the ring or counted in TMARK_LOST.
+TB_TEST(time_mark_lost, seed_time_mark_lost, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.bring_up();
+  program_sub_step(env);
+  bench.run_to(3000);
+  const ClockConfig& clocks = env.sim().clocks();
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_MEAS_OVERRUN);
+  env.check(env.rd(CHB_TMARK_LOST) == 0, "TMARK_LOST not zero before any mark");
+
+  const unsigned marks = chb::kTimeMarkRecordsWaiting + 6;
+  env.mem().set_hold(true);
+  for (unsigned k = 0; k < marks; k++) {
+    uint64_t at = env.sim().now_ps() + 10000 + env.rand(200000);
+    env.sim().at(at, [&env] { env.top().i_time_mark = 1; });
+    env.sim().at(at + 6 * clocks.core_ps, [&env] { env.top().i_time_mark = 0; });
+    env.sim().wait_until([&] { return env.sim().now_ps() > at + 40 * clocks.core_ps; }, 0, "time mark");
+    env.rd(CHB_TMARK_IDX_LO);
+  }
+  uint32_t lost = env.rd(CHB_TMARK_LOST);
+  uint32_t status = env.rd(CHB_TMARK_STATUS);
+  env.mem().set_hold(false);
+  bench.run_cycles(20000);
+
+  size_t kept = bench.tmarks().size();
+  env.check(lost > 0 && lost <= marks - chb::kTimeMarkRecordsWaiting,
+            strf("TMARK_LOST %u for %u marks with the ring held", lost, marks));
+  env.check(kept + lost == marks, strf("%zu time-mark records and %u lost for %u marks", kept, lost, marks));
+  env.check(status & CHB_TMARK_STATUS_LOST, "TMARK_STATUS.lost not set");
+  env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_MEAS_OVERRUN, "IRQ_STATUS.meas_overrun not set");
+  env.wr(CHB_TMARK_STATUS, CHB_TMARK_STATUS_LOST);
+  env.check(!(env.rd(CHB_TMARK_STATUS) & CHB_TMARK_STATUS_LOST), "TMARK_STATUS.lost not cleared by writing 1");
+  env.check(env.rd(CHB_TMARK_LOST) == lost, "TMARK_LOST changed by clearing the flag");
 }
