@@ -62,7 +62,7 @@ module chb_corr
   // CONTEXT SLOTS
   // A slot is taken at prefetch, read by each stage on the first block of its run, written by
   // each stage on the last block, and written to the RAM when the last block leaves.
-  corr_ctx_t                              ent_r       [          CTX_SLOTS];
+  corr_ctx_t                              ent_r       [           CTX_SLOTS];
   logic      [        CTX_SLOTS-1:0]      ent_dead_r;
   logic                                   fill;
   slot_t                                  fill_slot;
@@ -73,10 +73,10 @@ module chb_corr
   acc_t      [       2*NUM_TAPS-1:0]      wb_acc;
 
   // BLOCK PIPELINE
-  blk_t                                   blk_r       [ STG_RATE:STG_COUNT];
-  slot_t                                  slot_r      [ STG_RATE:STG_COUNT];
+  blk_t                                   blk_r       [  STG_RATE:STG_COUNT];
+  slot_t                                  slot_r      [  STG_RATE:STG_COUNT];
   ctl_t                                   ctl_r       [STG_COUNT+1:STG_DUMP];
-  logic      [            LANES-1:0][2:0] sector_r    [STG_COUNT+1:STG_MIX];
+  logic      [            LANES-1:0][2:0] sector_r    [ STG_COUNT+1:STG_MIX];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

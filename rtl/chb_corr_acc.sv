@@ -137,10 +137,10 @@ module chb_corr_acc
 
   always_ff @(posedge i_clk) begin
     for (int sum = 0; sum < NUM_SUMS; sum++) begin
-      acc_half_t           dump_base;
-      acc_half_t           next_base;
-      acc_half_t           dump_term;
-      acc_half_t           next_term;
+      acc_half_t            dump_base;
+      acc_half_t            next_base;
+      acc_half_t            dump_term;
+      acc_half_t            next_term;
       logic      [HALF_W:0] dump_low;
       logic      [HALF_W:0] next_low;
       dump_base = (acc_half_t'({HALF_W{dump_run_r[sum]}}) & acc_low_r[sum]) |
@@ -243,12 +243,14 @@ module chb_corr_acc
   // A four-state simulator can carry unknown sums through blocks whose results are never used,
   // so only known reference values are compared.
   split_write_back_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      high_vld_r && !$isunknown(ref_wb_r) |-> o_wb_acc == ref_wb_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) high_vld_r && !$isunknown(
+      ref_wb_r
+  ) |-> o_wb_acc == ref_wb_r);
 
   split_dump_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dump_vld_r && !$isunknown(ref_dump_out_r) |-> o_dump_acc == ref_dump_out_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_vld_r && !$isunknown(
+      ref_dump_out_r
+  ) |-> o_dump_acc == ref_dump_out_r);
 `endif
 
 endmodule

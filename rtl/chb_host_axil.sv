@@ -73,7 +73,7 @@ module chb_host_axil
   // and ready output is a flop, so neither the reset input nor the bus inputs reach the ports
   // in the same cycle.
   assign o_axil_awready = awready_r;
-  assign o_axil_wready  = wready_r;
+  assign o_axil_wready = wready_r;
   assign o_axil_arready = arready_r;
 
   always_ff @(posedge i_clk) begin

@@ -52,7 +52,7 @@ module chb_host_master
     output logic                                 o_freeze_gen,
     input  logic                                 i_quiesce,
     output logic                                 o_idle,
-    output logic      [         1:0]             o_ring_busy  // a burst of the ring is to come or unanswered
+    output logic      [         1:0]             o_ring_busy      // bursts to send or answer
 );
 
   localparam int IDX_W = $clog2(TABLE);
@@ -134,14 +134,14 @@ module chb_host_master
   logic                       checking;
   logic                       table_full;
 
-  assign cand_0     = i_rec[0].vld;
-  assign cand_1     = i_rec[1].vld;
-  assign pick       = cand_1 && (!cand_0 || !last_ring_r);
-  assign rec        = i_rec[ring_r];
+  assign cand_0 = i_rec[0].vld;
+  assign cand_1 = i_rec[1].vld;
+  assign pick = cand_1 && (!cand_0 || !last_ring_r);
+  assign rec = i_rec[ring_r];
   assign table_full = count_r == CNT_W'(TABLE);
   assign seq_header = {i_rec[pick].data[63:48], i_seq[pick], i_rec[pick].data[31:0]};
-  assign need       = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
-  assign drop_now   = !i_enable[ring_r] || !start_enable_r || i_frozen[ring_r] || i_quiesce || full_r;
+  assign need = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
+  assign drop_now = !i_enable[ring_r] || !start_enable_r || i_frozen[ring_r] || i_quiesce || full_r;
 
   // The space check is registered, so a record spends two cycles in M_CHECK and decides in
   // the second one.
@@ -269,15 +269,15 @@ module chb_host_master
   assign o_axi_wstrb  = '1;
 
   // RESPONSE TAGS
-  logic                           aw_done;
-  logic                           tag_ready;
-  tag_t                           tag_in;
-  logic                           tag_valid;
-  tag_t                           tag_out;
-  logic [          TAG_CNT_W-1:0] tag_count;
-  logic                           b_done;
-  logic                           b_error;
-  logic                           marker_state;
+  logic                 aw_done;
+  logic                 tag_ready;
+  tag_t                 tag_in;
+  logic                 tag_valid;
+  tag_t                 tag_out;
+  logic [TAG_CNT_W-1:0] tag_count;
+  logic                 b_done;
+  logic                 b_error;
+  logic                 marker_state;
 
   assign aw_done      = awvalid_r && i_axi_awready;
   assign marker_state = state_r == M_MARKER;

@@ -26,7 +26,7 @@ module chb_host_ring
     input  logic                  i_error,
     input  logic                  i_freeze,
     input  logic                  i_freeze_gen,
-    input  logic                  i_busy,          // a burst of this ring is to come or unanswered
+    input  logic                  i_busy,          // bursts to send or answer
     output logic                  o_evt_wm,
     output logic                  o_evt_drop,
     output logic                  o_evt_error,

@@ -104,11 +104,11 @@ module chb_time
   logic     [31:0] rdata;
   reg_rsp_t        rsp_r;
 
-  assign reg_rd     = i_reg.vld && !i_reg.we;
-  assign reg_wr     = i_reg.vld && i_reg.we;
-  assign pps_wr_lo  = reg_wr && i_reg.addr == REG_PPS_NEXT_LO;
-  assign pps_wr_hi  = reg_wr && i_reg.addr == REG_PPS_NEXT_HI;
-  assign tmark_read = reg_rd && i_reg.addr == REG_TMARK_IDX_LO;
+  assign reg_rd             = i_reg.vld && !i_reg.we;
+  assign reg_wr             = i_reg.vld && i_reg.we;
+  assign pps_wr_lo          = reg_wr && i_reg.addr == REG_PPS_NEXT_LO;
+  assign pps_wr_hi          = reg_wr && i_reg.addr == REG_PPS_NEXT_HI;
+  assign tmark_read         = reg_rd && i_reg.addr == REG_TMARK_IDX_LO;
   assign tmark_status_clear = reg_wr && i_reg.addr == REG_TMARK_STATUS && i_reg.wdata[2];
 
   // EPOCHS
