@@ -117,7 +117,7 @@ correlator input:
    * - Measurement latch and overrun report
      - 13
    * - Dump
-     - 17
+     - 18
    * - Retire of a run
      - last block plus 18
 
@@ -131,7 +131,11 @@ The correlator keeps six run contexts in flight, read one stage ahead of the
 phase and accumulator recurrences. The carrier phase is added as two 32-bit
 halves, with the carry of the fraction taken into the cycle count one block
 later, and the code phase subtracts the code length one stage ahead, so each
-recurrence is one add and a select.
+recurrence is one add and a select. The 32-bit sums are accumulated as two
+16-bit halves a cycle apart. The upper half takes the carry of the lower one
+and the sign of the block sum in the next stage, where the upper half of the
+previous block has just been written, so the context write-back and the dump
+follow the lower half by one cycle.
 
 Code generator
 --------------
