@@ -37,12 +37,17 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
   itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m
+TOP_NAMES += time_mark_lost
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
 TOP_ARGS_itf_apply_traffic_16m := --test itf_apply_traffic --smp-ps 61094
+# The reset tests let some synchronizer changes resolve a cycle late (dv/sim/chb_sync_bit.sv).
+TOP_ARGS_smp_reset_mid_traffic := --test smp_reset_mid_traffic +chb_sync_jitter
+TOP_ARGS_core_reset_quiesce := --test core_reset_quiesce +chb_sync_jitter
+TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 
 SIM_TESTS := $(UNIT_TESTS)
 

@@ -51,12 +51,14 @@ module chb_host_master
     output logic      [         1:0]             o_freeze,
     output logic                                 o_freeze_gen,
     input  logic                                 i_quiesce,
-    output logic                                 o_idle
+    output logic                                 o_idle,
+    output logic      [         1:0]             o_ring_busy      // bursts to send or answer
 );
 
   localparam int IDX_W = $clog2(TABLE);
   localparam int CNT_W = $clog2(TABLE + 1);
   localparam int OUT_W = 6;
+  localparam int TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int LOW_W = 8;  // a burst moves the offset by at most 128 bytes
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -126,18 +128,20 @@ module chb_host_master
   logic      [          24:0] need;
   logic                       drop_now;
   logic                       full_r;
+  logic                       start_enable_r;
+  logic      [    AXI_AW-1:0] start_addr_r;
   logic                       check_ready_r;
   logic                       checking;
   logic                       table_full;
 
-  assign cand_0     = i_rec[0].vld;
-  assign cand_1     = i_rec[1].vld;
-  assign pick       = cand_1 && (!cand_0 || !last_ring_r);
-  assign rec        = i_rec[ring_r];
+  assign cand_0 = i_rec[0].vld;
+  assign cand_1 = i_rec[1].vld;
+  assign pick = cand_1 && (!cand_0 || !last_ring_r);
+  assign rec = i_rec[ring_r];
   assign table_full = count_r == CNT_W'(TABLE);
   assign seq_header = {i_rec[pick].data[63:48], i_seq[pick], i_rec[pick].data[31:0]};
-  assign need       = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
-  assign drop_now   = !i_enable[ring_r] || i_frozen[ring_r] || i_quiesce || full_r;
+  assign need = {1'b0, i_used_issue[ring_r]} + {10'h000, len_r, 3'b000};
+  assign drop_now = !i_enable[ring_r] || !start_enable_r || i_frozen[ring_r] || i_quiesce || full_r;
 
   // The space check is registered, so a record spends two cycles in M_CHECK and decides in
   // the second one.
@@ -214,9 +218,22 @@ module chb_host_master
   assign addr_next = {
     addr_low_sum[LOW_W] ? addr_up_r : addr_r[AXI_AW-1:LOW_W], addr_low_sum[LOW_W-1:0]
   };
-  assign addr_start = i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
-  assign addr_start_up = (AXI_AW - LOW_W)'((i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r])
-                                            + AXI_AW'(1 << LOW_W)) >> LOW_W);
+  // The start address is summed in the first cycle of M_CHECK and used in the second, so the
+  // wide add does not follow the ring choice in one cycle. A ring that was disabled in the
+  // first cycle counts as disabled for the record, because enabling clears the write offset
+  // under the sum.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_enable_r <= 1'b0;
+      start_addr_r   <= '0;
+    end else begin
+      start_enable_r <= i_enable[ring_r];
+      start_addr_r   <= i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]);
+    end
+  end
+
+  assign addr_start    = start_addr_r;
+  assign addr_start_up = start_addr_r[AXI_AW-1:LOW_W] + 1'b1;
 
   // WRITE DATA QUEUE
   logic            wq_push;
@@ -241,21 +258,26 @@ module chb_host_master
       .o_count(wq_count)
   );
 
-  assign o_axi_wvalid = i_rst_n && wq_valid;
+  // The valid and ready outputs are flops that follow the queue counts, so no input reaches
+  // them in the same cycle.
+  logic wvalid_r;
+  logic bready_r;
+
+  assign o_axi_wvalid = wvalid_r;
   assign o_axi_wdata  = wq_head[AXI_DW-1:0];
   assign o_axi_wlast  = wq_head[AXI_DW];
   assign o_axi_wstrb  = '1;
 
   // RESPONSE TAGS
-  logic                           aw_done;
-  logic                           tag_ready;
-  tag_t                           tag_in;
-  logic                           tag_valid;
-  tag_t                           tag_out;
-  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count;
-  logic                           b_done;
-  logic                           b_error;
-  logic                           marker_state;
+  logic                 aw_done;
+  logic                 tag_ready;
+  tag_t                 tag_in;
+  logic                 tag_valid;
+  tag_t                 tag_out;
+  logic [TAG_CNT_W-1:0] tag_count;
+  logic                 b_done;
+  logic                 b_error;
+  logic                 marker_state;
 
   assign aw_done      = awvalid_r && i_axi_awready;
   assign marker_state = state_r == M_MARKER;
@@ -276,7 +298,17 @@ module chb_host_master
       .o_count(tag_count)
   );
 
-  assign o_axi_bready = tag_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wvalid_r <= 1'b0;
+      bready_r <= 1'b0;
+    end else begin
+      wvalid_r <= wq_push || wq_count > 2'd1 || (wq_valid && !i_axi_wready);
+      bready_r <= aw_done || tag_count > TAG_CNT_W'(1) || (tag_valid && !i_axi_bvalid);
+    end
+  end
+
+  assign o_axi_bready = bready_r;
   assign b_done       = i_axi_bvalid && tag_valid;
   assign b_error      = b_done && i_axi_bresp != RESP_OKAY;
 
@@ -530,7 +562,7 @@ module chb_host_master
   end
 
   // AXI CONSTANTS
-  assign o_axi_awvalid = i_rst_n && awvalid_r;
+  assign o_axi_awvalid = awvalid_r;
   assign o_axi_awaddr = awaddr_r;
   assign o_axi_awlen = awlen_r;
   assign o_axi_awid = '0;
@@ -542,8 +574,26 @@ module chb_host_master
   assign o_idle = i_quiesce && count_r == '0 && !wq_valid && !awvalid_r &&
                   (state_r == M_SELECT || state_r == M_CHECK || state_r == M_DROP);
 
+  // RING ACTIVITY
+  // A record keeps its ring busy until every burst has its response and no marker is due. A
+  // marker is due only for a record of the enabled, unfrozen ring generation it was taken for.
+  always_comb begin
+    o_ring_busy = '0;
+    for (int e = 0; e < TABLE; e++) begin
+      logic marker_due;
+      marker_due = table_r[e].err && table_r[e].mark == MARK_NONE && i_enable[table_r[e].ring] &&
+          !i_frozen[table_r[e].ring] && i_gen[table_r[e].ring] == table_r[e].gen;
+      if (table_r[e].vld && (!table_r[e].issued || table_r[e].out != '0 || marker_due)) begin
+        o_ring_busy[table_r[e].ring] = 1'b1;
+      end
+    end
+    if (state_r == M_MARKER) begin
+      o_ring_busy[head.ring] = 1'b1;
+    end
+  end
+
   logic unused_master;
-  assign unused_master = ^{i_axi_bid, wq_count, tag_count, rec.sop};
+  assign unused_master = ^{i_axi_bid, rec.sop};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -562,6 +612,10 @@ module chb_host_master
   ) && $stable(
       o_axi_wlast
   ));
+
+  valid_ready_follow_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wvalid_r == wq_valid && bready_r == tag_valid);
 
   aw_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -583,6 +637,10 @@ module chb_host_master
   record_starts_with_sop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == M_SELECT && !marker_req && (cand_0 || cand_1) |-> i_rec[pick].sop);
+
+  start_address_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> start_addr_r == i_base[ring_r] + AXI_AW'(i_wr_issue[ring_r]));
 
   upper_parts_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
