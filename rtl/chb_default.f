@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_acq_pkg.sv
+rtl/chb_acq_core_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -10,6 +12,14 @@ rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_sync_data.sv
 rtl/common/chb_sync_pulse.sv
+rtl/chb_acq.sv
+rtl/chb_acq_cap.sv
+rtl/chb_acq_code.sv
+rtl/chb_acq_fold.sv
+rtl/chb_acq_mul.sv
+rtl/chb_acq_regs.sv
+rtl/chb_acq_rows.sv
+rtl/chb_acq_seq.sv
 rtl/chb_buf.sv
 rtl/chb_buf_ring.sv
 rtl/chb_code.sv

@@ -1,0 +1,328 @@
+// Coherent fold into two bin buffers, row maximum, normalization and frame read-out.
+module chb_acq_fold
+  import chb_acq_pkg::*;
+  import chb_acq_core_pkg::*;
+#(
+    // Cycles from a row start to the write of its bin 0, which the data row source keeps
+    parameter int START_TO_WRITE = 7
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_flush,
+    input  logic        i_start,
+    input  frame_info_t i_info,
+    output logic        o_start_ok,  // a data row may start in this cycle
+    output logic        o_idle,
+    input  bin_t        i_bin,
+    output fft_pt_t     o_pt
+);
+
+  localparam int PAIR_W = 2 * BIN_W;
+
+  // BUFFER STATE
+  // A buffer is busy from its row start to its last write, then full until its read-out starts.
+  logic [1:0]        busy_r;
+  logic [1:0]        full_r;
+  logic              fill_ptr_r;  // buffer of the next row start
+  logic              in_buf_r;  // buffer of the bins arriving now
+  logic              rd_ptr_r;  // buffer of the next read-out
+  frame_info_t [1:0] info_r;
+
+  // READ-OUT STATE
+  logic              rd_act_r;
+  logic              rd_buf_r;
+  logic [FFT_AW-1:0] rd_bin_r;
+  logic [FFT_AW-1:0] rd_last_r;
+  logic              rd_go;
+  logic              rd_end;
+
+  // The read-out reads bin rd_bin_r now and bin rd_bin_r + START_TO_WRITE when the new row
+  // writes its bin 0. The two must sit in different parity banks.
+  logic              rd_same;
+  logic              rd_clear;
+
+  assign rd_same    = rd_act_r && rd_buf_r == fill_ptr_r;
+  assign rd_clear   = 32'(rd_bin_r) + START_TO_WRITE > 32'(rd_last_r)
+                      || rd_bin_r[0] != START_TO_WRITE[0];
+  assign o_start_ok = !busy_r[fill_ptr_r] && !full_r[fill_ptr_r] && (!rd_same || rd_clear);
+
+  // FOLD STAGE 0: read of the earlier periods
+  logic [1:0][1:0]              ram_en;
+  logic [1:0][1:0]              ram_we;
+  logic [1:0][1:0][BUF_AW-1:0]  ram_addr;
+  logic [1:0][PAIR_W-1:0]       ram_wdata;
+  logic [1:0][1:0][PAIR_W-1:0]  ram_rdata;
+
+  bin_t f1_r;
+  logic f1_buf_r;
+  bin_t f2_r;
+  logic f2_buf_r;
+  logic signed [BIN_W-1:0] f2_old_re_r;
+  logic signed [BIN_W-1:0] f2_old_im_r;
+  bin_t f3_r;
+  logic f3_buf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_r.vld <= 1'b0;
+      f2_r.vld <= 1'b0;
+      f3_r.vld <= 1'b0;
+    end else begin
+      f1_r.vld <= i_bin.vld && !i_flush;
+      f2_r.vld <= f1_r.vld && !i_flush;
+      f3_r.vld <= f2_r.vld && !i_flush;
+    end
+  end
+
+  // FOLD STAGE 1: old value back
+  always_ff @(posedge i_clk) begin
+    {f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im} <=
+        {i_bin.bin, i_bin.first, i_bin.last, i_bin.row_end, i_bin.re, i_bin.im};
+    f1_buf_r <= in_buf_r;
+  end
+
+  // FOLD STAGE 2: sum
+  always_ff @(posedge i_clk) begin
+    {f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end, f2_r.re, f2_r.im} <=
+        {f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im};
+    f2_buf_r <= f1_buf_r;
+    if (f1_r.first) begin
+      f2_old_re_r <= '0;
+      f2_old_im_r <= '0;
+    end else begin
+      {f2_old_im_r, f2_old_re_r} <= ram_rdata[f1_buf_r][f1_r.bin[0]];
+    end
+  end
+
+  // FOLD STAGE 3: write
+  always_ff @(posedge i_clk) begin
+    {f3_r.bin, f3_r.first, f3_r.last, f3_r.row_end} <=
+        {f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end};
+    f3_r.re  <= f2_r.re + f2_old_re_r;
+    f3_r.im  <= f2_r.im + f2_old_im_r;
+    f3_buf_r <= f2_buf_r;
+  end
+
+  // RAM PORTS
+  // Per bank one access a cycle: the fold read at stage 0, the fold write at stage 3 (three
+  // bins later, so the other parity) and the read-out, which never shares a bank with either.
+  always_comb begin
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    for (int b = 0; b < 2; b++) begin
+      ram_wdata[b] = {f3_r.im, f3_r.re};
+    end
+    if (i_bin.vld && !i_bin.first) begin
+      ram_en[in_buf_r][i_bin.bin[0]]   = 1'b1;
+      ram_addr[in_buf_r][i_bin.bin[0]] = i_bin.bin[FFT_AW-1:1];
+    end
+    if (f3_r.vld) begin
+      ram_en[f3_buf_r][f3_r.bin[0]]   = 1'b1;
+      ram_we[f3_buf_r][f3_r.bin[0]]   = 1'b1;
+      ram_addr[f3_buf_r][f3_r.bin[0]] = f3_r.bin[FFT_AW-1:1];
+    end
+    if (rd_act_r) begin
+      ram_en[rd_buf_r][rd_bin_r[0]]   = 1'b1;
+      ram_addr[rd_buf_r][rd_bin_r[0]] = rd_bin_r[FFT_AW-1:1];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      chb_ram_sp #(
+          .DEPTH(BUF_WORDS),
+          .WIDTH(PAIR_W)
+      ) u_bank (
+          .i_clk  (i_clk),
+          .i_en   (ram_en[b][bank]),
+          .i_we   (ram_we[b][bank]),
+          .i_addr (ram_addr[b][bank]),
+          .i_wdata(ram_wdata[b]),
+          .o_rdata(ram_rdata[b][bank])
+      );
+    end
+  end
+
+  // ROW MAXIMUM
+  logic [BIN_W-1:0]      abs_re;
+  logic [BIN_W-1:0]      abs_im;
+  logic                  mx_vld_r;
+  logic                  mx_buf_r;
+  logic [BIN_W-1:0]      mx_val_r;
+  logic                  mx_end_r;
+  logic [1:0][BIN_W-1:0] row_max_r;
+  logic                  exp_vld_r;
+  logic                  exp_buf_r;
+  logic [1:0][EXP_W-1:0] exp_r;
+
+  assign abs_re = f3_r.re[BIN_W-1] ? BIN_W'(-f3_r.re) : BIN_W'(f3_r.re);
+  assign abs_im = f3_r.im[BIN_W-1] ? BIN_W'(-f3_r.im) : BIN_W'(f3_r.im);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mx_vld_r  <= 1'b0;
+      exp_vld_r <= 1'b0;
+    end else begin
+      mx_vld_r  <= f3_r.vld && f3_r.last && !i_flush;
+      exp_vld_r <= mx_vld_r && mx_end_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mx_buf_r  <= f3_buf_r;
+    mx_val_r  <= abs_re > abs_im ? abs_re : abs_im;
+    mx_end_r  <= f3_r.row_end;
+    exp_buf_r <= mx_buf_r;
+    for (int b = 0; b < 2; b++) begin
+      if (i_start && fill_ptr_r == 1'(b)) begin
+        row_max_r[b] <= '0;
+      end else if (mx_vld_r && mx_buf_r == 1'(b) && mx_val_r > row_max_r[b]) begin
+        row_max_r[b] <= mx_val_r;
+      end
+    end
+    if (exp_vld_r) begin
+      exp_r[exp_buf_r] <= frame_exp(row_max_r[exp_buf_r]);
+    end
+  end
+
+  // Largest s up to 15 with max * 2^s below 2^16
+  function automatic logic [EXP_W-1:0] frame_exp(input logic [BIN_W-1:0] value);
+    logic [EXP_W-1:0] width;
+    width = '0;
+    for (int bit_index = 0; bit_index < BIN_W; bit_index++) begin
+      if (value[bit_index]) begin
+        width = EXP_W'(bit_index + 1);
+      end
+    end
+    return value == '0 ? EXP_W'(15) : EXP_W'(16 - 32'(width));
+  endfunction
+
+  // BUFFER CONTROL
+  assign rd_go  = full_r[rd_ptr_r] && (!rd_act_r || rd_end);
+  assign rd_end = rd_act_r && rd_bin_r == rd_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      busy_r     <= '0;
+      full_r     <= '0;
+      fill_ptr_r <= 1'b0;
+      in_buf_r   <= 1'b0;
+      rd_ptr_r   <= 1'b0;
+      rd_act_r   <= 1'b0;
+    end else begin
+      if (i_start) begin
+        busy_r[fill_ptr_r] <= 1'b1;
+        fill_ptr_r         <= !fill_ptr_r;
+      end
+      if (i_bin.vld && i_bin.row_end) begin
+        in_buf_r <= !in_buf_r;
+      end
+      // The last write of a row marks it full, so the read-out starts two cycles later and the
+      // exponent is ready for its second stage.
+      if (f3_r.vld && f3_r.row_end) begin
+        busy_r[f3_buf_r] <= 1'b0;
+        full_r[f3_buf_r] <= 1'b1;
+      end
+      if (rd_go) begin
+        full_r[rd_ptr_r] <= 1'b0;
+        rd_ptr_r         <= !rd_ptr_r;
+        rd_act_r         <= 1'b1;
+      end else if (rd_end) begin
+        rd_act_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      info_r[fill_ptr_r] <= i_info;
+    end
+    if (rd_go) begin
+      rd_buf_r  <= rd_ptr_r;
+      rd_bin_r  <= '0;
+      rd_last_r <= FFT_AW'((1 << (10 + 32'(info_r[rd_ptr_r].size))) - 1);
+    end else if (rd_act_r) begin
+      rd_bin_r <= rd_bin_r + 1'b1;
+    end
+  end
+
+  // READ-OUT
+  logic              o1_vld_r;
+  logic              o1_buf_r;
+  logic [FFT_AW-1:0] o1_bin_r;
+  logic              o1_last_r;
+  fft_pt_t           pt_r;
+  logic signed [BIN_W-1:0] o1_re;
+  logic signed [BIN_W-1:0] o1_im;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o1_vld_r <= 1'b0;
+      pt_r.vld <= 1'b0;
+    end else begin
+      o1_vld_r <= rd_act_r && !i_flush;
+      pt_r.vld <= o1_vld_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o1_buf_r  <= rd_buf_r;
+    o1_bin_r  <= rd_bin_r;
+    o1_last_r <= rd_end;
+  end
+
+  assign {o1_im, o1_re} = ram_rdata[o1_buf_r][o1_bin_r[0]];
+
+  always_ff @(posedge i_clk) begin
+    pt_r.sop      <= o1_bin_r == '0;
+    pt_r.eop      <= o1_last_r;
+    pt_r.code_row <= info_r[o1_buf_r].code_row;
+    pt_r.slot     <= info_r[o1_buf_r].slot;
+    pt_r.size     <= info_r[o1_buf_r].size;
+    pt_r.tag      <= info_r[o1_buf_r].tag;
+    pt_r.exp      <= exp_r[o1_buf_r];
+    pt_r.re       <= FFT_DW'(o1_re) <<< exp_r[o1_buf_r];
+    pt_r.im       <= FFT_DW'(o1_im) <<< exp_r[o1_buf_r];
+  end
+
+  assign o_pt   = pt_r;
+  assign o_idle = busy_r == '0 && full_r == '0 && !rd_act_r && !o1_vld_r && !pt_r.vld;
+
+  logic unused_fold;
+  assign unused_fold = ^{f2_r.first, f3_r.first};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  one_access_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_bin.vld && !i_bin.first && f3_r.vld && in_buf_r == f3_buf_r
+        && i_bin.bin[0] == f3_r.bin[0])
+      && !(rd_act_r && f3_r.vld && rd_buf_r == f3_buf_r && rd_bin_r[0] == f3_r.bin[0])
+      && !(rd_act_r && i_bin.vld && !i_bin.first && rd_buf_r == in_buf_r
+           && rd_bin_r[0] == i_bin.bin[0]));
+
+  frame_continuous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_pt.vld && !o_pt.eop |=> o_pt.vld && !o_pt.sop);
+
+  frame_starts_with_sop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_pt.vld && !$past(o_pt.vld) |-> o_pt.sop);
+
+  start_only_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> !busy_r[fill_ptr_r] && !full_r[fill_ptr_r]);
+
+  readout_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      f3_r.vld && f3_r.row_end |=> rd_go);
+
+  point_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pt.vld |-> o_pt.re < 18'sd65536 && o_pt.re >= -18'sd65536
+                   && o_pt.im < 18'sd65536 && o_pt.im >= -18'sd65536);
+`endif
+
+endmodule

@@ -1,0 +1,150 @@
+// Serial multiplier of the acquisition sequencer, one 16x16 partial product a cycle.
+module chb_acq_mul #(
+    parameter  int A_W    = 48,
+    parameter  int B_W    = 32,
+    localparam int P_W    = A_W + B_W,
+    localparam int DIGIT  = 16,
+    localparam int A_DIG  = (A_W + DIGIT - 1) / DIGIT,
+    localparam int B_DIG  = (B_W + DIGIT - 1) / DIGIT,
+    localparam int COLS   = A_DIG + B_DIG,
+    localparam int COL_W  = DIGIT + 3,
+    localparam int STEPS  = A_DIG * B_DIG,
+    localparam int STEP_W = $clog2(STEPS + COLS + 2)
+) (
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_go,
+    input  logic [A_W-1:0] i_a,
+    input  logic [B_W-1:0] i_b,
+    output logic           o_busy,
+    output logic           o_done,
+    output logic [P_W-1:0] o_prod
+);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_MULT,
+    ST_CARRY
+  } state_e;
+
+  state_e                             state_r;
+  logic   [           STEP_W-1:0]     step_r;
+  logic   [A_DIG*DIGIT-1:0]           a_r;
+  logic   [B_DIG*DIGIT-1:0]           b_r;
+  logic   [           COLS-1:0][COL_W-1:0] col_r;
+
+  // PARTIAL PRODUCT
+  // The product of step s lands in the columns one cycle later.
+  logic                               pp_vld_r;
+  logic   [      2*DIGIT-1:0]         pp_r;
+  logic   [  $clog2(COLS)-1:0]        pp_col_r;
+  logic   [        DIGIT-1:0]         a_digit;
+  logic   [        DIGIT-1:0]         b_digit;
+  logic   [  $clog2(COLS)-1:0]        digit_col;
+
+  always_comb begin
+    a_digit   = '0;
+    b_digit   = '0;
+    digit_col = '0;
+    for (int i = 0; i < A_DIG; i++) begin
+      for (int j = 0; j < B_DIG; j++) begin
+        if (step_r == STEP_W'(j * A_DIG + i)) begin
+          a_digit   = a_r[i*DIGIT+:DIGIT];
+          b_digit   = b_r[j*DIGIT+:DIGIT];
+          digit_col = $clog2(COLS)'(i + j);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pp_r     <= a_digit * b_digit;
+    pp_col_r <= digit_col;
+  end
+
+  // CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= ST_IDLE;
+      step_r   <= '0;
+      pp_vld_r <= 1'b0;
+      o_done   <= 1'b0;
+    end else begin
+      o_done   <= 1'b0;
+      pp_vld_r <= state_r == ST_MULT;
+      case (state_r)
+        ST_IDLE: begin
+          if (i_go) begin
+            state_r <= ST_MULT;
+            step_r  <= '0;
+          end
+        end
+        ST_MULT: begin
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(STEPS - 1)) begin
+            state_r <= ST_CARRY;
+            step_r  <= '0;
+          end
+        end
+        ST_CARRY: begin
+          // The first cycle here still adds the last partial product.
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(COLS)) begin
+            state_r <= ST_IDLE;
+            o_done  <= 1'b1;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_go) begin
+      a_r <= (A_DIG * DIGIT)'(i_a);
+      b_r <= (B_DIG * DIGIT)'(i_b);
+    end
+  end
+
+  // COLUMNS
+  // A multiply step adds the low and high halves into two columns. A carry step moves the carry
+  // of one column into the next, lowest first.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_go) begin
+      col_r <= '0;
+    end else if (pp_vld_r) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (pp_col_r == $clog2(COLS)'(c)) begin
+          col_r[c] <= col_r[c] + COL_W'(pp_r[DIGIT-1:0]);
+        end else if (c > 0 && pp_col_r == $clog2(COLS)'(c - 1)) begin
+          col_r[c] <= col_r[c] + COL_W'(pp_r[2*DIGIT-1:DIGIT]);
+        end
+      end
+    end else if (state_r == ST_CARRY) begin
+      for (int c = 0; c < COLS - 1; c++) begin
+        if (step_r == STEP_W'(c + 1)) begin
+          col_r[c]   <= {3'b000, col_r[c][DIGIT-1:0]};
+          col_r[c+1] <= col_r[c+1] + COL_W'(col_r[c][COL_W-1:DIGIT]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < COLS; c++) begin
+      o_prod[c*DIGIT+:DIGIT] = col_r[c][DIGIT-1:0];
+    end
+  end
+
+  assign o_busy = state_r != ST_IDLE;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  go_only_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> state_r == ST_IDLE);
+
+  top_column_without_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> col_r[COLS-1][COL_W-1:DIGIT] == '0);
+`endif
+
+endmodule
