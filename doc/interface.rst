@@ -726,7 +726,11 @@ followed by ``(v + 2^14) >>> 15`` on each component, except for ``t = 0``
 (``y = a``) and ``t = B/4`` (``y = (a_im, -a_re)`` forward, ``(-a_im, a_re)``
 inverse), which are exact. Stage ``st`` (0 to ``N_B - 1``) is scaled when
 ``st`` is odd. A scaled sum is ``(u + v + 1) >>> 1``, an unscaled one
-``u + v``, and every stage output is saturated to -2^17 to 2^17 - 1.
+``u + v``, and every stage output is saturated to -2^17 to 2^17 - 1. In the
+forward transform the stage output of the lower half is the rounded product
+with the twiddle (or its exact form at ``t = B/4``), and it is saturated as
+well. In the inverse transform the product ``t`` is not saturated, and only
+the sums ``S(a + t)`` and ``S(a - t)`` are.
 
 Forward, decimation in frequency, natural-order input. Stage ``st`` has
 ``h = B / 2^(st+1)``. For every ``g`` that is a multiple of ``2h`` and
@@ -829,11 +833,14 @@ Spectrum cache
 
 Eight slots hold code spectra, tagged by every field of the code settings
 (mode, BOC, ``L``, ``B``, the LFSR settings and the memory base). A search
-looks its code up at the start. On a hit the slot becomes most recently used.
-On a miss the least recently used slot is invalidated and the code row is
-transformed into it during the capture. The slot becomes valid when the code
-row has been written, unless the search is aborted first or a write into its
-region arrived meanwhile. A host write into the code RAM words
+looks its code up at the start. A hit needs a valid slot with an equal tag,
+and the slot becomes most recently used. On a miss the least recently used
+slot is invalidated, takes the new tag and becomes most recently used, even
+when another slot is invalid, and the code row is transformed into it during
+the capture. After reset slot 0 is the least recently used and slot 7 the
+most recently used, and a flush leaves the order as it is. The slot becomes
+valid when the code row has been written, unless the search is aborted first,
+the cache is flushed or a write into its region arrived meanwhile. A host write into the code RAM words
 ``base`` to ``base + ceil(L / 32) - 1`` (modulo 8,192) of a valid or filling
 memory-code slot invalidates that slot before the write is acknowledged. The
 running search keeps the spectrum it has. ``ACQ_CTRL.flush`` invalidates every
