@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_acq_pkg.sv
+rtl/chb_fft_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -50,4 +52,12 @@ rtl/chb_time_epoch.sv
 rtl/chb_time_gray.sv
 rtl/chb_time_mark.sv
 rtl/chb_time_pps.sv
+rtl/chb_fft_twiddle.sv
+rtl/chb_fft_delay.sv
+rtl/chb_fft_bf.sv
+rtl/chb_fft_rot.sv
+rtl/chb_fft_pipe.sv
+rtl/chb_fft_prod.sv
+rtl/chb_fft_cache.sv
+rtl/chb_fft.sv
 rtl/chb_top.sv

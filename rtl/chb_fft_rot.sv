@@ -1,0 +1,211 @@
+// Twiddle rotation of the points of one stage, in four register steps.
+module chb_fft_rot
+  import chb_acq_pkg::*;
+  import chb_fft_pkg::*;
+#(
+    parameter int STAGE   = 0,
+    parameter bit FORWARD = 1'b1
+) (
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_clear,
+    input  fft_beat_t i_pt,
+    output fft_wide_t o_pt
+);
+
+  localparam int HALF = stage_half(FORWARD, STAGE);
+  localparam int POS_W = $clog2(2 * HALF);
+  localparam int INDEX_SHIFT = FORWARD ? STAGE : FFT_STAGES - 1 - STAGE;
+  localparam bit HAS_MULT = HALF > 2;  // smaller stages only see t = 0 and t = 1024
+  localparam int PROD_W = FFT_DW + TWID_W;
+  localparam int ACC_W = PROD_W + 1;
+  localparam int ROUND_SHIFT = TWID_W - 1;
+  localparam int ROUNDED_W = ACC_W - ROUND_SHIFT;
+  localparam logic signed [ACC_W-1:0] HALF_LSB = ACC_W'(1 << (ROUND_SHIFT - 1));
+  localparam logic [TWID_AW-1:0] QUARTER = TWID_AW'(1 << (TWID_AW - 2));
+
+  // TWIDDLE INDEX
+  logic      [  POS_W-1:0] count_r;
+  logic      [  POS_W-1:0] pos;
+  logic      [TWID_AW-1:0] index;
+  logic                    second;
+  rot_kind_e               kind;
+
+  assign pos    = i_pt.sop ? '0 : count_r;
+  assign index  = TWID_AW'(pos[POS_W-2:0]) << INDEX_SHIFT;
+  assign second = i_pt.vld && stage_active(FORWARD, STAGE, i_pt.size) && pos[POS_W-1];
+
+  always_comb begin
+    if (!second || index == '0) begin
+      kind = ROT_PASS;
+    end else if (index == QUARTER) begin
+      kind = ROT_EXACT;
+    end else begin
+      kind = ROT_MULT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      count_r <= '0;
+    end else if (i_pt.vld) begin
+      count_r <= pos + 1'b1;
+    end
+  end
+
+  // TWIDDLE FROM THE OCTANT
+  // Index 1024 - r mirrors the octant and a quarter turn swaps the components. Both are exact
+  // because the table rounds halves away from zero. Index 1024 itself never multiplies.
+  logic                     quadrant;
+  logic        [       9:0] in_quadrant;
+  logic                     mirrored;
+  logic        [       9:0] table_index;
+  logic signed [TWID_W-1:0] table_cos;
+  logic signed [TWID_W-1:0] table_sin;
+  logic signed [TWID_W-1:0] octant_cos;
+  logic signed [TWID_W-1:0] octant_sin;
+  logic signed [TWID_W-1:0] twiddle_cos;
+  logic signed [TWID_W-1:0] twiddle_sin;
+
+  assign quadrant    = index[10];
+  assign in_quadrant = index[9:0];
+  assign mirrored    = in_quadrant > 10'd512;
+  assign table_index = mirrored ? 10'd0 - in_quadrant : in_quadrant;
+  assign octant_cos  = mirrored ? -table_sin : table_cos;
+  assign octant_sin  = mirrored ? -table_cos : table_sin;
+  assign twiddle_cos = quadrant ? octant_sin : octant_cos;
+  assign twiddle_sin = quadrant ? -octant_cos : octant_sin;
+
+  chb_fft_twiddle u_twiddle (
+      .i_index(table_index),
+      .o_cos  (table_cos),
+      .o_sin  (table_sin)
+  );
+
+  // STEP 1: TWIDDLE
+  fft_beat_t                point1_r;
+  rot_kind_e                kind1_r;
+  logic signed [TWID_W-1:0] cos1_r;
+  logic signed [TWID_W-1:0] sin1_r;
+
+  always_ff @(posedge i_clk) begin
+    point1_r <= i_pt;
+    kind1_r  <= kind;
+    cos1_r   <= twiddle_cos;
+    sin1_r   <= twiddle_sin;
+    if (!i_rst_n || i_clear) begin
+      point1_r.vld <= 1'b0;
+    end
+  end
+
+  // STEP 2: PRODUCTS
+  fft_beat_t                point2_r;
+  rot_kind_e                kind2_r;
+  logic signed [PROD_W-1:0] re_cos_r;
+  logic signed [PROD_W-1:0] im_sin_r;
+  logic signed [PROD_W-1:0] re_sin_r;
+  logic signed [PROD_W-1:0] im_cos_r;
+
+  always_ff @(posedge i_clk) begin
+    point2_r <= point1_r;
+    kind2_r  <= kind1_r;
+    if (!i_rst_n || i_clear) begin
+      point2_r.vld <= 1'b0;
+    end
+  end
+
+  if (HAS_MULT) begin : g_mult
+    always_ff @(posedge i_clk) begin
+      re_cos_r <= PROD_W'(point1_r.re) * PROD_W'(cos1_r);
+      im_sin_r <= PROD_W'(point1_r.im) * PROD_W'(sin1_r);
+      re_sin_r <= PROD_W'(point1_r.re) * PROD_W'(sin1_r);
+      im_cos_r <= PROD_W'(point1_r.im) * PROD_W'(cos1_r);
+    end
+  end else begin : g_no_mult
+    logic unused_twiddle;
+
+    assign re_cos_r       = '0;
+    assign im_sin_r       = '0;
+    assign re_sin_r       = '0;
+    assign im_cos_r       = '0;
+    assign unused_twiddle = ^{cos1_r, sin1_r};
+  end
+
+  // STEP 3: SUMS
+  // The inverse rotates by the conjugate twiddle.
+  fft_beat_t               point3_r;
+  rot_kind_e               kind3_r;
+  logic signed [ACC_W-1:0] acc_re_r;
+  logic signed [ACC_W-1:0] acc_im_r;
+
+  always_ff @(posedge i_clk) begin
+    point3_r <= point2_r;
+    kind3_r  <= kind2_r;
+    if (FORWARD) begin
+      acc_re_r <= ACC_W'(re_cos_r) - ACC_W'(im_sin_r) + HALF_LSB;
+      acc_im_r <= ACC_W'(re_sin_r) + ACC_W'(im_cos_r) + HALF_LSB;
+    end else begin
+      acc_re_r <= ACC_W'(re_cos_r) + ACC_W'(im_sin_r) + HALF_LSB;
+      acc_im_r <= ACC_W'(im_cos_r) - ACC_W'(re_sin_r) + HALF_LSB;
+    end
+    if (!i_rst_n || i_clear) begin
+      point3_r.vld <= 1'b0;
+    end
+  end
+
+  // STEP 4: ROUNDING
+  // The forward product is a stage output and saturates. The inverse one feeds a saturating sum
+  // and stays exact, one bit wider.
+  logic signed [ROUNDED_W-1:0] rounded_re;
+  logic signed [ROUNDED_W-1:0] rounded_im;
+  logic signed [   WIDE_W-1:0] exact_re;
+  logic signed [   WIDE_W-1:0] exact_im;
+  fft_wide_t                   out_nxt;
+  fft_wide_t                   out_r;
+
+  assign rounded_re = ROUNDED_W'(acc_re_r >>> ROUND_SHIFT);
+  assign rounded_im = ROUNDED_W'(acc_im_r >>> ROUND_SHIFT);
+  assign exact_re   = FORWARD ? WIDE_W'(point3_r.im) : -WIDE_W'(point3_r.im);
+  assign exact_im   = FORWARD ? -WIDE_W'(point3_r.re) : WIDE_W'(point3_r.re);
+
+  always_comb begin
+    out_nxt = widen(point3_r);
+    unique case (kind3_r)
+      ROT_EXACT: begin
+        out_nxt.re = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(exact_re))) : exact_re;
+        out_nxt.im = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(exact_im))) : exact_im;
+      end
+      ROT_MULT: begin
+        out_nxt.re = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(rounded_re))) : WIDE_W'(rounded_re);
+        out_nxt.im = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(rounded_im))) : WIDE_W'(rounded_im);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+    if (!i_rst_n || i_clear) begin
+      out_r.vld <= 1'b0;
+    end
+  end
+
+  assign o_pt = out_r;
+
+  // ASSERTIONS
+  index_in_half_circle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> !index[11]);
+
+  if (!HAS_MULT) begin : g_no_mult_check
+    no_multiply :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) kind != ROT_MULT);
+  end
+
+  inverse_product_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      point3_r.vld && kind3_r == ROT_MULT && !FORWARD
+      |-> rounded_re == ROUNDED_W'(WIDE_W'(rounded_re))
+      && rounded_im == ROUNDED_W'(WIDE_W'(rounded_im)));
+
+endmodule
