@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_acq_pkg.sv
+rtl/chb_det_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -23,6 +25,13 @@ rtl/chb_corr_latch.sv
 rtl/chb_corr.sv
 rtl/chb_corr_acc.sv
 rtl/chb_corr_nco.sv
+rtl/chb_det.sv
+rtl/chb_det_accum.sv
+rtl/chb_det_add.sv
+rtl/chb_det_hand.sv
+rtl/chb_det_peak.sv
+rtl/chb_det_power.sv
+rtl/chb_det_thresh.sv
 rtl/chb_fe.sv
 rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv
