@@ -865,7 +865,11 @@ measurement ring, setting ``ACQ_STATUS.done`` and clearing ``busy``:
      - ``acq_error``
 
 An error ends the search at once, with no handoff, and is recorded with the
-fields found so far left at zero. A failed capture read also counts in
+fields found so far left at zero. An error is taken until the handoff start
+has been taken by the judge, or, without a handoff, until the result record is
+offered. One that comes later is ignored, and the search ends with its result
+and error code 0. ``ACQ_STATUS.error`` and the interrupt follow the error code
+of the record. A failed capture read also counts in
 ``RING_OVERRUNS`` and never disturbs tracking. Abort while idle is ignored. A
 core reset ends a search with no record. ``ACQ_CYCLES`` counts core cycles
 from the accepted start to the cycle the result record is offered to the ring.
@@ -1186,8 +1190,14 @@ Acquisition result record (type 0x03, ``10 + D`` words for ``D`` dwells run):
      - 63:32
      - dwell ``g``: peak cell, bits 31:0
 
-Words 7 to 9 are zero when no handoff was armed. Fields a search did not reach
-before an error are zero.
+The handoff channel and the judge's outcome are those of a handoff start that
+the judge has taken, and are zero when none was offered. Words 7 to 9 are
+zero unless the judge accepted the start. The search fields (word 2 to 6 and
+word 3 bits 38:0) are set once the search's verdict is reached, a dwell word
+and the dwell counts once that dwell's verdict is reached, and ``detected``
+once the detection is decided. Fields a search did not reach before an error
+are zero. The sequence number is filled in by the ring writer, so word 0 of
+``ACQ_RESULT`` reads it as 0.
 
 Loop record (type 0x05, 4 words): header bits 53:48 channel, 57:54
 generation, 58 phase lock, 59 code lock, 60 update refused. Word 1: the dump
