@@ -146,12 +146,29 @@ module chb_top
   logic                                  irq_tmark;
   logic                                  irq_pps;
 
-  // RECORD SOURCES OF UNITS NOT IN THIS RELEASE
+  // RECORD SOURCES
   rec_word_t                             loop_rec;
   logic                                  loop_rec_ready;
   rec_word_t                             acq_rec;
   logic                                  acq_rec_ready;
   logic       [               IRQ_W-1:0] irq_evt;
+
+  // ACQUISITION
+  chb_acq_pkg::acq_req_t                 acq_req;
+  logic                                  acq_start;
+  chb_acq_pkg::acq_abort_t               acq_abort;
+  chb_acq_pkg::cache_req_t               cache_req;
+  chb_acq_pkg::cache_rsp_t               cache_rsp;
+  logic                                  cache_flush;
+  logic [chb_acq_pkg::SLOTS-1:0]         cache_valid;
+  chb_acq_pkg::fft_pt_t                  fft_in;
+  chb_acq_pkg::fft_cell_t                fft_out;
+  chb_acq_pkg::dwell_start_t             dwell_start;
+  chb_acq_pkg::verdict_t                 verdict;
+  logic                                  det_done;
+  logic [chb_acq_pkg::REC_ACQ_HEAD_WORDS-1:0][63:0] result_words;
+  logic                                  irq_acq_done;
+  logic                                  irq_acq_error;
 
   chb_fe #(
     .NUM_STREAMS(NUM_STREAMS)
@@ -316,6 +333,77 @@ module chb_top
     .o_irq_pps       (irq_pps)
   );
 
+  // ACQUISITION
+  chb_acq #(
+    .NUM_STREAMS(NUM_STREAMS)
+  ) u_acq (
+    .i_clk          (i_core_clk),
+    .i_rst_n        (i_core_rst_n),
+    .i_reg          (reg_acq_req),
+    .o_reg          (reg_acq_rsp),
+    .i_fe_running   (fe_running),
+    .i_time_valid   (time_valid),
+    .i_break        (fe_break),
+    .i_wr_word      (wr_word),
+    .o_ring_rd      (acq_rd),
+    .i_ring_rd_ready(acq_rd_ready),
+    .i_ring_rsp     (acq_rsp),
+    .o_cram_vld     (acq_cram_vld),
+    .o_cram_addr    (acq_cram_addr),
+    .i_cram_ready   (acq_cram_ready),
+    .i_cram_rvld    (acq_cram_rvld),
+    .i_cram_rdata   (acq_cram_rdata),
+    .o_req          (acq_req),
+    .o_start        (acq_start),
+    .o_abort        (acq_abort),
+    .o_cache_req    (cache_req),
+    .i_cache_rsp    (cache_rsp),
+    .o_cache_flush  (cache_flush),
+    .i_cache_valid  (cache_valid),
+    .o_fft_in       (fft_in),
+    .o_dwell_start  (dwell_start),
+    .i_verdict      (verdict),
+    .i_det_done     (det_done),
+    .i_result_words (result_words),
+    .o_irq_done     (irq_acq_done),
+    .o_irq_error    (irq_acq_error)
+  );
+
+  chb_fft u_fft (
+    .i_clk         (i_core_clk),
+    .i_rst_n       (i_core_rst_n),
+    .i_start       (acq_start),
+    .i_abort       (acq_abort),
+    .i_cache_req   (cache_req),
+    .o_cache_rsp   (cache_rsp),
+    .i_cache_flush (cache_flush),
+    .o_cache_valid (cache_valid),
+    .i_cram_wr_vld (cram_wr_vld),
+    .i_cram_wr_addr(cram_wr_addr),
+    .i_pt          (fft_in),
+    .o_cell        (fft_out)
+  );
+
+  chb_det u_det (
+    .i_clk         (i_core_clk),
+    .i_rst_n       (i_core_rst_n),
+    .i_req         (acq_req),
+    .i_start       (acq_start),
+    .i_abort       (acq_abort),
+    .i_wr_word     (wr_word),
+    .i_cell        (fft_out),
+    .i_dwell_start (dwell_start),
+    .o_verdict     (verdict),
+    .o_done        (det_done),
+    .o_result_words(result_words),
+    .o_hand_vld    (hand_vld),
+    .o_hand        (hand),
+    .i_hand_ready  (hand_ready),
+    .i_hand_result (hand_result),
+    .o_rec         (acq_rec),
+    .i_rec_ready   (acq_rec_ready)
+  );
+
   // INTERRUPT EVENTS
   always_comb begin
     irq_evt                   = '0;
@@ -327,6 +415,8 @@ module chb_top
     irq_evt[IRQ_HIST]         = irq_fe_hist;
     irq_evt[IRQ_TIME_MARK]    = irq_tmark;
     irq_evt[IRQ_PPS]          = irq_pps;
+    irq_evt[IRQ_ACQ_DONE]     = irq_acq_done;
+    irq_evt[IRQ_ACQ_ERROR]    = irq_acq_error;
   end
 
   chb_host #(
@@ -404,7 +494,7 @@ module chb_top
   );
 
   // UNITS NOT IN THIS RELEASE
-  // The interference, acquisition and loop units are not built yet. Their
+  // The interference and loop units are not built yet. Their
   // register ranges read as zero, and their ports to the built units are
   // held idle.
   chb_reg_null u_itf_regs (
@@ -414,13 +504,6 @@ module chb_top
     .o_reg  (reg_itf_rsp)
   );
 
-  chb_reg_null u_acq_regs (
-    .i_clk  (i_core_clk),
-    .i_rst_n(i_core_rst_n),
-    .i_reg  (reg_acq_req),
-    .o_reg  (reg_acq_rsp)
-  );
-
   chb_reg_null u_loop_regs (
     .i_clk  (i_core_clk),
     .i_rst_n(i_core_rst_n),
@@ -428,21 +511,13 @@ module chb_top
     .o_reg  (reg_loop_rsp)
   );
 
-  assign acq_rd        = '0;
-  assign acq_cram_vld  = 1'b0;
-  assign acq_cram_addr = '0;
-  assign hand_vld      = 1'b0;
-  assign hand          = '0;
   assign loop_vld      = 1'b0;
   assign loop_arm      = '0;
   assign loop_rec      = '0;
-  assign acq_rec       = '0;
 
   logic unused_absent;
 
   // Outputs towards the units that are not built
-  assign unused_absent = ^{acq_rd_ready, acq_rsp, acq_cram_ready, acq_cram_rvld, acq_cram_rdata,
-                           cram_wr_vld, cram_wr_addr, hand_ready, hand_result, loop_ready,
-                           loop_result, loop_delay, loop_rec_ready, acq_rec_ready};
+  assign unused_absent = ^{loop_ready, loop_result, loop_delay, loop_rec_ready};
 
 endmodule
