@@ -144,7 +144,7 @@ module chb_acq_code
   logic               req_r;
   logic [CRAM_AW-1:0] addr_r;
 
-  assign consume = produce && advance && chip_pos_r == 5'd31;
+  assign consume = produce && advance && chip_pos_r == 5'd31 && code_r.mode;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || (state_r == ST_IDLE && i_go)) begin

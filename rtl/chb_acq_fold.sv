@@ -34,6 +34,7 @@ module chb_acq_fold
   logic [FFT_AW-1:0] rd_bin_r;
   logic [FFT_AW-1:0] rd_last_r;
   logic              rd_go;
+  frame_info_t       rd_info_r;  // the next row may already own the buffer's info slot
   logic              rd_end;
 
   // The read-out reads bin rd_bin_r now and bin rd_bin_r + START_TO_WRITE when the new row
@@ -240,6 +241,7 @@ module chb_acq_fold
       info_r[fill_ptr_r] <= i_info;
     end
     if (rd_go) begin
+      rd_info_r <= info_r[rd_ptr_r];
       rd_buf_r  <= rd_ptr_r;
       rd_bin_r  <= '0;
       rd_last_r <= FFT_AW'((1 << (10 + 32'(info_r[rd_ptr_r].size))) - 1);
@@ -253,6 +255,7 @@ module chb_acq_fold
   logic              o1_buf_r;
   logic [FFT_AW-1:0] o1_bin_r;
   logic              o1_last_r;
+  frame_info_t       o1_info_r;
   fft_pt_t           pt_r;
   logic signed [BIN_W-1:0] o1_re;
   logic signed [BIN_W-1:0] o1_im;
@@ -269,6 +272,7 @@ module chb_acq_fold
 
   always_ff @(posedge i_clk) begin
     o1_buf_r  <= rd_buf_r;
+    o1_info_r <= rd_info_r;
     o1_bin_r  <= rd_bin_r;
     o1_last_r <= rd_end;
   end
@@ -278,10 +282,10 @@ module chb_acq_fold
   always_ff @(posedge i_clk) begin
     pt_r.sop      <= o1_bin_r == '0;
     pt_r.eop      <= o1_last_r;
-    pt_r.code_row <= info_r[o1_buf_r].code_row;
-    pt_r.slot     <= info_r[o1_buf_r].slot;
-    pt_r.size     <= info_r[o1_buf_r].size;
-    pt_r.tag      <= info_r[o1_buf_r].tag;
+    pt_r.code_row <= o1_info_r.code_row;
+    pt_r.slot     <= o1_info_r.slot;
+    pt_r.size     <= o1_info_r.size;
+    pt_r.tag      <= o1_info_r.tag;
     pt_r.exp      <= exp_r[o1_buf_r];
     pt_r.re       <= FFT_DW'(o1_re) <<< exp_r[o1_buf_r];
     pt_r.im       <= FFT_DW'(o1_im) <<< exp_r[o1_buf_r];

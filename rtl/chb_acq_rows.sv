@@ -210,8 +210,8 @@ module chb_acq_rows
       sin_v     = WIPE_W'(carr_sin(s2_sector_r[j]));
       wipe_i[j] = e_i * cos_v + e_q * sin_v;
       wipe_q[j] = e_q * cos_v - e_i * sin_v;
-      sum_i     = sum_i + BIN_W'(wipe_i[j]);
-      sum_q     = sum_q + BIN_W'(wipe_q[j]);
+      sum_i     = sum_i + BIN_W'($signed(wipe_i[j]));
+      sum_q     = sum_q + BIN_W'($signed(wipe_q[j]));
     end
   end
 

@@ -1,0 +1,624 @@
+`timescale 1ns / 1ps
+
+// Acquisition control unit against a spec-level model of capture, code row and rows, with the
+// ring in front of it and stand-ins for the transform and the detector.
+module tb;
+  import chb_pkg::*;
+  import chb_acq_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 1_200_000;
+  localparam int WORD_GAP = 98;
+  localparam int FILL_WORDS = 6000;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #1.25 i_clk = !i_clk;
+
+  // RING
+  logic                      word_vld = 1'b0;
+  widx_t                     word_idx = '0;
+  logic [1:0][WORD_W-1:0]    word_data = '0;
+  widx_t                     wr_word;
+  ring_rd_t                  acq_rd;
+  logic                      acq_rd_ready;
+  ring_rsp_t                 acq_rsp;
+  ring_rsp_t                 corr_rsp;
+  logic [31:0]               overruns;
+
+  chb_buf #(
+      .NUM_STREAMS(2)
+  ) u_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_break       (1'b0),
+      .i_word_vld    (word_vld),
+      .i_word_idx    (word_idx),
+      .i_word        (word_data),
+      .o_wr_word     (wr_word),
+      .i_corr_rd     ('0),
+      .o_corr_rsp    (corr_rsp),
+      .i_acq_rd      (acq_rd),
+      .o_acq_rd_ready(acq_rd_ready),
+      .o_acq_rsp     (acq_rsp),
+      .o_overruns    (overruns)
+  );
+
+  // Sample n of a stream, each component -8 to 7
+  function automatic logic [7:0] sample_of(input longint n, input int stream);
+    longint unsigned h;
+    h = longint'(n) * 64'h9E37_79B9_7F4A_7C15 + longint'(stream) * 64'hC2B2_AE3D_27D4_EB4F;
+    h ^= h >> 29;
+    h *= 64'hBF58_476D_1CE4_E5B9;
+    h ^= h >> 32;
+    return h[7:0];
+  endfunction
+
+  function automatic logic [WORD_W-1:0] word_of(input longint w, input int stream);
+    logic [WORD_W-1:0] value;
+    for (int lane = 0; lane < LANES; lane++) begin
+      value[lane*8+:8] = sample_of(w * 16 + lane, stream);
+    end
+    return value;
+  endfunction
+
+  // CODE RAM
+  logic [31:0] cram[CRAM_WORDS];
+  logic        cram_vld;
+  logic [CRAM_AW-1:0] cram_addr;
+  logic        cram_ready = 1'b0;
+  logic        cram_rvld = 1'b0;
+  logic [31:0] cram_rdata;
+
+  always_ff @(posedge i_clk) cram_ready <= ($urandom % 3) != 0;
+
+  always_ff @(posedge i_clk) begin
+    cram_rvld <= cram_vld && cram_ready;
+    if (cram_vld && cram_ready) begin
+      cram_rdata <= cram[cram_addr];
+    end
+  end
+
+  // DUT
+  reg_req_t     reg_req = '0;
+  reg_rsp_t     reg_rsp;
+  acq_req_t     req;
+  logic         start;
+  acq_abort_t   abort_evt;
+  cache_req_t   cache_req;
+  cache_rsp_t   cache_rsp = '0;
+  logic         cache_flush;
+  fft_pt_t      pt;
+  dwell_start_t dwell_start;
+  verdict_t     verdict = '0;
+  logic         det_done = 1'b0;
+  logic [REC_ACQ_HEAD_WORDS-1:0][63:0] result_words = '0;
+  logic         irq_done;
+  logic         irq_error;
+
+  chb_acq #(
+      .NUM_STREAMS(2)
+  ) dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg          (reg_req),
+      .o_reg          (reg_rsp),
+      .i_fe_running   (1'b1),
+      .i_time_valid   (1'b1),
+      .i_break        (1'b0),
+      .i_wr_word      (wr_word),
+      .o_ring_rd      (acq_rd),
+      .i_ring_rd_ready(acq_rd_ready),
+      .i_ring_rsp     (acq_rsp),
+      .o_cram_vld     (cram_vld),
+      .o_cram_addr    (cram_addr),
+      .i_cram_ready   (cram_ready),
+      .i_cram_rvld    (cram_rvld),
+      .i_cram_rdata   (cram_rdata),
+      .o_req          (req),
+      .o_start        (start),
+      .o_abort        (abort_evt),
+      .o_cache_req    (cache_req),
+      .i_cache_rsp    (cache_rsp),
+      .o_cache_flush  (cache_flush),
+      .i_cache_valid  (8'h5A),
+      .o_fft_in       (pt),
+      .o_dwell_start  (dwell_start),
+      .i_verdict      (verdict),
+      .i_det_done     (det_done),
+      .i_result_words (result_words),
+      .o_irq_done     (irq_done),
+      .o_irq_error    (irq_error)
+  );
+
+  // WRITER
+  int fill_gap = 2;
+
+  initial begin
+    longint w;
+    w = 0;
+    @(posedge i_clk iff i_rst_n);
+    forever begin
+      word_vld  <= 1'b1;
+      word_idx  <= widx_t'(w);
+      word_data <= {word_of(w, 1), word_of(w, 0)};
+      @(posedge i_clk);
+      word_vld <= 1'b0;
+      w++;
+      repeat ((w < FILL_WORDS ? fill_gap : WORD_GAP) - 1) @(posedge i_clk);
+    end
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(input int ofs, input logic [31:0] data);
+    @(posedge i_clk);
+    reg_req.vld   <= 1'b1;
+    reg_req.we    <= 1'b1;
+    reg_req.addr  <= AXIL_AW'(32'h700 + ofs);
+    reg_req.wdata <= data;
+    @(posedge i_clk);
+    reg_req.vld <= 1'b0;
+    while (!reg_rsp.vld) @(posedge i_clk);
+  endtask
+
+  task automatic reg_read(input int ofs, output logic [31:0] data);
+    @(posedge i_clk);
+    reg_req.vld  <= 1'b1;
+    reg_req.we   <= 1'b0;
+    reg_req.addr <= AXIL_AW'(32'h700 + ofs);
+    @(posedge i_clk);
+    reg_req.vld <= 1'b0;
+    while (!reg_rsp.vld) @(posedge i_clk);
+    data = reg_rsp.rdata;
+  endtask
+
+  // MODEL
+  // Decimated samples e[m] for m = m0 .. m0 + count - 1 on the grid of c0, as {neg, big} per
+  // component.
+  int errors = 0;
+  logic [3:0] cap_model[81923];
+
+  task automatic model_capture(input longint c0, input int stream, input longint m0,
+                               input int count, input logic [31:0] ds, input int thr);
+    longint n;
+    longint sum_i;
+    longint sum_q;
+    longint m;
+    longint cur;
+    n   = c0;
+    cur = -1;
+    sum_i = 0;
+    sum_q = 0;
+    // skip to the first sample of m0
+    if (m0 > 0) begin
+      n = c0 + (m0 << 32) / longint'(ds) - 2;
+      if (n < c0) n = c0;
+      while ((((n - c0) * longint'(ds)) >>> 32) >= m0) n--;
+    end
+    forever begin
+      logic [7:0] s;
+      m = ((n - c0) * longint'(ds)) >>> 32;
+      if (m != cur) begin
+        if (cur >= m0) begin
+          cap_model[cur-m0] = {sum_q < 0, (sum_q >= thr || sum_q <= -thr), sum_i < 0,
+                               (sum_i >= thr || sum_i <= -thr)};
+          if (cur - m0 == count - 1) break;
+        end
+        cur   = m;
+        sum_i = 0;
+        sum_q = 0;
+      end
+      s = sample_of(n, stream);
+      sum_i += longint'($signed(s[3:0]));
+      sum_q += longint'($signed(s[7:4]));
+      n++;
+    end
+  endtask
+
+  function automatic int lvl(input logic neg, input logic big);
+    return (big ? 3 : 1) * (neg ? -1 : 1);
+  endfunction
+
+  function automatic int cosv(input logic [2:0] f);
+    return int'(carr_cos(f));
+  endfunction
+
+  function automatic int sinv(input logic [2:0] f);
+    return int'(carr_sin(f));
+  endfunction
+
+  int exp_re[4096];
+  int exp_im[4096];
+  int exp_s0;
+
+  task automatic normalize(input int nbins);
+    int mx;
+    mx = 0;
+    for (int k = 0; k < nbins; k++) begin
+      if (exp_re[k] > mx) mx = exp_re[k];
+      if (-exp_re[k] > mx) mx = -exp_re[k];
+      if (exp_im[k] > mx) mx = exp_im[k];
+      if (-exp_im[k] > mx) mx = -exp_im[k];
+    end
+    exp_s0 = 15;
+    while (exp_s0 > 0 && mx * (1 << exp_s0) >= 65536) exp_s0--;
+    for (int k = 0; k < nbins; k++) begin
+      exp_re[k] = exp_re[k] * (1 << exp_s0);
+      exp_im[k] = exp_im[k] * (1 << exp_s0);
+    end
+  endtask
+
+  // Row (i, p, c) of a capture that starts at m_cap
+  task automatic model_row(input int nbins, input int coh, input int blk, input int phase,
+                           input logic [31:0] rate, input longint m_cap);
+    for (int k = 0; k < nbins; k++) begin
+      exp_re[k] = 0;
+      exp_im[k] = 0;
+    end
+    for (int r = 0; r < coh; r++) begin
+      for (int k = 0; k < nbins; k++) begin
+        for (int j = 0; j < 4; j++) begin
+          longint local_m;
+          longint m;
+          logic [31:0] theta;
+          logic [3:0] e;
+          int ei;
+          int eq;
+          local_m = longint'((blk * coh + r) * 4 * nbins + 4 * k + phase + j);
+          m = m_cap + local_m;
+          theta = 32'(m * longint'(rate));
+          e = cap_model[local_m];
+          ei = lvl(e[1], e[0]);
+          eq = lvl(e[3], e[2]);
+          exp_re[k] += ei * cosv(theta[31:29]) + eq * sinv(theta[31:29]);
+          exp_im[k] += eq * cosv(theta[31:29]) - ei * sinv(theta[31:29]);
+        end
+      end
+    end
+    normalize(nbins);
+  endtask
+
+  // Code row of a Gold or memory code
+  task automatic model_code(input acq_code_t code);
+    int nbins;
+    logic [13:0] g1;
+    logic [13:0] g2;
+    logic chips[16384];
+    nbins = 1024 << code.size;
+    g1 = code.init1;
+    g2 = code.init2;
+    for (int x = 0; x < int'(code.len) + 1; x++) begin
+      if (code.mode) begin
+        chips[x] = cram[13'(int'(code.mem_base) + x / 32)][x%32];
+      end else begin
+        chips[x] = (^(g1 & code.out1)) ^ (^(g2 & code.out2));
+        g1 = {g1[12:0], ^(g1 & code.fb1)};
+        g2 = {g2[12:0], ^(g2 & code.fb2)};
+      end
+    end
+    for (int k = 0; k < nbins; k++) begin
+      exp_re[k] = 0;
+      exp_im[k] = 0;
+      for (int j = 0; j < 4; j++) begin
+        longint u;
+        logic b;
+        u = 4 * k + j;
+        b = chips[int'(u * longint'(code.len) / (4 * nbins))];
+        if (code.boc_en) b ^= 1'((u * longint'(code.len) * 2 / (4 * nbins)) % 2);
+        exp_re[k] += b ? -1 : 1;
+      end
+    end
+    normalize(nbins);
+  endtask
+
+  // STAND-INS FOR THE TRANSFORM AND THE DETECTOR
+  always_ff @(posedge i_clk) begin
+    cache_rsp.vld  <= cache_req.vld;
+    cache_rsp.hit  <= 1'b0;
+    cache_rsp.slot <= 3'd5;
+  end
+
+  // FRAME CHECK
+  logic signed [FFT_DW-1:0] pt_re;
+  logic signed [FFT_DW-1:0] pt_im;
+  longint  search_c0;
+  int      search_stream;
+  logic [31:0] search_ds;
+  int      search_thr;
+  int      search_bins;
+  int      search_coh;
+  int      search_ncoh;
+  int      search_nd;
+  int      search_np;
+  logic [31:0] dopp_start;
+  logic [31:0] dopp_step;
+  acq_code_t search_code;
+  int      row_count;
+  int      dwell_rows;
+  int      frames;
+  longint  dwell_m_cap;
+  int      point;
+  longint  start_cycle;
+  longint  first_data_sop;
+  longint  last_data_eop;
+  longint  cycle = 0;
+  int      dwell_dopp;
+  int      dwell_phase;
+  widx_t   verdict_w;
+  logic    want_dwell;
+  int      dwells_done;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
+
+  always @(posedge i_clk) begin
+    if ($test$plusargs("debug") && cycle % 5000 == 0) begin
+      $display("%0d cap st %0d capt %0d rd %0d w %0d rel %0d code %0d fold %0d rows %0d",
+               cycle, dut.u_cap.state_r, dut.u_cap.capturing_r, dut.u_cap.word_r, wr_word,
+               dut.u_cap.rel_r, dut.u_code.state_r, dut.fold_idle, dut.rows_idle);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if ($test$plusargs("debug") && dut.u_seq.state_r != $past(dut.u_seq.state_r)) begin
+      $display("%0d seq %0d -> %0d cap %0d rd %0d w %0d", cycle, $past(dut.u_seq.state_r),
+               dut.u_seq.state_r, dut.u_cap.state_r, dut.u_cap.word_r, wr_word);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && pt.vld) begin
+      if (pt.sop) begin
+        point = 0;
+        if (pt.code_row) begin
+          model_code(search_code);
+        end else if (!pt.tag.dwell) begin
+          int i;
+          int p;
+          int c;
+          c = row_count % search_ncoh;
+          p = (row_count / search_ncoh) % search_np;
+          i = row_count / (search_ncoh * search_np);
+          if (row_count == 0) first_data_sop = cycle;
+          if (pt.tag.dopp != 6'(i) || pt.tag.phase != 2'(p) || pt.tag.blk_first != (c == 0)
+              || pt.tag.blk_last != (c == search_ncoh - 1)) begin
+            $display("ERROR row %0d: tag %p", row_count, pt.tag);
+            errors++;
+          end
+          model_row(search_bins, search_coh, c, p, dopp_start + 32'(i) * dopp_step, 0);
+        end else begin
+          model_row(search_bins, search_coh, dwell_rows, dwell_phase,
+                    dopp_start + 32'(dwell_dopp) * dopp_step, dwell_m_cap);
+        end
+        if (pt.exp != 4'(exp_s0)) begin
+          $display("ERROR frame %0d: exponent %0d, expected %0d", frames, pt.exp, exp_s0);
+          errors++;
+        end
+      end
+      pt_re = pt.re;
+      pt_im = pt.im;
+      if (int'(pt_re) != exp_re[point] || int'(pt_im) != exp_im[point]) begin
+        if (errors < 20) begin
+          $display("ERROR frame %0d (code %0d dwell %0d) bin %0d: (%0d, %0d), expected (%0d, %0d)",
+                   frames, pt.code_row, pt.tag.dwell, point, pt_re, pt_im, exp_re[point],
+                   exp_im[point]);
+        end
+        errors++;
+      end
+      if (pt.slot != 3'd5 || 32'(pt.size) != 32'(search_bins / 2048)) begin
+        $display("ERROR frame %0d: slot %0d size %0d", frames, pt.slot, pt.size);
+        errors++;
+      end
+      point <= point + 1;
+      if (pt.eop) begin
+        frames <= frames + 1;
+        if (point != search_bins - 1) begin
+          $display("ERROR frame %0d: %0d points", frames, point + 1);
+          errors++;
+        end
+        if (!pt.code_row && !pt.tag.dwell) begin
+          row_count <= row_count + 1;
+          last_data_eop = cycle;
+        end
+        if (pt.tag.dwell) dwell_rows <= dwell_rows + 1;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if ($test$plusargs("debug2") && dut.fold_bin.vld && dut.fold_bin.bin < 3 && frames < 3) begin
+      $display("%0d fold in %h", cycle, dut.fold_bin);
+    end
+    if ($test$plusargs("debug2") && pt.vld && point < 3 && frames < 3) begin
+      $display("%0d pt %h", cycle, pt);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if ($test$plusargs("debug") && abort_evt.vld) $display("%0d abort %0d", cycle, abort_evt.error);
+    if ($test$plusargs("debug") && pt.vld && (pt.sop || pt.eop)) $display("%0d sop %0d eop %0d code %0d tag %h pt %h", cycle, pt.sop, pt.eop, pt.code_row, pt.tag, pt);
+  end
+
+  // VERDICTS
+  // After the search one dwell at Doppler bin 1, phase 2 if asked for, then the end.
+  always @(posedge i_clk) begin
+    verdict  <= '0;
+    det_done <= 1'b0;
+    if (pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
+      fork
+        begin
+          repeat (30) @(posedge i_clk);
+          verdict.vld   <= 1'b1;
+          verdict.dwell <= want_dwell && dwells_done == 0;
+          verdict.dopp  <= 6'(dwell_dopp);
+          verdict.phase <= 2'(dwell_phase);
+          verdict_w = wr_word;
+          if (want_dwell && dwells_done == 0) begin
+            dwells_done = 1;
+            dwell_rows  = 0;
+          end else begin
+            repeat (20) @(posedge i_clk);
+            det_done <= 1'b1;
+          end
+        end
+      join_none
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (dwell_start.vld) begin
+      longint ns;
+      longint mns;
+      longint period;
+      ns  = 16 * (longint'(verdict_w) - 4096 + 72);
+      mns = ns < search_c0 ? 0 : ((ns - search_c0) * longint'(search_ds)) >>> 32;
+      period = mns / (4 * search_bins) + 1;
+      if (period < search_coh * search_ncoh) period = search_coh * search_ncoh;
+      if (longint'(dwell_start.period) != period) begin
+        $display("ERROR dwell period %0d, expected %0d", dwell_start.period, period);
+        errors++;
+      end
+      dwell_m_cap = longint'(dwell_start.period) * 4 * search_bins;
+      model_capture(search_c0, search_stream, dwell_m_cap,
+                    4 * search_bins * search_coh * search_ncoh + 3, search_ds, search_thr);
+    end
+  end
+
+  // SEARCHES
+  task automatic run_search(input int size, input int coh, input int ncoh, input int nd,
+                            input int np, input acq_code_t code, input int stream,
+                            input logic dwell, input int behind, input int ratio);
+    logic [31:0] status;
+    longint c0;
+    search_bins   = 1024 << size;
+    search_coh    = coh;
+    search_ncoh   = ncoh;
+    search_nd     = nd;
+    search_np     = np;
+    search_code   = code;
+    search_stream = stream;
+    search_ds     = 32'((64'd1 << 32) / longint'(ratio) - 12345);
+    search_thr    = 20;
+    dopp_start    = -32'sd40_000_000;
+    dopp_step     = 32'd1_234_567;
+    row_count     = 0;
+    frames        = 0;
+    want_dwell    = dwell;
+    dwells_done   = 0;
+    dwell_dopp    = nd > 1 ? 1 : 0;
+    dwell_phase   = np > 2 ? 2 : 0;
+    c0            = longint'(wr_word - widx_t'(behind)) * 16 + 7;
+    search_c0     = c0;
+    model_capture(c0, stream, 0, 4 * search_bins * coh * ncoh + 3, search_ds, search_thr);
+    reg_write(8'h08, c0[31:0]);
+    reg_write(8'h0C, 32'(c0 >> 32));
+    reg_write(8'h10, {2'b0, code.len, 10'h0, code.size, 1'b0, 1'(stream), code.boc_en,
+                      code.mode});
+    reg_write(8'h14, {2'b0, code.init1, 2'b0, code.fb1});
+    reg_write(8'h18, {2'b0, code.init2, 2'b0, code.fb2});
+    reg_write(8'h1C, {2'b0, code.out2, 2'b0, code.out1});
+    reg_write(8'h20, 32'(code.mem_base));
+    reg_write(8'h24, search_ds);
+    reg_write(8'h28, 32'(search_thr));
+    reg_write(8'h2C, dopp_start);
+    reg_write(8'h30, dopp_step);
+    reg_write(8'h34, {11'h0, 5'(ncoh), 4'(coh), 2'b0, 2'(np - 1), 1'b0, 7'(nd)});
+    reg_write(8'h38, {8'h0, 4'd5, 4'd3, 16'd100});
+    start_cycle = cycle;
+    reg_write(8'h00, 32'h1);
+    reg_read(8'h04, status);
+    if (status[15:12] != 4'd0 || !status[0]) begin
+      $display("ERROR start refused: status %08x", status);
+      errors++;
+      return;
+    end
+    do begin
+      reg_read(8'h04, status);
+    end while (status[0]);
+    $display("search B=%0d C=%0d K=%0d ND=%0d NP=%0d: %0d frames, rows from %0d to %0d cycles, data rows span %0d cycles",
+             search_bins, coh, ncoh, nd, np, frames, first_data_sop - start_cycle,
+             last_data_eop - start_cycle, last_data_eop - first_data_sop + 1);
+    if (row_count != nd * np * ncoh) begin
+      $display("ERROR %0d search rows, expected %0d", row_count, nd * np * ncoh);
+      errors++;
+    end
+    if (dwell && dwell_rows != ncoh) begin
+      $display("ERROR %0d dwell rows, expected %0d", dwell_rows, ncoh);
+      errors++;
+    end
+  endtask
+
+  task automatic check_refusal(input int ofs, input logic [31:0] data, input int code);
+    logic [31:0] status;
+    logic [31:0] saved;
+    reg_read(ofs, saved);
+    reg_write(ofs, data);
+    reg_write(8'h00, 32'h1);
+    reg_read(8'h04, status);
+    if (status[15:12] != 4'(code) || status[0]) begin
+      $display("ERROR refusal for %02x=%08x: status %08x, expected code %0d", ofs, data, status,
+               code);
+      errors++;
+    end
+    reg_write(ofs, saved);
+  endtask
+
+  initial begin
+    acq_code_t gold;
+    acq_code_t mem;
+    logic [31:0] value;
+    for (int a = 0; a < CRAM_WORDS; a++) cram[a] = $urandom;
+    gold          = '0;
+    gold.len      = 14'd1023;
+    gold.fb1      = 14'h204;
+    gold.out1     = 14'h200;
+    gold.init1    = 14'h3FF;
+    gold.fb2      = 14'h3A6;
+    gold.out2     = 14'h022;
+    gold.init2    = 14'h3FF;
+    mem           = '0;
+    mem.mode      = 1'b1;
+    mem.boc_en    = 1'b1;
+    mem.len       = 14'd1000;
+    mem.size      = 2'd1;
+    mem.mem_base  = 13'h1FF0;
+
+    repeat (10) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    wait (wr_word >= widx_t'(FILL_WORDS));
+    reg_read(8'h28, value);
+    if (value != 32'd8) begin
+      $display("ERROR ACQ_QUANT reset %0d", value);
+      errors++;
+    end
+
+    // refusals, in rule order, from a legal request
+    reg_write(8'h10, {2'b0, 14'd1023, 16'h0});
+    reg_write(8'h24, 32'h1000_0000);
+    reg_write(8'h08, 32'(wr_word * 16 - 100000));
+    check_refusal(8'h34, 32'h0000_1000, 3);  // ND = 0
+    check_refusal(8'h34, 32'h0001_B001, 3);  // C = 11
+    check_refusal(8'h34, 32'h0014_1001, 2);  // K = 20 over the capture
+    check_refusal(8'h10, 32'h0020_0000, 3);  // L = 32
+    check_refusal(8'h08, 32'h0000_0000, 4);  // C0 far behind
+    check_refusal(8'h0C, 32'h0000_0100, 5);  // C0 far ahead
+
+    run_search(0, 2, 2, 2, 3, gold, 1, 1'b1, 4000, 4);
+    run_search(1, 1, 1, 2, 2, mem, 0, 1'b0, 2000, 4);
+    run_search(0, 1, 1, 64, 4, gold, 0, 1'b0, 3900, 16);
+
+    reg_read(8'h50, value);
+    $display("ACQ_CYCLES of the last search: %0d", value);
+
+    if (errors != 0) begin
+      $fatal(1, "tb_acq: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge i_clk);
+    $fatal(1, "tb_acq: watchdog expired");
+  end
+
+endmodule
