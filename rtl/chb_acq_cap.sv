@@ -463,13 +463,15 @@ module chb_acq_cap
 
   assign o_done = done_r;
 
+  // The enables are gated by the reset, so no access leaves a bank of 10,240 words before the
+  // controlling flops have been reset.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     chb_ram_sp #(
         .DEPTH(CAP_BANK_WORDS),
         .WIDTH(16)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_en   (wr_en_r[b] || i_rd_en[b]),
+        .i_en   (i_rst_n && (wr_en_r[b] || i_rd_en[b])),
         .i_we   (wr_en_r[b]),
         .i_addr (wr_en_r[b] ? wr_addr_r[b] : i_rd_addr[b]),
         .i_wdata(wr_data_r[b]),
