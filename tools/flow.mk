@@ -56,6 +56,19 @@ synth: check-top-default
 	@tail -5 build/synth/$(TOP).stat
 	@grep -h 'FLOW-040' build/synth/$(TOP).log
 
+# The acquisition control unit alone, same corner and libraries, for its timing figure.
+ACQ_SYNTH_FILES := $(shell grep -E '^rtl/(chb_pkg|chb_code_pkg|chb_acq_pkg|chb_acq_core_pkg|common/chb_ram_sp|chb_acq(_[a-z]+)?)\.sv$$' $(FILES_default) 2>/dev/null)
+
+synth-acq:
+	@mkdir -p build/synth_acq
+	@printf '%s\n' $(ACQ_SYNTH_FILES) > build/synth_acq/files.f
+	$(GATESYN) tools/synth.tcl build/synth_acq chb_acq $(SYNTH_THREADS) syn/chb_acq.sdc \
+	  build/synth_acq/files.f NUM_STREAMS=2 CHB_ASAP7_MACROS \
+	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
+	  > build/synth_acq/chb_acq.log 2>&1 || { tail -40 build/synth_acq/chb_acq.log; exit 1; }
+	@tail -5 build/synth_acq/chb_acq.stat
+	@grep -h 'FLOW-040' build/synth_acq/chb_acq.log
+
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
 # sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
