@@ -278,6 +278,44 @@ non-coherent row, the long delay lines of the transforms) is split into two
 single-port banks by address parity, so the read and the write of one cycle
 always go to different banks.
 
+Row producer
+~~~~~~~~~~~~
+
+``chb_acq`` reads one ring word at most every four cycles and decimates it
+four samples a cycle. Each lane adds ``j * DS`` to the 32-bit phase, so the
+carries give the decimated index of every lane, and up to four finished
+samples leave the integrate-and-dump per cycle. A sample goes to slot
+``m mod 4`` of capture word ``m / 4``. The capture RAM is split by word
+parity, so a cycle that finishes one word and the last part-word of a capture
+writes both. Samples before ``C0`` fall on negative indices and are dropped,
+because the grid starts at the word that holds ``C0`` with the phase
+``-(C0 mod 16) * DS``. A dwell starts the grid at ``n_s`` from the product
+``(n_s - C0) * DS``, then skips sixteen or one whole words, without reading
+them, until the next word reaches ``M_cap``.
+
+A data row reads words ``w`` and ``w + 1`` in one cycle, one from each
+parity bank, and takes the four samples at phase ``p``. The carrier phase of
+the row's first sample comes from a serial 16x16 multiplier while the previous
+row runs, and the four lane phases are three adds per cycle. The fold adds
+each bin into one of two bin buffers (a read at bin ``k``, the write three
+bins later, so always the other parity bank). The last write of a row starts
+its read-out two cycles later. A row may start into the buffer still being
+read out when the read-out's bin and the new row's first write fall into
+different parity banks, which holds every time for rows that follow each
+other directly, so with ``C = 1`` frames leave back to back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Cycles
+   * - Row start to the write of its bin 0
+     - 7
+   * - Last write of a row to its first point at ``fft_in``
+     - 4
+   * - Search of 64 x 4 rows, ``B = 1,024``, ``C = K = 1``, ``C0`` 3,900 words behind: start to the last point at ``fft_in``
+     - 283,743 (262,144 of them rows)
+
 
 Clock crossings
 ---------------
@@ -328,6 +366,12 @@ behavioural in simulation.
    * - Epoch slots
      - 2 x 64 entries
      - ``chb_ram_1r1w``
+   * - Acquisition capture
+     - 2 banks of 10,240 x 16
+     - ``chb_ram_sp``
+   * - Acquisition bin buffers
+     - 2 x 2 banks of 2,048 x 20
+     - ``chb_ram_sp``
 
 Budgets
 -------
