@@ -291,9 +291,17 @@ module tb;
       if (code.mode) begin
         chips[x] = cram[13'(int'(code.mem_base) + x / 32)][x%32];
       end else begin
-        chips[x] = (^(g1 & code.out1)) ^ (^(g2 & code.out2));
-        g1 = {g1[12:0], ^(g1 & code.fb1)};
-        g2 = {g2[12:0], ^(g2 & code.fb2)};
+        logic [13:0] tap1;
+        logic [13:0] tap2;
+        logic [13:0] fb1;
+        logic [13:0] fb2;
+        tap1     = g1 & code.out1;
+        tap2     = g2 & code.out2;
+        fb1      = g1 & code.fb1;
+        fb2      = g2 & code.fb2;
+        chips[x] = (^tap1) ^ (^tap2);
+        g1       = {g1[12:0], ^fb1};
+        g2       = {g2[12:0], ^fb2};
       end
     end
     for (int k = 0; k < nbins; k++) begin
