@@ -85,10 +85,10 @@ module chb_fft_bf
   assign sum_im         = SUM_W'(held.im) + SUM_W'(i_pt.im);
   assign diff_re        = SUM_W'(held.re) - SUM_W'(i_pt.re);
   assign diff_im        = SUM_W'(held.im) - SUM_W'(i_pt.im);
-  assign scaled_sum_re  = scaled ? (sum_re + 1'sb1) >>> 1 : sum_re;
-  assign scaled_sum_im  = scaled ? (sum_im + 1'sb1) >>> 1 : sum_im;
-  assign scaled_diff_re = scaled ? (diff_re + 1'sb1) >>> 1 : diff_re;
-  assign scaled_diff_im = scaled ? (diff_im + 1'sb1) >>> 1 : diff_im;
+  assign scaled_sum_re  = scaled ? (sum_re + SUM_W'(1)) >>> 1 : sum_re;
+  assign scaled_sum_im  = scaled ? (sum_im + SUM_W'(1)) >>> 1 : sum_im;
+  assign scaled_diff_re = scaled ? (diff_re + SUM_W'(1)) >>> 1 : diff_re;
+  assign scaled_diff_im = scaled ? (diff_im + SUM_W'(1)) >>> 1 : diff_im;
 
   // The first half of a group waits in the line; the second half leaves the sum at once and puts
   // the difference in its place.

@@ -115,9 +115,9 @@ module chb_fft_cache
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       reserve[slot] = miss && chosen == SLOT_W'(slot);
-      filled[slot] = i_fill_done && i_fill_slot == SLOT_W'(slot) && filling_r[slot];
+      filled[slot] = i_fill_done && i_fill_slot == SLOT_W'(slot) && filling_r[slot] && !i_clear;
       valid_nxt[slot] = (valid_r[slot] || filled[slot]) && !written[slot] && !i_flush
-          && !i_clear && !reserve[slot];
+          && !reserve[slot];
       filling_nxt[slot] = (filling_r[slot] && !filled[slot] && !written[slot] && !i_flush
           && !i_clear) || reserve[slot];
     end

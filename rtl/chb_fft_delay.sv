@@ -31,7 +31,8 @@ module chb_fft_delay #(
     localparam int BANK_AW = COUNT_W - 1;
 
     // Entry n sits in bank n[0] at address n >> 1. Each cycle writes entry count_r and reads
-    // entry count_r + 1, which is in the other bank and is due one cycle later.
+    // entry count_r + 1, which is in the other bank and is due one cycle later. The banks rest
+    // in reset, where the count is not yet known.
     logic [COUNT_W-1:0] count_r;
     logic [COUNT_W-1:0] next;
     logic               read_bank_r;
@@ -61,7 +62,7 @@ module chb_fft_delay #(
           .WIDTH(WIDTH)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_en   (1'b1),
+          .i_en   (i_rst_n),
           .i_we   (write),
           .i_addr (addr),
           .i_wdata(i_data),

@@ -54,18 +54,23 @@ module chb_fft_rot
   end
 
   // TWIDDLE FROM THE OCTANT
-  // Index 1024 - r mirrors the octant and a quarter turn swaps the components. Both are exact
-  // because the table rounds halves away from zero. Index 1024 itself never multiplies.
-  logic                     quadrant;
-  logic        [       9:0] in_quadrant;
-  logic                     mirrored;
-  logic        [       9:0] table_index;
-  logic signed [TWID_W-1:0] table_cos;
-  logic signed [TWID_W-1:0] table_sin;
-  logic signed [TWID_W-1:0] octant_cos;
-  logic signed [TWID_W-1:0] octant_sin;
-  logic signed [TWID_W-1:0] twiddle_cos;
-  logic signed [TWID_W-1:0] twiddle_sin;
+  // Index 1024 - r mirrors the octant and a quarter turn swaps the components. Both are exact on
+  // the rounded values, so the table keeps 2^15 unsaturated and the folded twiddle saturates.
+  // Index 1024 itself never multiplies.
+  localparam int ROUND_W = TWID_W + 1;
+
+  logic                      quadrant;
+  logic        [        9:0] in_quadrant;
+  logic                      mirrored;
+  logic        [        9:0] table_index;
+  logic signed [ROUND_W-1:0] table_cos;
+  logic signed [ROUND_W-1:0] table_sin;
+  logic signed [ROUND_W-1:0] octant_cos;
+  logic signed [ROUND_W-1:0] octant_sin;
+  logic signed [ROUND_W-1:0] turned_cos;
+  logic signed [ROUND_W-1:0] turned_sin;
+  logic signed [ TWID_W-1:0] twiddle_cos;
+  logic signed [ TWID_W-1:0] twiddle_sin;
 
   assign quadrant    = index[10];
   assign in_quadrant = index[9:0];
@@ -73,8 +78,17 @@ module chb_fft_rot
   assign table_index = mirrored ? 10'd0 - in_quadrant : in_quadrant;
   assign octant_cos  = mirrored ? -table_sin : table_cos;
   assign octant_sin  = mirrored ? -table_cos : table_sin;
-  assign twiddle_cos = quadrant ? octant_sin : octant_cos;
-  assign twiddle_sin = quadrant ? -octant_cos : octant_sin;
+  assign turned_cos  = quadrant ? octant_sin : octant_cos;
+  assign turned_sin  = quadrant ? -octant_cos : octant_sin;
+  assign twiddle_cos = sat_twiddle(turned_cos);
+  assign twiddle_sin = sat_twiddle(turned_sin);
+
+  function automatic logic signed [TWID_W-1:0] sat_twiddle(input logic signed [ROUND_W-1:0] value);
+    if (value > ROUND_W'((1 << (TWID_W - 1)) - 1)) begin
+      return TWID_W'((1 << (TWID_W - 1)) - 1);
+    end
+    return value[TWID_W-1:0];
+  endfunction
 
   chb_fft_twiddle u_twiddle (
       .i_index(table_index),
