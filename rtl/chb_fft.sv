@@ -182,16 +182,26 @@ module chb_fft
   );
 
   // PRODUCT
+  // The spectrum word comes through the row select of the macros, so it is registered before
+  // it meets the multipliers.
+  fft_beat_t                read_point_r;
+  logic signed [FFT_DW-1:0] code_re_r;
+  logic signed [FFT_DW-1:0] code_im_r;
+
   always_ff @(posedge i_clk) begin
-    product_in_r     <= access_r.point;
-    product_in_r.vld <= access_r.point.vld && !access_r.code_row;
+    read_point_r     <= access_r.point;
+    read_point_r.vld <= access_r.point.vld && !access_r.code_row;
+    product_in_r     <= read_point_r;
+    code_re_r        <= code_bin[2*FFT_DW-1:FFT_DW];
+    code_im_r        <= code_bin[FFT_DW-1:0];
     if (!i_rst_n || clear) begin
+      read_point_r.vld <= 1'b0;
       product_in_r.vld <= 1'b0;
     end
   end
 
-  assign code_re = code_bin[2*FFT_DW-1:FFT_DW];
-  assign code_im = code_bin[FFT_DW-1:0];
+  assign code_re = code_re_r;
+  assign code_im = code_im_r;
 
   chb_fft_prod u_prod (
       .i_clk    (i_clk),
