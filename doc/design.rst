@@ -278,6 +278,49 @@ non-coherent row, the long delay lines of the transforms) is split into two
 single-port banks by address parity, so the read and the write of one cycle
 always go to different banks.
 
+Transform
+~~~~~~~~~
+
+``chb_fft`` has two single-path delay feedback pipelines of twelve radix-2
+stages, sized for 4,096 points, one point a cycle. Stage ``p`` of either
+pipeline has the delay of the 4,096-point transform (``2^(11-p)`` forward,
+``2^p`` inverse). A frame of 1,024 or 2,048 points passes the first forward
+stages and the last inverse stages as a plain delay of the same length, so
+every size has the same latency and frames of any size may follow each other
+with no gap. The pipelines advance every cycle whether or not a point enters,
+which also pushes the last frame of a search out. Every point carries its
+valid, start and size bits through the delay lines, and the tag and exponent
+wait in a queue of eight frames beside each pipeline.
+
+Each stage is a butterfly with its delay line, followed (forward) or preceded
+(inverse) by a rotator. The rotator takes the twiddle from a generated table
+of the first octant (513 entries of the rounded, unsaturated values), folds it
+by symmetry and saturates it to 16 bits, then forms the four products, the two
+sums with the rounding constant, and the rounded and saturated result in
+separate register steps. The quarter turn and the zero index bypass the
+multipliers. Delay lines of 32 points and more use two banks of
+``chb_ram_sp``: each cycle writes entry ``n`` in bank ``n[0]`` and reads entry
+``n + 1`` from the other bank. After a reset or an abort, a stage ignores the
+valid bits of its delay line until every entry has been rewritten.
+
+The forward output of a code row is written into its cache slot at bin
+``u``, and a data frame reads the same address, so the row is in the slot
+before the first data frame that follows it reaches the product. No gap is
+needed between a code row and its data frames. The slot becomes valid the
+cycle after its last bin is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Cycles
+   * - First point of a data frame at ``fft_in`` to its first cell at ``fft_out``
+     - 8,310, every size
+   * - Last point of a code row at ``fft_in`` to its slot shown valid
+     - 4,154
+   * - ``cache_req`` to ``cache_rsp``
+     - 1
+
 
 Clock crossings
 ---------------
@@ -328,6 +371,12 @@ behavioural in simulation.
    * - Epoch slots
      - 2 x 64 entries
      - ``chb_ram_1r1w``
+   * - Transform delay lines
+     - Two banks for each delay line of 32 to 2,048 points, 40 bits wide
+     - ``chb_ram_sp``
+   * - Spectrum cache
+     - 32,768 x 36
+     - ``chb_ram_sp``
 
 Budgets
 -------
