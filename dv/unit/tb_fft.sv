@@ -105,7 +105,7 @@ module tb;
     recency.delete();
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       recency.push_back(slot);
-      model_valid[slot] = 1'b0;
+      model_valid[slot]   = 1'b0;
       model_filling[slot] = 1'b0;
       model_written[slot] = 1'b0;
     end
@@ -141,7 +141,7 @@ module tb;
   // Returns the slot and whether it hit.
   function automatic int model_lookup(input acq_code_t code, output bit hit);
     int slot;
-    hit = 1'b0;
+    hit  = 1'b0;
     slot = recency[$];
     for (int candidate = 0; candidate < SLOTS; candidate++) begin
       if (model_valid[candidate] && model_tag[candidate] == code) begin
@@ -262,15 +262,15 @@ module tb;
   // ones shrink them by as much.
   function automatic real stage_bound(input int size, input real norm, input real error,
                                       input bit inverse);
-    int stages;
+    int  stages;
     real rounding;
-    stages = 10 + size;
+    stages   = 10 + size;
     rounding = 0.5 * $sqrt(2.0 * points(size));
     for (int stage = 0; stage < stages; stage++) begin
-      bit scaled;
+      bit  scaled;
       real gain;
       scaled = stage % 2 == 1;
-      gain = scaled ? $sqrt(0.5) : $sqrt(2.0);
+      gain   = scaled ? $sqrt(0.5) : $sqrt(2.0);
       if (inverse && stage > 0) begin
         error = error * (1.0 + TWIDDLE_ERROR) + rounding + TWIDDLE_ERROR * norm;
       end
@@ -333,8 +333,7 @@ module tb;
     // Tolerance
     fwd_x = stage_bound(size, $sqrt(x_norm), 0.0, 1'b0);
     fwd_s = stage_bound(size, $sqrt(c_norm), 0.0, 1'b0);
-    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / 524288.0
-        + 0.5 * $sqrt(2.0 * count);
+    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / 524288.0 + 0.5 * $sqrt(2.0 * count);
     bound = stage_bound(size, $sqrt(y_norm) + y_error, y_error, 1'b1);
 
     error = 0.0;
@@ -362,8 +361,15 @@ module tb;
       fail($sformatf("zero frame of %0d points gives cells of norm %0.1f", count, error));
     end
     if (error > bound) begin
-      fail($sformatf("frame of %0d points: error %0.1f over the bound %0.1f (signal %0.1f)", count,
-                     error, bound, $sqrt(y_norm * count) / real'(1 << scale)));
+      fail($sformatf(
+           "frame of %0d points: error %0.1f over the bound %0.1f (signal %0.1f)",
+           count,
+           error,
+           bound,
+           $sqrt(
+               y_norm * count
+           ) / real'(1 << scale)
+           ));
     end
     if (bound > 0.0 && error / bound > worst_ratio) begin
       worst_ratio = error / bound;
@@ -393,8 +399,14 @@ module tb;
             fail($sformatf("eop %0b at cell %0d of %0d", o_cell.eop, cell_pos, count));
           end
           if (o_cell.exp != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]) begin
-            fail($sformatf("cell %0d carries exponent %0d tag %h, expected %0d %h", cell_pos,
-                           o_cell.exp, o_cell.tag, ring_exp[ring_head], ring_tag[ring_head]));
+            fail($sformatf(
+                 "cell %0d carries exponent %0d tag %h, expected %0d %h",
+                 cell_pos,
+                 o_cell.exp,
+                 o_cell.tag,
+                 ring_exp[ring_head],
+                 ring_tag[ring_head]
+                 ));
           end
           got_re[cell_pos] = real'(o_cell.re);
           got_im[cell_pos] = real'(o_cell.im);
@@ -431,8 +443,8 @@ module tb;
     int exp;
     row_tag_t tag;
     count = points(size);
-    exp = 7 + pick(9);
-    tag = random_tag();
+    exp   = 7 + pick(9);
+    tag   = random_tag();
     if (code_row) begin
       for (int index = 0; index < count; index++) begin
         slot_re[slot][index] = send_re[index];
@@ -516,7 +528,9 @@ module tb;
 
   // Frames of some kind at random for the slot's size
   function automatic void make_data(input int size, input int slot);
-    case (pick(5))
+    case (pick(
+        5
+    ))
       0: make_shifted(size, slot, pick(points(size)));
       1: make_impulse(size, pick(points(size)));
       2: make_zero(size);
@@ -542,11 +556,17 @@ module tb;
     #0.1;
     if (!o_cache_rsp.vld || o_cache_rsp.hit != model_hit || int'(o_cache_rsp.slot) != model_slot)
     begin
-      fail($sformatf("lookup: response vld %0b hit %0b slot %0d, expected hit %0b slot %0d",
-                     o_cache_rsp.vld, o_cache_rsp.hit, o_cache_rsp.slot, model_hit, model_slot));
+      fail($sformatf(
+           "lookup: response vld %0b hit %0b slot %0d, expected hit %0b slot %0d",
+           o_cache_rsp.vld,
+           o_cache_rsp.hit,
+           o_cache_rsp.slot,
+           model_hit,
+           model_slot
+           ));
     end
     @(negedge i_clk);
-    i_cache_req = '0;
+    i_cache_req   = '0;
     i_cram_wr_vld = 1'b0;
     @(posedge i_clk);
     #0.1;
