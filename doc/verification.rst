@@ -19,6 +19,17 @@ the correlator, the front end, the ring, the time base, the host and the
 asynchronous FIFO, each under Verilator and again in the simulator, with
 random initial state and assertions on.
 
+The transform testbench (tb_fft) checks each data frame against a
+double-precision circular correlation of the row with its code row, scaled by
+``2^-(2 * floor(N_B / 2) + 19)``. The tolerance is a bound on the L2 norm of
+the error over the frame, built up stage by stage: each scaled sum and each
+rotation adds at most 1/2 on every component, the twiddle is off by at most
+``0.71 * 2^-15``, and unscaled stages grow earlier errors by ``sqrt(2)`` while
+scaled ones shrink them by as much. The stimulus keeps every stage clear of
+saturation. A zero row must give zero cells exactly, and a row that is a
+shifted copy of the code row must peak at its shift. The cache is checked
+against a list model of the recency order.
+
 dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
 once across the units with half in control logic. Each is applied to a copy
 of the tree and run against the unit test named in its row.
