@@ -756,12 +756,15 @@ module tb;
     send_frame(1'b1, slot, int'(codes[0].size));
     settle();
 
-    // Abort with data frames in both pipelines, then with a code row in flight
-    make_random(0);
-    send_frame(1'b0, slot, int'(codes[0].size));
-    for (int frame = 0; frame < 3; frame++) begin
-      make_data(int'(codes[0].size), slot);
-      send_frame(1'b0, slot, int'(codes[0].size));
+    // Abort while a frame comes out and others fill both pipelines, then with a code row in
+    // flight
+    for (int frame = 0; frame < 6; frame++) begin
+      make_random(0);
+      send_frame(1'b0, slot, 0);
+    end
+    idle(2700);
+    if (cell_pos == 0) begin
+      fail("abort test: no frame was coming out");
     end
     abort();
     idle(SETTLE_CYCLES);
