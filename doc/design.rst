@@ -288,7 +288,10 @@ pipeline has the delay of the 4,096-point transform (``2^(11-p)`` forward,
 stages and the last inverse stages as a plain delay of the same length, so
 every size has the same latency and frames of any size may follow each other
 with no gap. The pipelines advance every cycle whether or not a point enters,
-which also pushes the last frame of a search out. Every point carries its
+which also pushes the last frame of a search out. The delay lines stop
+(no RAM access, no shift) 16,383 cycles after the last input point, when every
+entry holds an empty point, and restart with the next point. After a reset or
+an abort they run that long first to empty themselves. Every point carries its
 valid, start and size bits through the delay lines, and the tag and exponent
 wait in a queue of eight frames beside each pipeline.
 

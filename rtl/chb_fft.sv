@@ -32,6 +32,25 @@ module chb_fft
   assign unused_start = i_start;
   assign unused_error = ^i_abort.error;
 
+  // DELAY LINES AT REST
+  // The delay lines stop once every entry of every line has been rewritten with an empty point
+  // since the last input point. After a reset or an abort they first run that long to empty
+  // themselves.
+  localparam int DRAIN_W = 14;  // 16,383 cycles, over the 8,310 of latency plus 2,048
+
+  logic [DRAIN_W-1:0] drain_r;
+  logic               run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || i_pt.vld) begin
+      drain_r <= '1;
+    end else if (run) begin
+      drain_r <= drain_r - 1'b1;
+    end
+  end
+
+  assign run = drain_r != '0;
+
   // INPUT
   fft_pt_t   in_r;
   fft_beat_t fwd_in;
@@ -101,6 +120,7 @@ module chb_fft
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
+      .i_run  (run),
       .i_pt   (fwd_in),
       .o_pt   (fwd_out)
   );
@@ -247,6 +267,7 @@ module chb_fft
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
+      .i_run  (run),
       .i_pt   (product_out),
       .o_pt   (inv_out)
   );

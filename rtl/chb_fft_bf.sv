@@ -8,6 +8,7 @@ module chb_fft_bf
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_clear,
+    input  logic      i_run,
     input  fft_wide_t i_pt,
     output fft_beat_t o_pt
 );
@@ -62,6 +63,7 @@ module chb_fft_bf
   ) u_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_run  (i_run),
       .i_data (stored),
       .o_data (held_raw)
   );
@@ -124,6 +126,9 @@ module chb_fft_bf
   assign o_pt = out_r;
 
   // ASSERTIONS
+  empty_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_run |-> !i_pt.vld);
+
   partner_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> held.vld);
 

@@ -5,6 +5,7 @@ module chb_fft_delay #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
+    input  logic             i_run,    // off only once every entry holds an empty point
     input  logic [WIDTH-1:0] i_data,
     output logic [WIDTH-1:0] o_data
 );
@@ -18,9 +19,11 @@ module chb_fft_delay #(
     assign unused_rst_n = i_rst_n;
 
     always_ff @(posedge i_clk) begin
-      line_r[0] <= i_data;
-      for (int index = 1; index < DEPTH; index++) begin
-        line_r[index] <= line_r[index-1];
+      if (i_run) begin
+        line_r[0] <= i_data;
+        for (int index = 1; index < DEPTH; index++) begin
+          line_r[index] <= line_r[index-1];
+        end
       end
     end
 
@@ -62,7 +65,7 @@ module chb_fft_delay #(
           .WIDTH(WIDTH)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_en   (i_rst_n),
+          .i_en   (i_rst_n && i_run),
           .i_we   (write),
           .i_addr (addr),
           .i_wdata(i_data),

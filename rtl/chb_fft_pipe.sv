@@ -8,6 +8,7 @@ module chb_fft_pipe
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_clear,
+    input  logic      i_run,
     input  fft_beat_t i_pt,
     output fft_beat_t o_pt
 );
@@ -33,6 +34,7 @@ module chb_fft_pipe
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_clear(i_clear),
+          .i_run  (i_run),
           .i_pt   (widen(stage_in[stage])),
           .o_pt   (butterfly_out)
       );
@@ -78,6 +80,7 @@ module chb_fft_pipe
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_clear(i_clear),
+          .i_run  (i_run),
           .i_pt   (rotated),
           .o_pt   (stage_in[stage+1])
       );

@@ -8,6 +8,7 @@ module tb;
   localparam int WATCHDOG_CYCLES = 600_000;
   localparam int RING = 16;  // data frames awaiting their cells
   localparam int SETTLE_CYCLES = 9000;  // longer than both pipelines together
+  localparam int REST_CYCLES = 20000;  // long enough for the delay lines to stop
   localparam real PI = 3.141592653589793;
   localparam real TWIDDLE_ERROR = 0.7072 / 32768.0;  // largest |Wq - W|
   localparam int DATA_AMPLITUDE = 4096;
@@ -675,7 +676,8 @@ module tb;
       settle();
     end
 
-    // Mixed sizes and slots back to back
+    // Mixed sizes and slots back to back, after the delay lines have come to rest
+    idle(REST_CYCLES);
     for (int frame = 0; frame < 7; frame++) begin
       int which;
       which = pick(3);
@@ -767,7 +769,7 @@ module tb;
       fail("abort test: no frame was coming out");
     end
     abort();
-    idle(SETTLE_CYCLES);
+    idle(REST_CYCLES);
     code = random_code(2, 1'b0);
     open_code(code, slot);
     idle(1500);
