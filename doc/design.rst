@@ -316,6 +316,51 @@ other directly, so with ``C = 1`` frames leave back to back.
    * - Search of 64 x 4 rows, ``B = 1,024``, ``C = K = 1``, ``C0`` 3,900 words behind: start to the last point at ``fft_in``
      - 283,743 (262,144 of them rows)
 
+Transform
+~~~~~~~~~
+
+``chb_fft`` has two single-path delay feedback pipelines of twelve radix-2
+stages, sized for 4,096 points, one point a cycle. Stage ``p`` of either
+pipeline has the delay of the 4,096-point transform (``2^(11-p)`` forward,
+``2^p`` inverse). A frame of 1,024 or 2,048 points passes the first forward
+stages and the last inverse stages as a plain delay of the same length, so
+every size has the same latency and frames of any size may follow each other
+with no gap. The pipelines advance every cycle whether or not a point enters,
+which also pushes the last frame of a search out. The delay lines stop
+(no RAM access, no shift) 16,383 cycles after the last input point, when every
+entry holds an empty point, and restart with the next point. After a reset or
+an abort they run that long first to empty themselves. Every point carries its
+valid, start and size bits through the delay lines, and the tag and exponent
+wait in a queue of eight frames beside each pipeline.
+
+Each stage is a butterfly with its delay line, followed (forward) or preceded
+(inverse) by a rotator. The rotator takes the twiddle from a generated table
+of the first octant (513 entries of the rounded, unsaturated values), folds it
+by symmetry and saturates it to 16 bits, then forms the four products, the two
+sums with the rounding constant, and the rounded and saturated result in
+separate register steps. The quarter turn and the zero index bypass the
+multipliers. Delay lines of 32 points and more use two banks of
+``chb_ram_sp``: each cycle writes entry ``n`` in bank ``n[0]`` and reads entry
+``n + 1`` from the other bank. After a reset or an abort, a stage ignores the
+valid bits of its delay line until every entry has been rewritten.
+
+The forward output of a code row is written into its cache slot at bin
+``u``, and a data frame reads the same address, so the row is in the slot
+before the first data frame that follows it reaches the product. No gap is
+needed between a code row and its data frames. The slot becomes valid the
+cycle after its last bin is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Cycles
+   * - First point of a data frame at ``fft_in`` to its first cell at ``fft_out``
+     - 8,310, every size
+   * - Last point of a code row at ``fft_in`` to its slot shown valid
+     - 4,154
+   * - ``cache_req`` to ``cache_rsp``
+     - 1
 
 Clock crossings
 ---------------
@@ -371,6 +416,12 @@ behavioural in simulation.
      - ``chb_ram_sp``
    * - Acquisition bin buffers
      - 2 x 2 banks of 2,048 x 20
+     - ``chb_ram_sp``
+   * - Transform delay lines
+     - Two banks for each delay line of 32 to 2,048 points, 40 bits wide
+     - ``chb_ram_sp``
+   * - Spectrum cache
+     - 32,768 x 36
      - ``chb_ram_sp``
 
 Budgets

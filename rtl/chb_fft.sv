@@ -32,6 +32,25 @@ module chb_fft
   assign unused_start = i_start;
   assign unused_error = ^i_abort.error;
 
+  // DELAY LINES AT REST
+  // The delay lines stop once every entry of every line has been rewritten with an empty point
+  // since the last input point. After a reset or an abort they first run that long to empty
+  // themselves.
+  localparam int DRAIN_W = 14;  // 16,383 cycles, over the 8,310 of latency plus 2,048
+
+  logic [DRAIN_W-1:0] drain_r;
+  logic               run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || i_pt.vld) begin
+      drain_r <= '1;
+    end else if (run) begin
+      drain_r <= drain_r - 1'b1;
+    end
+  end
+
+  assign run = drain_r != '0;
+
   // INPUT
   fft_pt_t   in_r;
   fft_beat_t fwd_in;
@@ -101,6 +120,7 @@ module chb_fft
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
+      .i_run  (run),
       .i_pt   (fwd_in),
       .o_pt   (fwd_out)
   );
@@ -182,16 +202,26 @@ module chb_fft
   );
 
   // PRODUCT
+  // The spectrum word comes through the row select of the macros, so it is registered before
+  // it meets the multipliers.
+  fft_beat_t                read_point_r;
+  logic signed [FFT_DW-1:0] code_re_r;
+  logic signed [FFT_DW-1:0] code_im_r;
+
   always_ff @(posedge i_clk) begin
-    product_in_r     <= access_r.point;
-    product_in_r.vld <= access_r.point.vld && !access_r.code_row;
+    read_point_r     <= access_r.point;
+    read_point_r.vld <= access_r.point.vld && !access_r.code_row;
+    product_in_r     <= read_point_r;
+    code_re_r        <= code_bin[2*FFT_DW-1:FFT_DW];
+    code_im_r        <= code_bin[FFT_DW-1:0];
     if (!i_rst_n || clear) begin
+      read_point_r.vld <= 1'b0;
       product_in_r.vld <= 1'b0;
     end
   end
 
-  assign code_re = code_bin[2*FFT_DW-1:FFT_DW];
-  assign code_im = code_bin[FFT_DW-1:0];
+  assign code_re = code_re_r;
+  assign code_im = code_im_r;
 
   chb_fft_prod u_prod (
       .i_clk    (i_clk),
@@ -237,6 +267,7 @@ module chb_fft
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
+      .i_run  (run),
       .i_pt   (product_out),
       .o_pt   (inv_out)
   );

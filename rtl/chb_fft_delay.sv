@@ -5,6 +5,7 @@ module chb_fft_delay #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
+    input  logic             i_run,    // off only once every entry holds an empty point
     input  logic [WIDTH-1:0] i_data,
     output logic [WIDTH-1:0] o_data
 );
@@ -18,9 +19,11 @@ module chb_fft_delay #(
     assign unused_rst_n = i_rst_n;
 
     always_ff @(posedge i_clk) begin
-      line_r[0] <= i_data;
-      for (int index = 1; index < DEPTH; index++) begin
-        line_r[index] <= line_r[index-1];
+      if (i_run) begin
+        line_r[0] <= i_data;
+        for (int index = 1; index < DEPTH; index++) begin
+          line_r[index] <= line_r[index-1];
+        end
       end
     end
 
@@ -31,7 +34,8 @@ module chb_fft_delay #(
     localparam int BANK_AW = COUNT_W - 1;
 
     // Entry n sits in bank n[0] at address n >> 1. Each cycle writes entry count_r and reads
-    // entry count_r + 1, which is in the other bank and is due one cycle later.
+    // entry count_r + 1, which is in the other bank and is due one cycle later. The banks rest
+    // in reset, where the count is not yet known.
     logic [COUNT_W-1:0] count_r;
     logic [COUNT_W-1:0] next;
     logic               read_bank_r;
@@ -61,7 +65,7 @@ module chb_fft_delay #(
           .WIDTH(WIDTH)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_en   (1'b1),
+          .i_en   (i_rst_n && i_run),
           .i_we   (write),
           .i_addr (addr),
           .i_wdata(i_data),
