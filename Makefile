@@ -24,6 +24,7 @@ UNIT_TESTS += tb_host
 UNIT_TESTS += tb_sched
 UNIT_TESTS += tb_time
 UNIT_TESTS += tb_corr_code
+UNIT_TESTS += tb_det
 
 # A top-level test is <build>.<label>, run by the harness of that build (dv/tb/tb.mk) with
 # --test <label>, or with the arguments in TOP_ARGS_<label> where the label names a variant.

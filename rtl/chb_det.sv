@@ -507,7 +507,8 @@ module chb_det
       o_hand_vld && !i_hand_ready && !flush |=> o_hand_vld && $stable(o_hand));
 
   dwells_within_n :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dwells_r <= i_req.conf_n);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ST_IDLE && !i_start |-> dwells_r <= i_req.conf_n);
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);

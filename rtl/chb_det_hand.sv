@@ -164,7 +164,7 @@ module chb_det_hand
       // S_h - C0, positive because the capture was written before W was read
       ST_SPAN_LOW: begin
         span_low_r <= (SPAN_HALF + 1)'(hand_idx_r[SPAN_HALF-1:0])
-            + (SPAN_HALF + 1)'(~i_req.cap_idx[SPAN_HALF-1:0]) + (SPAN_HALF + 1)'(1);
+            + {1'b0, ~i_req.cap_idx[SPAN_HALF-1:0]} + (SPAN_HALF + 1)'(1);
         mul_m_r <= i_req.dec_step;
         mul_p_r <= MUL_P_W'(dopp_rate_r);
       end

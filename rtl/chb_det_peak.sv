@@ -5,7 +5,7 @@ module chb_det_peak
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    input  logic                  i_clear,   // start of a search or a dwell, no cell inside
+    input  logic                  i_clear,   // start of a search or a dwell, or an abort: drops the cells inside
     input  logic [FFT_SIZE_W-1:0] i_size,
     input  logic [FFT_AW-1:0]     i_excl,
     input  cell_pos_t             i_pos,
@@ -164,9 +164,6 @@ module chb_det_peak
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  clear_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !a_r.vld && !b_r.vld);
-
   peak_above_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peak_r.value >= second_r.value);
 
