@@ -278,7 +278,8 @@ module tb;
     for (int dopp = 0; dopp < dopp_cnt; dopp++) begin
       for (int phase = 0; phase < phases; phase++) begin
         if (row == abort_row) begin
-          repeat (pick(num_bins)) @(posedge i_clk);
+          idle_cells();
+          repeat (1 + pick(num_bins)) @(posedge i_clk);
           i_abort <= '{vld: 1'b1, error: ACQ_ERR_BREAK};
           @(posedge i_clk);
           i_abort <= '0;
