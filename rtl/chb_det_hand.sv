@@ -58,11 +58,22 @@ module chb_det_hand
   assign last_step = step_r == STEP_W'(MUL_Q_W - 1);
 
   // SERIAL MULTIPLIER
-  // Shift-add over the 48 bits of the multiplier, one 33-bit add a cycle.
+  // Shift-add over the 48 bits of the multiplier. The 32-bit add is split into halves with the
+  // upper half formed for both carries, so a cycle holds one 16-bit add and a select.
+  localparam int MUL_HALF = MUL_M_W / 2;
   logic [MUL_M_W-1:0] mul_m_r;
   logic [MUL_P_W-1:0] mul_p_r;
+  logic [MUL_M_W-1:0] mul_term;
+  logic [MUL_M_W-1:0] mul_acc;
+  logic [MUL_HALF:0] mul_low, mul_high_0, mul_high_1;
   logic [MUL_M_W:0] mul_add;
-  assign mul_add = {1'b0, mul_p_r[MUL_P_W-1:MUL_Q_W]} + (mul_p_r[0] ? {1'b0, mul_m_r} : '0);
+  assign mul_term = mul_p_r[0] ? mul_m_r : '0;
+  assign mul_acc = mul_p_r[MUL_P_W-1:MUL_Q_W];
+  assign mul_low = (MUL_HALF + 1)'(mul_acc[MUL_HALF-1:0]) + (MUL_HALF + 1)'(mul_term[MUL_HALF-1:0]);
+  assign mul_high_0 = (MUL_HALF + 1)'(mul_acc[MUL_M_W-1:MUL_HALF])
+      + (MUL_HALF + 1)'(mul_term[MUL_M_W-1:MUL_HALF]);
+  assign mul_high_1 = mul_high_0 + 1'b1;
+  assign mul_add = {mul_low[MUL_HALF] ? mul_high_1 : mul_high_0, mul_low[MUL_HALF-1:0]};
 
   // RESULTS AND OPERANDS
   logic [CARR_W-1:0] dopp_rate_r;
@@ -79,16 +90,24 @@ module chb_det_hand
   logic [CODE_FRAC_W:0] phase_low_r;
   logic [REM_W-1:0] phase_high_r;
   code_ph_t hand_phase_r;
-  logic [2*PERIOD_OFS_W-1:0] phase0_prod_r;
 
+  // REQUEST
+  // The operands are copied at each go, so that every add starts at a register of this unit.
+  acq_req_t req_r;
   logic [LEN_W-1:0] code_len;
-  logic [PERIOD_OFS_W-1:0] quarter_mask;
   logic [PERIOD_OFS_W-1:0] quarter;
   logic [REM_W-1:0] rem_shift;
-  assign code_len = i_req.code.len;
-  assign quarter_mask = PERIOD_OFS_W'((1 << (12 + 32'(i_req.code.size))) - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && (i_peak_go || i_hand_go)) begin
+      req_r <= i_req;
+    end
+  end
+
+  assign code_len  = req_r.code.len;
   // (4B - 4 k - p) mod 4B
-  assign quarter = (PERIOD_OFS_W'(0) - {i_peak.bin, i_peak.phase}) & quarter_mask;
+  assign quarter   = (PERIOD_OFS_W'(0) - {i_peak.bin, i_peak.phase})
+      & ({PERIOD_OFS_W{1'b1}} >> (FFT_SIZE_W'(2) - req_r.code.size));
   assign rem_shift = {rem_r[LEN_W-1:0], mul_p_r[MUL_P_W-1]};
 
   always_ff @(posedge i_clk) begin
@@ -102,12 +121,13 @@ module chb_det_hand
           if (i_peak_go) state_r <= ST_RATE_MUL;
           else if (i_hand_go) state_r <= ST_IDX_LOW;
         end
-        ST_RATE_MUL, ST_CARR_MUL, ST_CODE_MUL, ST_PHASE_MUL, ST_MODULO: begin
+        ST_RATE_MUL, ST_PHASE0_MUL, ST_CARR_MUL, ST_CODE_MUL, ST_PHASE_MUL, ST_MODULO: begin
           step_r <= step_r + 1'b1;
           if (last_step) begin
             step_r <= '0;
             case (state_r)
               ST_RATE_MUL: state_r <= ST_RATE_ADD;
+              ST_PHASE0_MUL: state_r <= ST_PHASE0_SHIFT;
               ST_CARR_MUL: state_r <= ST_CARR_FIX;
               ST_CODE_MUL: state_r <= ST_CODE_FIX;
               ST_PHASE_MUL: state_r <= ST_MODULO;
@@ -123,7 +143,7 @@ module chb_det_hand
 
   // DATAPATH
   logic [OFFSET_W-1:0] offset;
-  assign offset = {carr_rate_r[CARR_W-1], carr_rate_r} - {i_req.carr_center[CARR_W-1], i_req.carr_center};
+  assign offset = {carr_rate_r[CARR_W-1], carr_rate_r} - {req_r.carr_center[CARR_W-1], req_r.carr_center};
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -132,26 +152,25 @@ module chb_det_hand
         mul_m_r   <= i_req.dopp_step;
         mul_p_r   <= MUL_P_W'(i_peak.dopp);
       end
-      ST_RATE_MUL, ST_CARR_MUL, ST_CODE_MUL, ST_PHASE_MUL: begin
+      ST_RATE_MUL, ST_PHASE0_MUL, ST_CARR_MUL, ST_CODE_MUL, ST_PHASE_MUL: begin
         mul_p_r <= {mul_add, mul_p_r[MUL_Q_W-1:1]};
       end
 
       // f_pk = start + i * step
       ST_RATE_ADD: begin
-        dopp_rate_r <= i_req.dopp_start + mul_p_r[CARR_W-1:0];
+        dopp_rate_r <= req_r.dopp_start + mul_p_r[CARR_W-1:0];
+        mul_m_r     <= MUL_M_W'(code_len);
+        mul_p_r     <= MUL_P_W'(quarter);
       end
 
       // phi0 = ((4B - 4 k - p) mod 4B) * L * 2^32 / 4B
-      ST_PHASE0_MUL: begin
-        phase0_prod_r <= (2 * PERIOD_OFS_W)'(quarter) * (2 * PERIOD_OFS_W)'(code_len);
-      end
       ST_PHASE0_SHIFT: begin
-        phase0_r <= CODE_PH_W'({phase0_prod_r, 20'd0} >> i_req.code.size);
+        phase0_r <= CODE_PH_W'({mul_p_r[2*PERIOD_OFS_W-1:0], 20'd0} >> req_r.code.size);
       end
 
       // S_h = 16 * (W + lead)
       ST_IDX_LOW: begin
-        idx_low_r <= (IDX_HALF + 1)'(wr_word_r[IDX_HALF-1:0]) + (IDX_HALF + 1)'(i_req.hand_lead);
+        idx_low_r <= (IDX_HALF + 1)'(wr_word_r[IDX_HALF-1:0]) + (IDX_HALF + 1)'(req_r.hand_lead);
       end
       ST_IDX_HIGH: begin
         hand_idx_r <= {
@@ -164,13 +183,13 @@ module chb_det_hand
       // S_h - C0, positive because the capture was written before W was read
       ST_SPAN_LOW: begin
         span_low_r <= (SPAN_HALF + 1)'(hand_idx_r[SPAN_HALF-1:0])
-            + {1'b0, ~i_req.cap_idx[SPAN_HALF-1:0]} + (SPAN_HALF + 1)'(1);
-        mul_m_r <= i_req.dec_step;
+            + {1'b0, ~req_r.cap_idx[SPAN_HALF-1:0]} + (SPAN_HALF + 1)'(1);
+        mul_m_r <= req_r.dec_step;
         mul_p_r <= MUL_P_W'(dopp_rate_r);
       end
       ST_SPAN_HIGH: begin
         span_r <= {
-          hand_idx_r[SIDX_W-1:SPAN_HALF] + ~i_req.cap_idx[SIDX_W-1:SPAN_HALF]
+          hand_idx_r[SIDX_W-1:SPAN_HALF] + ~req_r.cap_idx[SIDX_W-1:SPAN_HALF]
               + (SIDX_W - SPAN_HALF)'(span_low_r[SPAN_HALF]),
           span_low_r[SPAN_HALF-1:0]
         };
@@ -178,22 +197,22 @@ module chb_det_hand
 
       // R_c = (f_pk * DS) >>> 32, from the unsigned product less DS for a negative f_pk
       ST_CARR_FIX: begin
-        carr_rate_r <= mul_p_r[2*CARR_W-1:CARR_W] - (dopp_rate_r[CARR_W-1] ? i_req.dec_step : '0);
+        carr_rate_r <= mul_p_r[2*CARR_W-1:CARR_W] - (dopp_rate_r[CARR_W-1] ? req_r.dec_step : '0);
       end
 
       // R_p = rate + ((R_c - center) * aid) >>> 32, corrected alike for a negative offset
       ST_OFFSET: begin
         offset_r <= offset;
-        mul_m_r  <= i_req.aid;
+        mul_m_r  <= req_r.aid;
         mul_p_r  <= MUL_P_W'(offset);
       end
       ST_CODE_FIX: begin
         code_rate_r <= mul_p_r[2*CARR_W-1:CARR_W]
-            - (offset_r[OFFSET_W-1] ? {i_req.aid[CODE_RATE_W-2:0], 1'b0} : '0);
+            - (offset_r[OFFSET_W-1] ? {req_r.aid[CODE_RATE_W-2:0], 1'b0} : '0);
       end
       ST_CODE_ADD: begin
-        code_rate_r <= code_rate_r + i_req.chip_rate;
-        mul_m_r     <= code_rate_r + i_req.chip_rate;
+        code_rate_r <= code_rate_r + req_r.chip_rate;
+        mul_m_r     <= code_rate_r + req_r.chip_rate;
         mul_p_r     <= MUL_P_W'(span_r);
         rem_r       <= '0;
       end
@@ -246,7 +265,7 @@ module chb_det_hand
 
   // Only part of the request and of the peak is needed here.
   logic unused_hand;
-  assign unused_hand = ^{i_req, i_peak.value};
+  assign unused_hand = ^{req_r, i_peak.value};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -16,98 +16,99 @@ module chb_det_thresh
     output logic [MEAN_W-1:0]     o_mean
 );
 
+  // Both products are formed over the 16 multiplier bits, most significant first, in carry-save
+  // form, so a cycle holds one full-adder level. The difference right - left is then reduced to
+  // two operands and added over short chunks, and its sign is the test.
   localparam int PROD_W = 80;
   localparam int CHUNK = 20;
-  localparam int PART = 16;
-  localparam int PEAK_PARTS = CELL_W / PART;
-  localparam int MEAN_PARTS = 4;  // the mean is below 2^54
-  localparam int LEFT_PP_W = PART + FACTOR_W;
-  localparam int RIGHT_PP_W = PART + THRESH_W;
+  localparam int STEP_W = 5;
 
-  // STAGE 0: MEAN
-  logic go0_r;
+  typedef struct packed {
+    logic [PROD_W-1:0] sum;
+    logic [PROD_W-1:0] carry;
+  } csa_t;
+
+  function automatic csa_t compress(input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b,
+                                    input logic [PROD_W-1:0] c);
+    compress.sum   = a ^ b ^ c;
+    compress.carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_MULTIPLY,
+    ST_REDUCE_1,
+    ST_REDUCE_2,
+    ST_REDUCE_3,
+    ST_ADD
+  } state_e;
+
+  state_e state_r;
+  logic [STEP_W-1:0] step_r;
   logic [MEAN_W-1:0] mean_r;
-  logic [CELL_W-1:0] peak0_r;
-  logic [FACTOR_W-1:0] factor0_r;
-  logic [THRESH_W-1:0] thresh0_r;
+  logic [CELL_W-1:0] peak_r;
+  logic [THRESH_W-1:0] factor_r;  // shifted out with the threshold
+  logic [THRESH_W-1:0] thresh_r;
+  csa_t left_r, right_r, diff_r;
 
+  // CONTROL
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) go0_r <= 1'b0;
-    else go0_r <= i_go;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_go) begin
-      mean_r    <= i_sum >> (10 + 32'(i_size));
-      peak0_r   <= i_peak;
-      factor0_r <= i_factor;
-      thresh0_r <= i_thresh;
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      step_r  <= '0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          step_r <= '0;
+          if (i_go) state_r <= ST_MULTIPLY;
+        end
+        ST_MULTIPLY: begin
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(THRESH_W - 1)) state_r <= ST_REDUCE_1;
+        end
+        ST_ADD: state_r <= ST_IDLE;
+        default: state_r <= state_e'(state_r + 1'b1);
+      endcase
     end
   end
 
-  // STAGE 1: 16-BIT PARTIAL PRODUCTS
-  logic go1_r;
-  logic [LEFT_PP_W-1:0] left_pp_r[PEAK_PARTS];
-  logic [RIGHT_PP_W-1:0] right_pp_r[MEAN_PARTS];
+  // PRODUCTS
+  logic [PROD_W-1:0] left_part, right_part;
+  csa_t left_next, right_next;
+
+  assign left_part = factor_r[THRESH_W-1] ? PROD_W'(peak_r) : '0;
+  assign right_part = thresh_r[THRESH_W-1] ? PROD_W'(mean_r) : '0;
+  assign left_next = compress(left_r.sum << 1, left_r.carry << 1, left_part);
+  assign right_next = compress(right_r.sum << 1, right_r.carry << 1, right_part);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) go1_r <= 1'b0;
-    else go1_r <= go0_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (i_go) begin
+          mean_r   <= i_sum >> (10 + 32'(i_size));
+          peak_r   <= i_peak;
+          factor_r <= THRESH_W'(i_factor);
+          thresh_r <= i_thresh;
+          left_r   <= '0;
+          right_r  <= '0;
+        end
+      end
+      ST_MULTIPLY: begin
+        left_r   <= left_next;
+        right_r  <= right_next;
+        factor_r <= factor_r << 1;
+        thresh_r <= thresh_r << 1;
+      end
+
+      // right + ~(left << 8) + 1 over the four vectors: the two ones go in as the constant 2
+      ST_REDUCE_1: diff_r <= compress(right_r.sum, right_r.carry, ~(left_r.sum << THRESH_SHIFT));
+      ST_REDUCE_2: diff_r <= compress(diff_r.sum, diff_r.carry, ~(left_r.carry << THRESH_SHIFT));
+      ST_REDUCE_3: diff_r <= compress(diff_r.sum, diff_r.carry, PROD_W'(2));
+      default: ;
+    endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int part = 0; part < PEAK_PARTS; part++) begin
-      left_pp_r[part] <= LEFT_PP_W'(peak0_r[part*PART+:PART]) * LEFT_PP_W'(factor0_r);
-    end
-    for (int part = 0; part < MEAN_PARTS; part++) begin
-      right_pp_r[part] <= RIGHT_PP_W'(mean_r[part*PART+:PART]) * RIGHT_PP_W'(thresh0_r);
-    end
-  end
-
-  // STAGE 2 ON: SUMS OF THE EVEN AND ODD PARTS
-  // The even parts and the odd parts do not overlap among themselves, so each side is one add.
-  logic [PROD_W-1:0] left_even, left_odd, right_even, right_odd;
-  assign left_even = PROD_W'({left_pp_r[2], 7'd0, left_pp_r[0]});
-  assign left_odd = PROD_W'({left_pp_r[1], 16'd0});
-  assign right_even = PROD_W'({right_pp_r[2], right_pp_r[0]});
-  assign right_odd = PROD_W'({right_pp_r[3], right_pp_r[1], 16'd0});
-
-  logic left_vld, right_vld;
-  logic [PROD_W-1:0] left_sum, right_sum;
-  logic left_carry, right_carry;
-
-  chb_det_add #(
-      .W    (PROD_W),
-      .CHUNK(CHUNK)
-  ) u_left (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_vld  (go1_r),
-      .i_a    (left_even),
-      .i_b    (left_odd),
-      .i_carry(1'b0),
-      .o_vld  (left_vld),
-      .o_sum  (left_sum),
-      .o_carry(left_carry)
-  );
-
-  chb_det_add #(
-      .W    (PROD_W),
-      .CHUNK(CHUNK)
-  ) u_right (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_vld  (go1_r),
-      .i_a    (right_even),
-      .i_b    (right_odd),
-      .i_carry(1'b0),
-      .o_vld  (right_vld),
-      .o_sum  (right_sum),
-      .o_carry(right_carry)
-  );
-
-  // COMPARE
-  // right - (left << 8) has no carry out exactly when the left side is the greater.
+  // FINAL ADD
   logic diff_vld;
   logic [PROD_W-1:0] diff;
   logic diff_carry;
@@ -115,36 +116,37 @@ module chb_det_thresh
   chb_det_add #(
       .W    (PROD_W),
       .CHUNK(CHUNK)
-  ) u_compare (
+  ) u_add (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_vld  (left_vld),
-      .i_a    (right_sum),
-      .i_b    (~(left_sum << THRESH_SHIFT)),
-      .i_carry(1'b1),
+      .i_vld  (state_r == ST_ADD),
+      .i_a    (diff_r.sum),
+      .i_b    (diff_r.carry),
+      .i_carry(1'b0),
       .o_vld  (diff_vld),
       .o_sum  (diff),
       .o_carry(diff_carry)
   );
 
   assign o_done  = diff_vld;
-  assign o_above = !diff_carry;
+  assign o_above = diff[PROD_W-1];
   assign o_mean  = mean_r;
 
   logic unused_thresh;
-  assign unused_thresh = ^{right_vld, left_carry, right_carry, diff};
+  assign unused_thresh = ^{diff_carry, diff[PROD_W-2:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  sides_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_vld == right_vld);
+  go_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> state_r == ST_IDLE && !diff_vld);
 
-  no_product_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_vld |-> !left_carry && !right_carry
-      && left_sum[PROD_W-1-:THRESH_SHIFT] == '0);
+  factor_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> i_factor != '0);
 
-  one_test_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> !go0_r && !go1_r);
+  products_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_REDUCE_1 |-> left_r.sum + left_r.carry < PROD_W'(1) << (PROD_W - 1 - THRESH_SHIFT)
+      && right_r.sum + right_r.carry < PROD_W'(1) << (PROD_W - 1));
 `endif
 
 endmodule
