@@ -109,3 +109,14 @@ build/formal/sim.result: FORCE
 	@if $(POPPY) sim --timescale $(TIMESCALE) -f dv/formal/tb_fv.f --top tb --seed $(SEED) \
 	  > build/formal/sim.log 2>&1 && grep -qx PASS build/formal/sim.log; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# SYNTHESIS OF ONE UNIT
+# A unit alone with its own constraints (syn/<unit>.sdc) and file list (syn/<unit>.f), at the slow
+# corner on the ASAP7 macros, for a unit that is not yet reached from the top.
+synth-unit-%:
+	@mkdir -p build/synth-$*
+	$(GATESYN) tools/synth.tcl build/synth-$* $* $(SYNTH_THREADS) syn/$*.sdc syn/$*.f '' \
+	  CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
+	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
+	@tail -5 build/synth-$*/$*.stat
+	@grep -h 'FLOW-040' build/synth-$*/$*.log
