@@ -12,6 +12,7 @@ module chb_buf
     input  widx_t                                   i_word_idx,
     input  logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
     output widx_t                                   o_wr_word,
+    output ring_run_t                               o_run,       // readers tag their reads
     input  ring_rd_t                                i_corr_rd,
     output ring_rsp_t                               o_corr_rsp,
     input  ring_rd_t                                i_acq_rd,
@@ -90,6 +91,24 @@ module chb_buf
   assign o_acq_rd_ready = i_rst_n && !acq_blocked;
   assign acq_take = i_acq_rd.vld && o_acq_rd_ready;
 
+  // RUN
+  // Every break ends a run. A read carries the run it was issued in and fails unless that is
+  // the current one, so a read of an ended run never meets a word of the new run.
+  ring_run_t run_r;
+  logic      break_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r        <= '0;
+      break_prev_r <= 1'b1;
+    end else begin
+      break_prev_r <= i_break;
+      if (i_break && !break_prev_r) run_r <= run_r + 1'b1;
+    end
+  end
+
+  assign o_run = run_r;
+
   // HELD WINDOW
   // Word w is held while write_count_r - RING_WORDS <= w < write_count_r. The
   // lower bound is kept in a register of its own, so the reader's word goes
@@ -97,8 +116,10 @@ module chb_buf
   logic corr_held;
   logic acq_held;
 
-  assign corr_held = i_corr_rd.word < write_count_r && (!filled_r || i_corr_rd.word >= oldest_r);
-  assign acq_held  = i_acq_rd.word < write_count_r && (!filled_r || i_acq_rd.word >= oldest_r);
+  assign corr_held = i_corr_rd.run == run_r && i_corr_rd.word < write_count_r
+                     && (!filled_r || i_corr_rd.word >= oldest_r);
+  assign acq_held  = i_acq_rd.run == run_r && i_acq_rd.word < write_count_r
+                     && (!filled_r || i_acq_rd.word >= oldest_r);
 
   // ACCESS STAGE
   // The overrun check uses the count at the access, which is write_count_r
@@ -251,53 +272,8 @@ module chb_buf
   assign o_corr_rsp = corr_rsp_r;
   assign o_acq_rsp = acq_rsp_r;
 
-  // PREVIOUS RUN
-  // Reads of a run issued before its break still reach the ring for a few cycles after it.
-  // Until the new run's first word is in the RAM, a read that the old run's window held is
-  // taken as one of those and is not counted if it fails.
-  widx_t last_count_r;
-  widx_t last_oldest_r;
-  logic  last_filled_r;
-  logic  last_vld_r;
-  logic  corr_last;
-  logic  acq_last;
-  logic  access_corr_last_r;
-  logic  access_acq_last_r;
-  logic  data_corr_last_r;
-  logic  data_acq_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_count_r  <= '0;
-      last_oldest_r <= '0;
-      last_filled_r <= 1'b0;
-      last_vld_r    <= 1'b0;
-    end else if (i_break && write_count_r != '0) begin
-      last_count_r  <= write_count_r;
-      last_oldest_r <= oldest_r;
-      last_filled_r <= filled_r;
-      last_vld_r    <= 1'b1;
-    end else if (wr_word_r != '0) begin
-      last_vld_r <= 1'b0;
-    end
-  end
-
-  // In the break cycle itself the window registers still belong to the old run.
-  assign corr_last = i_break ? corr_held : last_vld_r && i_corr_rd.word < last_count_r
-                     && (!last_filled_r || i_corr_rd.word >= last_oldest_r);
-  assign acq_last = i_break ? acq_held : last_vld_r && i_acq_rd.word < last_count_r
-                    && (!last_filled_r || i_acq_rd.word >= last_oldest_r);
-
-  always_ff @(posedge i_clk) begin
-    access_corr_last_r <= stream_present(i_corr_rd.stream) && corr_last;
-    access_acq_last_r  <= stream_present(i_acq_rd.stream) && acq_last;
-    data_corr_last_r   <= access_corr_last_r;
-    data_acq_last_r    <= access_acq_last_r;
-  end
-
   // OVERRUN COUNT
-  assign overrun_add = 2'(data_corr_r && !data_corr_ok_r && !data_corr_last_r)
-                       + 2'(data_acq_r && !data_acq_ok_r && !data_acq_last_r);
+  assign overrun_add = 2'(data_corr_r && !data_corr_ok_r) + 2'(data_acq_r && !data_acq_ok_r);
   assign overruns_sum = {1'b0, overruns_r} + 33'(overrun_add);
 
   always_ff @(posedge i_clk) begin
@@ -351,8 +327,9 @@ module chb_buf
   wr_word_behind_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break) wr_word_r <= write_count_r);
 
-  previous_run_dropped_at_first_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_vld_r |-> wr_word_r <= widx_t'(1));
+  run_changes_at_break :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_r != $past(run_r) |-> $past(i_break) || !$past(i_rst_n));
 
   response_without_stale_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -272,6 +272,7 @@ module chb_corr
     o_code_req.ofs     = ofs;
     o_ring_rd.vld      = blk_r[STG_COUNT].vld;
     o_ring_rd.stream   = blk_r[STG_COUNT].stream;
+    o_ring_rd.run      = blk_r[STG_COUNT].ring_run;
     o_ring_rd.word     = blk_r[STG_COUNT].word;
   end
 

@@ -14,6 +14,7 @@ package chb_pkg;
   localparam int SMP_W = 4;  // ring sample component
   localparam int WORD_W = LANES * 2 * SMP_W;  // one ring word per stream
   localparam int START_MARGIN_WORDS = 8;
+  localparam int RING_RUN_W = 2;  // ring run tag, advanced at every stream break
 
   // NCO AND CODE WIDTHS
   localparam int CARR_W = 32;
@@ -78,6 +79,7 @@ package chb_pkg;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic [WORD_W-1:0] ring_word_t;
+  typedef logic [RING_RUN_W-1:0] ring_run_t;
 
   // TAP ORDER
   typedef enum logic [2:0] {
@@ -167,6 +169,7 @@ package chb_pkg;
     logic        last;        // last block of a run: write the context back
     chan_t       chan;
     logic        stream;
+    ring_run_t   ring_run;    // ring run the block was issued in
     widx_t       word;
     logic        start_vld;
     lane_t       start_lane;
@@ -209,9 +212,10 @@ package chb_pkg;
 
   // RING READ
   typedef struct packed {
-    logic  vld;
-    logic  stream;
-    widx_t word;
+    logic      vld;
+    logic      stream;
+    ring_run_t run;  // only a read of the current run can succeed
+    widx_t     word;
   } ring_rd_t;
 
   typedef struct packed {

@@ -8,6 +8,7 @@ module chb_sched_issue
     input  logic                    i_break,
     input  logic                    i_run_vld,
     input  run_t                    i_run,
+    input  ring_run_t               i_ring_run,   // tag of the blocks issued now
     output logic                    o_next_free,
     // payload reads, data one cycle after the request
     output logic                    o_pay_rd,
@@ -90,6 +91,7 @@ module chb_sched_issue
     blk_nxt.last = last;
     blk_nxt.chan = cur_r.chan;
     blk_nxt.stream = cur_r.stream;
+    blk_nxt.ring_run = i_ring_run;
     blk_nxt.word = cur_r.word;
     blk_nxt.start_vld = start_here;
     blk_nxt.start_lane = cur_r.start_lane;

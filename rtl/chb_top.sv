@@ -84,6 +84,7 @@ module chb_top
   logic                                  irq_fe_applied;
   logic                                  irq_fe_hist;
   widx_t                                 wr_word;
+  ring_run_t                             ring_run;
   logic       [                    31:0] ring_overruns;
   ring_rd_t                              corr_rd;
   ring_rsp_t                             corr_rsp;
@@ -188,6 +189,7 @@ module chb_top
     .i_word_idx    (word_idx),
     .i_word        (word),
     .o_wr_word     (wr_word),
+    .o_run         (ring_run),
     .i_corr_rd     (corr_rd),
     .o_corr_rsp    (corr_rsp),
     .i_acq_rd      (acq_rd),
@@ -207,6 +209,7 @@ module chb_top
     .i_num_streams   (2'(NUM_STREAMS)),
     .i_has_loop      (HAS_LOOP),
     .i_wr_word       (wr_word),
+    .i_ring_run      (ring_run),
     .i_owner         (owner),
     .i_cfg_ignored   (cfg_ignored),
     .o_chan_idle     (chan_idle),

@@ -17,6 +17,7 @@ module tb;
   logic [NUM_STREAMS-1:0][WORD_W-1:0] i_word = '0;
   widx_t o_wr_word;
   ring_rd_t i_corr_rd = '0;
+  ring_run_t o_run;
   ring_rsp_t o_corr_rsp;
   ring_rd_t i_acq_rd = '0;
   logic o_acq_rd_ready;
@@ -35,6 +36,7 @@ module tb;
       .i_word_idx    (i_word_idx),
       .i_word        (i_word),
       .o_wr_word     (o_wr_word),
+      .o_run         (o_run),
       .i_corr_rd     (i_corr_rd),
       .o_corr_rsp    (o_corr_rsp),
       .i_acq_rd      (i_acq_rd),
@@ -90,13 +92,13 @@ module tb;
   int acq_waits = 0;
 
   typedef struct {
-    longint issue;  // cycle in which the request was presented or accepted
-    int     run;
-    logic   stream;
-    longint word;
-    bit     ok_known;
-    bit     ok;
-    bit     late;  // a read of the run before a break, never counted
+    longint    issue;  // cycle in which the request was presented or accepted
+    int        run;
+    logic      stream;
+    longint    word;
+    bit        ok_known;
+    bit        ok;
+    bit        tag_ok; // tagged with the ring's run in the cycle it was presented
   } read_t;
 
   read_t corr_q[$];
@@ -121,17 +123,13 @@ module tb;
   longint acq_word = 0;
   bit first_reads = 1'b0;
   bit break_request = 1'b0;
-  longint last_count = 0;  // words the run before the last break had written
-  bit last_vld = 1'b0;  // no word of the new run written yet
+  ring_run_t ring_run = '0;  // run of the ring, advanced by every break
   longint directed_corr[$];  // words read one per cycle while the random reader is off
+  ring_run_t directed_tag[$];  // and the run each of them is tagged with
   int restart_gap = 2;
 
   function automatic bit held(input longint count, input longint word);
     return word < count && word >= count - RING_WORDS;
-  endfunction
-
-  function automatic bit previous_run(input logic stream, input longint word);
-    return last_vld && held(last_count, word) && (NUM_STREAMS > 1 || !stream);
   endfunction
 
   function automatic longint clamp_low(input longint value);
@@ -170,7 +168,7 @@ module tb;
       end else begin
         checked_overrun[which]++;
       end
-      if (rsp.vld && !rsp.ok && !expect_read.late) begin
+      if (rsp.vld && !rsp.ok) begin
         expected_overruns++;
       end
     end else if (rsp.vld) begin
@@ -182,7 +180,7 @@ module tb;
   task automatic note_access_count(ref read_t queue[$]);
     foreach (queue[index]) begin
       if (queue[index].issue + 1 == cycle - 1) begin
-        queue[index].ok = held(wr_word_seen, queue[index].word)
+        queue[index].ok = held(wr_word_seen, queue[index].word) && queue[index].tag_ok
                           && (NUM_STREAMS > 1 || !queue[index].stream);
         queue[index].ok_known = 1'b1;
       end
@@ -232,7 +230,7 @@ module tb;
 
       if (i_acq_rd.vld && o_acq_rd_ready) begin
         request = '{cycle - 1, run_id, i_acq_rd.stream, longint'(i_acq_rd.word), 1'b0, 1'b0,
-                    previous_run(i_acq_rd.stream, longint'(i_acq_rd.word))};
+                    i_acq_rd.run == ring_run};
         acq_q.push_back(request);
         acq_accepts++;
       end else if (i_acq_rd.vld) begin
@@ -245,8 +243,13 @@ module tb;
         expected_overruns = longint'(o_overruns);
       end
 
-      if (delivered != 0 && wr_word_seen != 0) begin
-        last_vld = 1'b0;
+      // The run advances at the end of a break cycle, and readers take the new one from then.
+      if (o_run != ring_run) begin
+        $error("ring run %0d, expected %0d", o_run, ring_run);
+        errors++;
+      end
+      if (i_break) begin
+        ring_run = ring_run + 1'b1;
       end
 
       if (!i_break) begin
@@ -273,7 +276,7 @@ module tb;
       corr_q.delete();
       acq_q.delete();
       expected_overruns = 0;
-      last_vld = 1'b0;
+      ring_run = '0;
       restart_run();
     end
 
@@ -283,10 +286,6 @@ module tb;
     if (break_request) begin
       // Reads already judged keep their count; the break only resets the count
       // for later accesses.
-      if (delivered != 0) begin
-        last_count = delivered;
-        last_vld   = 1'b1;
-      end
       restart_run();
       break_request = 1'b0;
     end else if (writer_on && cycle >= next_word_cycle) begin
@@ -304,17 +303,18 @@ module tb;
     // two cycles.
     i_corr_rd.vld <= 1'b0;
     if (first_reads) begin
-      i_corr_rd <= '{1'b1, 1'b0, '0};
-      corr_q.push_back('{cycle, run_id, 1'b0, 0, 1'b0, 1'b0, previous_run(1'b0, 0)});
+      i_corr_rd <= '{1'b1, 1'b0, ring_run, '0};
+      corr_q.push_back('{cycle, run_id, 1'b0, 0, 1'b0, 1'b0, 1'b1});
       corr_started_last = 1'b1;
     end else if (!corr_on && directed_corr.size() != 0) begin
+      ring_run_t tag;
       start = directed_corr.pop_front();
-      i_corr_rd <= '{1'b1, 1'b0, widx_t'(start)};
-      corr_q.push_back('{cycle, run_id, 1'b0, start, 1'b0, 1'b0, previous_run(1'b0, start)});
+      tag = directed_tag.size() != 0 ? directed_tag.pop_front() : ring_run;
+      i_corr_rd <= '{1'b1, 1'b0, tag, widx_t'(start)};
+      corr_q.push_back('{cycle, run_id, 1'b0, start, 1'b0, 1'b0, tag == ring_run});
     end else if (corr_on && corr_left > 0) begin
-      i_corr_rd <= '{1'b1, corr_stream, widx_t'(corr_word)};
-      corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0,
-                         previous_run(corr_stream, corr_word)});
+      i_corr_rd <= '{1'b1, corr_stream, ring_run, widx_t'(corr_word)};
+      corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0, 1'b1});
       corr_word++;
       corr_left--;
       corr_started_last = 1'b0;
@@ -323,9 +323,8 @@ module tb;
       start  = choose_word(corr_mode, length);
       if (start >= 0) begin
         corr_stream = 1'(pick(NUM_STREAMS));
-        i_corr_rd <= '{1'b1, corr_stream, widx_t'(start)};
-        corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0,
-                           previous_run(corr_stream, start)});
+        i_corr_rd <= '{1'b1, corr_stream, ring_run, widx_t'(start)};
+        corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0, 1'b1});
         corr_word = start + 1;
         corr_left = length - 1;
         corr_started_last = 1'b1;
@@ -338,7 +337,7 @@ module tb;
 
     // Acquisition reader: holds a request until it is taken.
     if (first_reads) begin
-      i_acq_rd <= '{1'b1, 1'b1, '0};
+      i_acq_rd <= '{1'b1, 1'b1, ring_run, '0};
       first_reads = 1'b0;
     end else if (!(i_acq_rd.vld && !o_acq_rd_ready && i_rst_n)) begin
       i_acq_rd.vld <= 1'b0;
@@ -354,7 +353,7 @@ module tb;
           acq_word = clamp_low(wr_word_seen - RING_WORDS + 64 + pick(512));
         end
         if (acq_word < wr_word_seen || acq_future) begin
-          i_acq_rd <= '{1'b1, 1'(pick(NUM_STREAMS)), widx_t'(acq_word)};
+          i_acq_rd <= '{1'b1, 1'(pick(NUM_STREAMS)), ring_run, widx_t'(acq_word)};
           acq_word++;
         end
       end
@@ -383,9 +382,9 @@ module tb;
     wait_cycles(2);
   endtask
 
-  // Reads of the ending run that reach the ring in the break cycle and the eleven after it
-  // fail without being counted. A read outside that run's window and one of a word it never
-  // wrote are still overruns.
+  // Reads of the ending run that reach the ring in the break cycle and the eleven after it fail,
+  // and every failed read is counted, like a read outside that run's window and one of a word it
+  // never wrote.
   task automatic test_break_in_flight();
     longint count;
     longint count_before;
@@ -406,8 +405,39 @@ module tb;
       $error("directed reads not all issued");
       errors++;
     end
-    if (longint'(o_overruns) - count_before != 2) begin
-      $error("break with reads in flight: overrun count rose by %0d, expected 2",
+    if (longint'(o_overruns) - count_before != 14) begin
+      $error("break with reads in flight: overrun count rose by %0d, expected 14",
+             longint'(o_overruns) - count_before);
+      errors++;
+    end
+    corr_on = 1'b1;
+    acq_on  = 1'b1;
+  endtask
+
+  // After a break and a restart, reads tagged with the ended run ask for words that the new run
+  // has written again. They fail and are counted, and the same words read with the new run's tag
+  // return the new run's data.
+  task automatic test_old_run_tag();
+    ring_run_t old_run;
+    longint count_before;
+    corr_on = 1'b0;
+    acq_on  = 1'b0;
+    wait_cycles(20);
+    old_run = ring_run;
+    stream_break();
+    do @(posedge i_clk); while (wr_word_seen < 8);
+    count_before = longint'(o_overruns);
+    for (int i = 0; i < 4; i++) begin
+      directed_corr.push_back(longint'(i));
+      directed_tag.push_back(old_run);
+    end
+    for (int i = 0; i < 4; i++) begin
+      directed_corr.push_back(longint'(i));
+      directed_tag.push_back(ring_run);
+    end
+    wait_cycles(20);
+    if (longint'(o_overruns) - count_before != 4) begin
+      $error("reads tagged with the ended run: overrun count rose by %0d, expected 4",
              longint'(o_overruns) - count_before);
       errors++;
     end
@@ -451,6 +481,9 @@ module tb;
     test_break_in_flight();
     wait_cycles(400 * WORD_GAP_MIN);
     $display("tb_buf: break with reads in flight done");
+    test_old_run_tag();
+    wait_cycles(400 * WORD_GAP_MIN);
+    $display("tb_buf: reads of an ended run done");
     corr_mode = READ_MIXED;
     acq_mode  = READ_MIXED;
     acq_future = 1'b0;

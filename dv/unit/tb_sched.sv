@@ -80,6 +80,7 @@ module tb;
       .i_num_streams   (i_num_streams),
       .i_has_loop      (i_has_loop),
       .i_wr_word       (i_wr_word),
+      .i_ring_run      (2'b00),
       .i_owner         (i_owner),
       .i_cfg_ignored   (i_cfg_ignored),
       .o_chan_idle     (o_chan_idle),
