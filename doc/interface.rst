@@ -279,10 +279,12 @@ Blocks already issued for it can still fail their reads, and each of those is
 counted.
 
 A stream break ends the run, but reads of it that were issued before the break
-still reach the ring for a few cycles. From the break until ``RING_WR_WORD``
-is nonzero again, a read of a word that the ended run held is answered
-without data, like an overrun, but is not counted. Any other failed read in
-that time is an overrun as usual.
+still reach the ring for a few cycles. Every read is therefore tagged with the
+run it belongs to (the correlator's with the run in which the scheduler issued
+its block, the acquisition reader's with the run of its capture), and the ring
+advances its run at every break. A read presented in a break cycle, or tagged
+with an ended run, gets an overrun even if the new run has written its word
+again, and is counted in ``RING_OVERRUNS`` like every other failed read.
 
 
 Channels
