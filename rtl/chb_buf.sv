@@ -12,7 +12,7 @@ module chb_buf
     input  widx_t                                   i_word_idx,
     input  logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
     output widx_t                                   o_wr_word,
-    output ring_run_t                               o_run,       // readers tag their reads
+    output ring_run_t                               o_run,           // readers tag their reads
     input  ring_rd_t                                i_corr_rd,
     output ring_rsp_t                               o_corr_rsp,
     input  ring_rd_t                                i_acq_rd,
@@ -328,8 +328,13 @@ module chb_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break) wr_word_r <= write_count_r);
 
   run_changes_at_break :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r != $past(run_r) |-> $past(i_break) || !$past(i_rst_n));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r != $past(
+      run_r
+  ) |-> $past(
+      i_break
+  ) || !$past(
+      i_rst_n
+  ));
 
   response_without_stale_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,23 +4,23 @@ module chb_det
   import chb_acq_pkg::*;
   import chb_det_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  acq_req_t                                i_req,
-    input  logic                                    i_start,
-    input  acq_abort_t                              i_abort,
-    input  widx_t                                   i_wr_word,
-    input  fft_cell_t                               i_cell,
-    input  dwell_start_t                            i_dwell_start,
-    output verdict_t                                o_verdict,
-    output logic                                    o_done,
-    output logic       [REC_ACQ_HEAD_WORDS-1:0][63:0] o_result_words,
-    output logic                                    o_hand_vld,
-    output arm_t                                    o_hand,
-    input  logic                                    i_hand_ready,
-    input  arm_result_t                             i_hand_result,
-    output rec_word_t                               o_rec,
-    input  logic                                    i_rec_ready
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  acq_req_t                                    i_req,
+    input  logic                                        i_start,
+    input  acq_abort_t                                  i_abort,
+    input  widx_t                                       i_wr_word,
+    input  fft_cell_t                                   i_cell,
+    input  dwell_start_t                                i_dwell_start,
+    output verdict_t                                    o_verdict,
+    output logic                                        o_done,
+    output logic         [REC_ACQ_HEAD_WORDS-1:0][63:0] o_result_words,
+    output logic                                        o_hand_vld,
+    output arm_t                                        o_hand,
+    input  logic                                        i_hand_ready,
+    input  arm_result_t                                 i_hand_result,
+    output rec_word_t                                   o_rec,
+    input  logic                                        i_rec_ready
 );
 
   typedef enum logic [4:0] {
@@ -47,8 +47,8 @@ module chb_det
   localparam int REC_IDX_W = 5;
 
   state_e state_r;
-  logic   abort_take;
-  logic   flush;
+  logic abort_take;
+  logic flush;
 
   // CELL PATH
   cell_pos_t power_pos;
@@ -356,8 +356,21 @@ module chb_det
       end else if (state_r == ST_DWELL_NEXT) begin
         verdict_r <= '{
             vld: 1'b1,
-            dwell: (MN_W + 1)'(passed_r) != (MN_W + 1)'(i_req.conf_m)
-                && (MN_W + 1)'(failed_r) != fail_limit,
+            dwell:
+            (
+            MN_W + 1
+            )'(
+            passed_r
+            ) != (
+            MN_W + 1
+            )'(
+            i_req.conf_m
+            ) && (
+            MN_W + 1
+            )'(
+            failed_r
+            ) !=
+            fail_limit,
             dopp: search_peak_r.dopp,
             phase: search_peak_r.phase
         };
@@ -480,7 +493,7 @@ module chb_det
             end
           end
         end
-        default: rec_r <= '0;
+        default:        rec_r <= '0;
       endcase
     end
   end
@@ -496,7 +509,9 @@ module chb_det
 `ifndef SYNTHESIS
   record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec.vld && !i_rec_ready |=> o_rec.vld && $stable(o_rec));
+      o_rec.vld && !i_rec_ready |=> o_rec.vld && $stable(
+      o_rec
+  ));
 
   record_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -504,7 +519,9 @@ module chb_det
 
   hand_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hand_vld && !i_hand_ready && !flush |=> o_hand_vld && $stable(o_hand));
+      o_hand_vld && !i_hand_ready && !flush |=> o_hand_vld && $stable(
+      o_hand
+  ));
 
   dwells_within_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

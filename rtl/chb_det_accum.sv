@@ -3,13 +3,13 @@ module chb_det_accum
   import chb_acq_pkg::*;
   import chb_det_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_flush,
-    input  cell_pos_t         i_pos,
-    input  logic [POW_W-1:0]  i_power,
-    output cell_pos_t         o_pos,    // cells of the last block of a row
-    output logic [CELL_W-1:0] o_cell
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_flush,
+    input  cell_pos_t              i_pos,
+    input  logic      [ POW_W-1:0] i_power,
+    output cell_pos_t              o_pos,    // cells of the last block of a row
+    output logic      [CELL_W-1:0] o_cell
 );
 
   // Read at stage 0, write at stage 5: the bins of one cycle differ by five, so the read and the
@@ -77,14 +77,12 @@ module chb_det_accum
   logic [CELL_W-1:0] cell4_r;
 
   always_ff @(posedge i_clk) begin
-    pos3_r         <= pos2_r;
-    low3_r         <= (SUM_LO_W + 1)'(stored2_r[SUM_LO_W-1:0])
-        + (SUM_LO_W + 1)'(power2_r[SUM_LO_W-1:0]);
+    pos3_r <= pos2_r;
+    low3_r <= (SUM_LO_W + 1)'(stored2_r[SUM_LO_W-1:0]) + (SUM_LO_W + 1)'(power2_r[SUM_LO_W-1:0]);
     stored_high3_r <= stored2_r[CELL_W-1:SUM_LO_W];
-    power_high3_r  <= HIGH_W'(power2_r[POW_W-1:SUM_LO_W]);
-    pos4_r         <= pos3_r;
-    cell4_r        <= {stored_high3_r + power_high3_r + HIGH_W'(low3_r[SUM_LO_W]),
-                       low3_r[SUM_LO_W-1:0]};
+    power_high3_r <= HIGH_W'(power2_r[POW_W-1:SUM_LO_W]);
+    pos4_r <= pos3_r;
+    cell4_r <= {stored_high3_r + power_high3_r + HIGH_W'(low3_r[SUM_LO_W]), low3_r[SUM_LO_W-1:0]};
     if (!i_rst_n || i_flush) begin
       pos3_r.vld <= 1'b0;
       pos4_r.vld <= 1'b0;

@@ -48,11 +48,11 @@ module chb_det_add #(
         + (CHUNK + 1)'(carry_r[step-1]);
 
     always_ff @(posedge i_clk) begin
-      a_r[step]              <= a_r[step-1];
-      b_r[step]              <= b_r[step-1];
-      sum_r[step]            <= sum_r[step-1];
+      a_r[step]               <= a_r[step-1];
+      b_r[step]               <= b_r[step-1];
+      sum_r[step]             <= sum_r[step-1];
       sum_r[step][LOW+:CHUNK] <= chunk[CHUNK-1:0];
-      carry_r[step]          <= chunk[CHUNK];
+      carry_r[step]           <= chunk[CHUNK];
     end
   end
 

@@ -4,22 +4,22 @@ module chb_det_hand
   import chb_acq_pkg::*;
   import chb_det_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_kill,
-    input  acq_req_t               i_req,
-    input  widx_t                  i_wr_word,
-    input  peak_t                  i_peak,
-    input  logic                   i_peak_go,    // the search peak is final
-    output logic                   o_peak_done,
-    output logic [CARR_W-1:0]      o_dopp_rate,  // f_pk
-    output code_ph_t               o_phase0,     // phi0
-    input  logic                   i_hand_go,
-    output logic                   o_hand_done,
-    output sidx_t                  o_hand_idx,   // S_h
-    output logic [CARR_W-1:0]      o_carr_rate,  // R_c
-    output logic [CODE_RATE_W-1:0] o_code_rate,  // R_p
-    output code_ph_t               o_hand_phase  // phi_h
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_kill,
+    input  acq_req_t                   i_req,
+    input  widx_t                      i_wr_word,
+    input  peak_t                      i_peak,
+    input  logic                       i_peak_go,    // the search peak is final
+    output logic                       o_peak_done,
+    output logic     [     CARR_W-1:0] o_dopp_rate,  // f_pk
+    output code_ph_t                   o_phase0,     // phi0
+    input  logic                       i_hand_go,
+    output logic                       o_hand_done,
+    output sidx_t                      o_hand_idx,   // S_h
+    output logic     [     CARR_W-1:0] o_carr_rate,  // R_c
+    output logic     [CODE_RATE_W-1:0] o_code_rate,  // R_p
+    output code_ph_t                   o_hand_phase  // phi_h
 );
 
   typedef enum logic [4:0] {
@@ -104,7 +104,7 @@ module chb_det_hand
     end
   end
 
-  assign code_len  = req_r.code.len;
+  assign code_len = req_r.code.len;
   // (4B - 4 k - p) mod 4B
   assign quarter   = (PERIOD_OFS_W'(0) - {i_peak.bin, i_peak.phase})
       & ({PERIOD_OFS_W{1'b1}} >> (FFT_SIZE_W'(2) - req_r.code.size));

@@ -3,17 +3,17 @@ module chb_det_peak
   import chb_acq_pkg::*;
   import chb_det_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_clear,   // start of a search or a dwell, or an abort: drops the cells inside
-    input  logic [FFT_SIZE_W-1:0] i_size,
-    input  logic [FFT_AW-1:0]     i_excl,
-    input  cell_pos_t             i_pos,
-    input  logic [CELL_W-1:0]     i_cell,
-    output peak_t                 o_peak,
-    output peak_t                 o_second,
-    output logic [MEAN_W-1:0]     o_sum,     // settled two cycles after the last cell
-    output logic                  o_busy
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,  // start of a search or a dwell, or an abort: drops the cells inside
+    input logic [FFT_SIZE_W-1:0] i_size,
+    input logic [FFT_AW-1:0] i_excl,
+    input cell_pos_t i_pos,
+    input logic [CELL_W-1:0] i_cell,
+    output peak_t o_peak,
+    output peak_t o_second,
+    output logic [MEAN_W-1:0] o_sum,  // settled two cycles after the last cell
+    output logic o_busy
 );
 
   // The rule of a cell depends on the outcome of the cell before it. Stage A compares each cell
@@ -133,7 +133,7 @@ module chb_det_peak
   logic [TOP_W-1:0] sum_top_r;
   logic carry_low_r, carry_high_r;
   logic [SUM_LO_W:0] low_next;
-  logic [HIGH_W:0] high_next;
+  logic [  HIGH_W:0] high_next;
 
   assign low_next = (SUM_LO_W + 1)'(sum_low_r) + (a_r.vld ? (SUM_LO_W + 1)'(a_cell_r[SUM_LO_W-1:0]) : '0);
   assign high_next = (HIGH_W + 1)'(sum_high_r) + (HIGH_W + 1)'(carry_low_r)

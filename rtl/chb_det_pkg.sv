@@ -32,9 +32,9 @@ package chb_det_pkg;
 
   // PEAK OF A ROW SET
   typedef struct packed {
-    logic [CELL_W-1:0] value;
-    logic [FFT_AW-1:0] bin;
-    logic [DOPP_W-1:0] dopp;
+    logic [CELL_W-1:0]  value;
+    logic [FFT_AW-1:0]  bin;
+    logic [DOPP_W-1:0]  dopp;
     logic [PHASE_W-1:0] phase;
   } peak_t;
 

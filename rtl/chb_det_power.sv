@@ -3,12 +3,12 @@ module chb_det_power
   import chb_acq_pkg::*;
   import chb_det_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_flush,  // abort or start: drop every cell inside
-    input  fft_cell_t        i_cell,
-    output cell_pos_t        o_pos,
-    output logic [POW_W-1:0] o_power
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush,  // abort or start: drop every cell inside
+    input  fft_cell_t             i_cell,
+    output cell_pos_t             o_pos,
+    output logic      [POW_W-1:0] o_power
 );
 
   // INPUT REGISTER
@@ -69,7 +69,7 @@ module chb_det_power
   cell_pos_t pos1_r;
   logic [MAG_W-1:0] mag_i1_r, mag_q1_r;
   logic [SHIFT_W-1:0] shift1_r;
-  logic [FFT_AW-1:0] bin_r;
+  logic [ FFT_AW-1:0] bin_r;
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [FFT_DW-1:0] value);
     return value[FFT_DW-1] ? MAG_W'(-value) : MAG_W'(value);
@@ -103,14 +103,14 @@ module chb_det_power
   logic [PP_W-1:0] hh_i2_r, hl_i2_r, ll_i2_r, hh_q2_r, hl_q2_r, ll_q2_r;
 
   always_ff @(posedge i_clk) begin
-    pos2_r     <= pos1_r;
-    shift2_r   <= shift1_r;
-    hh_i2_r    <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[MAG_W-1:HALF_W]);
-    hl_i2_r    <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[HALF_W-1:0]);
-    ll_i2_r    <= PP_W'(mag_i1_r[HALF_W-1:0]) * PP_W'(mag_i1_r[HALF_W-1:0]);
-    hh_q2_r    <= PP_W'(mag_q1_r[MAG_W-1:HALF_W]) * PP_W'(mag_q1_r[MAG_W-1:HALF_W]);
-    hl_q2_r    <= PP_W'(mag_q1_r[MAG_W-1:HALF_W]) * PP_W'(mag_q1_r[HALF_W-1:0]);
-    ll_q2_r    <= PP_W'(mag_q1_r[HALF_W-1:0]) * PP_W'(mag_q1_r[HALF_W-1:0]);
+    pos2_r   <= pos1_r;
+    shift2_r <= shift1_r;
+    hh_i2_r  <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[MAG_W-1:HALF_W]);
+    hl_i2_r  <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[HALF_W-1:0]);
+    ll_i2_r  <= PP_W'(mag_i1_r[HALF_W-1:0]) * PP_W'(mag_i1_r[HALF_W-1:0]);
+    hh_q2_r  <= PP_W'(mag_q1_r[MAG_W-1:HALF_W]) * PP_W'(mag_q1_r[MAG_W-1:HALF_W]);
+    hl_q2_r  <= PP_W'(mag_q1_r[MAG_W-1:HALF_W]) * PP_W'(mag_q1_r[HALF_W-1:0]);
+    ll_q2_r  <= PP_W'(mag_q1_r[HALF_W-1:0]) * PP_W'(mag_q1_r[HALF_W-1:0]);
     if (!i_rst_n || i_flush) pos2_r.vld <= 1'b0;
   end
 
@@ -153,14 +153,14 @@ module chb_det_power
   logic [POW_W-1:0] power6_r;
 
   always_ff @(posedge i_clk) begin
-    pos5_r    <= pos4_r;
-    shift5_r  <= shift4_r;
-    low5_r    <= (SQ_HALF + 1)'(sq_i4_r[SQ_HALF-1:0]) + (SQ_HALF + 1)'(sq_q4_r[SQ_HALF-1:0]);
+    pos5_r <= pos4_r;
+    shift5_r <= shift4_r;
+    low5_r <= (SQ_HALF + 1)'(sq_i4_r[SQ_HALF-1:0]) + (SQ_HALF + 1)'(sq_q4_r[SQ_HALF-1:0]);
     high_i5_r <= sq_i4_r[SQ_W-1:SQ_HALF];
     high_q5_r <= sq_q4_r[SQ_W-1:SQ_HALF];
-    pos6_r    <= pos5_r;
-    shift6_r  <= shift5_r;
-    power6_r  <= {
+    pos6_r <= pos5_r;
+    shift6_r <= shift5_r;
+    power6_r <= {
       (SQ_HALF + 1)'(high_i5_r) + (SQ_HALF + 1)'(high_q5_r) + (SQ_HALF + 1)'(low5_r[SQ_HALF]),
       low5_r[SQ_HALF-1:0]
     };

@@ -6,14 +6,14 @@ module chb_det_thresh
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_go,
-    input  logic [CELL_W-1:0]     i_peak,
-    input  logic [FACTOR_W-1:0]   i_factor,  // ND * NP for the search, 1 for a dwell
-    input  logic [MEAN_W-1:0]     i_sum,
+    input  logic [    CELL_W-1:0] i_peak,
+    input  logic [  FACTOR_W-1:0] i_factor,  // ND * NP for the search, 1 for a dwell
+    input  logic [    MEAN_W-1:0] i_sum,
     input  logic [FFT_SIZE_W-1:0] i_size,
-    input  logic [THRESH_W-1:0]   i_thresh,
+    input  logic [  THRESH_W-1:0] i_thresh,
     output logic                  o_done,
     output logic                  o_above,
-    output logic [MEAN_W-1:0]     o_mean
+    output logic [    MEAN_W-1:0] o_mean
 );
 
   // Both products are formed over the 16 multiplier bits, most significant first, in carry-save
@@ -66,7 +66,7 @@ module chb_det_thresh
           step_r <= step_r + 1'b1;
           if (step_r == STEP_W'(THRESH_W - 1)) state_r <= ST_REDUCE_1;
         end
-        ST_ADD: state_r <= ST_IDLE;
+        ST_ADD:  state_r <= ST_IDLE;
         default: state_r <= state_e'(state_r + 1'b1);
       endcase
     end
@@ -76,9 +76,9 @@ module chb_det_thresh
   logic [PROD_W-1:0] left_part, right_part;
   csa_t left_next, right_next;
 
-  assign left_part = factor_r[THRESH_W-1] ? PROD_W'(peak_r) : '0;
+  assign left_part  = factor_r[THRESH_W-1] ? PROD_W'(peak_r) : '0;
   assign right_part = thresh_r[THRESH_W-1] ? PROD_W'(mean_r) : '0;
-  assign left_next = compress(left_r.sum << 1, left_r.carry << 1, left_part);
+  assign left_next  = compress(left_r.sum << 1, left_r.carry << 1, left_part);
   assign right_next = compress(right_r.sum << 1, right_r.carry << 1, right_part);
 
   always_ff @(posedge i_clk) begin

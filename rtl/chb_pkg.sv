@@ -214,7 +214,7 @@ package chb_pkg;
   typedef struct packed {
     logic      vld;
     logic      stream;
-    ring_run_t run;  // only a read of the current run can succeed
+    ring_run_t run;     // only a read of the current run can succeed
     widx_t     word;
   } ring_rd_t;
 

@@ -3,29 +3,29 @@ module chb_sched_issue
   import chb_pkg::*;
   import chb_sched_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_break,
-    input  logic                    i_run_vld,
-    input  run_t                    i_run,
-    input  ring_run_t               i_ring_run,   // tag of the blocks issued now
-    output logic                    o_next_free,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_break,
+    input  logic                       i_run_vld,
+    input  run_t                       i_run,
+    input  ring_run_t                  i_ring_run,    // tag of the blocks issued now
+    output logic                       o_next_free,
     // payload reads, data one cycle after the request
-    output logic                    o_pay_rd,
-    output chan_t                   o_pay_chan,
-    input  start_t                  i_start_pay,
-    input  upd_t   [      1:0]      i_upd_pay,     // by queue entry
+    output logic                       o_pay_rd,
+    output chan_t                      o_pay_chan,
+    input  start_t                     i_start_pay,
+    input  upd_t      [      1:0]      i_upd_pay,     // by queue entry
     // credit and epochs
-    input  logic   [      6:0]      i_dump_free,
-    input  logic   [      1:0]      i_epoch_vld,
-    input  sidx_t  [      1:0]      i_epoch_idx,
-    input  logic   [      1:0]      i_epoch_open,
+    input  logic      [      6:0]      i_dump_free,
+    input  logic      [      1:0]      i_epoch_vld,
+    input  sidx_t     [      1:0]      i_epoch_idx,
+    input  logic      [      1:0]      i_epoch_open,
     // outputs
-    output blk_t                    o_blk,
-    output apply_t                  o_apply,
-    output logic   [      1:0][6:0] o_latch_cnt,
-    output logic                    o_run_start,
-    output logic   [RUN_W-1:0]      o_run_len
+    output blk_t                       o_blk,
+    output apply_t                     o_apply,
+    output logic      [      1:0][6:0] o_latch_cnt,
+    output logic                       o_run_start,
+    output logic      [RUN_W-1:0]      o_run_len
 );
 
   localparam int WAIT_W = 3;
