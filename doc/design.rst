@@ -278,6 +278,18 @@ non-coherent row, the long delay lines of the transforms) is split into two
 single-port banks by address parity, so the read and the write of one cycle
 always go to different banks.
 
+In ``chb_det`` the read and the write of a row cell are five cycles apart, so
+they fall into different banks within a frame. Across frames this holds only
+after an even gap, and a frame that follows its predecessor after an odd gap
+is taken one cycle later. The peak rule needs the outcome of the previous cell,
+so each cell is compared one cycle ahead with the peaks as they stood two cells
+earlier and with the cell before it, and the decision only selects among those
+results. The threshold products are formed over the 16 multiplier bits in
+carry-save form and added over 20-bit chunks. The peak rate, ``phi0`` and the
+handoff start share one serial multiplier, and ``phi_h`` is reduced modulo
+``L`` one bit a cycle. A search with a handoff spends about 400 cycles in
+these steps after its last cell.
+
 
 Clock crossings
 ---------------
