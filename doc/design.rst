@@ -287,7 +287,7 @@ earlier and with the cell before it, and the decision only selects among those
 results. The threshold products are formed over the 16 multiplier bits in
 carry-save form and added over 20-bit chunks. The peak rate, ``phi0`` and the
 handoff start share one serial multiplier, and ``phi_h`` is reduced modulo
-``L`` one bit a cycle. A search with a handoff spends about 400 cycles in
+``L`` one bit a cycle. A search with a handoff spends about 300 cycles in
 these steps after its last cell.
 
 
