@@ -167,7 +167,7 @@ module chb_det
   logic [DWELL_CNT_W-1:0] dwells_r, passed_r, failed_r;
   logic [PERIOD_W-1:0] period_r;
   logic near_r;
-  dwell_word_t [DWELL_MAX-1:0] dwell_words_r;
+  dwell_word_t [DWELL_MAX:0] dwell_words_r;  // one spare, so any 4-bit index is in range
   logic hand_offered_r, armed_r;
   logic [3:0] outcome_r;
   acq_error_e error_r;
