@@ -14,6 +14,7 @@ module chb_acq_cap
     input  logic              [QUANT_W-1:0] i_quant,
     // ring
     input  widx_t                        i_wr_word,
+    input  ring_run_t                    i_ring_run,
     output ring_rd_t                     o_ring_rd,
     input  logic                         i_ring_rd_ready,
     input  ring_rsp_t                    i_ring_rsp,
@@ -144,7 +145,17 @@ module chb_acq_cap
     end
   end
 
+  // Reads carry the ring run of the capture start, so a break fails them.
+  ring_run_t run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_go) begin
+      run_r <= i_ring_run;
+    end
+  end
+
   assign o_ring_rd.vld    = rd_vld_r;
+  assign o_ring_rd.run    = run_r;
   assign o_ring_rd.stream = i_stream;
   assign o_ring_rd.word   = word_r;
 

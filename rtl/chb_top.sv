@@ -348,6 +348,7 @@ module chb_top
     .i_time_valid   (time_valid),
     .i_break        (fe_break),
     .i_wr_word      (wr_word),
+    .i_ring_run     (ring_run),
     .o_ring_rd      (acq_rd),
     .i_ring_rd_ready(acq_rd_ready),
     .i_ring_rsp     (acq_rsp),

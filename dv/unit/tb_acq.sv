@@ -20,6 +20,7 @@ module tb;
   widx_t                     word_idx = '0;
   logic [1:0][WORD_W-1:0]    word_data = '0;
   widx_t                     wr_word;
+  ring_run_t                 ring_run;
   ring_rd_t                  acq_rd;
   logic                      acq_rd_ready;
   ring_rsp_t                 acq_rsp;
@@ -36,6 +37,7 @@ module tb;
       .i_word_idx    (word_idx),
       .i_word        (word_data),
       .o_wr_word     (wr_word),
+      .o_run         (ring_run),
       .i_corr_rd     ('0),
       .o_corr_rsp    (corr_rsp),
       .i_acq_rd      (acq_rd),
@@ -107,6 +109,7 @@ module tb;
       .i_time_valid   (1'b1),
       .i_break        (1'b0),
       .i_wr_word      (wr_word),
+      .i_ring_run     (ring_run),
       .o_ring_rd      (acq_rd),
       .i_ring_rd_ready(acq_rd_ready),
       .i_ring_rsp     (acq_rsp),
