@@ -6,47 +6,47 @@ module chb_acq
 #(
     parameter int NUM_STREAMS = 2
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  reg_req_t                            i_reg,
-    output reg_rsp_t                            o_reg,
-    input  logic                                i_fe_running,
-    input  logic                                i_time_valid,
-    input  logic                                i_break,
-    input  widx_t                               i_wr_word,
-    input  ring_run_t                           i_ring_run,
-    output ring_rd_t                            o_ring_rd,
-    input  logic                                i_ring_rd_ready,
-    input  ring_rsp_t                           i_ring_rsp,
-    output logic                                o_cram_vld,
-    output logic         [       CRAM_AW-1:0]   o_cram_addr,
-    input  logic                                i_cram_ready,
-    input  logic                                i_cram_rvld,
-    input  logic         [              31:0]   i_cram_rdata,
-    output acq_req_t                            o_req,
-    output logic                                o_start,
-    output acq_abort_t                          o_abort,
-    output cache_req_t                          o_cache_req,
-    input  cache_rsp_t                          i_cache_rsp,
-    output logic                                o_cache_flush,
-    input  logic         [         SLOTS-1:0]   i_cache_valid,
-    output fft_pt_t                             o_fft_in,
-    output dwell_start_t                        o_dwell_start,
-    input  verdict_t                            i_verdict,
-    input  logic                                i_det_done,
-    input  logic [REC_ACQ_HEAD_WORDS-1:0][63:0] i_result_words,
-    output logic                                o_irq_done,
-    output logic                                o_irq_error
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  reg_req_t                                    i_reg,
+    output reg_rsp_t                                    o_reg,
+    input  logic                                        i_fe_running,
+    input  logic                                        i_time_valid,
+    input  logic                                        i_break,
+    input  widx_t                                       i_wr_word,
+    input  ring_run_t                                   i_ring_run,
+    output ring_rd_t                                    o_ring_rd,
+    input  logic                                        i_ring_rd_ready,
+    input  ring_rsp_t                                   i_ring_rsp,
+    output logic                                        o_cram_vld,
+    output logic         [           CRAM_AW-1:0]       o_cram_addr,
+    input  logic                                        i_cram_ready,
+    input  logic                                        i_cram_rvld,
+    input  logic         [                  31:0]       i_cram_rdata,
+    output acq_req_t                                    o_req,
+    output logic                                        o_start,
+    output acq_abort_t                                  o_abort,
+    output cache_req_t                                  o_cache_req,
+    input  cache_rsp_t                                  i_cache_rsp,
+    output logic                                        o_cache_flush,
+    input  logic         [             SLOTS-1:0]       i_cache_valid,
+    output fft_pt_t                                     o_fft_in,
+    output dwell_start_t                                o_dwell_start,
+    input  verdict_t                                    i_verdict,
+    input  logic                                        i_det_done,
+    input  logic         [REC_ACQ_HEAD_WORDS-1:0][63:0] i_result_words,
+    output logic                                        o_irq_done,
+    output logic                                        o_irq_error
 );
 
   // REGISTERS
-  acq_req_t                   reg_req;
-  logic [COH_W+NCOH_W-1:0]    ck;
-  logic                       start;
-  logic                       host_abort;
-  logic                       busy;
-  logic                       done;
-  acq_error_e                 error;
+  acq_req_t                      reg_req;
+  logic       [COH_W+NCOH_W-1:0] ck;
+  logic                          start;
+  logic                          host_abort;
+  logic                          busy;
+  logic                          done;
+  acq_error_e                    error;
 
   chb_acq_regs #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -125,7 +125,7 @@ module chb_acq
   // CAPTURE
   logic [1:0]                  cap_rd_en;
   logic [1:0][CAP_BANK_AW-1:0] cap_rd_addr;
-  logic [1:0][15:0]            cap_rd_data;
+  logic [1:0][           15:0] cap_rd_data;
 
   chb_acq_cap u_cap (
       .i_clk          (i_clk),
@@ -149,8 +149,8 @@ module chb_acq
   );
 
   // CODE ROW
-  logic        code_start;
-  bin_t        code_bin;
+  logic code_start;
+  bin_t code_bin;
 
   chb_acq_code u_code (
       .i_clk       (i_clk),

@@ -4,26 +4,26 @@ module chb_acq_cap
   import chb_acq_pkg::*;
   import chb_acq_core_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
-    input  logic                         i_go,
-    input  cap_cmd_t                     i_cmd,
-    input  logic                         i_stream,
-    input  logic              [    31:0] i_dec_step,
-    input  logic              [QUANT_W-1:0] i_quant,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_flush,
+    input  logic                                     i_go,
+    input  cap_cmd_t                                 i_cmd,
+    input  logic                                     i_stream,
+    input  logic      [       31:0]                  i_dec_step,
+    input  logic      [QUANT_W-1:0]                  i_quant,
     // ring
-    input  widx_t                        i_wr_word,
-    input  ring_run_t                    i_ring_run,
-    output ring_rd_t                     o_ring_rd,
-    input  logic                         i_ring_rd_ready,
-    input  ring_rsp_t                    i_ring_rsp,
-    output logic                         o_fail,
-    output logic                         o_done,
+    input  widx_t                                    i_wr_word,
+    input  ring_run_t                                i_ring_run,
+    output ring_rd_t                                 o_ring_rd,
+    input  logic                                     i_ring_rd_ready,
+    input  ring_rsp_t                                i_ring_rsp,
+    output logic                                     o_fail,
+    output logic                                     o_done,
     // capture RAM read port of the row producer, one word of each parity a cycle
-    input  logic              [     1:0] i_rd_en,
-    input  logic [1:0][CAP_BANK_AW-1:0]  i_rd_addr,
-    output logic [1:0][15:0]             o_rd_data
+    input  logic      [        1:0]                  i_rd_en,
+    input  logic      [        1:0][CAP_BANK_AW-1:0] i_rd_addr,
+    output logic      [        1:0][           15:0] o_rd_data
 );
 
   localparam int STATE_W = REL_W + 32;
@@ -45,8 +45,8 @@ module chb_acq_cap
   logic [STATE_W-1:0] ds16_r;
   logic [STATE_W-1:0] ds255_r;
   logic [STATE_W-1:0] ds256_r;
-  logic [3:0][33:0]   ds_lane_r;  // 1 to 4 times DS
-  logic [QUANT_W:0]   quant_r;
+  logic [3:0][33:0] ds_lane_r;  // 1 to 4 times DS
+  logic [QUANT_W:0] quant_r;
 
   always_ff @(posedge i_clk) begin
     if (i_go) begin
@@ -65,14 +65,14 @@ module chb_acq_cap
   // SEEK
   // Whole words that end before M_cap are skipped without a read, sixteen at a time while the
   // next sixteen all lie before it, then one at a time.
-  widx_t              word_r;
-  logic [STATE_W-1:0] grid_r;  // {rel, frac} of the first sample of word_r
-  logic [STATE_W-1:0] end255_r;
-  logic [STATE_W-1:0] end15_r;
-  logic [STATE_W-1:0] skip256_r;
-  logic [STATE_W-1:0] skip16_r;
-  logic               capturing_r;
-  logic               seek_done;
+  widx_t               word_r;
+  logic  [STATE_W-1:0] grid_r;  // {rel, frac} of the first sample of word_r
+  logic  [STATE_W-1:0] end255_r;
+  logic  [STATE_W-1:0] end15_r;
+  logic  [STATE_W-1:0] skip256_r;
+  logic  [STATE_W-1:0] skip16_r;
+  logic                capturing_r;
+  logic                seek_done;
 
   always_ff @(posedge i_clk) begin
     end255_r  <= grid_r + ds255_r;
@@ -182,9 +182,9 @@ module chb_acq_cap
   assign o_fail = capturing_r && i_ring_rsp.vld && !i_ring_rsp.ok;
 
   // WORD IN PROCESS
-  logic                     grp_act_r;
-  logic [$clog2(GROUPS)-1:0] grp_r;
-  ring_word_t               word_data_r;
+  logic                            grp_act_r;
+  logic       [$clog2(GROUPS)-1:0] grp_r;
+  ring_word_t                      word_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,12 +211,12 @@ module chb_acq_cap
 
   // DECIMATOR STAGE 1: lane offsets
   // Lane j of the group belongs to decimated index base + floor((frac + j * DS) / 2^32).
-  logic [31:0]                 frac_r;
-  logic                        d1_vld_r;
-  logic [3:0][2*SMP_W-1:0]     d1_smp_r;
-  logic [3:0][2:0]             d1_ofs_r;  // lane offsets of lanes 1 to 3, then the group count
-  logic [3:0][34:0]            lane_sum;
-  logic [4*2*SMP_W-1:0]        group_bits;
+  logic [31:0] frac_r;
+  logic d1_vld_r;
+  logic [3:0][2*SMP_W-1:0] d1_smp_r;
+  logic [3:0][2:0] d1_ofs_r;  // lane offsets of lanes 1 to 3, then the group count
+  logic [3:0][34:0] lane_sum;
+  logic [4*2*SMP_W-1:0] group_bits;
 
   assign group_bits = word_data_r[grp_r*4*2*SMP_W+:4*2*SMP_W];
 
@@ -254,9 +254,9 @@ module chb_acq_cap
   // DECIMATOR STAGE 2: partial sums by offset
   localparam int PART_W = SMP_W + 2;
 
-  logic                               d2_vld_r;
-  logic [3:0][1:0][PART_W-1:0]        d2_part_r;  // [offset][component]
-  logic [2:0]                         d2_cnt_r;
+  logic                        d2_vld_r;
+  logic [3:0][1:0][PART_W-1:0] d2_part_r;  // [offset][component]
+  logic [2:0]                  d2_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,13 +287,13 @@ module chb_acq_cap
   end
 
   // DECIMATOR STAGE 3: integrate and dump
-  logic                              d3_vld_r;
-  logic signed [1:0][SUM_W-1:0]      acc_r;    // open decimated sample
-  logic [3:0][1:0][SUM_W-1:0]        d3_val_r; // finished samples, offsets 0 to 3
-  logic [2:0]                        d3_cnt_r;
-  logic signed [DEC_REL_W-1:0]       rel_r;    // index of the first lane of the group
-  logic signed [DEC_REL_W-1:0]       d3_rel_r;
-  logic [1:0][SUM_W-1:0]             closed0;
+  logic                                              d3_vld_r;
+  logic signed [          1:0][SUM_W-1:0]            acc_r;  // open decimated sample
+  logic        [          3:0][      1:0][SUM_W-1:0] d3_val_r;  // finished samples, offsets 0 to 3
+  logic        [          2:0]                       d3_cnt_r;
+  logic signed [DEC_REL_W-1:0]                       rel_r;  // index of the first lane of the group
+  logic signed [DEC_REL_W-1:0]                       d3_rel_r;
+  logic        [          1:0][SUM_W-1:0]            closed0;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -341,12 +341,12 @@ module chb_acq_cap
   end
 
   // DECIMATOR STAGE 4: requantize and mask
-  logic                          d4_vld_r;
-  cap_smp_t [3:0]                d4_smp_r;
-  logic [3:0]                    d4_keep_r;
-  logic [3:0]                    d4_last_r;
-  logic signed [DEC_REL_W-1:0]   d4_rel_r;
-  logic [2:0]                    d4_cnt_r;
+  logic                        d4_vld_r;
+  cap_smp_t    [          3:0] d4_smp_r;
+  logic        [          3:0] d4_keep_r;
+  logic        [          3:0] d4_last_r;
+  logic signed [DEC_REL_W-1:0] d4_rel_r;
+  logic        [          2:0] d4_cnt_r;
 
   function automatic logic is_big(input logic signed [SUM_W-1:0] value,
                                   input logic [QUANT_W:0] threshold);
@@ -363,8 +363,8 @@ module chb_acq_cap
     end
   end
 
-  logic signed [3:0][DEC_REL_W:0] index;
-  logic signed [DEC_REL_W:0]      count_s;
+  logic signed [        3:0][DEC_REL_W:0] index;
+  logic signed [DEC_REL_W:0]              count_s;
 
   assign count_s = $signed((DEC_REL_W + 1)'(count_r));
 
@@ -390,9 +390,9 @@ module chb_acq_cap
   // PACKING
   // Samples go to slot (index mod 4) of word index / 4. A group touches at most two words, which
   // sit in different parity banks, so both can be written in one cycle.
-  cap_smp_t [3:0]              cur_r;
-  cap_smp_t [7:0]              window;
-  logic [2:0]                  pos0;
+  cap_smp_t    [          3:0] cur_r;
+  cap_smp_t    [          7:0] window;
+  logic        [          2:0] pos0;
   logic signed [DEC_REL_W-3:0] cur_word;
   logic                        complete_cur;
   logic                        last_in_cur;
@@ -421,9 +421,9 @@ module chb_acq_cap
     end
   end
 
-  assign write_cur    = d4_vld_r && capturing_r && ((cur_word >= 0 && complete_cur) || last_in_cur);
-  assign write_next   = d4_vld_r && capturing_r && last_in_next;
-  assign last_placed  = d4_vld_r && (last_in_cur || last_in_next);
+  assign write_cur   = d4_vld_r && capturing_r && ((cur_word >= 0 && complete_cur) || last_in_cur);
+  assign write_next  = d4_vld_r && capturing_r && last_in_next;
+  assign last_placed = d4_vld_r && (last_in_cur || last_in_next);
 
   always_ff @(posedge i_clk) begin
     if (i_go) begin
@@ -434,12 +434,12 @@ module chb_acq_cap
   end
 
   // CAPTURE RAM WRITE
-  logic [1:0]                  wr_en_r;
-  logic [1:0][CAP_BANK_AW-1:0] wr_addr_r;
-  logic [1:0][15:0]            wr_data_r;
-  logic                        done_r;
-  logic [CAP_AW-1:0]           cur_index;
-  logic [CAP_AW-1:0]           next_index;
+  logic [       1:0]                  wr_en_r;
+  logic [       1:0][CAP_BANK_AW-1:0] wr_addr_r;
+  logic [       1:0][           15:0] wr_data_r;
+  logic                               done_r;
+  logic [CAP_AW-1:0]                  cur_index;
+  logic [CAP_AW-1:0]                  next_index;
 
   assign cur_index  = CAP_AW'(cur_word);
   assign next_index = cur_index + 1'b1;
@@ -494,11 +494,14 @@ module chb_acq_cap
 `ifndef SYNTHESIS
   request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ring_rd.vld && !i_ring_rd_ready |=> o_ring_rd.vld && $stable(o_ring_rd.word));
+      o_ring_rd.vld && !i_ring_rd_ready |=> o_ring_rd.vld && $stable(
+      o_ring_rd.word
+  ));
 
   read_only_written_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $rose(o_ring_rd.vld) |-> o_ring_rd.word < i_wr_word);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_ring_rd.vld
+  ) |-> o_ring_rd.word < i_wr_word);
 
   reads_four_cycles_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -506,14 +509,17 @@ module chb_acq_cap
 
   word_done_before_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ring_rsp.vld && capturing_r |-> !grp_act_r || grp_r == $clog2(GROUPS)'(GROUPS - 1));
+      i_ring_rsp.vld && capturing_r |-> !grp_act_r || grp_r == $clog2(
+      GROUPS
+  )'(GROUPS - 1));
 
   no_read_during_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_en_r & i_rd_en) == '0);
 
   seek_ends_near_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seek_done |-> $signed(grid_r[STATE_W-1:32]) >= -(REL_W'(16)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seek_done |-> $signed(
+      grid_r[STATE_W-1:32]
+  ) >= -(REL_W'(16)));
 
   capture_within_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

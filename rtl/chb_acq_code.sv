@@ -5,21 +5,21 @@ module chb_acq_code
   import chb_acq_pkg::*;
   import chb_acq_core_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_flush,
-    input  logic               i_go,
-    input  acq_code_t          i_code,
-    input  logic               i_fold_idle,
-    output logic               o_start,
-    output bin_t               o_bin,
-    output logic               o_idle,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_go,
+    input  acq_code_t               i_code,
+    input  logic                    i_fold_idle,
+    output logic                    o_start,
+    output bin_t                    o_bin,
+    output logic                    o_idle,
     // code RAM reads of a memory code
-    output logic               o_cram_vld,
-    output logic [CRAM_AW-1:0] o_cram_addr,
-    input  logic               i_cram_ready,
-    input  logic               i_cram_rvld,
-    input  logic [       31:0] i_cram_rdata
+    output logic                    o_cram_vld,
+    output logic      [CRAM_AW-1:0] o_cram_addr,
+    input  logic                    i_cram_ready,
+    input  logic                    i_cram_rvld,
+    input  logic      [       31:0] i_cram_rdata
 );
 
   localparam int POS_W = CODE_INT_W + 2;  // chip position within a chip, in 1/(4B) steps
@@ -30,11 +30,11 @@ module chb_acq_code
     ST_RUN
   } state_e;
 
-  state_e            state_r;
-  acq_code_t         code_r;
-  logic [3:0]        shift;  // log2(4B)
-  logic [FFT_AW-1:0] bin_r;
-  logic [FFT_AW-1:0] bin_last_r;
+  state_e                 state_r;
+  acq_code_t              code_r;
+  logic      [       3:0] shift;  // log2(4B)
+  logic      [FFT_AW-1:0] bin_r;
+  logic      [FFT_AW-1:0] bin_last_r;
 
   assign shift = 4'd12 + 4'(code_r.size);
 
@@ -45,11 +45,11 @@ module chb_acq_code
   logic [LFSR_W-1:0] g2_r;
   logic [LFSR_W-1:0] g1_next_r;
   logic [LFSR_W-1:0] g2_next_r;
-  logic [31:0]       word_cur_r;
-  logic [31:0]       word_next_r;
+  logic [      31:0] word_cur_r;
+  logic [      31:0] word_next_r;
   logic              cur_vld_r;
   logic              next_vld_r;
-  logic [4:0]        chip_pos_r;  // chip index mod 32 of a memory code
+  logic [       4:0] chip_pos_r;  // chip index mod 32 of a memory code
   logic              chip_cur;
   logic              chip_next;
   logic              chips_ready;
@@ -68,14 +68,14 @@ module chb_acq_code
 
   // SAMPLE POSITIONS
   // rem_r is the position of the bin's first sample inside its chip, u * L mod 4B.
-  logic [POS_W-1:0]      rem_r;
-  logic [POS_W-1:0]      len1;
-  logic [3:0][POS_W:0]   lane_pos;
-  logic [3:0]            lane_next;  // sample lies in the next chip
-  logic [3:0]            lane_boc;   // second half of its chip
-  logic [POS_W:0]        rem_step;
-  logic                  advance;
-  logic                  produce;
+  logic [POS_W-1:0]          rem_r;
+  logic [POS_W-1:0]          len1;
+  logic [      3:0][POS_W:0] lane_pos;
+  logic [      3:0]          lane_next;  // sample lies in the next chip
+  logic [      3:0]          lane_boc;  // second half of its chip
+  logic [  POS_W:0]          rem_step;
+  logic                      advance;
+  logic                      produce;
 
   assign len1 = POS_W'(code_r.len);
 
@@ -97,8 +97,8 @@ module chb_acq_code
       state_r <= ST_IDLE;
     end else begin
       case (state_r)
-        ST_IDLE:  state_r <= i_go ? ST_WAIT : ST_IDLE;
-        ST_WAIT:  state_r <= i_fold_idle ? ST_RUN : ST_WAIT;
+        ST_IDLE: state_r <= i_go ? ST_WAIT : ST_IDLE;
+        ST_WAIT: state_r <= i_fold_idle ? ST_RUN : ST_WAIT;
         ST_RUN: begin
           if (produce && bin_r == bin_last_r) begin
             state_r <= ST_IDLE;
@@ -193,7 +193,7 @@ module chb_acq_code
     end
   end
 
-  assign o_cram_vld  = req_r;
+  assign o_cram_vld = req_r;
 
   // Start values are taken from the request directly
   logic unused_code;
@@ -233,7 +233,9 @@ module chb_acq_code
 `ifndef SYNTHESIS
   request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_cram_vld && !i_cram_ready |=> o_cram_vld && $stable(o_cram_addr));
+      o_cram_vld && !i_cram_ready |=> o_cram_vld && $stable(
+      o_cram_addr
+  ));
 
   one_read_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pend_r && req_r));
@@ -243,8 +245,7 @@ module chb_acq_code
       produce |-> (rem_step >> shift) <= (POS_W + 1)'(1));
 
   words_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      consume |-> next_vld_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) consume |-> next_vld_r);
 `endif
 
 endmodule

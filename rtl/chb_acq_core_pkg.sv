@@ -30,19 +30,19 @@ package chb_acq_core_pkg;
 
   // Where a capture starts on the decimation grid of C0
   typedef struct packed {
-    widx_t                  word;   // first ring word to read or skip
-    logic signed [REL_W-1:0] rel;   // decimated index of its first sample, minus M_cap
-    logic [31:0]            frac;  // phase of its first sample
-    logic                   seek;  // skip whole words that lie before M_cap first
-    logic [CAP_CNT_W-1:0]   count;
+    widx_t                   word;   // first ring word to read or skip
+    logic signed [REL_W-1:0] rel;    // decimated index of its first sample, minus M_cap
+    logic [31:0]             frac;   // phase of its first sample
+    logic                    seek;   // skip whole words that lie before M_cap first
+    logic [CAP_CNT_W-1:0]    count;
   } cap_cmd_t;
 
   // One bin of a row into the fold
   typedef struct packed {
     logic                    vld;
     logic [FFT_AW-1:0]       bin;
-    logic                    first;  // first coherent period: write, do not add
-    logic                    last;   // last coherent period: track the maximum
+    logic                    first;    // first coherent period: write, do not add
+    logic                    last;     // last coherent period: track the maximum
     logic                    row_end;
     logic signed [BIN_W-1:0] re;
     logic signed [BIN_W-1:0] im;

@@ -21,47 +21,47 @@ module chb_acq_fold
 
   // BUFFER STATE
   // A buffer is busy from its row start to its last write, then full until its read-out starts.
-  logic [1:0]        busy_r;
-  logic [1:0]        full_r;
-  logic              fill_ptr_r;  // buffer of the next row start
-  logic              in_buf_r;  // buffer of the bins arriving now
-  logic              rd_ptr_r;  // buffer of the next read-out
-  frame_info_t [1:0] info_r;
+  logic        [       1:0] busy_r;
+  logic        [       1:0] full_r;
+  logic                     fill_ptr_r;  // buffer of the next row start
+  logic                     in_buf_r;  // buffer of the bins arriving now
+  logic                     rd_ptr_r;  // buffer of the next read-out
+  frame_info_t [       1:0] info_r;
 
   // READ-OUT STATE
-  logic              rd_act_r;
-  logic              rd_buf_r;
-  logic [FFT_AW-1:0] rd_bin_r;
-  logic [FFT_AW-1:0] rd_last_r;
-  logic              rd_go;
-  frame_info_t       rd_info_r;  // the next row may already own the buffer's info slot
-  logic              rd_end;
+  logic                     rd_act_r;
+  logic                     rd_buf_r;
+  logic        [FFT_AW-1:0] rd_bin_r;
+  logic        [FFT_AW-1:0] rd_last_r;
+  logic                     rd_go;
+  frame_info_t              rd_info_r;  // the next row may already own the buffer's info slot
+  logic                     rd_end;
 
   // The read-out reads bin rd_bin_r now and bin rd_bin_r + START_TO_WRITE when the new row
   // writes its bin 0. The two must sit in different parity banks.
-  logic              rd_same;
-  logic              rd_clear;
+  logic                     rd_same;
+  logic                     rd_clear;
 
-  assign rd_same    = rd_act_r && rd_buf_r == fill_ptr_r;
+  assign rd_same = rd_act_r && rd_buf_r == fill_ptr_r;
   assign rd_clear   = 32'(rd_bin_r) + START_TO_WRITE > 32'(rd_last_r)
                       || rd_bin_r[0] != START_TO_WRITE[0];
   assign o_start_ok = !busy_r[fill_ptr_r] && !full_r[fill_ptr_r] && (!rd_same || rd_clear);
 
   // FOLD STAGE 0: read of the earlier periods
-  logic [1:0][1:0]              ram_en;
-  logic [1:0][1:0]              ram_we;
-  logic [1:0][1:0][BUF_AW-1:0]  ram_addr;
-  logic [1:0][PAIR_W-1:0]       ram_wdata;
-  logic [1:0][1:0][PAIR_W-1:0]  ram_rdata;
+  logic        [      1:0][       1:0]             ram_en;
+  logic        [      1:0][       1:0]             ram_we;
+  logic        [      1:0][       1:0][BUF_AW-1:0] ram_addr;
+  logic        [      1:0][PAIR_W-1:0]             ram_wdata;
+  logic        [      1:0][       1:0][PAIR_W-1:0] ram_rdata;
 
-  bin_t f1_r;
-  logic f1_buf_r;
-  bin_t f2_r;
-  logic f2_buf_r;
-  logic signed [BIN_W-1:0] f2_old_re_r;
-  logic signed [BIN_W-1:0] f2_old_im_r;
-  bin_t f3_r;
-  logic f3_buf_r;
+  bin_t                                            f1_r;
+  logic                                            f1_buf_r;
+  bin_t                                            f2_r;
+  logic                                            f2_buf_r;
+  logic signed [BIN_W-1:0]                         f2_old_re_r;
+  logic signed [BIN_W-1:0]                         f2_old_im_r;
+  bin_t                                            f3_r;
+  logic                                            f3_buf_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,15 +77,17 @@ module chb_acq_fold
 
   // FOLD STAGE 1: old value back
   always_ff @(posedge i_clk) begin
-    {f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im} <=
-        {i_bin.bin, i_bin.first, i_bin.last, i_bin.row_end, i_bin.re, i_bin.im};
+    {f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im} <= {
+      i_bin.bin, i_bin.first, i_bin.last, i_bin.row_end, i_bin.re, i_bin.im
+    };
     f1_buf_r <= in_buf_r;
   end
 
   // FOLD STAGE 2: sum
   always_ff @(posedge i_clk) begin
-    {f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end, f2_r.re, f2_r.im} <=
-        {f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im};
+    {f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end, f2_r.re, f2_r.im} <= {
+      f1_r.bin, f1_r.first, f1_r.last, f1_r.row_end, f1_r.re, f1_r.im
+    };
     f2_buf_r <= f1_buf_r;
     if (f1_r.first) begin
       f2_old_re_r <= '0;
@@ -97,10 +99,11 @@ module chb_acq_fold
 
   // FOLD STAGE 3: write
   always_ff @(posedge i_clk) begin
-    {f3_r.bin, f3_r.first, f3_r.last, f3_r.row_end} <=
-        {f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end};
-    f3_r.re  <= f2_r.re + f2_old_re_r;
-    f3_r.im  <= f2_r.im + f2_old_im_r;
+    {f3_r.bin, f3_r.first, f3_r.last, f3_r.row_end} <= {
+      f2_r.bin, f2_r.first, f2_r.last, f2_r.row_end
+    };
+    f3_r.re <= f2_r.re + f2_old_re_r;
+    f3_r.im <= f2_r.im + f2_old_im_r;
     f3_buf_r <= f2_buf_r;
   end
 
@@ -147,16 +150,16 @@ module chb_acq_fold
   end
 
   // ROW MAXIMUM
-  logic [BIN_W-1:0]      abs_re;
-  logic [BIN_W-1:0]      abs_im;
-  logic                  mx_vld_r;
-  logic                  mx_buf_r;
-  logic [BIN_W-1:0]      mx_val_r;
-  logic                  mx_end_r;
-  logic [1:0][BIN_W-1:0] row_max_r;
-  logic                  exp_vld_r;
-  logic                  exp_buf_r;
-  logic [1:0][EXP_W-1:0] exp_r;
+  logic [BIN_W-1:0]            abs_re;
+  logic [BIN_W-1:0]            abs_im;
+  logic                        mx_vld_r;
+  logic                        mx_buf_r;
+  logic [BIN_W-1:0]            mx_val_r;
+  logic                        mx_end_r;
+  logic [      1:0][BIN_W-1:0] row_max_r;
+  logic                        exp_vld_r;
+  logic                        exp_buf_r;
+  logic [      1:0][EXP_W-1:0] exp_r;
 
   assign abs_re = f3_r.re[BIN_W-1] ? BIN_W'(-f3_r.re) : BIN_W'(f3_r.re);
   assign abs_im = f3_r.im[BIN_W-1] ? BIN_W'(-f3_r.im) : BIN_W'(f3_r.im);
@@ -251,14 +254,14 @@ module chb_acq_fold
   end
 
   // READ-OUT
-  logic              o1_vld_r;
-  logic              o1_buf_r;
-  logic [FFT_AW-1:0] o1_bin_r;
-  logic              o1_last_r;
-  frame_info_t       o1_info_r;
-  fft_pt_t           pt_r;
-  logic signed [BIN_W-1:0] o1_re;
-  logic signed [BIN_W-1:0] o1_im;
+  logic                     o1_vld_r;
+  logic                     o1_buf_r;
+  logic        [FFT_AW-1:0] o1_bin_r;
+  logic                     o1_last_r;
+  frame_info_t              o1_info_r;
+  fft_pt_t                  pt_r;
+  logic signed [ BIN_W-1:0] o1_re;
+  logic signed [ BIN_W-1:0] o1_im;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,8 +315,9 @@ module chb_acq_fold
       o_pt.vld && !o_pt.eop |=> o_pt.vld && !o_pt.sop);
 
   frame_starts_with_sop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_pt.vld && !$past(o_pt.vld) |-> o_pt.sop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_pt.vld && !$past(
+      o_pt.vld
+  ) |-> o_pt.sop);
 
   start_only_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,20 +27,20 @@ module chb_acq_mul #(
     ST_CARRY
   } state_e;
 
-  state_e                             state_r;
-  logic   [           STEP_W-1:0]     step_r;
-  logic   [A_DIG*DIGIT-1:0]           a_r;
-  logic   [B_DIG*DIGIT-1:0]           b_r;
-  logic   [           COLS-1:0][COL_W-1:0] col_r;
+  state_e                               state_r;
+  logic   [      STEP_W-1:0]            step_r;
+  logic   [ A_DIG*DIGIT-1:0]            a_r;
+  logic   [ B_DIG*DIGIT-1:0]            b_r;
+  logic   [        COLS-1:0][COL_W-1:0] col_r;
 
   // PARTIAL PRODUCT
   // The product of step s lands in the columns one cycle later.
-  logic                               pp_vld_r;
-  logic   [      2*DIGIT-1:0]         pp_r;
-  logic   [  $clog2(COLS)-1:0]        pp_col_r;
-  logic   [        DIGIT-1:0]         a_digit;
-  logic   [        DIGIT-1:0]         b_digit;
-  logic   [  $clog2(COLS)-1:0]        digit_col;
+  logic                                 pp_vld_r;
+  logic   [     2*DIGIT-1:0]            pp_r;
+  logic   [$clog2(COLS)-1:0]            pp_col_r;
+  logic   [       DIGIT-1:0]            a_digit;
+  logic   [       DIGIT-1:0]            b_digit;
+  logic   [$clog2(COLS)-1:0]            digit_col;
 
   always_comb begin
     a_digit   = '0;

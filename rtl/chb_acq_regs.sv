@@ -5,25 +5,25 @@ module chb_acq_regs
 #(
     parameter int NUM_STREAMS = 2
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  reg_req_t                                   i_reg,
-    output reg_rsp_t                                   o_reg,
-    input  logic                                       i_fe_running,
-    input  logic                                       i_time_valid,
-    input  widx_t                                      i_wr_word,
-    input  logic                                       i_busy,
-    input  logic                                       i_done,        // search over, record offered
-    input  acq_error_e                                 i_error,       // end code of that search
-    input  logic                [        SLOTS-1:0]    i_cache_valid,
-    input  logic [REC_ACQ_HEAD_WORDS-1:0][63:0]        i_result_words,
-    output acq_req_t                                   o_req,         // request registers now
-    output logic                [    COH_W+NCOH_W-1:0] o_ck,          // C * K of that request
-    output logic                                       o_start,
-    output logic                                       o_abort,
-    output logic                                       o_flush,
-    output logic                                       o_irq_done,
-    output logic                                       o_irq_error
+    input logic i_clk,
+    input logic i_rst_n,
+    input reg_req_t i_reg,
+    output reg_rsp_t o_reg,
+    input logic i_fe_running,
+    input logic i_time_valid,
+    input widx_t i_wr_word,
+    input logic i_busy,
+    input logic i_done,  // search over, record offered
+    input acq_error_e i_error,  // end code of that search
+    input logic [SLOTS-1:0] i_cache_valid,
+    input logic [REC_ACQ_HEAD_WORDS-1:0][63:0] i_result_words,
+    output acq_req_t o_req,  // request registers now
+    output logic [COH_W+NCOH_W-1:0] o_ck,  // C * K of that request
+    output logic o_start,
+    output logic o_abort,
+    output logic o_flush,
+    output logic o_irq_done,
+    output logic o_irq_error
 );
 
   localparam logic [7:0] OFS_CTRL = 8'h00;
@@ -55,10 +55,10 @@ module chb_acq_regs
   localparam logic [31:0] SIZE_LIMIT = 32'd20479;  // 4 * B * C * K + 3 <= 81,920
 
   // REQUEST REGISTERS
-  acq_req_t req_r;
-  logic     reg_wr;
-  logic     reg_rd;
-  logic [7:0] ofs;
+  acq_req_t       req_r;
+  logic           reg_wr;
+  logic           reg_rd;
+  logic     [7:0] ofs;
 
   assign reg_wr = i_reg.vld && i_reg.we;
   assign reg_rd = i_reg.vld && !i_reg.we;
@@ -66,18 +66,18 @@ module chb_acq_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_r           <= '0;
-      req_r.quant     <= QUANT_W'(8);
-      req_r.dopp_cnt  <= 7'd1;
-      req_r.coh       <= COH_W'(1);
-      req_r.ncoh      <= NCOH_W'(1);
-      req_r.conf_m    <= MN_W'(3);
-      req_r.conf_n    <= MN_W'(5);
-      req_r.excl      <= FFT_AW'(1);
+      req_r          <= '0;
+      req_r.quant    <= QUANT_W'(8);
+      req_r.dopp_cnt <= 7'd1;
+      req_r.coh      <= COH_W'(1);
+      req_r.ncoh     <= NCOH_W'(1);
+      req_r.conf_m   <= MN_W'(3);
+      req_r.conf_n   <= MN_W'(5);
+      req_r.excl     <= FFT_AW'(1);
     end else if (reg_wr) begin
       case (ofs)
-        OFS_CAP_LO: req_r.cap_idx[31:0] <= i_reg.wdata;
-        OFS_CAP_HI: req_r.cap_idx[SIDX_W-1:32] <= i_reg.wdata[15:0];
+        OFS_CAP_LO:      req_r.cap_idx[31:0] <= i_reg.wdata;
+        OFS_CAP_HI:      req_r.cap_idx[SIDX_W-1:32] <= i_reg.wdata[15:0];
         OFS_CODE: begin
           req_r.code.mode   <= i_reg.wdata[0];
           req_r.code.boc_en <= i_reg.wdata[1];
@@ -133,36 +133,36 @@ module chb_acq_regs
   // START CHECKS
   // A start runs three stages. The host sees the write answered only after the decision, so
   // the request registers hold still meanwhile and the status read after it is final.
-  logic                    ctrl_wr;
-  logic                    check_go;
-  logic                    check1_r;
-  logic                    check2_r;
-  logic                    busy1_r;
-  logic                    stream_ok1_r;
-  logic                    range_ok1_r;
-  logic [CK_W-1:0]         ck1_r;
-  logic                    old_pass1_r;  // writer still within the first 4,024 words
-  logic [SIDX_W-1:0]       old_limit1_r;
-  logic [SIDX_W:0]         ahead_limit1_r;
-  logic                    busy2_r;
-  logic                    stream_ok2_r;
-  logic                    range_ok2_r;
-  logic                    size_ok2_r;
-  logic                    old_ok2_r;
-  logic                    ahead_ok2_r;
-  logic [CK_W-1:0]         ck_r;
-  logic [CODE_INT_W:0]     bin_count;
-  logic                    size_legal;
-  logic                    range_ok;
-  logic                    conf_ok;
-  logic [31:0]             ck_bins;
+  logic                ctrl_wr;
+  logic                check_go;
+  logic                check1_r;
+  logic                check2_r;
+  logic                busy1_r;
+  logic                stream_ok1_r;
+  logic                range_ok1_r;
+  logic [    CK_W-1:0] ck1_r;
+  logic                old_pass1_r;  // writer still within the first 4,024 words
+  logic [  SIDX_W-1:0] old_limit1_r;
+  logic [    SIDX_W:0] ahead_limit1_r;
+  logic                busy2_r;
+  logic                stream_ok2_r;
+  logic                range_ok2_r;
+  logic                size_ok2_r;
+  logic                old_ok2_r;
+  logic                ahead_ok2_r;
+  logic [    CK_W-1:0] ck_r;
+  logic [CODE_INT_W:0] bin_count;
+  logic                size_legal;
+  logic                range_ok;
+  logic                conf_ok;
+  logic [        31:0] ck_bins;
 
-  assign ctrl_wr  = reg_wr && ofs == OFS_CTRL;
+  assign ctrl_wr = reg_wr && ofs == OFS_CTRL;
   assign check_go = ctrl_wr && i_reg.wdata[0];
 
   assign size_legal = req_r.code.size != 2'd3;
-  assign bin_count       = (CODE_INT_W + 1)'(1024) << req_r.code.size;
-  assign conf_ok    = req_r.conf_n == '0 || (req_r.conf_m != '0 && req_r.conf_m <= req_r.conf_n);
+  assign bin_count = (CODE_INT_W + 1)'(1024) << req_r.code.size;
+  assign conf_ok = req_r.conf_n == '0 || (req_r.conf_m != '0 && req_r.conf_m <= req_r.conf_n);
   assign range_ok   = req_r.dopp_cnt != '0 && req_r.dopp_cnt <= 7'd64 && req_r.coh != '0
                       && req_r.coh <= COH_W'(10) && req_r.ncoh != '0 && size_legal
                       && req_r.code.len >= CODE_INT_W'(CODE_LEN_MIN)
@@ -227,12 +227,12 @@ module chb_acq_regs
   end
 
   // STATUS
-  logic         done_r;
-  acq_error_e   error_r;
-  logic         detected_r;
-  acq_refusal_e refusal_r;
-  logic [31:0]  cycles_r;
-  logic         counting_r;
+  logic                done_r;
+  acq_error_e          error_r;
+  logic                detected_r;
+  acq_refusal_e        refusal_r;
+  logic         [31:0] cycles_r;
+  logic                counting_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -4,43 +4,43 @@ module chb_acq_rows
   import chb_acq_pkg::*;
   import chb_acq_core_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_flush,
-    input  logic                           i_cmd_vld,
-    input  row_cmd_t                       i_cmd,
-    output logic                           o_cmd_ready,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_flush,
+    input  logic                               i_cmd_vld,
+    input  row_cmd_t                           i_cmd,
+    output logic                               o_cmd_ready,
     // capture RAM, one word of each parity a cycle
-    output logic             [1:0]         o_rd_en,
-    output logic [1:0][CAP_BANK_AW-1:0]    o_rd_addr,
-    input  logic [1:0][15:0]               i_rd_data,
+    output logic        [1:0]                  o_rd_en,
+    output logic        [1:0][CAP_BANK_AW-1:0] o_rd_addr,
+    input  logic        [1:0][           15:0] i_rd_data,
     // fold
-    input  logic                           i_start_ok,
-    output logic                           o_start,
-    output frame_info_t                    o_info,
-    output bin_t                           o_bin,
-    output logic                           o_idle
+    input  logic                               i_start_ok,
+    output logic                               o_start,
+    output frame_info_t                        o_info,
+    output bin_t                               o_bin,
+    output logic                               o_idle
 );
 
   // PENDING ROW
-  logic     pend_vld_r;
-  row_cmd_t pend_r;
+  logic                   pend_vld_r;
+  row_cmd_t               pend_r;
 
   // ACTIVE ROW
-  logic                 act_r;
-  logic [FFT_AW-1:0]    bin_r;
-  logic [FFT_AW-1:0]    bin_last_r;
-  logic [COH_W-1:0]     pass_r;
-  logic [COH_W-1:0]     pass_last_r;
-  logic [CAP_AW-1:0]    word_r;
-  logic [PHASE_W-1:0]   phase_r;
-  logic [31:0]          theta_r;
-  logic [31:0]          rate_r;
-  logic [31:0]          rate2_r;
-  logic [31:0]          rate3_r;
-  logic [31:0]          rate4_r;
-  logic                 issue_last;
-  logic                 start;
+  logic                   act_r;
+  logic     [ FFT_AW-1:0] bin_r;
+  logic     [ FFT_AW-1:0] bin_last_r;
+  logic     [  COH_W-1:0] pass_r;
+  logic     [  COH_W-1:0] pass_last_r;
+  logic     [ CAP_AW-1:0] word_r;
+  logic     [PHASE_W-1:0] phase_r;
+  logic     [       31:0] theta_r;
+  logic     [       31:0] rate_r;
+  logic     [       31:0] rate2_r;
+  logic     [       31:0] rate3_r;
+  logic     [       31:0] rate4_r;
+  logic                   issue_last;
+  logic                   start;
 
   assign issue_last = act_r && bin_r == bin_last_r && pass_r == pass_last_r;
   assign start      = pend_vld_r && (!act_r || issue_last) && i_start_ok && !i_flush;
@@ -121,17 +121,17 @@ module chb_acq_rows
   end
 
   // STAGE 1: RAM data
-  logic                 s1_vld_r;
-  logic                 s1_odd_r;
-  logic [PHASE_W-1:0]   s1_phase_r;
-  logic [FFT_AW-1:0]    s1_bin_r;
-  logic                 s1_first_r;
-  logic                 s1_last_r;
-  logic                 s1_end_r;
-  logic [31:0]          s1_theta_r;
-  logic [31:0]          s1_rate_r;
-  logic [31:0]          s1_rate2_r;
-  logic [31:0]          s1_rate3_r;
+  logic               s1_vld_r;
+  logic               s1_odd_r;
+  logic [PHASE_W-1:0] s1_phase_r;
+  logic [ FFT_AW-1:0] s1_bin_r;
+  logic               s1_first_r;
+  logic               s1_last_r;
+  logic               s1_end_r;
+  logic [       31:0] s1_theta_r;
+  logic [       31:0] s1_rate_r;
+  logic [       31:0] s1_rate2_r;
+  logic [       31:0] s1_rate3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -155,15 +155,15 @@ module chb_acq_rows
   end
 
   // STAGE 2: sample choice and lane phases
-  logic [31:0]     window;
-  logic [15:0]     chosen;
-  logic                 s2_vld_r;
-  logic [FFT_AW-1:0]    s2_bin_r;
-  logic                 s2_first_r;
-  logic                 s2_last_r;
-  logic                 s2_end_r;
-  cap_smp_t [3:0]       s2_smp_r;
-  logic [3:0][2:0]      s2_sector_r;
+  logic     [      31:0]      window;
+  logic     [      15:0]      chosen;
+  logic                       s2_vld_r;
+  logic     [FFT_AW-1:0]      s2_bin_r;
+  logic                       s2_first_r;
+  logic                       s2_last_r;
+  logic                       s2_end_r;
+  cap_smp_t [       3:0]      s2_smp_r;
+  logic     [       3:0][2:0] s2_sector_r;
 
   assign window = s1_odd_r ? {i_rd_data[0], i_rd_data[1]} : {i_rd_data[1], i_rd_data[0]};
   assign chosen = 16'(window >> (SMP_W * 32'(s1_phase_r)));
@@ -191,10 +191,10 @@ module chb_acq_rows
   // STAGE 3: wipe-off and compression
   localparam int WIPE_W = 5;  // one wiped sample, at most 9 in magnitude
 
-  logic signed [3:0][WIPE_W-1:0] wipe_i;
-  logic signed [3:0][WIPE_W-1:0] wipe_q;
-  logic signed [BIN_W-1:0]       sum_i;
-  logic signed [BIN_W-1:0]       sum_q;
+  logic signed [      3:0][WIPE_W-1:0] wipe_i;
+  logic signed [      3:0][WIPE_W-1:0] wipe_q;
+  logic signed [BIN_W-1:0]             sum_i;
+  logic signed [BIN_W-1:0]             sum_q;
 
   always_comb begin
     sum_i = '0;

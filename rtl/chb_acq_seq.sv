@@ -9,7 +9,7 @@ module chb_acq_seq
     // from the registers
     input  logic                            i_start,
     input  acq_req_t                        i_req,
-    input  logic        [COH_W+NCOH_W-1:0]  i_ck,
+    input  logic         [COH_W+NCOH_W-1:0] i_ck,
     input  logic                            i_abort,
     // ends of a search
     input  logic                            i_fe_running,
@@ -68,34 +68,34 @@ module chb_acq_seq
 
   state_e                     state_r;
   acq_req_t                   req_r;
-  logic       [CK_W-1:0]      ck_r;
+  logic        [    CK_W-1:0] ck_r;
   logic                       start_r;
   logic                       miss_r;
-  logic       [SLOT_W-1:0]    slot_r;
+  logic        [  SLOT_W-1:0] slot_r;
   logic                       cap_done_r;
-  logic                       dwell_r;       // rows of a dwell
-  logic       [DOPP_W-1:0]    dopp_r;
-  logic       [PHASE_W-1:0]   phase_r;
-  logic       [NCOH_W-1:0]    blk_r;
-  logic       [CK_W-1:0]      blk_per_r;     // c * C
-  logic       [PERIOD_W-1:0]  period_r;      // P_g of the capture in use
-  logic       [31:0]          rate_r;
+  logic                       dwell_r;  // rows of a dwell
+  logic        [  DOPP_W-1:0] dopp_r;
+  logic        [ PHASE_W-1:0] phase_r;
+  logic        [  NCOH_W-1:0] blk_r;
+  logic        [    CK_W-1:0] blk_per_r;  // c * C
+  logic        [PERIOD_W-1:0] period_r;  // P_g of the capture in use
+  logic        [        31:0] rate_r;
   logic                       mul_wait_r;
   // search capture start, kept for dwells that start before C0
-  logic signed [REL_W-1:0]    rel0_r;
-  logic       [31:0]          frac0_r;
+  logic signed [   REL_W-1:0] rel0_r;
+  logic        [        31:0] frac0_r;
   // dwell
   widx_t                      ns_word_r;
-  logic                       ns_before_r;   // n_s lies before C0
-  logic       [47:0]          m_ns_r;
-  logic       [31:0]          frac_ns_r;
-  logic       [PERIOD_W-1:0]  period_next_r;
+  logic                       ns_before_r;  // n_s lies before C0
+  logic        [        47:0] m_ns_r;
+  logic        [        31:0] frac_ns_r;
+  logic        [PERIOD_W-1:0] period_next_r;
 
   // SIZES OF THE REQUEST
-  logic [3:0]           shift;      // log2(4B)
-  logic                 last_blk;
-  logic                 last_phase;
-  logic                 last_dopp;
+  logic        [         3:0] shift;  // log2(4B)
+  logic                       last_blk;
+  logic                       last_phase;
+  logic                       last_dopp;
 
   assign shift      = 4'd12 + 4'(req_r.code.size);
   assign last_blk   = blk_r == req_r.ncoh - 1'b1;
@@ -103,12 +103,12 @@ module chb_acq_seq
   assign last_dopp  = 7'(dopp_r) == req_r.dopp_cnt - 1'b1;
 
   // MULTIPLIER
-  logic                mul_go;
-  logic [MUL_A_W-1:0]  mul_a;
-  logic [31:0]         mul_b;
-  logic                mul_busy;
-  logic                mul_done;
-  logic [MUL_P_W-1:0]  mul_prod;
+  logic               mul_go;
+  logic [MUL_A_W-1:0] mul_a;
+  logic [       31:0] mul_b;
+  logic               mul_busy;
+  logic               mul_done;
+  logic [MUL_P_W-1:0] mul_prod;
 
   chb_acq_mul #(
       .A_W(MUL_A_W),
@@ -180,16 +180,16 @@ module chb_acq_seq
 
   // DWELL PERIOD
   // P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1), saturated to the record field.
-  logic [47:0]         grid_period;
-  logic [PERIOD_W:0]   cand_period;
-  logic [PERIOD_W:0]   cont_period;
-  logic [PERIOD_W-1:0] dwell_period;
-  logic [31:0]         dwell_start_m;    // M_cap of the dwell
-  logic signed [REL_W-1:0] dwell_rel;
+  logic        [        47:0] grid_period;
+  logic        [  PERIOD_W:0] cand_period;
+  logic        [  PERIOD_W:0] cont_period;
+  logic        [PERIOD_W-1:0] dwell_period;
+  logic        [        31:0] dwell_start_m;  // M_cap of the dwell
+  logic signed [   REL_W-1:0] dwell_rel;
 
-  assign grid_period  = m_ns_r >> shift;
+  assign grid_period = m_ns_r >> shift;
   assign cand_period  = grid_period >= 48'(1 << PERIOD_W) - 1 ? '1 : (PERIOD_W + 1)'(grid_period) + 1'b1;
-  assign cont_period  = (PERIOD_W + 1)'(period_r) + (PERIOD_W + 1)'(ck_r);
+  assign cont_period = (PERIOD_W + 1)'(period_r) + (PERIOD_W + 1)'(ck_r);
   assign dwell_period = period_next_r;
   assign dwell_start_m = 32'(period_next_r) << shift;
   assign dwell_rel = ns_before_r ? rel0_r - REL_W'(dwell_start_m)
@@ -198,29 +198,29 @@ module chb_acq_seq
   // STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= ST_IDLE;
-      start_r         <= 1'b0;
-      o_abort         <= '0;
-      o_flush         <= 1'b0;
-      o_done          <= 1'b0;
-      o_error         <= ACQ_ERR_NONE;
-      o_cache_req.vld <= 1'b0;
-      o_code_go       <= 1'b0;
-      o_cap_go        <= 1'b0;
-      o_row_vld       <= 1'b0;
+      state_r           <= ST_IDLE;
+      start_r           <= 1'b0;
+      o_abort           <= '0;
+      o_flush           <= 1'b0;
+      o_done            <= 1'b0;
+      o_error           <= ACQ_ERR_NONE;
+      o_cache_req.vld   <= 1'b0;
+      o_code_go         <= 1'b0;
+      o_cap_go          <= 1'b0;
+      o_row_vld         <= 1'b0;
       o_dwell_start.vld <= 1'b0;
-      cap_done_r      <= 1'b0;
-      mul_wait_r      <= 1'b0;
-      miss_r          <= 1'b0;
+      cap_done_r        <= 1'b0;
+      mul_wait_r        <= 1'b0;
+      miss_r            <= 1'b0;
     end else begin
-      start_r             <= 1'b0;
-      o_abort             <= '0;
-      o_flush             <= 1'b0;
-      o_done              <= 1'b0;
-      o_cache_req.vld     <= 1'b0;
-      o_code_go           <= 1'b0;
-      o_cap_go            <= 1'b0;
-      o_dwell_start.vld   <= 1'b0;
+      start_r           <= 1'b0;
+      o_abort           <= '0;
+      o_flush           <= 1'b0;
+      o_done            <= 1'b0;
+      o_cache_req.vld   <= 1'b0;
+      o_code_go         <= 1'b0;
+      o_cap_go          <= 1'b0;
+      o_dwell_start.vld <= 1'b0;
       if (i_cap_done) begin
         cap_done_r <= 1'b1;
       end
@@ -361,12 +361,12 @@ module chb_acq_seq
       end
     end
     if (state_r == ST_VERDICT && i_verdict.vld) begin
-      dwell_r     <= 1'b1;
-      dopp_r      <= i_verdict.dopp;
-      phase_r     <= i_verdict.phase;
-      blk_r       <= '0;
-      blk_per_r   <= '0;
-      ns_word_r   <= i_wr_word - widx_t'(OLD_MARGIN);
+      dwell_r <= 1'b1;
+      dopp_r <= i_verdict.dopp;
+      phase_r <= i_verdict.phase;
+      blk_r <= '0;
+      blk_per_r <= '0;
+      ns_word_r <= i_wr_word - widx_t'(OLD_MARGIN);
       ns_before_r <= i_wr_word < widx_t'(OLD_MARGIN)
                      || {i_wr_word - widx_t'(OLD_MARGIN), 4'h0} < req_r.cap_idx;
     end
@@ -430,9 +430,9 @@ module chb_acq_seq
   assign o_code_info.size     = req_r.code.size;
   assign o_code_info.tag      = '0;
 
-  assign o_busy  = state_r != ST_IDLE;
-  assign o_req   = req_r;
-  assign o_start = start_r;
+  assign o_busy               = state_r != ST_IDLE;
+  assign o_req                = req_r;
+  assign o_start              = start_r;
 
   logic unused_seq;
   assign unused_seq = ^{miss_r, mul_prod[79:48]};
@@ -441,7 +441,9 @@ module chb_acq_seq
 `ifndef SYNTHESIS
   row_held_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_row_vld && !i_row_ready && !end_now && !i_det_done |=> o_row_vld && $stable(o_row));
+      o_row_vld && !i_row_ready && !end_now && !i_det_done |=> o_row_vld && $stable(
+      o_row
+  ));
 
   one_abort_per_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort.vld |=> !o_abort.vld);
@@ -455,8 +457,7 @@ module chb_acq_seq
       i_cache_rsp.vld |-> state_r == ST_LOOKUP || state_r == ST_ABORTED);
 
   dwell_after_search_capture :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dwell_start.vld |-> dwell_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dwell_start.vld |-> dwell_r);
 `endif
 
 endmodule
