@@ -292,7 +292,11 @@ module tb;
     g2 = code.init2;
     for (int x = 0; x < int'(code.len) + 1; x++) begin
       if (code.mode) begin
-        chips[x] = cram[13'(int'(code.mem_base) + x / 32)][x%32];
+        int word_index;
+        logic [31:0] word_value;
+        word_index = (int'(code.mem_base) + x / 32) % CRAM_WORDS;
+        word_value = cram[word_index];
+        chips[x]   = word_value[x%32];
       end else begin
         logic [13:0] tap1;
         logic [13:0] tap2;
@@ -312,10 +316,12 @@ module tb;
       exp_im[k] = 0;
       for (int j = 0; j < 4; j++) begin
         longint u;
+        longint half;
         logic b;
         u = 4 * k + j;
         b = chips[int'(u * longint'(code.len) / (4 * nbins))];
-        if (code.boc_en) b ^= 1'((u * longint'(code.len) * 2 / (4 * nbins)) % 2);
+        half = u * longint'(code.len) * 2 / (4 * nbins);
+        if (code.boc_en) b ^= half[0];
         exp_re[k] += b ? -1 : 1;
       end
     end
