@@ -56,10 +56,10 @@ HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status)
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
-  build/model/test_model.result
+  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model FORCE
+  run-model run-acq-model acq-numpy FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -203,6 +203,34 @@ run-model: build/model/test_model
 build/model/test_model.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
+# checks in floating point.
+build/model/test_acq: dv/model/test_acq.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
+  dv/gen/siggen.cpp
+	@mkdir -p $(@D)
+	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_acq.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+
+run-acq-model: build/model/test_acq
+	@rm -rf build/model/acq_surfaces && mkdir -p build/model/acq_surfaces
+	@$< build/model/acq_surfaces > build/model/acq_run.log 2>&1 \
+	  && tail -n 1 build/model/acq_run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/model/acq_run.log; echo "acquisition model: FAIL (build/model/acq_run.log)"; exit 1; }
+	@echo "acquisition model: PASS"
+
+acq-numpy: run-acq-model
+	@python3 dv/model/check_acq_numpy.py build/model/acq_surfaces > build/model/acq_numpy.log 2>&1 \
+	  || { cat build/model/acq_numpy.log; echo "acquisition surfaces: FAIL"; exit 1; }
+	@cat build/model/acq_numpy.log
+
+build/model/test_acq.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-acq-model > $(@D)/test_acq.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+build/model/acq_numpy.result: build/model/test_acq.result
+	@if $(MAKE) --no-print-directory acq-numpy > $(@D)/acq_numpy.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
