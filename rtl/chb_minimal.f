@@ -2,6 +2,10 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_acq_pkg.sv
+rtl/chb_acq_core_pkg.sv
+rtl/chb_fft_pkg.sv
+rtl/chb_det_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -10,6 +14,14 @@ rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_sync_data.sv
 rtl/common/chb_sync_pulse.sv
+rtl/chb_acq.sv
+rtl/chb_acq_cap.sv
+rtl/chb_acq_code.sv
+rtl/chb_acq_fold.sv
+rtl/chb_acq_mul.sv
+rtl/chb_acq_regs.sv
+rtl/chb_acq_rows.sv
+rtl/chb_acq_seq.sv
 rtl/chb_buf.sv
 rtl/chb_buf_ring.sv
 rtl/chb_code.sv
@@ -23,6 +35,13 @@ rtl/chb_corr_latch.sv
 rtl/chb_corr.sv
 rtl/chb_corr_acc.sv
 rtl/chb_corr_nco.sv
+rtl/chb_det.sv
+rtl/chb_det_accum.sv
+rtl/chb_det_add.sv
+rtl/chb_det_hand.sv
+rtl/chb_det_peak.sv
+rtl/chb_det_power.sv
+rtl/chb_det_thresh.sv
 rtl/chb_fe.sv
 rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv
@@ -50,4 +69,12 @@ rtl/chb_time_epoch.sv
 rtl/chb_time_gray.sv
 rtl/chb_time_mark.sv
 rtl/chb_time_pps.sv
+rtl/chb_fft_twiddle.sv
+rtl/chb_fft_delay.sv
+rtl/chb_fft_bf.sv
+rtl/chb_fft_rot.sv
+rtl/chb_fft_pipe.sv
+rtl/chb_fft_prod.sv
+rtl/chb_fft_cache.sv
+rtl/chb_fft.sv
 rtl/chb_top.sv
