@@ -34,7 +34,9 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   pps_edges_16m time_mark time_mark_16m ca_one_channel_16m throughput_short cancel_pending \
   generation_restart stop_discards_updates start_limits sched_through_limits watermark_irq irq_w1c \
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
-  start_old_margin power_on_reset_order
+  start_old_margin power_on_reset_order acq_gps_detect acq_noise_only acq_confirm acq_sizes \
+  acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
+  acq_integration acq_target
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
@@ -59,7 +61,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy FORCE
+  run-model run-acq-model acq-numpy acq-coherent10-confirm FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -186,6 +188,10 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 # The throughput target's full 20 ms of 64 channels takes minutes, so it runs outside CI.
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
+
+# Coherent 10 periods confirmed 3 of 5 runs four 10 ms captures, so it stays outside CI as well.
+acq-coherent10-confirm: build/tb/default/harness.status
+	build/tb/default/tb_top --test acq_coherent10_confirm
 
 # MODEL SELF-TEST
 # It prints its own count and exits 1 on a failure.

@@ -256,7 +256,14 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
   env.check(ok, strf("channel %d op %u at %llu: design outcome %u (%s) discarded %u; model: %s", cmd.channel,
                      cmd.op, (unsigned long long)cmd.idx, result.code, chb::outcome_name(result.code),
                      result.discarded, why.c_str()));
-  if (result.code == chb::kAccepted) {
+  if (result.code == chb::kAccepted) note_accepted(cmd);
+  if (discarded) *discarded = result.discarded;
+  return result.code;
+}
+
+void Bench::note_accepted(const Command& cmd)
+{
+  {
     int ch = cmd.channel;
     if (cmd.op == chb::kOpStart) {
       track_[ch].start(cmd);
@@ -276,8 +283,6 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
         track_[ch].stop(~0ull);  // a cancelled stop
     }
   }
-  if (discarded) *discarded = result.discarded;
-  return result.code;
 }
 
 Command Bench::start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream) const
@@ -443,6 +448,8 @@ void Bench::on_meas(const Record& record)
     epoch_q_.push_back(record);
   } else if (record.type == CHB_REC_TMARK) {
     tmarks_.push_back(record);
+  } else if (record.type == CHB_REC_ACQ) {
+    acq_records_.push_back(record);
   } else if (record.type == CHB_REC_LOST) {
     env.check(expect.allow_markers, strf("measurement ring: lost-record marker at 0x%x", record.offset));
     markers_.push_back(record);

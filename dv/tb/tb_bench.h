@@ -82,6 +82,8 @@ class Bench {
 
   // Commands, judged by the model against the design's outcome
   uint32_t command(const chb::Command& cmd, uint32_t* discarded = nullptr);
+  // A command the model has taken in without this harness issuing it (acquisition handoff)
+  void note_accepted(const chb::Command& cmd);
   chb::Command start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream = 0) const;
   chb::Command update_for(int ch, size_t sat, uint64_t sample) const;
   static chb::Command stop_at(int ch, uint64_t sample);
@@ -118,6 +120,7 @@ class Bench {
   uint64_t dumps_seen(int ch) const { return dumps_seen_[ch]; }
   const PhaseTrack& track(int ch) const { return track_[ch]; }
   std::vector<Record>& tmarks() { return tmarks_; }
+  std::deque<Record>& acq_records() { return acq_records_; }
   std::vector<Record>& markers() { return markers_; }
   std::vector<Record>& design_dumps(int ch) { return design_log_[ch]; }
   bool channel_active(int ch) const { return active_[ch]; }
@@ -151,6 +154,7 @@ class Bench {
   std::array<uint32_t, chb::kChannels> last_seq_{};
   std::deque<Record> epoch_q_;
   std::vector<Record> tmarks_;
+  std::deque<Record> acq_records_;
   std::vector<Record> markers_;
   uint64_t dumps_checked_ = 0, epochs_checked_ = 0, skipped_ = 0;
   bool epochs_on_ = false;

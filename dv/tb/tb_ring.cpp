@@ -67,7 +67,9 @@ unsigned RingReader::poll()
                                            (unsigned long long)header));
     unsigned type = record.type == CHB_REC_LOST ? chb_rec_info(header) & 0xFF : record.type;
     unsigned expect = record_words(type);
-    if (!expect || record.words != expect) {
+    // An acquisition result has a word per confirmation dwell, at most 15
+    bool length_ok = type == CHB_REC_ACQ ? record.words >= 10 && record.words <= 25 : record.words == expect;
+    if (!expect || !length_ok) {
       error(strf("record at 0x%x: type 0x%02x length %u (header 0x%016llx)", rd_, record.type,
                  record.words, (unsigned long long)header));
       rd_ = wr;  // cannot resynchronise

@@ -1,0 +1,310 @@
+#include "tb_acq.h"
+
+#include <cmath>
+
+namespace tb {
+
+namespace reg = chb::acq_reg;
+
+AcqDriver::AcqDriver(Bench& bench_) : bench(bench_), env(bench_.env) {}
+
+// REQUESTS
+
+uint32_t AcqDriver::dec_step(uint32_t bins) const
+{
+  double per_ms = 1e9 / double(env.options().clocks.smp_ps);
+  return uint32_t(std::llround(4.0 * bins / per_ms * 4294967296.0));
+}
+
+int32_t AcqDriver::dopp_word(double hz, uint32_t ds) const
+{
+  double fs = 1e12 / double(env.options().clocks.smp_ps);
+  return int32_t(std::llround(hz / (fs * double(ds) / 4294967296.0) * 4294967296.0));
+}
+
+double AcqDriver::dopp_hz(int32_t word, uint32_t ds) const
+{
+  double fs = 1e12 / double(env.options().clocks.smp_ps);
+  return double(word) / 4294967296.0 * fs * double(ds) / 4294967296.0;
+}
+
+chb::AcqRequest AcqDriver::gps(int prn, uint64_t c0, uint32_t size, uint32_t nd, double centre_hz, uint32_t coh) const
+{
+  chb::AcqRequest q;
+  q.code.set_gps_ca(prn);
+  q.code.size = size;
+  q.c0 = c0;
+  q.dec_step = dec_step(q.bins());
+  q.quant = 3;
+  q.coh = coh;
+  q.ncoh = 1;
+  q.dopp_count = nd;
+  q.phases = 4;
+  q.dopp_step = dopp_word(500.0 / coh, q.dec_step);
+  q.dopp_start = int32_t(dopp_word(centre_hz, q.dec_step) - int64_t(nd / 2) * q.dopp_step);
+  q.thresh = 13 * 256;
+  q.conf_m = 3;
+  q.conf_n = 0;
+  q.excl = 2;
+  double fs = 1e12 / double(env.options().clocks.smp_ps);
+  q.chip_rate = uint32_t(std::llround(1.023e6 / fs * 4294967296.0));
+  q.aid = uint32_t(4294967296.0 / 1540.0);
+  q.carr_center = 0;
+  return q;
+}
+
+uint64_t AcqDriver::behind(uint64_t words)
+{
+  uint64_t wr = env.ring_wr_word();
+  return 16 * (wr > words ? wr - words : 0);
+}
+
+void AcqDriver::write_request(const chb::AcqRequest& req)
+{
+  for (const auto& w : req.encode().writes()) env.wr(w.first, w.second);
+}
+
+// START
+
+uint32_t AcqDriver::start(const chb::AcqRequest& req, const std::string& what)
+{
+  write_request(req);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_ACQ_DONE | CHB_IRQ_ACQ_ERROR);
+  chb::AcqStartContext ctx;
+  uint32_t status = env.rd(CHB_STATUS);
+  ctx.busy = running_;
+  ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
+  ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
+  ctx.num_streams = NUM_STREAMS;
+  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+  uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
+  bool ev = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+  uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
+  ctx.wr_word_min = env.ring_wr_word();
+  uint64_t cycle = env.sim().core_cycle();
+  env.wr(reg::kCtrl, reg::kCtrlStart);
+  ctx.wr_word_max = env.ring_wr_word();
+  uint32_t acq_status = env.rd(reg::kStatus);
+  uint32_t refusal = reg::status_refusal(acq_status);
+  uint32_t allowed = chb::acq_judge_start(req, ctx);
+  std::string model;
+  for (uint32_t c = 0; c < 7; c++)
+    if ((allowed >> c) & 1) model += std::string(" ") + chb::acq_refusal_name(c);
+  env.check((allowed >> refusal) & 1, strf("%s: start refusal %u (%s), model allows%s", what.c_str(), refusal,
+                                           chb::acq_refusal_name(refusal), model.c_str()));
+  if (refusal != chb::kAcqAccepted) {
+    env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, strf("%s: refused start without IRQ_STATUS.acq_error", what.c_str()));
+    env.check(!running_ || (acq_status & reg::kStatusBusy), strf("%s: refused start disturbed the running search", what.c_str()));
+    return refusal;
+  }
+  env.check((acq_status & reg::kStatusBusy) && !(acq_status & reg::kStatusDone),
+            strf("%s: ACQ_STATUS 0x%08x after an accepted start", what.c_str(), acq_status));
+  req_ = req;
+  running_ = true;
+  start_cycle_ = cycle;
+  wr_start_ = ctx.wr_word_min;
+  epoch_valid_ = ev;
+  epoch_min_ = ev ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  overruns_start_ = overruns;
+  overruns_min_ = overruns_max_ = 0;  // a search that reads in time fails no read
+  hit_ = engine.begin(req).hit;
+  return refusal;
+}
+
+bool AcqDriver::wait_done(uint64_t limit, const std::string& what)
+{
+  uint64_t end = env.sim().core_cycle() + limit;
+  uint64_t next_sync = env.sim().core_cycle() + 4000;
+  while (env.sim().core_cycle() < end) {
+    if (!(env.rd(reg::kStatus) & reg::kStatusBusy)) {
+      done_cycle_ = env.sim().core_cycle();
+      return true;
+    }
+    env.sim().cycles(24);
+    if (env.sim().core_cycle() >= next_sync) {
+      bench.sync();
+      next_sync = env.sim().core_cycle() + 4000;
+    }
+  }
+  env.check(false, strf("%s: search still busy after %llu cycles", what.c_str(), (unsigned long long)limit));
+  return false;
+}
+
+// RESULT
+
+AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
+{
+  AcqOutcome out;
+  out.hit = hit_;
+  out.harness_cycles = done_cycle_ - start_cycle_;
+  running_ = false;
+  const char* w = what.c_str();
+
+  // The record reaches memory a little after the status
+  for (int k = 0; k < 50 && bench.acq_records().empty(); k++) bench.run_cycles(1000);
+  if (bench.acq_records().empty()) {
+    env.check(false, strf("%s: no acquisition record in the measurement ring", w));
+    return out;
+  }
+  Record record = bench.acq_records().front();
+  bench.acq_records().pop_front();
+  out.recorded = true;
+  out.words = record.data;
+  uint64_t wr_now = env.ring_wr_word();
+
+  std::vector<uint32_t> ram(chb::kCodeRamWords);
+  for (uint32_t a = 0; a < chb::kCodeRamWords; a++) ram[a] = bench.model.code_ram(a);
+  chb::AcqEngine::Seen seen;
+  seen.words = record.data;
+  seen.wr_word_min = wr_start_;
+  seen.wr_word_max = wr_now;
+  std::vector<std::string> problems;
+  uint32_t stream = req_.stream;
+  chb::Model& model = bench.model;
+  chb::AcqResult r = engine.finish(
+      req_, [&model, stream](uint64_t n) { return model.ring_sample(int(stream), n); }, model.inputs(), ram, seen,
+      problems);
+  out.result = r;
+  for (const std::string& p : problems) env.check(false, strf("%s: %s", w, p.c_str()));
+  if (expect_error >= 0)
+    env.check(r.error == uint32_t(expect_error), strf("%s: record error %u, expected %d", w, r.error, expect_error));
+
+  // Word by word against the model
+  std::vector<uint64_t> want = r.record(record.seq);
+  env.check(want.size() == record.data.size(), strf("%s: record of %zu words, model %zu (%zu dwells)", w,
+                                                    record.data.size(), want.size(), r.dwells.size()));
+  int bad = 0;
+  for (size_t k = 0; k < want.size() && k < record.data.size(); k++)
+    if (want[k] != record.data[k] && bad++ < 6)
+      env.check(false, strf("%s: record word %zu: expected 0x%016llx, seen 0x%016llx", w, k,
+                            (unsigned long long)want[k], (unsigned long long)record.data[k]));
+
+  // Registers
+  uint32_t status = env.rd(reg::kStatus);
+  env.check(!(status & reg::kStatusBusy) && (status & reg::kStatusDone) && reg::status_error(status) == r.error &&
+                bool(status & reg::kStatusDetected) == bool((record.data[0] >> 55) & 1) && reg::status_refusal(status) == 0,
+            strf("%s: ACQ_STATUS 0x%08x for a record with error %u", w, status, r.error));
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  uint32_t want_irq = r.error ? CHB_IRQ_ACQ_ERROR : CHB_IRQ_ACQ_DONE;
+  env.check((irq & (CHB_IRQ_ACQ_DONE | CHB_IRQ_ACQ_ERROR)) == want_irq,
+            strf("%s: IRQ_STATUS 0x%08x after a search with error %u", w, irq, r.error));
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_ACQ_DONE | CHB_IRQ_ACQ_ERROR);
+  for (uint32_t b = 0; b < 20; b++) {
+    uint64_t word = record.data[b / 2];
+    if (b / 2 == 0) word &= ~(uint64_t(0xFFFF) << 32);
+    uint32_t half = uint32_t(word >> (32 * (b % 2)));
+    uint32_t seen_reg = env.rd(reg::kResult + 4 * b);
+    if (seen_reg != half) {
+      env.check(false, strf("%s: ACQ_RESULT[%u] 0x%08x, record 0x%08x", w, b, seen_reg, half));
+      break;
+    }
+  }
+  out.acq_cycles = env.rd(reg::kCycles);
+  env.check(out.acq_cycles > 0 && out.acq_cycles <= out.harness_cycles + 64,
+            strf("%s: ACQ_CYCLES %u, harness saw %llu cycles", w, out.acq_cycles, (unsigned long long)out.harness_cycles));
+  std::string why;
+  uint32_t cache = env.rd(reg::kCache);
+  env.check(engine.settle_cache(cache, &why), strf("%s: %s", w, why.c_str()));
+  uint32_t overruns = env.rd(CHB_RING_OVERRUNS) - overruns_start_;
+  env.check(overruns >= overruns_min_ && overruns <= overruns_max_,
+            strf("%s: RING_OVERRUNS rose by %u, expected %u to %u", w, overruns, overruns_min_, overruns_max_));
+
+  // The handoff is judged like a host start
+  if (r.hand_tried) {
+    chb::Command cmd = chb::acq_handoff_command(req_, r);
+    chb::JudgeContext ctx;
+    uint64_t wh = r.hand_armed ? r.s_h / 16 - req_.hand_lead : wr_start_;
+    if (!r.hand_armed) cmd.idx = 16 * (wr_now + req_.hand_lead);
+    ctx.ring_wr_word_min = wh;
+    ctx.ring_wr_word_max = r.hand_armed ? wh + 8 : wr_now;
+    uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+    uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
+    ctx.epoch_done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+    ctx.epoch_done_min = epoch_valid_ ? epoch_min_ : 0;
+    ctx.epoch_done_max = ctx.epoch_done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+    if (r.hand_armed && model.advanced() > cmd.idx)
+      env.check(false, strf("%s: model passed the handoff sample %llu before the record was read", w,
+                            (unsigned long long)cmd.idx));
+    std::string judge;
+    bool ok = model.commit(cmd, ctx, r.hand_outcome, 0, &judge);
+    env.check(ok, strf("%s: handoff to channel %d judged %u (%s); model: %s", w, cmd.channel, r.hand_outcome,
+                       chb::outcome_name(r.hand_outcome), judge.c_str()));
+    if (r.hand_outcome == chb::kAccepted) bench.note_accepted(cmd);
+  }
+  return out;
+}
+
+AcqOutcome AcqDriver::search(const chb::AcqRequest& req, const std::string& what, uint64_t limit)
+{
+  uint32_t refusal = start(req, what);
+  if (refusal != chb::kAcqAccepted) {
+    AcqOutcome out;
+    out.refusal = refusal;
+    env.check(false, strf("%s: start refused (%s)", what.c_str(), chb::acq_refusal_name(refusal)));
+    return out;
+  }
+  if (!wait_done(limit, what)) {
+    AcqOutcome out;
+    running_ = false;
+    return out;
+  }
+  return check_result(what, chb::kAcqErrNone);
+}
+
+void AcqDriver::abort() { env.wr(reg::kCtrl, reg::kCtrlAbort); }
+
+void AcqDriver::flush()
+{
+  env.wr(reg::kCtrl, reg::kCtrlFlush);
+  engine.flush();
+}
+
+void AcqDriver::write_code_ram(uint32_t addr, uint32_t data)
+{
+  bench.write_code_ram(addr, data);
+  engine.code_ram_write(addr);
+}
+
+void AcqDriver::note_core_reset()
+{
+  running_ = false;
+  engine.core_reset();
+  bench.acq_records().clear();
+}
+
+// TRUTH
+
+uint32_t AcqDriver::truth_offset(const chb::AcqRequest& req, size_t sat, uint32_t length) const
+{
+  double chips = bench.gen.code_phase(sat, double(req.c0));
+  double frac = std::fmod(chips, double(length)) / double(length);
+  double period = 4.0 * req.bins();
+  return uint32_t(std::llround(std::fmod(period * (1.0 - frac), period))) % uint32_t(period);
+}
+
+uint32_t AcqDriver::truth_dopp(const chb::AcqRequest& req, size_t sat) const
+{
+  double hz = bench.gen.doppler(sat, double(req.c0));
+  double step = dopp_hz(req.dopp_step, req.dec_step);
+  double start = dopp_hz(req.dopp_start, req.dec_step);
+  return uint32_t(std::lround((hz - start) / step));
+}
+
+void AcqDriver::expect_found(const chb::AcqRequest& req, const AcqOutcome& out, size_t sat, const std::string& what,
+                             uint32_t length)
+{
+  const chb::AcqResult& r = out.result;
+  uint32_t period = 4 * req.bins();
+  uint32_t seen = 4 * r.pk_bin + r.pk_phase;
+  uint32_t want = truth_offset(req, sat, length);
+  uint32_t d = (seen + period - want) % period;
+  d = std::min(d, period - d);
+  uint32_t dopp = truth_dopp(req, sat);
+  env.check(r.detected, strf("%s: not detected (peak %llu, mean %llu)", what.c_str(), (unsigned long long)r.peak,
+                             (unsigned long long)r.mean));
+  env.check(d <= 3 && (r.pk_dopp + 1 >= dopp && r.pk_dopp <= dopp + 1),
+            strf("%s: peak at offset %u Doppler bin %u, the sky has offset %u Doppler bin %u", what.c_str(), seen,
+                 r.pk_dopp, want, dopp));
+}
+
+}  // namespace tb

@@ -1,0 +1,76 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "chb_acq.h"
+#include "tb_common.h"
+
+namespace tb {
+
+struct AcqOutcome {
+  uint32_t refusal = 0;
+  chb::AcqResult result;
+  std::vector<uint64_t> words;  // the design's record
+  uint64_t harness_cycles = 0;  // start write to ACQ_STATUS.busy seen clear
+  uint32_t acq_cycles = 0;      // ACQ_CYCLES
+  bool hit = false;             // cache hit at the start
+  bool recorded = false;
+};
+
+// Drives the acquisition registers and checks every search against the model.
+class AcqDriver {
+ public:
+  explicit AcqDriver(Bench& bench);
+
+  Bench& bench;
+  Env& env;
+  chb::AcqEngine engine;
+
+  // A GPS C/A search over nd Doppler bins centred on centre_hz, bins of 500 / C Hz
+  chb::AcqRequest gps(int prn, uint64_t c0, uint32_t size = 0, uint32_t nd = 8, double centre_hz = 0.0,
+                      uint32_t coh = 1) const;
+  uint32_t dec_step(uint32_t bins) const;
+  int32_t dopp_word(double hz, uint32_t dec_step) const;
+  double dopp_hz(int32_t word, uint32_t dec_step) const;
+  // Capture start this many words behind the writer
+  uint64_t behind(uint64_t words);
+
+  void write_request(const chb::AcqRequest& req);
+  // Writes the request and ACQ_CTRL.start; the refusal is judged by the model
+  uint32_t start(const chb::AcqRequest& req, const std::string& what);
+  bool busy() const { return running_; }
+  // Waits for ACQ_STATUS.busy to clear, polling every few cycles
+  bool wait_done(uint64_t limit_cycles, const std::string& what);
+  // Takes the record, compares it word by word, checks the registers and takes in a handoff
+  AcqOutcome check_result(const std::string& what, int expect_error = -1);
+  AcqOutcome search(const chb::AcqRequest& req, const std::string& what, uint64_t limit_cycles = 4000000);
+
+  void abort();
+  void flush();
+  void write_code_ram(uint32_t addr, uint32_t data);
+  // A core reset or a break that ends a search without a record (core reset)
+  void note_core_reset();
+  // The running search will end with an error the test caused
+  void expect_overruns(uint32_t min, uint32_t max) { overruns_min_ = min, overruns_max_ = max; }
+
+  // Truth of the generated sky: 4k + p and Doppler bin of a satellite in a request
+  uint32_t truth_offset(const chb::AcqRequest& req, size_t sat, uint32_t length = 1023) const;
+  uint32_t truth_dopp(const chb::AcqRequest& req, size_t sat) const;
+  void expect_found(const chb::AcqRequest& req, const AcqOutcome& out, size_t sat, const std::string& what,
+                    uint32_t length = 1023);
+
+ private:
+  chb::AcqRequest req_;
+  bool running_ = false;
+  uint64_t start_cycle_ = 0;
+  uint64_t done_cycle_ = 0;
+  uint64_t wr_start_ = 0;
+  bool epoch_valid_ = false;
+  uint64_t epoch_min_ = 0;
+  uint32_t overruns_start_ = 0;
+  uint32_t overruns_min_ = 0, overruns_max_ = 0;
+  bool hit_ = false;
+};
+
+}  // namespace tb
