@@ -312,6 +312,7 @@ TB_TEST(acq_refusals, seed_acq_refusals, true)
   bad.coh = 10;
   bad.ncoh = 2;
   refused(bad, chb::kAcqSize, "capture of 81,923 samples");
+  bench.run_to(16 * 6000);
   bad = q;
   bad.c0 = 16 * (env.ring_wr_word() - 4096 + 72) - 4000;
   refused(bad, chb::kAcqOld, "capture start older than the ring");
