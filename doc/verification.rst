@@ -19,6 +19,22 @@ the correlator, the front end, the ring, the time base, the host and the
 asynchronous FIFO, each under Verilator and again in the simulator, with
 random initial state and assertions on.
 
+The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
+transforms, detection, confirmation, handoff and spectrum cache of the
+interface note in fixed point. The design's record gives it two values that
+depend on the writer's position, each dwell's ``P_g`` and the handoff sample
+``S_h``, and the model checks both against the bounds their formulas allow for
+the writer positions read before the start and after the record. Its
+self-test writes the correlation surfaces of a few searches, and
+dv/model/check_acq_numpy.py correlates the same folded rows again with
+NumPy's floating-point FFT. The two surfaces, each normalized to its largest
+cell, must share the peak cell and agree within 0.05 of the peak. A GPS C/A
+code row at 2,048 or 4,096 bins saturates a few points of its 18-bit
+spectrum, and for such a case only the peak cell is compared. The
+acquisition tests (``acq_*``) compare every result record word by word and
+every dump of a handed-off channel with the model. ``make
+acq-coherent10-confirm`` runs four 10 ms captures and stays outside CI.
+
 dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
 once across the units with half in control logic. Each is applied to a copy
 of the tree and run against the unit test named in its row.
