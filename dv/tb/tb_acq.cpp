@@ -86,6 +86,7 @@ uint32_t AcqDriver::start(const chb::AcqRequest& req, const std::string& what)
   ctx.wr_word_max = env.ring_wr_word();
   uint32_t acq_status = env.rd(reg::kStatus);
   uint32_t refusal = reg::status_refusal(acq_status);
+  last_refusal_ = refusal;
   uint32_t allowed = chb::acq_judge_start(req, ctx);
   std::string model;
   for (uint32_t c = 0; c < 7; c++)
@@ -182,10 +183,12 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   // Registers
   uint32_t status = env.rd(reg::kStatus);
   env.check(!(status & reg::kStatusBusy) && (status & reg::kStatusDone) && reg::status_error(status) == r.error &&
-                bool(status & reg::kStatusDetected) == bool((record.data[0] >> 55) & 1) && reg::status_refusal(status) == 0,
+                bool(status & reg::kStatusDetected) == bool((record.data[0] >> 55) & 1) &&
+                reg::status_refusal(status) == last_refusal_,
             strf("%s: ACQ_STATUS 0x%08x for a record with error %u", w, status, r.error));
   uint32_t irq = env.rd(CHB_IRQ_STATUS);
   uint32_t want_irq = r.error ? CHB_IRQ_ACQ_ERROR : CHB_IRQ_ACQ_DONE;
+  if (last_refusal_ != chb::kAcqAccepted) want_irq |= CHB_IRQ_ACQ_ERROR;  // a start refused meanwhile
   env.check((irq & (CHB_IRQ_ACQ_DONE | CHB_IRQ_ACQ_ERROR)) == want_irq,
             strf("%s: IRQ_STATUS 0x%08x after a search with error %u", w, irq, r.error));
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_ACQ_DONE | CHB_IRQ_ACQ_ERROR);
@@ -253,6 +256,17 @@ AcqOutcome AcqDriver::search(const chb::AcqRequest& req, const std::string& what
 
 void AcqDriver::abort() { env.wr(reg::kCtrl, reg::kCtrlAbort); }
 
+void AcqDriver::start_refused_while_busy(const chb::AcqRequest& req, const std::string& what)
+{
+  write_request(req);
+  env.wr(reg::kCtrl, reg::kCtrlStart);
+  uint32_t status = env.rd(reg::kStatus);
+  last_refusal_ = reg::status_refusal(status);
+  env.check(last_refusal_ == chb::kAcqBusy && (status & reg::kStatusBusy),
+            strf("%s: ACQ_STATUS 0x%08x", what.c_str(), status));
+  env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, strf("%s: no IRQ_STATUS.acq_error", what.c_str()));
+}
+
 void AcqDriver::flush()
 {
   env.wr(reg::kCtrl, reg::kCtrlFlush);
@@ -268,6 +282,7 @@ void AcqDriver::write_code_ram(uint32_t addr, uint32_t data)
 void AcqDriver::note_core_reset()
 {
   running_ = false;
+  last_refusal_ = 0;
   engine.core_reset();
   bench.acq_records().clear();
 }

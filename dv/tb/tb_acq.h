@@ -46,6 +46,8 @@ class AcqDriver {
   AcqOutcome check_result(const std::string& what, int expect_error = -1);
   AcqOutcome search(const chb::AcqRequest& req, const std::string& what, uint64_t limit_cycles = 4000000);
 
+  // A start while a search runs: refused as busy, the search goes on
+  void start_refused_while_busy(const chb::AcqRequest& req, const std::string& what);
   void abort();
   void flush();
   void write_code_ram(uint32_t addr, uint32_t data);
@@ -71,6 +73,7 @@ class AcqDriver {
   uint32_t overruns_start_ = 0;
   uint32_t overruns_min_ = 0, overruns_max_ = 0;
   bool hit_ = false;
+  uint32_t last_refusal_ = 0;
 };
 
 }  // namespace tb

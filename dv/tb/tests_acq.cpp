@@ -329,15 +329,7 @@ TB_TEST(acq_refusals, seed_acq_refusals, true)
   q.c0 = acq.behind(3900);
   env.check(acq.start(q, "search") == chb::kAcqAccepted, "search refused");
   chb::AcqRequest other = acq.gps(3, acq.behind(3000), 0, 2, 0.0);
-  {
-    acq.write_request(other);
-    env.wr(CHB_IRQ_STATUS, CHB_IRQ_ACQ_ERROR);
-    env.wr(reg::kCtrl, reg::kCtrlStart);
-    uint32_t status = env.rd(reg::kStatus);
-    env.check(reg::status_refusal(status) == chb::kAcqBusy && (status & reg::kStatusBusy),
-              strf("start while busy: ACQ_STATUS 0x%08x", status));
-    env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, "start while busy: no acq_error");
-  }
+  acq.start_refused_while_busy(other, "start while busy");
   acq.wait_done(4000000, "search with a refused start in its course");
   AcqOutcome out = acq.check_result("search with a refused start in its course", chb::kAcqErrNone);
   env.check(out.result.detected, "search disturbed by the refused start");
