@@ -212,9 +212,16 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   env.check(overruns >= overruns_min_ && overruns <= overruns_max_,
             strf("%s: RING_OVERRUNS rose by %u, expected %u to %u", w, overruns, overruns_min_, overruns_max_));
 
-  // The handoff is judged like a host start
+  // The handoff is judged like a host start. The channel runs the start the judge took, so
+  // its rates and phase come from the record, which is itself compared above.
   if (r.hand_tried) {
-    chb::Command cmd = chb::acq_handoff_command(req_, r);
+    chb::AcqResult armed = r;
+    if (r.hand_armed) {
+      armed.r_c = int32_t(uint32_t(record.data[8]));
+      armed.r_p = uint32_t(record.data[8] >> 32);
+      armed.phi_h = record.data[9] & ((uint64_t(1) << 46) - 1);
+    }
+    chb::Command cmd = chb::acq_handoff_command(req_, armed);
     chb::JudgeContext ctx;
     uint64_t wh = r.hand_armed ? r.s_h / 16 - req_.hand_lead : wr_start_;
     if (!r.hand_armed) cmd.idx = 16 * (wr_now + req_.hand_lead);

@@ -361,8 +361,7 @@ TB_TEST(acq_abort_break, seed_acq_abort_break, true)
   acq.check_result("aborted search", chb::kAcqErrAborted);
 
   // A new search runs normally afterwards
-  q.c0 = acq.behind(3900);
-  q.dopp_count = 4;
+  q = acq.gps(6, acq.behind(3900), 0, 4, 0.0);
   acq.search(q, "search after the abort");
 
   // Front end disabled during a search: break error, and a search after the restart works
@@ -413,10 +412,12 @@ TB_TEST(acq_core_reset, seed_acq_core_reset, true)
   env.fe_start();
   bench.run_to(16 * 4200);
   env.check(bench.acq_records().empty(), "a record from the search the reset ended");
-  q.c0 = acq.behind(3900);
-  q.dopp_count = 4;
+  // The sky goes on from where it was while the sample index starts again, so only the
+  // Doppler bin of the truth still holds
+  q = acq.gps(15, acq.behind(3900), 0, 4, 1000.0);
   AcqOutcome out = acq.search(q, "search after the core reset");
-  acq.expect_found(q, out, 0, "search after the core reset");
+  env.check(out.result.detected && out.result.pk_dopp == acq.truth_dopp(q, 0),
+            strf("search after the core reset: detected %d at Doppler bin %u", out.result.detected, out.result.pk_dopp));
   bench.finish();
 }
 
@@ -429,16 +430,16 @@ TB_TEST(acq_overrun, seed_acq_overrun, true)
   AcqDriver acq(bench);
   for (int ch = 0; ch < 64; ch++) bench.config_ca(ch, 20 + ch % 4);
 
-  // 64 channels started 1,500 words back keep the correlator busy while they catch up,
+  // 64 channels started 2,000 words back keep the correlator busy while they catch up,
   // and the capture starts at the oldest word the start rule allows
-  uint64_t past = 16 * (env.ring_wr_word() - 1500);
+  uint64_t past = 16 * (env.ring_wr_word() - 2000);
   bench.hold(past);
   for (int ch = 0; ch < 64; ch++)
     expect_outcome(env, bench.command(bench.start_for(ch, size_t(ch % 4), past + 16 * ch, 1, ch % NUM_STREAMS)),
                    chb::kAccepted, "start in the past");
   bench.release(past);
   chb::AcqRequest q = acq.gps(20, 0, 0, 16, 0.0);
-  q.c0 = 16 * (env.ring_wr_word() - 4096 + 72 + 2);
+  q.c0 = 16 * (env.ring_wr_word() - 4096 + 72);
   env.check(acq.start(q, "capture at the oldest word") == chb::kAcqAccepted, "capture at the oldest word refused");
   acq.expect_overruns(1, 8);
   acq.wait_done(4000000, "search overrun");
