@@ -37,7 +37,7 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
-  acq_integration acq_target
+  acq_noncoherent2 acq_target
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
@@ -62,7 +62,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10-confirm FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -190,8 +190,10 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
 
-# Coherent 10 periods confirmed 3 of 5 runs four 10 ms captures, so it stays outside CI as well.
-acq-coherent10-confirm: build/tb/default/harness.status
+# Coherent integration over 10 periods reads 10 ms of samples per capture, and confirmed 3 of 5
+# it runs four such captures, so both stay outside CI as well.
+acq-coherent10: build/tb/default/harness.status
+	build/tb/default/tb_top --test acq_coherent10
 	build/tb/default/tb_top --test acq_coherent10_confirm
 
 # MODEL SELF-TEST

@@ -32,8 +32,9 @@ cell, must share the peak cell and agree within 0.05 of the peak. A GPS C/A
 code row at 2,048 or 4,096 bins saturates a few points of its 18-bit
 spectrum, and for such a case only the peak cell is compared. The
 acquisition tests (``acq_*``) compare every result record word by word and
-every dump of a handed-off channel with the model. ``make
-acq-coherent10-confirm`` runs four 10 ms captures and stays outside CI.
+every dump of a handed-off channel with the model. ``make acq-coherent10``
+runs the 10-period coherent searches, which read 10 ms of samples per
+capture, outside CI.
 
 dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
 once across the units with half in control logic. Each is applied to a copy

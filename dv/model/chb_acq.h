@@ -47,9 +47,9 @@ inline uint32_t status_error(uint32_t status) { return (status >> 4) & 15; }
 inline uint32_t status_refusal(uint32_t status) { return (status >> 12) & 15; }
 }  // namespace acq_reg
 
-// RING_OVERRUNS and a stream break: reads of the ended run answered after the break are
-// not counted (Sample ring)
-constexpr bool kRingCountsReadsAcrossBreak = false;
+// RING_OVERRUNS and a stream break: reads are tagged with their run, and every failed read
+// counts, those of the ended run that meet the break included (Sample ring)
+constexpr bool kRingCountsReadsAcrossBreak = true;
 
 enum AcqRefusal : uint32_t {
   kAcqAccepted = 0,

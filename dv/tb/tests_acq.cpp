@@ -453,7 +453,7 @@ TB_TEST(acq_overrun, seed_acq_overrun, true)
 
 // INTEGRATION AT FULL RATE
 
-TB_TEST(acq_integration, seed_acq_integration, true)
+TB_TEST(acq_noncoherent2, seed_acq_integration, true)
 {
   Bench bench(env, gen_config(env));
   bench.gen.add(sky_sat(env, 31, 50.0, -700.0));
@@ -465,8 +465,19 @@ TB_TEST(acq_integration, seed_acq_integration, true)
   AcqOutcome out = acq.search(q, "non-coherent 2");
   acq.expect_found(q, out, 0, "non-coherent 2");
   env.note(strf("non-coherent 2: %u cycles", out.acq_cycles));
-  q = acq.gps(31, acq.behind(3900), 0, 4, -700.0, 10);
-  out = acq.search(q, "coherent 10", 8000000);
+  bench.finish();
+}
+
+// Ten periods of capture read as the writer provides them take some minutes (outside CI)
+TB_TEST(acq_coherent10, seed_acq_integration, false)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(sky_sat(env, 31, 50.0, -700.0));
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(31, acq.behind(3900), 0, 4, -700.0, 10);
+  AcqOutcome out = acq.search(q, "coherent 10", 8000000);
   acq.expect_found(q, out, 0, "coherent 10");
   env.note(strf("coherent 10: %u cycles", out.acq_cycles));
   bench.finish();
