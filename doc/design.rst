@@ -278,6 +278,102 @@ non-coherent row, the long delay lines of the transforms) is split into two
 single-port banks by address parity, so the read and the write of one cycle
 always go to different banks.
 
+Row producer
+~~~~~~~~~~~~
+
+``chb_acq`` reads one ring word at most every four cycles and decimates it
+four samples a cycle. Each lane adds ``j * DS`` to the 32-bit phase, so the
+carries give the decimated index of every lane, and up to four finished
+samples leave the integrate-and-dump per cycle. A sample goes to slot
+``m mod 4`` of capture word ``m / 4``. The capture RAM is split by word
+parity, so a cycle that finishes one word and the last part-word of a capture
+writes both. Samples before ``C0`` fall on negative indices and are dropped,
+because the grid starts at the word that holds ``C0`` with the phase
+``-(C0 mod 16) * DS``. A dwell starts the grid at ``n_s`` from the product
+``(n_s - C0) * DS``, then skips sixteen or one whole words, without reading
+them, until the next word reaches ``M_cap``.
+
+A data row reads words ``w`` and ``w + 1`` in one cycle, one from each
+parity bank, and takes the four samples at phase ``p``. The carrier phase of
+the row's first sample comes from a serial 16x16 multiplier while the previous
+row runs, and the four lane phases are three adds per cycle. The fold adds
+each bin into one of two bin buffers (a read at bin ``k``, the write three
+bins later, so always the other parity bank). The last write of a row starts
+its read-out two cycles later. A row may start into the buffer still being
+read out when the read-out's bin and the new row's first write fall into
+different parity banks, which holds every time for rows that follow each
+other directly, so with ``C = 1`` frames leave back to back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Cycles
+   * - Row start to the write of its bin 0
+     - 7
+   * - Last write of a row to its first point at ``fft_in``
+     - 4
+   * - Search of 64 x 4 rows, ``B = 1,024``, ``C = K = 1``, ``C0`` 3,900 words behind: start to the last point at ``fft_in``
+     - 283,743 (262,144 of them rows)
+
+Transform
+~~~~~~~~~
+
+``chb_fft`` has two single-path delay feedback pipelines of twelve radix-2
+stages, sized for 4,096 points, one point a cycle. Stage ``p`` of either
+pipeline has the delay of the 4,096-point transform (``2^(11-p)`` forward,
+``2^p`` inverse). A frame of 1,024 or 2,048 points passes the first forward
+stages and the last inverse stages as a plain delay of the same length, so
+every size has the same latency and frames of any size may follow each other
+with no gap. The pipelines advance every cycle whether or not a point enters,
+which also pushes the last frame of a search out. The delay lines stop
+(no RAM access, no shift) 16,383 cycles after the last input point, when every
+entry holds an empty point, and restart with the next point. After a reset or
+an abort they run that long first to empty themselves. Every point carries its
+valid, start and size bits through the delay lines, and the tag and exponent
+wait in a queue of eight frames beside each pipeline.
+
+Each stage is a butterfly with its delay line, followed (forward) or preceded
+(inverse) by a rotator. The rotator takes the twiddle from a generated table
+of the first octant (513 entries of the rounded, unsaturated values), folds it
+by symmetry and saturates it to 16 bits, then forms the four products, the two
+sums with the rounding constant, and the rounded and saturated result in
+separate register steps. The quarter turn and the zero index bypass the
+multipliers. Delay lines of 32 points and more use two banks of
+``chb_ram_sp``: each cycle writes entry ``n`` in bank ``n[0]`` and reads entry
+``n + 1`` from the other bank. After a reset or an abort, a stage ignores the
+valid bits of its delay line until every entry has been rewritten.
+
+The forward output of a code row is written into its cache slot at bin
+``u``, and a data frame reads the same address, so the row is in the slot
+before the first data frame that follows it reaches the product. No gap is
+needed between a code row and its data frames. The slot becomes valid the
+cycle after its last bin is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Cycles
+   * - First point of a data frame at ``fft_in`` to its first cell at ``fft_out``
+     - 8,310, every size
+   * - Last point of a code row at ``fft_in`` to its slot shown valid
+     - 4,154
+   * - ``cache_req`` to ``cache_rsp``
+     - 1
+
+In ``chb_det`` the read and the write of a row cell are five cycles apart, so
+they fall into different banks within a frame. Across frames this holds only
+after an even gap, and a frame that follows its predecessor after an odd gap
+is taken one cycle later. The peak rule needs the outcome of the previous cell,
+so each cell is compared one cycle ahead with the peaks as they stood two cells
+earlier and with the cell before it, and the decision only selects among those
+results. The threshold products are formed over the 16 multiplier bits in
+carry-save form and added over 20-bit chunks. The peak rate, ``phi0`` and the
+handoff start share one serial multiplier, and ``phi_h`` is reduced modulo
+``L`` one bit a cycle. A search with a handoff spends about 300 cycles in
+these steps after its last cell.
+
 
 Clock crossings
 ---------------
@@ -328,6 +424,18 @@ behavioural in simulation.
    * - Epoch slots
      - 2 x 64 entries
      - ``chb_ram_1r1w``
+   * - Acquisition capture
+     - 2 banks of 10,240 x 16
+     - ``chb_ram_sp``
+   * - Acquisition bin buffers
+     - 2 x 2 banks of 2,048 x 20
+     - ``chb_ram_sp``
+   * - Transform delay lines
+     - Two banks for each delay line of 32 to 2,048 points, 40 bits wide
+     - ``chb_ram_sp``
+   * - Spectrum cache
+     - 32,768 x 36
+     - ``chb_ram_sp``
 
 Budgets
 -------

@@ -8,6 +8,7 @@ module chb_fft_bf
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_clear,
+    input  logic      i_run,
     input  fft_wide_t i_pt,
     output fft_beat_t o_pt
 );
@@ -62,6 +63,7 @@ module chb_fft_bf
   ) u_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_run  (i_run),
       .i_data (stored),
       .o_data (held_raw)
   );
@@ -85,10 +87,10 @@ module chb_fft_bf
   assign sum_im         = SUM_W'(held.im) + SUM_W'(i_pt.im);
   assign diff_re        = SUM_W'(held.re) - SUM_W'(i_pt.re);
   assign diff_im        = SUM_W'(held.im) - SUM_W'(i_pt.im);
-  assign scaled_sum_re  = scaled ? (sum_re + 1'sb1) >>> 1 : sum_re;
-  assign scaled_sum_im  = scaled ? (sum_im + 1'sb1) >>> 1 : sum_im;
-  assign scaled_diff_re = scaled ? (diff_re + 1'sb1) >>> 1 : diff_re;
-  assign scaled_diff_im = scaled ? (diff_im + 1'sb1) >>> 1 : diff_im;
+  assign scaled_sum_re  = scaled ? (sum_re + SUM_W'(1)) >>> 1 : sum_re;
+  assign scaled_sum_im  = scaled ? (sum_im + SUM_W'(1)) >>> 1 : sum_im;
+  assign scaled_diff_re = scaled ? (diff_re + SUM_W'(1)) >>> 1 : diff_re;
+  assign scaled_diff_im = scaled ? (diff_im + SUM_W'(1)) >>> 1 : diff_im;
 
   // The first half of a group waits in the line; the second half leaves the sum at once and puts
   // the difference in its place.
@@ -124,6 +126,9 @@ module chb_fft_bf
   assign o_pt = out_r;
 
   // ASSERTIONS
+  empty_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_run |-> !i_pt.vld);
+
   partner_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> held.vld);
 

@@ -56,6 +56,19 @@ synth: check-top-default
 	@tail -5 build/synth/$(TOP).stat
 	@grep -h 'FLOW-040' build/synth/$(TOP).log
 
+# The acquisition control unit alone, same corner and libraries, for its timing figure.
+ACQ_SYNTH_FILES := $(shell grep -E '^rtl/(chb_pkg|chb_code_pkg|chb_acq_pkg|chb_acq_core_pkg|common/chb_ram_sp|chb_acq(_[a-z]+)?)\.sv$$' $(FILES_default) 2>/dev/null)
+
+synth-acq:
+	@mkdir -p build/synth_acq
+	@printf '%s\n' $(ACQ_SYNTH_FILES) > build/synth_acq/files.f
+	$(GATESYN) tools/synth.tcl build/synth_acq chb_acq $(SYNTH_THREADS) syn/chb_acq.sdc \
+	  build/synth_acq/files.f NUM_STREAMS=2 CHB_ASAP7_MACROS \
+	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
+	  > build/synth_acq/chb_acq.log 2>&1 || { tail -40 build/synth_acq/chb_acq.log; exit 1; }
+	@tail -5 build/synth_acq/chb_acq.stat
+	@grep -h 'FLOW-040' build/synth_acq/chb_acq.log
+
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
 # sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
@@ -109,3 +122,14 @@ build/formal/sim.result: FORCE
 	@if $(POPPY) sim --timescale $(TIMESCALE) -f dv/formal/tb_fv.f --top tb --seed $(SEED) \
 	  > build/formal/sim.log 2>&1 && grep -qx PASS build/formal/sim.log; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# SYNTHESIS OF ONE UNIT
+# A unit alone with its own constraints (syn/<unit>.sdc) and file list (syn/<unit>.f), at the slow
+# corner on the ASAP7 macros, for a unit that is not yet reached from the top.
+synth-unit-%:
+	@mkdir -p build/synth-$*
+	$(GATESYN) tools/synth.tcl build/synth-$* $* $(SYNTH_THREADS) syn/$*.sdc syn/$*.f '' \
+	  CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
+	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
+	@tail -5 build/synth-$*/$*.stat
+	@grep -h 'FLOW-040' build/synth-$*/$*.log
