@@ -439,7 +439,7 @@ TB_TEST(acq_overrun, seed_acq_overrun, true)
                    chb::kAccepted, "start in the past");
   bench.release(past);
   chb::AcqRequest q = acq.gps(20, 0, 0, 16, 0.0);
-  q.c0 = 16 * (env.ring_wr_word() - 4096 + 72);
+  q.c0 = 16 * (env.ring_wr_word() - 4096 + 72 + 3);  // the writer moves while the start is judged
   env.check(acq.start(q, "capture at the oldest word") == chb::kAcqAccepted, "capture at the oldest word refused");
   acq.expect_overruns(1, 8);
   acq.wait_done(4000000, "search overrun");
