@@ -1,5 +1,6 @@
 #include "tb_acq.h"
 
+#include <algorithm>
 #include <cmath>
 
 namespace tb {
@@ -209,6 +210,11 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   uint32_t cache = env.rd(reg::kCache);
   env.check(engine.settle_cache(cache, &why), strf("%s: %s", w, why.c_str()));
   uint32_t overruns = env.rd(CHB_RING_OVERRUNS) - overruns_start_;
+  if (r.error == chb::kAcqErrOverrun) {
+    // The failed capture read is counted, with the reads already in flight behind it
+    overruns_min_ = std::max(overruns_min_, 1u);
+    overruns_max_ = std::max(overruns_max_, 8u);
+  }
   env.check(overruns >= overruns_min_ && overruns <= overruns_max_,
             strf("%s: RING_OVERRUNS rose by %u, expected %u to %u", w, overruns, overruns_min_, overruns_max_));
 
