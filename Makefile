@@ -41,6 +41,9 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
   itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m
 TOP_NAMES += time_mark_lost
+TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
+  acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
+  acq_noncoherent2 acq_target
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
@@ -67,10 +70,10 @@ HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status)
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
-  build/model/test_model.result
+  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -198,6 +201,12 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
 
+# Coherent integration over 10 periods reads 10 ms of samples per capture, and confirmed 3 of 5
+# it runs four such captures, so both stay outside CI as well.
+acq-coherent10: build/tb/default/harness.status
+	build/tb/default/tb_top --test acq_coherent10
+	build/tb/default/tb_top --test acq_coherent10_confirm
+
 # MODEL SELF-TEST
 # It prints its own count and exits 1 on a failure.
 build/model/test_model: dv/model/test_model.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
@@ -214,6 +223,34 @@ run-model: build/model/test_model
 build/model/test_model.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
+# checks in floating point.
+build/model/test_acq: dv/model/test_acq.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
+  dv/gen/siggen.cpp
+	@mkdir -p $(@D)
+	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_acq.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+
+run-acq-model: build/model/test_acq
+	@rm -rf build/model/acq_surfaces && mkdir -p build/model/acq_surfaces
+	@$< build/model/acq_surfaces > build/model/acq_run.log 2>&1 \
+	  && tail -n 1 build/model/acq_run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/model/acq_run.log; echo "acquisition model: FAIL (build/model/acq_run.log)"; exit 1; }
+	@echo "acquisition model: PASS"
+
+acq-numpy: run-acq-model
+	@python3 dv/model/check_acq_numpy.py build/model/acq_surfaces > build/model/acq_numpy.log 2>&1 \
+	  || { cat build/model/acq_numpy.log; echo "acquisition surfaces: FAIL"; exit 1; }
+	@cat build/model/acq_numpy.log
+
+build/model/test_acq.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-acq-model > $(@D)/test_acq.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+build/model/acq_numpy.result: build/model/test_acq.result
+	@if $(MAKE) --no-print-directory acq-numpy > $(@D)/acq_numpy.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
