@@ -273,7 +273,7 @@ format:
 # dv/mutants/mutants.tsv lists deliberate one-line test bugs. Each runs on a copy of the tree
 # against its unit test, after that test's own build, whose objects the copy starts from. A
 # unit's rows join CI once its own tests pass.
-MUTANT_UNITS_CI := fe buf time host code corr sched
+MUTANT_UNITS_CI := fe buf time host code corr sched acq fft det itf
 
 MUTANT_ROWS := $(shell awk -F '\t' '!/^\#/ && $$1 != "id" {print $$1 ":" $$2 ":" $$8}' \
   dv/mutants/mutants.tsv)

@@ -24,6 +24,10 @@ UNITS = {
     "buf": ("rtl/chb_buf*.sv", "tb_buf"),
     "time": ("rtl/chb_time*.sv", "tb_time"),
     "host": ("rtl/chb_host*.sv", "tb_host"),
+    "acq": ("rtl/chb_acq*.sv", "tb_acq"),
+    "fft": ("rtl/chb_fft*.sv", "tb_fft"),
+    "det": ("rtl/chb_det*.sv", "tb_det"),
+    "itf": ("rtl/chb_itf*.sv", "tb_itf"),
 }
 
 # Fixed operator list, tried in this order on the right-hand side of a line
