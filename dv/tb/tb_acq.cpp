@@ -77,9 +77,9 @@ uint32_t AcqDriver::start(const chb::AcqRequest& req, const std::string& what)
   ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
   ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
   ctx.num_streams = NUM_STREAMS;
-  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+  bool ev = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
-  bool ev = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+  uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
   uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
   ctx.wr_word_min = env.ring_wr_word();
   uint64_t cycle = env.sim().core_cycle();
@@ -233,9 +233,9 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
     if (!r.hand_armed) cmd.idx = 16 * (wr_now + req_.hand_lead);
     ctx.ring_wr_word_min = wh;
     ctx.ring_wr_word_max = r.hand_armed ? wh + 8 : wr_now;
-    uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
+    ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
     uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
-    ctx.epoch_done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
+    uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
     ctx.epoch_done_min = epoch_valid_ ? epoch_min_ : 0;
     ctx.epoch_done_max = ctx.epoch_done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
     if (r.hand_armed && model.advanced() > cmd.idx)
