@@ -60,7 +60,7 @@ Units
      - Not built
    * - ``chb_loop``
      - Tracking loops
-     - Not built
+     - Built
 
 Units that are not built answer their register range with zeros through
 ``chb_reg_null``, and their ports into the built units are held idle in
@@ -159,6 +159,99 @@ most-lagging runnable channel in two levels per stage. Distances between
 negative and fits flags, then saturation), so no stage holds a wide subtract
 in front of a compare. The progress minimum towards the time base holds back
 freshly armed starts so that it never runs ahead of the latch counts.
+
+Loop engine
+-----------
+
+``chb_loop`` takes the dumps of loop-owned channels into a queue of 64
+entries in a two-port RAM and issues them into one fixed-latency pipeline,
+at most one every 16 cycles. A dump is issued only when no earlier dump of
+its channel is still inside the pipeline, which the scheduler's hold already
+guarantees for every dump but the first of a new generation. Per-channel
+state sits in two two-port RAMs, one read at issue and written back about
+ten cycles later (prompt mean, C/N0 averages, FLL prompt, bit sync, sign
+history) and one read and written around the loop filters (integrators,
+lock counters, freewheel). The window of prompt values for the running mean
+has a RAM of its own (16 slots per channel), and the coefficients are one
+RAM of 512 words that the pipeline reads eight words at a time ahead of the
+filters and the host reads between them.
+
+The Costas and FLL vectors enter one pipelined CORDIC in consecutive cycles,
+one iteration per stage, and the code discriminator goes through a restoring
+divider of one quotient bit per stage beside it. The filters split every
+64-bit sum into one add per stage. Finished updates wait in a four-entry
+output buffer. The arm is sent from its head, the judge's outcome is
+written back into the entry, and the loop record leaves once the outcome is
+known. The issue counts the entries in flight, so the buffer never
+overflows and the pipeline never stalls.
+
+The tracking ring's record merge puts a loop record directly after its
+dump's record. The host's dump queue keeps, with each dump, whether its
+channel was loop-owned when it arrived (the engine takes the same
+decision in the same cycle), and after the record of such a dump only the
+loop record may follow. The secondary-code search reads a channel's sign
+history through the state RAM's read port in a cycle without an issue,
+then compares one offset per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 
+     - Core clock and synchronous reset
+   * - ``i_reg``, ``o_reg``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Register range 0x0800 to 0x1FFF; the answer comes one or two cycles
+       after the request
+   * - ``i_owner``
+     - in
+     - 64 bits
+     - ``CH_CFG.owner`` of every channel
+   * - ``i_dump_vld``, ``i_dump``
+     - in
+     - ``dump_t``
+     - Correlator dumps; taken when ``i_owner`` of the dump's channel is 1
+   * - ``o_dump_free``
+     - out
+     - 7 bits
+     - Free queue entries, lower by one the cycle after each dump taken
+   * - ``i_loop_delay``
+     - in
+     - 16 bits
+     - ``LOOP_DELAY``
+   * - ``o_arm_vld``, ``o_arm``
+     - out
+     - ``arm_t``
+     - Update, held until ``i_arm_ready``
+   * - ``i_arm_ready``
+     - in
+     - 
+     - Arm taken
+   * - ``i_arm_result``
+     - in
+     - ``arm_result_t``
+     - Outcome of the taken arm, one per arm, in order, at any later cycle
+   * - ``o_rec``, ``i_rec_ready``
+     - out, in
+     - ``rec_word_t``
+     - Loop records, four words, each held until ready
+   * - ``o_irq``
+     - out
+     - 
+     - One-cycle ``IRQ_STATUS.loop`` event
+
+A testbench may offer a dump in any cycle while ``o_dump_free`` is nonzero.
+It sees the arm ``LOOP_LAT`` cycles after the dump is issued (see the
+package) and the record after the outcome. The issue of a dump waits 16
+cycles after the previous issue, for an earlier dump of its channel to
+leave the pipeline and for a free output entry, so with the scheduler's
+hold in place the engine keeps up with one dump every 16 cycles.
 
 Measurement epochs
 ------------------

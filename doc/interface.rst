@@ -604,18 +604,238 @@ so the update is never late.
 Loop engine
 ~~~~~~~~~~~
 
-The loop engine (default build) takes the dumps of loop-owned channels in
-arrival order. Its code discriminator is normalized by a running mean over the
-last ``LOOP_CFG`` prompt-mean length dumps (10 by default):
+The loop engine (default build) closes the carrier and code loops of every
+loop-owned channel. It takes the dumps of those channels in arrival order,
+one every 16 core cycles at most, and turns each into one rate update and
+one loop record. A dump whose channel has ``CH_CFG.owner`` = 1 in the cycle
+it leaves the correlator belongs to the engine. Dumps wait in a queue of 64
+entries, and the engine's free entries join the dump credit of the
+scheduler, so the correlator is held back and no dump is lost.
 
-* coherent: ``sign(I_P) * (I_E - I_L)`` divided by the mean of ``|I_P|``;
-* non-coherent: ``(I_E^2 + Q_E^2) - (I_L^2 + Q_L^2)`` divided by the mean of
-  ``I_P^2 + Q_P^2``.
+All arithmetic below is exact integer arithmetic on the widths given, and a
+result is only clamped or wrapped where stated. ``clamp(v, lo, hi)`` limits
+``v`` to the range, ``sign(v)`` is -1 for ``v < 0`` and +1 otherwise, and
+``n`` counts the dumps of a channel since its last dump with ``first`` set
+(the first one has ``n = 1``).
 
-A dump with ``first`` set clears the channel's history and loads the loop
-integrators from the rates in the dump. Each result is armed as an update for
-the dump's epoch sample plus ``LOOP_DELAY``, with the dump's generation, and
-a loop record follows in the tracking ring.
+Inputs and prescaling
+^^^^^^^^^^^^^^^^^^^^^
+
+The engine uses the dump's channel, generation, ``first``, epoch sample
+``X``, ``int_len`` (``N``), secondary index, carrier rate ``Rc``, code rate
+``Rp`` and the I and Q sums of E, P, L and noise. VE and VL are not used.
+Each of the eight sums ``v`` is prescaled with ``PS = LOOP_CFG.prescale``:
+
+* ``r = v`` if ``PS = 0``, else ``r = (v + 2^(PS-1)) >>> PS`` (round half up,
+  formed without overflow);
+* ``v' = clamp(r, -32768, 32767)``, and the dump is marked clipped if any
+  ``r`` was outside that range.
+
+Below, ``IE``, ``QE``, ``IP``, ``QP``, ``IL``, ``QL``, ``IN``, ``QN`` are
+the prescaled values. ``PS`` should make the noise of one prompt sum about
+2^6 to 2^8 (the noise sums measure it), so that the strongest signal does
+not clip. Squares and products below are exact 32-bit or 33-bit values:
+``PE = IE^2 + QE^2``, ``PL``, ``PP`` and ``PN`` likewise (each at most 2^31).
+
+Arctangent
+^^^^^^^^^^
+
+The Costas and FLL discriminators run through one vectoring CORDIC on an
+integer pair ``(x, y)``:
+
+1. Normalize. With ``b`` the smallest integer ``>= 0`` for which both ``x``
+   and ``y`` lie in ``[-2^b, 2^b)``: if ``b <= 16`` both are multiplied by
+   ``2^(16-b)``, else both are shifted ``>>> (b - 16)``. Both then lie in
+   ``[-2^16, 2^16)``. If ``x = y = 0`` the result is 0.
+2. Pre-rotate. Two-quadrant (Costas): if ``x < 0`` then ``(x, y) = (-x, -y)``,
+   and ``z = 0``. Four-quadrant (FLL): if ``x < 0`` and ``y >= 0`` then
+   ``(x, y) = (y, -x)`` and ``z = 2^18``; if ``x < 0`` and ``y < 0`` then
+   ``(x, y) = (-y, x)`` and ``z = -2^18``; otherwise ``z = 0``.
+3. Iterate for ``i = 0 .. 15``: if ``y >= 0`` then ``x = x + (y >>> i)``,
+   ``y = y - (x_old >>> i)``, ``z = z + A[i]``; else ``x = x - (y >>> i)``,
+   ``y = y + (x_old >>> i)``, ``z = z - A[i]``. ``x`` and ``y`` on the right
+   are the values before the iteration. No value overflows 20 bits.
+4. Output ``e = clamp((z + 8) >>> 4, -32768, 32767)`` in 2^-16 cycle, and
+   the dump is marked clipped if the clamp acts.
+
+The angle table is ``A[i] = round(2^20 * atan(2^-i) / (2 pi))`` in 2^-20
+cycle, rounded to nearest (no value is a tie): 131072, 77376, 40884, 20753,
+10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
+
+* Carrier phase discriminator ``ePh`` = two-quadrant angle of
+  ``(x, y) = (IP, QP)``. A signal whose carrier phase leads the replica by
+  ``a`` cycles (``|a| < 1/4``) gives ``ePh`` close to ``a * 2^16``.
+* Frequency discriminator ``eF`` = four-quadrant angle of
+  ``(x, y) = (dot, cross)`` with ``cross = IP0 * QP - QP0 * IP`` and
+  ``dot = IP0 * IP + QP0 * QP``, where ``(IP0, QP0)`` are the prescaled
+  prompt sums of the channel's previous dump. ``eF`` is the phase advance
+  over one integration in 2^-16 cycle. It is 0 when ``LOOP_CFG.fll`` is 0
+  and on a dump with ``first`` set.
+
+Code discriminator
+^^^^^^^^^^^^^^^^^^
+
+* Coherent (``LOOP_CFG.coherent`` = 1): ``num = sign(IP) * (IE - IL)`` and
+  the prompt value ``u = |IP|``.
+* Non-coherent: ``num = PE - PL`` and ``u = PP``.
+
+``S`` is the sum of ``u`` over the channel's last ``c = min(n, K)`` dumps,
+this one included, where ``K`` is ``LOOP_CFG.mean_len`` (0 is taken as 1)
+latched at the dump with ``first`` set. The discriminator is
+``q = min(floor(|num| * c * 2^12 / S), 32767)`` and ``eC = sign(num) * q``
+(``eC = 0`` if ``S = 0``), a quotient truncated towards zero in 2^-12. The
+dump is marked clipped if the ``min`` acts. ``eC`` is the discriminator over
+the running mean of ``u``, so it does not depend on the signal amplitude or
+on the data bit.
+
+With the prompt replica ``d`` chips behind the signal's code phase
+(``d`` = signal code phase minus ``p``), a triangular correlation and
+``|d| < s`` for the spacing ``s`` in chips, the coherent discriminator is
+close to ``-2 d / (1 - |d|) * 2^12`` and the non-coherent one to
+``-4 d (1 - s) / (1 - |d|)^2 * 2^12`` (E is the tap at ``P - s``). Code
+loop coefficients are therefore negative.
+
+Loop filters
+^^^^^^^^^^^^
+
+Each channel has three 64-bit integrators, two's complement with the binary
+point at bit 32, in units of the rate registers (2^-32 cycle or chip per
+sample): the carrier frequency ``F``, the carrier frequency rate ``G3`` and
+the code rate ``H``. A dump with ``first`` set loads ``F = Rc * 2^32``,
+``G3 = 0``, ``H = Rp * 2^32`` and the aiding reference ``Rc0 = Rc`` before
+its own filter step.
+
+Coefficient ``k`` (``LOOP_K`` word ``k``) is a signed 16-bit mantissa ``m``
+and a shift ``s`` (0 to 63). Its term for a discriminator ``e`` is
+
+``t(e, k) = floor(e * m * 2^32 / 2^s)``,
+
+exact in 64 bits, so the coefficient is worth ``m * 2^-s`` rate LSB per
+discriminator LSB. All integrator and output sums below wrap modulo 2^64.
+
+* Carrier, third order (``LOOP_CFG.carr_order`` = 3):
+  ``G3 = G3 + t(ePh, C2) + t(eF, F1)``, then
+  ``F = F + G3 + t(ePh, C1) + t(eF, F0)`` with the new ``G3``.
+* Carrier, second order (any other value): ``G3`` stays 0 and
+  ``F = F + t(ePh, C1) + t(eF, F0)``.
+* Carrier output: ``oc = F + t(ePh, C0)`` and the new carrier rate
+  ``Rc' = min((oc + 2^31) >>> 32, 2^31 - 1)`` (round half up), formed in 65
+  bits.
+* Carrier aiding: ``aid`` = the low 64 bits of
+  ``floor((Rc' - Rc0) * mA * 2^32 / 2^sA)``, with the 33-bit difference and
+  the product formed exactly (coefficient ``A``). It does not wrap for
+  ``sA >= 17``.
+* Code, second order (``LOOP_CFG.code_order2`` = 1): ``H = H + t(eC, D1)``.
+  First order: ``H`` keeps its loaded value.
+* Code output: ``op = H + t(eC, D0) + aid`` and the new code rate
+  ``Rp' = clamp((op + 2^31) >>> 32, 0, 2^30)``.
+
+For a sample rate ``fs``, integration ``T``, natural frequency ``wn`` and
+the usual analog loop constants, the carrier terms are
+``C0 = b * wn * 2^16 / fs``, ``C1 = a * wn^2 * T * 2^16 / fs`` and
+``C2 = wn^3 * T^2 * 2^16 / fs`` (``a = 1.1``, ``b = 2.4`` for the third
+order, and ``C0 = 2 zeta wn * 2^16 / fs``, ``C1 = wn^2 * T * 2^16 / fs`` for
+the second). A 10 Hz third-order PLL at 10 ms and 65.4704 Msps has ``C0``
+about 0.0306 (``m`` 32111, ``s`` 20). ``A`` is the code-to-carrier frequency
+ratio (1/1540 for GPS L1 C/A, ``m`` 21789, ``s`` 25). A first-order code
+loop of noise bandwidth ``Bn`` has ``D0 = 4 Bn * 2^32 / (fs * g)``, with
+``g`` the discriminator slope in 2^-12 per chip (negative, -8,192 for the
+coherent discriminator), and ``D1`` 0.
+
+Lock detectors and C/N0
+^^^^^^^^^^^^^^^^^^^^^^^
+
+C/N0. Two averages in 2^-8 units, ``aP`` of ``PP`` and ``aN`` of ``PN``,
+are loaded with ``aP = PP * 256`` and ``aN = PN * 256`` by a dump with
+``first`` set, and otherwise step as
+``a = a + ((x * 256 - a) >>> k)`` with ``k = LOOP_CN0_CFG.shift``. With
+``lg(v) = 256 * e + LG[f]`` for an integer ``v >= 1``, where
+``e = floor(log2 v)`` and ``f`` the 8 bits below the leading one
+(``floor(v * 2^(8-e)) - 256``, zeros filled in for ``e < 8``), and
+``LG[f] = round(256 * log2(1 + f / 256))`` (round half up, 0 to 255):
+
+* if ``aP <= aN`` or ``aN = 0``, ``CN0 = 0``;
+* else ``L = lg(aP - aN) - lg(aN) - lg(N)`` and
+  ``CN0 = clamp(((L * 771) >>> 8) + LOOP_CN0_OFS, 0, 65535)`` in 2^-8 dB-Hz.
+
+771 is ``round(2560 * log10(2))``. ``LOOP_CN0_OFS`` is ``-10 log10`` of the
+code period in seconds, in 2^-8 dB-Hz (7,680 for 1 ms).
+
+Lock detectors. The phase test passes when ``|ePh| <= LOOP_LOCK.phase_thr``
+and the code test when ``CN0 >= LOOP_CN0_CFG.lock_thr``. Each has a counter
+``cnt`` and a flag, both cleared by a dump with ``first`` set before its own
+test. A pass sets ``cnt = min(cnt + 1, M)``, a fail
+``cnt = max(cnt - 1, 0)``, with ``M`` the detector's count in ``LOOP_LOCK``
+(0 is taken as 1). The flag is set when ``cnt`` becomes ``M`` and cleared
+when it becomes 0.
+
+Lock loss. A dump whose code lock flag goes from 1 to 0 is a lock loss: it
+sets ``LOOP_STATUS.lock_lost``, raises ``IRQ_STATUS.loop`` and puts the
+channel in freewheel until its next dump with ``first`` set. In freewheel,
+from the losing dump on, the filters and ``Rc0`` hold their values and every
+update carries the dump's own rates ``Rc`` and ``Rp``, which are the rates of
+the last update, so the channel keeps running on them. The detectors, C/N0,
+bit sync and sign history go on.
+
+Bit and secondary-code sync
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Bit sync. ``P = LOOP_CFG.bit_period + 1`` (1 to 32) is the data-bit period
+in dumps (20 for GPS C/A with 1 ms dumps). The sign of a dump is 1 if
+``IP < 0``. A dump with ``first`` set clears the 32 histogram bins (8-bit
+counts), sets the phase ``ph = 0``, ``best = 0``, ``bcnt = 0``,
+``second = 0``, the valid flag to 0 and takes its sign as the previous one.
+Every later dump, while the flag is 0:
+
+* ``ph = 0`` if ``ph + 1 >= P``, else ``ph = ph + 1``;
+* if its sign differs from the previous dump's, ``h = min(bin[ph] + 1, 255)``
+  is written to ``bin[ph]``; then if ``ph = best``, ``bcnt = h``; else if
+  ``h > bcnt``, ``second = bcnt``, ``best = ph`` and ``bcnt = h``; else if
+  ``h > second``, ``second = h``;
+* the flag is set when ``bcnt >= LOOP_BSYNC.thr`` and ``2 * second <= bcnt``.
+
+Once the flag is set the histogram and ``ph`` stop, and the offset ``best``
+is held: data-bit edges fall at the start of every dump whose number
+``n - 1`` is ``best`` modulo ``P``.
+
+Sign history. Each channel keeps the signs of its last 64 dumps in a word
+``Hs`` (bit 0 the newest) with a count ``hc`` (at most 64) and the secondary
+index of its newest dump. A dump with ``first`` set restarts both with its
+own sign.
+
+Secondary-code sync runs on request, for one channel at a time. Writing
+``LOOP_SS_CTRL`` with ``start`` set while no search runs takes a snapshot
+of the channel's sign history within a few cycles and correlates it
+against the code in ``LOOP_SS_CODE`` (bit ``j`` is chip ``j``, 1 for -1) of
+length ``SL = LOOP_SS_CTRL.len + 1`` at every offset, 64 bits a cycle:
+
+``M(k) = sum over i = 0 .. SL-1 of (Hs[i] = code[(k - i) mod SL] ? +1 : -1)``
+for ``k = 0 .. SL - 1``.
+
+The result is the ``k`` with the largest ``|M(k)|`` (the lowest ``k`` on a
+tie), which is the secondary chip of the newest dump's code period, and
+``M(k)``, whose sign is the data polarity. It is valid if ``hc >= SL``.
+The search assumes one code period per dump.
+
+Updates, records and refusals
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every dump of a loop-owned channel gives exactly one update, because the
+scheduler holds the channel until it arrives: op update, sample
+``X + LOOP_DELAY`` (modulo 2^48), carrier rate ``Rc'``, code rate ``Rp'``,
+``set_int`` and ``restart`` 0, and the dump's generation. The update is
+judged like any other (a stale one is refused). Its loop record follows the
+dump's own record directly in the tracking ring, with the outcome. A refused
+loop update sets ``LOOP_STATUS.refused`` and ``IRQ_STATUS.loop``, besides
+the usual ``CH_STATUS.refused`` bit. Updates that were computed from dumps
+of a stopped generation are refused as ``state`` or ``stale``, so a restart
+can raise the interrupt.
+
+A dump with ``first`` set clears the channel's history (prompt mean, lock
+counters and flags, freewheel, C/N0 averages, FLL prompt, bit sync and sign
+history) and loads the integrators from its rates, so nothing carries over
+from the previous generation. ``LOOP_CFG`` and the coefficients are read
+when a dump is processed and should be written while the channel is idle.
 
 Acquisition
 ~~~~~~~~~~~
@@ -863,11 +1083,13 @@ chips (45:0). Word 3: Doppler in carrier-rate units (31:0), pass count (39:32),
 Doppler bin (45:40), start phase (47:46). Word 4: peak (31:0), second peak
 (63:32). Word 5: noise mean (31:0), exponent (39:32).
 
-Loop record (type 0x05, 4 words): header bits 53:48 channel, 57:54
-generation, 58 phase lock, 59 code lock, 60 update refused. Word 1: the dump
-sample ``X`` (47:0). Word 2: new carrier rate (31:0), new code rate (63:32).
-Word 3: C/N0 estimate in 2^-8 dB-Hz (15:0), bit-sync offset (20:16), bit sync
-valid (21), secondary sync valid (22), discriminator outputs clipped (23).
+Loop record (type 0x05, 4 words), written directly after the dump record it
+was computed from: header bits 53:48 channel, 57:54 generation, 58 phase
+lock, 59 code lock, 60 update refused, 61 freewheel, 62 first. Word 1: the
+dump sample ``X`` (47:0), ``eF`` (63:48). Word 2: new carrier rate (31:0),
+new code rate (63:32). Word 3: C/N0 in 2^-8 dB-Hz (15:0), bit-sync offset
+(20:16), bit sync valid (21), clipped (22), ``ePh`` (47:32), ``eC``
+(63:48). Bits not named are 0.
 
 Lost-record marker (type 0xFF): the lost record's length and sequence number,
 with bits 55:48 holding the lost record's type and bits 63:56 zero.
@@ -942,7 +1164,7 @@ leaves its bit set.
      - An acquisition was refused or aborted
    * - 15
      - ``loop``
-     - A loop update was refused
+     - A loop-owned channel lost lock, or a loop update was refused
 
 
 Shared resources
@@ -1474,20 +1696,86 @@ Per channel ``ch`` at 0x0800 + 0x10 * ``ch``:
    * - +0x0
      - ``LOOP_CFG``
      - RW
-     - 1:0 carrier order (2 or 3), 2 FLL assist, 3 coherent DLL, 4 code
-       order 2, 11:8 prompt-mean length (1 to 15, reset 10)
+     - 1:0 ``carr_order`` (3 third order, else second), 2 ``fll``, 3
+       ``coherent``, 4 ``code_order2``, 11:8 ``mean_len`` ``K``, 15:12
+       ``prescale``, 20:16 ``bit_period`` (minus 1); reset 0x00130A02
    * - +0x4
-     - ``LOOP_KC``
+     - ``LOOP_CN0_OFS``
      - RW
-     - carrier loop coefficients, three signed 10-bit shifts-and-gains
+     - 15:0 C/N0 offset in 2^-8 dB-Hz, reset 7680
    * - +0x8
-     - ``LOOP_KD``
-     - RW
-     - code loop coefficients
-   * - +0xC
      - ``LOOP_STATUS``
+     - RO/W1C
+     - 0 phase lock, 1 code lock, 2 freewheel, 3 bit sync valid, 8:4
+       bit-sync offset, 31:16 C/N0 (all of the last dump); W1C sticky: 9
+       ``lock_lost``, 10 ``refused``
+   * - +0xC
+     - 
+     - 
+     - reserved, reads 0
+
+Engine (0x0C00):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0xC00
+     - ``LOOP_LOCK``
+     - RW
+     - 15:0 ``phase_thr`` in 2^-16 cycle, 23:16 phase count, 31:24 code
+       count; reset 0x10101000
+   * - 0xC04
+     - ``LOOP_CN0_CFG``
+     - RW
+     - 15:0 ``lock_thr`` in 2^-8 dB-Hz, 19:16 ``shift``; reset 0x00051A00
+   * - 0xC08
+     - ``LOOP_BSYNC``
+     - RW
+     - 7:0 ``thr``, reset 16
+   * - 0xC10
+     - ``LOOP_LOST_LO``
      - RO
-     - lock flags, C/N0 estimate
+     - ``LOOP_STATUS.lock_lost`` of channels 31:0
+   * - 0xC14
+     - ``LOOP_LOST_HI``
+     - RO
+     - channels 63:32
+   * - 0xC20
+     - ``LOOP_SS_CTRL``
+     - RW
+     - 5:0 channel, 13:8 ``len`` (``SL`` minus 1), 31 ``start`` (WO, reads
+       0)
+   * - 0xC24
+     - ``LOOP_SS_CODE_LO``
+     - RW
+     - chips 31:0
+   * - 0xC28
+     - ``LOOP_SS_CODE_HI``
+     - RW
+     - chips 63:32
+   * - 0xC2C
+     - ``LOOP_SS_STATUS``
+     - RO
+     - 0 busy, 1 done, 2 valid, 13:8 offset ``k``, 23:16 ``M(k)`` (signed)
+   * - 0xC30
+     - ``LOOP_SS_INFO``
+     - RO
+     - 9:0 secondary index of the newest dump, 22:16 ``hc`` (of the search)
+
+Coefficients at 0x1000 + 0x20 * ``ch`` + 4 * ``k``, ``LOOP_K`` (RW, reset 0):
+15:0 mantissa ``m`` (signed), 21:16 shift ``s``. ``k`` = 0 ``C0`` (carrier
+proportional), 1 ``C1`` (carrier frequency), 2 ``C2`` (carrier frequency
+rate), 3 ``F0`` (FLL into frequency), 4 ``F1`` (FLL into frequency rate), 5
+``D0`` (code proportional), 6 ``D1`` (code integral), 7 ``A`` (carrier
+aiding).
+
+A search start clears ``done`` and sets ``busy``, which clears with ``done``
+set when the result is in ``LOOP_SS_STATUS`` and ``LOOP_SS_INFO``. A start
+while ``busy`` is ignored.
 
 Channels (0x2000)
 ~~~~~~~~~~~~~~~~~
