@@ -2,6 +2,8 @@ rtl/chb_pkg.sv
 rtl/chb_code_pkg.sv
 rtl/chb_corr_pkg.sv
 rtl/chb_sched_pkg.sv
+rtl/chb_loop_rom_pkg.sv
+rtl/chb_loop_pkg.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
@@ -36,6 +38,15 @@ rtl/chb_host_recmux.sv
 rtl/chb_host_regs.sv
 rtl/chb_host_ring.sv
 rtl/chb_reg_null.sv
+rtl/chb_loop.sv
+rtl/chb_loop_cn0.sv
+rtl/chb_loop_cordic.sv
+rtl/chb_loop_div.sv
+rtl/chb_loop_filt.sv
+rtl/chb_loop_front.sv
+rtl/chb_loop_out.sv
+rtl/chb_loop_regs.sv
+rtl/chb_loop_ss.sv
 rtl/chb_sched.sv
 rtl/chb_sched_build.sv
 rtl/chb_sched_ctx.sv

@@ -67,6 +67,7 @@ module chb_host
     // Records
     input  logic                     i_dump_vld,
     input  dump_t                    i_dump,
+    input  logic                     i_dump_loop,
     output logic      [         6:0] o_dump_free,
     input  rec_word_t                i_loop_rec,
     output logic                     o_loop_rec_ready,
@@ -240,6 +241,7 @@ module chb_host
   // RECORD SOURCES
   rec_word_t       dump_rec;
   logic            dump_rec_ready;
+  logic            dump_rec_follow;
   rec_word_t [1:0] ring_rec;
   logic      [1:0] ring_rec_ready;
 
@@ -249,18 +251,23 @@ module chb_host
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_dump_vld (i_dump_vld),
-      .i_dump     (i_dump),
-      .o_dump_free(o_dump_free),
-      .o_rec      (dump_rec),
-      .i_ready    (dump_rec_ready)
+      .i_dump      (i_dump),
+      .i_dump_loop (i_dump_loop),
+      .o_dump_free (o_dump_free),
+      .o_rec       (dump_rec),
+      .o_rec_follow(dump_rec_follow),
+      .i_ready     (dump_rec_ready)
   );
 
+  // A loop record goes directly after the record of its dump.
   chb_host_recmux #(
-      .FIXED_PRIORITY(1'b0)
+      .FIXED_PRIORITY(1'b0),
+      .FOLLOW        (1'b1)
   ) u_trk_mux (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_rec_0  (dump_rec),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rec_0   (dump_rec),
+      .i_follow_0(dump_rec_follow),
       .o_ready_0(dump_rec_ready),
       .i_rec_1  (i_loop_rec),
       .o_ready_1(o_loop_rec_ready),
@@ -275,6 +282,7 @@ module chb_host
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_rec_0  (i_time_rec),
+      .i_follow_0(1'b0),
       .o_ready_0(o_time_rec_ready),
       .i_rec_1  (i_acq_rec),
       .o_ready_1(o_acq_rec_ready),

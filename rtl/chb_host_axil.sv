@@ -97,9 +97,9 @@ module chb_host_axil
     end else if (addr[15:11] == 5'b00100) begin
       // channel registers 0x2000 to 0x27FF, CH_STATUS belongs to the scheduler
       hit[addr[4:0]==CH_STATUS_OFS?TGT_SCHED : TGT_CODE] = 1'b1;
-    end else if (addr[15:12] != 4'h0) begin
+    end else if (addr[15:13] != 3'h0) begin
       hit[TGT_NONE] = 1'b1;
-    end else if (addr[11]) begin
+    end else if (addr[12] || addr[11]) begin
       hit[TGT_LOOP] = 1'b1;
     end else begin
       case (addr[10:8])

@@ -8,14 +8,16 @@ module chb_host_dumpq
     input  logic            i_rst_n,
     input  logic            i_dump_vld,
     input  dump_t           i_dump,
+    input  logic            i_dump_loop,   // the channel was loop-owned when the dump arrived
     output logic      [6:0] o_dump_free,
     output rec_word_t       o_rec,
+    output logic            o_rec_follow,  // a loop record must follow this record
     input  logic            i_ready
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
-  localparam int DUMP_W = $bits(dump_t);
+  localparam int DUMP_W = $bits(dump_t) + 1;
 
   logic  [ PTR_W-1:0] wr_ptr_r;
   logic  [ PTR_W-1:0] rd_ptr_r;
@@ -24,6 +26,7 @@ module chb_host_dumpq
   logic               read_pending_r;
   logic               head_vld_r;
   dump_t              head_r;
+  logic               head_loop_r;
   logic  [DUMP_W-1:0] read_data;
   logic               read_en;
   logic               pop;
@@ -39,7 +42,7 @@ module chb_host_dumpq
       .i_clk    (i_clk),
       .i_wr_en  (i_dump_vld),
       .i_wr_addr(wr_ptr_r),
-      .i_wr_data(i_dump),
+      .i_wr_data({i_dump_loop, i_dump}),
       .i_rd_en  (read_en),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(read_data)
@@ -73,7 +76,7 @@ module chb_host_dumpq
 
   always_ff @(posedge i_clk) begin
     if (read_pending_r) begin
-      head_r <= dump_t'(read_data);
+      {head_loop_r, head_r} <= read_data;
     end
   end
 
@@ -122,6 +125,7 @@ module chb_host_dumpq
   end
 
   assign pop = head_vld_r && i_ready && o_rec.eop;
+  assign o_rec_follow = head_loop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -128,6 +128,10 @@ module chb_top
   logic                                  loop_ready;
   arm_result_t                           loop_result;
   logic       [                    15:0] loop_delay;
+  logic                                  dump_loop;
+  logic       [                     6:0] host_dump_free;
+  logic       [                     6:0] loop_dump_free;
+  logic                                  irq_loop;
   logic                                  irq_refused;
   logic                                  irq_overrun;
 
@@ -327,6 +331,7 @@ module chb_top
     irq_evt[IRQ_HIST]         = irq_fe_hist;
     irq_evt[IRQ_TIME_MARK]    = irq_tmark;
     irq_evt[IRQ_PPS]          = irq_pps;
+    irq_evt[IRQ_LOOP]         = irq_loop;
   end
 
   chb_host #(
@@ -390,7 +395,8 @@ module chb_top
     .i_reg_loop      (reg_loop_rsp),
     .i_dump_vld      (dump_vld),
     .i_dump          (dump),
-    .o_dump_free     (dump_free),
+    .i_dump_loop     (dump_loop),
+    .o_dump_free     (host_dump_free),
     .i_loop_rec      (loop_rec),
     .o_loop_rec_ready(loop_rec_ready),
     .i_time_rec      (time_rec),
@@ -421,28 +427,62 @@ module chb_top
     .o_reg  (reg_acq_rsp)
   );
 
-  chb_reg_null u_loop_regs (
-    .i_clk  (i_core_clk),
-    .i_rst_n(i_core_rst_n),
-    .i_reg  (reg_loop_req),
-    .o_reg  (reg_loop_rsp)
-  );
-
   assign acq_rd        = '0;
   assign acq_cram_vld  = 1'b0;
   assign acq_cram_addr = '0;
   assign hand_vld      = 1'b0;
   assign hand          = '0;
-  assign loop_vld      = 1'b0;
-  assign loop_arm      = '0;
-  assign loop_rec      = '0;
   assign acq_rec       = '0;
 
   logic unused_absent;
 
   // Outputs towards the units that are not built
   assign unused_absent = ^{acq_rd_ready, acq_rsp, acq_cram_ready, acq_cram_rvld, acq_cram_rdata,
-                           cram_wr_vld, cram_wr_addr, hand_ready, hand_result, loop_ready,
-                           loop_result, loop_delay, loop_rec_ready, acq_rec_ready};
+                           cram_wr_vld, cram_wr_addr, hand_ready, hand_result, acq_rec_ready};
+
+  // LOOP ENGINE
+  // A dump belongs to the engine when its channel is loop-owned as it arrives, and the host
+  // keeps the same decision to place the loop record right after the dump's record.
+  assign dump_loop = HAS_LOOP && owner[dump.head.chan];
+
+  // Runs wait for room in both dump queues.
+  assign dump_free = loop_dump_free < host_dump_free ? loop_dump_free : host_dump_free;
+
+  if (HAS_LOOP) begin : g_loop
+    chb_loop u_loop (
+      .i_clk       (i_core_clk),
+      .i_rst_n     (i_core_rst_n),
+      .i_reg       (reg_loop_req),
+      .o_reg       (reg_loop_rsp),
+      .i_owner     (owner),
+      .i_dump_vld  (dump_vld),
+      .i_dump      (dump),
+      .o_dump_free (loop_dump_free),
+      .i_loop_delay(loop_delay),
+      .o_arm_vld   (loop_vld),
+      .o_arm       (loop_arm),
+      .i_arm_ready (loop_ready),
+      .i_arm_result(loop_result),
+      .o_rec       (loop_rec),
+      .i_rec_ready (loop_rec_ready),
+      .o_irq       (irq_loop)
+    );
+  end else begin : g_no_loop
+    chb_reg_null u_loop_regs (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_reg  (reg_loop_req),
+      .o_reg  (reg_loop_rsp)
+    );
+
+    assign loop_dump_free = '1;
+    assign loop_vld       = 1'b0;
+    assign loop_arm       = '0;
+    assign loop_rec       = '0;
+    assign irq_loop       = 1'b0;
+
+    logic unused_loop;
+    assign unused_loop = ^{loop_ready, loop_result, loop_delay, loop_rec_ready};
+  end
 
 endmodule

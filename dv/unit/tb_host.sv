@@ -133,6 +133,7 @@ module tb;
       .i_reg_loop(unit_rsp[6]),
       .i_dump_vld(dump_vld),
       .i_dump(dump),
+      .i_dump_loop(1'b0),
       .o_dump_free(dump_free),
       .i_loop_rec(src_rec[1]),
       .o_loop_rec_ready(src_ready[1]),

@@ -1,0 +1,218 @@
+// Types, widths and pipeline timing of the loop engine.
+package chb_loop_pkg;
+
+  import chb_pkg::*;
+
+  // SIZES
+  localparam int VAL_W = 16;  // prescaled correlator sum
+  localparam int POW_W = 32;  // I^2 + Q^2 of prescaled sums
+  localparam int DISC_W = 16;  // discriminator outputs
+  localparam int MEAN_LEN_MAX = 15;
+  localparam int MEAN_SLOTS = 16;
+  localparam int MEAN_SUM_W = 36;
+  localparam int AVG_W = 40;  // C/N0 averages in 2^-8
+  localparam int CN0_W = 16;
+  localparam int BINS = 32;
+  localparam int BIN_W = 8;
+  localparam int HIST_W = 64;  // sign history
+  localparam int INTEG_W = 64;  // filter integrators, binary point at bit 32
+  localparam int COEF_M_W = 16;
+  localparam int COEF_S_W = 6;
+  localparam int NUM_COEF = 8;
+  localparam int LOCK_W = 8;
+  localparam int QUEUE_DEPTH = 64;
+  localparam int OUT_DEPTH = 4;
+  localparam int SLOTS = 4;
+  localparam int ISSUE_GAP = 16;
+
+  // COEFFICIENT INDICES
+  localparam int K_C0 = 0;
+  localparam int K_C1 = 1;
+  localparam int K_C2 = 2;
+  localparam int K_F0 = 3;
+  localparam int K_F1 = 4;
+  localparam int K_D0 = 5;
+  localparam int K_D1 = 6;
+  localparam int K_A = 7;
+
+  // PIPELINE TIMING, cycles after the issue of a dump
+  localparam int FRONT_LAT = 7;  // vectors, divider and C/N0 inputs
+  localparam int CORDIC_LAT = 20;
+  localparam int DIV_LAT = 19;
+  localparam int CN0_LAT = 8;
+  localparam int T_COSTAS = FRONT_LAT + CORDIC_LAT;
+  localparam int T_FLL = T_COSTAS + 1;
+  localparam int T_DIV = FRONT_LAT + DIV_LAT;
+  localparam int T_CN0 = FRONT_LAT + CN0_LAT;
+  localparam int T_FILT = T_FLL;  // filter inputs complete
+  localparam int T_COEF = T_FILT - 10;  // coefficient burst start
+  localparam int FILT_LAT = 13;
+  localparam int LOOP_LAT = T_FILT + FILT_LAT;  // output entry written
+  localparam int PIPE_LEN = LOOP_LAT + 1;
+
+  // REGISTER MAP
+  localparam logic [AXIL_AW-1:0] REG_LOOP_LOCK = 17'h0_0C00;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_CN0_CFG = 17'h0_0C04;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_BSYNC = 17'h0_0C08;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_LOST_LO = 17'h0_0C10;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_LOST_HI = 17'h0_0C14;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CTRL = 17'h0_0C20;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CODE_LO = 17'h0_0C24;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CODE_HI = 17'h0_0C28;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_STATUS = 17'h0_0C2C;
+  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_INFO = 17'h0_0C30;
+  localparam logic [1:0] LOOP_CFG_OFS = 2'd0;
+  localparam logic [1:0] LOOP_CN0_OFS_OFS = 2'd1;
+  localparam logic [1:0] LOOP_STATUS_OFS = 2'd2;
+
+  // RESET VALUES
+  localparam logic [31:0] LOOP_CFG_RESET = 32'h0013_0A02;
+  localparam logic [15:0] CN0_OFS_RESET = 16'd7680;
+  localparam logic [31:0] LOOP_LOCK_RESET = 32'h1010_1000;
+  localparam logic [31:0] LOOP_CN0_CFG_RESET = 32'h0005_1A00;
+  localparam logic [7:0] BSYNC_THR_RESET = 8'd16;
+
+  // Correlator sums the engine uses, index 2 * tap + (Q ? 1 : 0)
+  localparam int S_IE = 0;
+  localparam int S_QE = 1;
+  localparam int S_IP = 2;
+  localparam int S_QP = 3;
+  localparam int S_IL = 4;
+  localparam int S_QL = 5;
+  localparam int S_IN = 6;
+  localparam int S_QN = 7;
+  localparam int NUM_SUMS = 8;
+
+  typedef logic signed [VAL_W-1:0] val_t;
+  typedef logic signed [INTEG_W-1:0] integ_t;
+
+  typedef struct packed {
+    logic [4:0] bit_period;  // minus 1
+    logic [3:0] prescale;
+    logic [3:0] mean_len;
+    logic       code_order2;
+    logic       coherent;
+    logic       fll;
+    logic [1:0] carr_order;
+  } loop_cfg_t;
+
+  typedef struct packed {
+    logic [COEF_S_W-1:0]        s;
+    logic signed [COEF_M_W-1:0] m;
+  } coef_t;
+
+  // Dump as the engine keeps it
+  typedef struct packed {
+    chan_t                  chan;
+    gen_t                   gen;
+    logic                   first;
+    sidx_t                  epoch_idx;
+    logic [INT_LEN_W-1:0]   int_len;
+    logic [SEC_W-1:0]       sec_idx;
+    logic [CARR_W-1:0]      carr_rate;
+    logic [CODE_RATE_W-1:0] code_rate;
+    acc_t [NUM_SUMS-1:0]    sum;
+  } loop_dump_t;
+
+  // State read at issue and written back by the front
+  typedef struct packed {
+    val_t                         prev_i;
+    val_t                         prev_q;
+    logic [3:0]                   mean_k;
+    logic [3:0]                   mean_cnt;
+    logic [3:0]                   mean_slot;
+    logic [MEAN_SUM_W-1:0]        mean_sum;
+    logic [AVG_W-1:0]             avg_p;
+    logic [AVG_W-1:0]             avg_n;
+    logic [4:0]                   bs_phase;
+    logic                         bs_sign;
+    logic [4:0]                   bs_best;
+    logic [BIN_W-1:0]             bs_bcnt;
+    logic [BIN_W-1:0]             bs_second;
+    logic                         bs_valid;
+    logic [BINS-1:0][BIN_W-1:0]   bs_bin;
+    logic [HIST_W-1:0]            hist;
+    logic [6:0]                   hist_cnt;
+    logic [SEC_W-1:0]             hist_sec;
+  } early_t;
+
+  // State read and written around the filters
+  typedef struct packed {
+    integ_t                 freq;
+    integ_t                 frate;
+    integ_t                 code;
+    logic [CARR_W-1:0]      rc0;
+    logic [LOCK_W-1:0]      pl_cnt;
+    logic                   pl;
+    logic [LOCK_W-1:0]      cl_cnt;
+    logic                   cl;
+    logic                   freewheel;
+  } late_t;
+
+  // Token data kept from issue to the output entry
+  typedef struct packed {
+    chan_t                  chan;
+    gen_t                   gen;
+    logic                   first;
+    sidx_t                  epoch_idx;
+    logic [CARR_W-1:0]      carr_rate;
+    logic [CODE_RATE_W-1:0] code_rate;
+    loop_cfg_t              cfg;
+    logic                   clipped;
+    logic                   bs_valid;
+    logic [4:0]             bs_offset;
+    logic [CN0_W-1:0]       cn0;
+  } token_t;
+
+  // Finished update with its record fields
+  typedef struct packed {
+    chan_t                    chan;
+    gen_t                     gen;
+    logic                     first;
+    sidx_t                    epoch_idx;
+    sidx_t                    upd_idx;
+    logic [CARR_W-1:0]        carr_rate;
+    logic [CODE_RATE_W-1:0]   code_rate;
+    logic                     pl;
+    logic                     cl;
+    logic                     freewheel;
+    logic                     clipped;
+    logic                     bs_valid;
+    logic [4:0]               bs_offset;
+    logic [CN0_W-1:0]         cn0;
+    logic signed [DISC_W-1:0] e_phase;
+    logic signed [DISC_W-1:0] e_freq;
+    logic signed [DISC_W-1:0] e_code;
+  } result_t;
+
+  // Per-dump status towards the registers
+  typedef struct packed {
+    logic             vld;
+    chan_t            chan;
+    logic             pl;
+    logic             cl;
+    logic             freewheel;
+    logic             bs_valid;
+    logic [4:0]       bs_offset;
+    logic [CN0_W-1:0] cn0;
+    logic             lost;
+  } stat_upd_t;
+
+  // Secondary-code search settings and result
+  typedef struct packed {
+    chan_t       chan;
+    logic [5:0]  len_m1;
+    logic [63:0] code;
+  } ss_req_t;
+
+  typedef struct packed {
+    logic              busy;
+    logic              done;
+    logic              valid;
+    logic [5:0]        offset;
+    logic signed [7:0] metric;
+    logic [SEC_W-1:0]  sec;
+    logic [6:0]        hist_cnt;
+  } ss_stat_t;
+
+endpackage
