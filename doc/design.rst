@@ -207,8 +207,8 @@ then compares one offset per cycle.
    * - ``i_reg``, ``o_reg``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
-     - Register range 0x0800 to 0x1FFF; the answer comes one or two cycles
-       after the request
+     - Register range 0x0800 to 0x1FFF; the answer comes one cycle after
+       the request, or up to ten cycles for a coefficient read
    * - ``i_owner``
      - in
      - 64 bits

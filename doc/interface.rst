@@ -716,15 +716,15 @@ discriminator LSB. All integrator and output sums below wrap modulo 2^64.
 * Carrier, third order (``LOOP_CFG.carr_order`` = 3):
   ``G3 = G3 + t(ePh, C2) + t(eF, F1)``, then
   ``F = F + G3 + t(ePh, C1) + t(eF, F0)`` with the new ``G3``.
-* Carrier, second order (any other value): ``G3`` stays 0 and
-  ``F = F + t(ePh, C1) + t(eF, F0)``.
+* Carrier, second order (any other value): ``G3`` is not used and keeps its
+  value, and ``F = F + t(ePh, C1) + t(eF, F0)``.
 * Carrier output: ``oc = F + t(ePh, C0)`` and the new carrier rate
   ``Rc' = min((oc + 2^31) >>> 32, 2^31 - 1)`` (round half up), formed in 65
   bits.
 * Carrier aiding: ``aid`` = the low 64 bits of
-  ``floor((Rc' - Rc0) * mA * 2^32 / 2^sA)``, with the 33-bit difference and
-  the product formed exactly (coefficient ``A``). It does not wrap for
-  ``sA >= 17``.
+  ``floor((Rc' - Rc0) * mA * 2^32 / 2^sA)``, with the difference and the
+  product formed exactly (coefficient ``A``). It does not wrap for
+  ``sA >= 18``.
 * Code, second order (``LOOP_CFG.code_order2`` = 1): ``H = H + t(eC, D1)``.
   First order: ``H`` keeps its loaded value.
 * Code output: ``op = H + t(eC, D0) + aid`` and the new code rate
@@ -769,7 +769,8 @@ test. A pass sets ``cnt = min(cnt + 1, M)``, a fail
 (0 is taken as 1). The flag is set when ``cnt`` becomes ``M`` and cleared
 when it becomes 0.
 
-Lock loss. A dump whose code lock flag goes from 1 to 0 is a lock loss: it
+Lock loss. A dump whose code lock flag goes from 1 to 0 while the channel
+is not in freewheel is a lock loss: it
 sets ``LOOP_STATUS.lock_lost``, raises ``IRQ_STATUS.loop`` and puts the
 channel in freewheel until its next dump with ``first`` set. In freewheel,
 from the losing dump on, the filters and ``Rc0`` hold their values and every

@@ -86,10 +86,12 @@ package chb_loop_pkg;
   typedef logic signed [VAL_W-1:0] val_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
 
+  // Laid out as the LOOP_CFG register
   typedef struct packed {
     logic [4:0] bit_period;  // minus 1
     logic [3:0] prescale;
     logic [3:0] mean_len;
+    logic [2:0] reserved;
     logic       code_order2;
     logic       coherent;
     logic       fll;

@@ -76,7 +76,10 @@ module chb_loop_regs
       for (int c = 0; c < NUM_CHAN; c++) begin
         logic here;
         here = wr_chan && req_ch == chan_t'(c);
-        if (here && req_word == LOOP_CFG_OFS) cfg_r[c] <= loop_cfg_t'(i_reg.wdata[CFG_W-1:0]);
+        if (here && req_word == LOOP_CFG_OFS) begin
+          cfg_r[c]          <= loop_cfg_t'(i_reg.wdata[CFG_W-1:0]);
+          cfg_r[c].reserved <= '0;
+        end
         if (here && req_word == LOOP_CN0_OFS_OFS) cn0_ofs_r[c] <= i_reg.wdata[15:0];
         if (here && req_word == LOOP_STATUS_OFS) begin
           if (i_reg.wdata[9]) stat_r[c].lock_lost <= 1'b0;
