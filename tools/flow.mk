@@ -56,6 +56,16 @@ synth: check-top-default
 	@tail -5 build/synth/$(TOP).stat
 	@grep -h 'FLOW-040' build/synth/$(TOP).log
 
+# The loop engine alone, on the same libraries and macros, against its own clock constraint.
+synth-loop: check-top-default
+	@mkdir -p build/synth_loop
+	$(GATESYN) tools/synth.tcl build/synth_loop chb_loop $(SYNTH_THREADS) syn/chb_loop.sdc \
+	  $(FILES_default) '' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+	  '$(ASAP7_DONT_USE)' > build/synth_loop/chb_loop.log 2>&1 \
+	  || { tail -40 build/synth_loop/chb_loop.log; exit 1; }
+	@tail -5 build/synth_loop/chb_loop.stat
+	@grep -h 'FLOW-040' build/synth_loop/chb_loop.log
+
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
 # sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
