@@ -133,7 +133,7 @@ module tb;
       .i_reg_loop(unit_rsp[6]),
       .i_dump_vld(dump_vld),
       .i_dump(dump),
-      .i_dump_loop(1'b0),
+      .i_dump_loop(dump_loop),
       .o_dump_free(dump_free),
       .i_loop_rec(src_rec[1]),
       .o_loop_rec_ready(src_ready[1]),
@@ -348,6 +348,8 @@ module tb;
   record src_q[1:3][$];
   int src_pos[1:3];
   dump_t dump_q[$];
+  bit dump_loop_q[$];  // the dump is followed by a loop record
+  logic dump_loop;
   int src_bubble_pct = 25;
 
   function automatic logic [AXI_DW-1:0] header(input logic [7:0] rtype, input int len,
@@ -414,11 +416,14 @@ module tb;
 
   task automatic produce(input int src);
     record r;
-    if (src == SRC_DUMP) begin
+    // A loop record comes only with the dump it was computed from.
+    if (src == SRC_DUMP || src == SRC_LOOP) begin
       dump_t d = random_dump();
       dump_q.push_back(d);
+      dump_loop_q.push_back(src == SRC_LOOP);
       exp_q[SRC_DUMP].push_back(dump_words(d));
-    end else begin
+    end
+    if (src != SRC_DUMP) begin
       r = random_stream_record(src);
       src_q[src].push_back(r);
       exp_q[src].push_back(r);
@@ -457,8 +462,9 @@ module tb;
     if (!rst_n) begin
       dump_vld <= 1'b0;
     end else if (dump_q.size() != 0 && dump_free > 7'd2 && int'(rnd() % 100) < dump_pct) begin
-      dump_vld <= 1'b1;
-      dump     <= dump_q.pop_front();
+      dump_vld  <= 1'b1;
+      dump      <= dump_q.pop_front();
+      dump_loop <= dump_loop_q.pop_front();
     end else begin
       dump_vld <= 1'b0;
     end
@@ -658,7 +664,8 @@ module tb;
     expect_reg(17'h00FF0, {8'hA6, 7'h0, 17'h00FF0});
     expect_reg(17'h00040, 0);
     expect_reg(17'h00480, 0);
-    expect_reg(17'h01000, 0);
+    expect_reg(17'h01000, {8'hA6, 7'h0, 17'h01000});
+    expect_reg(17'h01FFC, {8'hA6, 7'h0, 17'h01FFC});
     expect_reg(17'h02800, 0);
     expect_reg(17'h18000, 0);
     axil_write(17'h00104, 32'h1234);  // a write reaches the unit and is answered
@@ -797,12 +804,12 @@ module tb;
     produce(SRC_LOOP);
     settle();
     expect_reg(REG_TRK_RING + RING_WR_OFS, wr_before);
-    expect_reg(REG_TRK_RING + RING_DROPS_OFS, 6);
+    expect_reg(REG_TRK_RING + RING_DROPS_OFS, 7);
     expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h7);
     axil_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_RING_DROP]) fail("drop interrupt");
     axil_write(REG_IRQ_STATUS, status);
-    for (int i = 0; i < 6; i++) void'(exp_q[(i == 5) ? SRC_LOOP : SRC_DUMP].pop_front());
+    for (int i = 0; i < 7; i++) void'(exp_q[(i == 6) ? SRC_LOOP : SRC_DUMP].pop_front());
     ring_enable(0);
     expect_reg(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
     axil_write(REG_TRK_RING + RING_STATUS_OFS, 32'h3);
