@@ -326,18 +326,69 @@ static inline uint32_t chb_acq_result(unsigned word, unsigned half)
 #define CHB_LOOP_CFG                0x0u
 #define CHB_LOOP_CFG_CARR_ORDER_SHIFT 0
 #define CHB_LOOP_CFG_CARR_ORDER_MASK  0x3u
-#define CHB_LOOP_CFG_FLL_ASSIST     (1u << 2)
-#define CHB_LOOP_CFG_COHERENT_DLL   (1u << 3)
+#define CHB_LOOP_CFG_FLL            (1u << 2)
+#define CHB_LOOP_CFG_COHERENT       (1u << 3)
 #define CHB_LOOP_CFG_CODE_ORDER2    (1u << 4)
-#define CHB_LOOP_CFG_PROMPT_LEN_SHIFT 8
-#define CHB_LOOP_CFG_PROMPT_LEN_MASK  0xFu
-#define CHB_LOOP_KC                 0x4u
-#define CHB_LOOP_KD                 0x8u
-#define CHB_LOOP_STATUS             0xCu
+#define CHB_LOOP_CFG_MEAN_LEN_SHIFT 8
+#define CHB_LOOP_CFG_MEAN_LEN_MASK  0xFu
+#define CHB_LOOP_CFG_PRESCALE_SHIFT 12
+#define CHB_LOOP_CFG_PRESCALE_MASK  0xFu
+#define CHB_LOOP_CFG_BIT_PERIOD_SHIFT 16
+#define CHB_LOOP_CFG_BIT_PERIOD_MASK  0x1Fu
+#define CHB_LOOP_CFG_RESET          0x00130A02u
+#define CHB_LOOP_CN0_OFS            0x4u
+#define CHB_LOOP_CN0_OFS_RESET      7680u
+#define CHB_LOOP_STATUS             0x8u
+#define CHB_LOOP_STATUS_PHASE_LOCK  (1u << 0)
+#define CHB_LOOP_STATUS_CODE_LOCK   (1u << 1)
+#define CHB_LOOP_STATUS_FREEWHEEL   (1u << 2)
+#define CHB_LOOP_STATUS_BS_VALID    (1u << 3)
+#define CHB_LOOP_STATUS_BS_OFFSET_SHIFT 4
+#define CHB_LOOP_STATUS_BS_OFFSET_MASK  0x1Fu
+#define CHB_LOOP_STATUS_LOCK_LOST   (1u << 9)
+#define CHB_LOOP_STATUS_REFUSED     (1u << 10)
+#define CHB_LOOP_STATUS_CN0_SHIFT   16
+
+#define CHB_LOOP_LOCK               0x0C00u
+#define CHB_LOOP_LOCK_RESET         0x10101000u
+#define CHB_LOOP_CN0_CFG            0x0C04u
+#define CHB_LOOP_CN0_CFG_RESET      0x00051A00u
+#define CHB_LOOP_BSYNC              0x0C08u
+#define CHB_LOOP_BSYNC_RESET        16u
+#define CHB_LOOP_LOST_LO            0x0C10u
+#define CHB_LOOP_LOST_HI            0x0C14u
+#define CHB_LOOP_SS_CTRL            0x0C20u
+#define CHB_LOOP_SS_CTRL_START      (1u << 31)
+#define CHB_LOOP_SS_CODE_LO         0x0C24u
+#define CHB_LOOP_SS_CODE_HI         0x0C28u
+#define CHB_LOOP_SS_STATUS          0x0C2Cu
+#define CHB_LOOP_SS_INFO            0x0C30u
+
+/* Coefficients: 15:0 signed mantissa, 21:16 shift */
+#define CHB_LOOP_K_BASE             0x1000u
+#define CHB_LOOP_K_STRIDE           0x20u
+#define CHB_LOOP_K_C0               0u
+#define CHB_LOOP_K_C1               1u
+#define CHB_LOOP_K_C2               2u
+#define CHB_LOOP_K_F0               3u
+#define CHB_LOOP_K_F1               4u
+#define CHB_LOOP_K_D0               5u
+#define CHB_LOOP_K_D1               6u
+#define CHB_LOOP_K_A                7u
 
 static inline uint32_t chb_loop_reg(unsigned chan, uint32_t reg)
 {
   return CHB_LOOP_BASE + CHB_LOOP_STRIDE * chan + reg;
+}
+
+static inline uint32_t chb_loop_coef(unsigned chan, unsigned k)
+{
+  return CHB_LOOP_K_BASE + CHB_LOOP_K_STRIDE * chan + 4u * k;
+}
+
+static inline uint32_t chb_loop_coef_value(int mantissa, unsigned shift)
+{
+  return ((shift & 0x3Fu) << 16) | ((uint32_t)mantissa & 0xFFFFu);
 }
 
 /* CHANNELS */
