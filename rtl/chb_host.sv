@@ -248,9 +248,9 @@ module chb_host
   chb_host_dumpq #(
       .DEPTH(DUMP_DEPTH)
   ) u_dumpq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_dump_vld (i_dump_vld),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dump_vld  (i_dump_vld),
       .i_dump      (i_dump),
       .i_dump_loop (i_dump_loop),
       .o_dump_free (o_dump_free),
@@ -268,26 +268,26 @@ module chb_host
       .i_rst_n   (i_rst_n),
       .i_rec_0   (dump_rec),
       .i_follow_0(dump_rec_follow),
-      .o_ready_0(dump_rec_ready),
-      .i_rec_1  (i_loop_rec),
-      .o_ready_1(o_loop_rec_ready),
-      .o_rec    (ring_rec[0]),
-      .i_ready  (ring_rec_ready[0])
+      .o_ready_0 (dump_rec_ready),
+      .i_rec_1   (i_loop_rec),
+      .o_ready_1 (o_loop_rec_ready),
+      .o_rec     (ring_rec[0]),
+      .i_ready   (ring_rec_ready[0])
   );
 
   // Epoch and time-mark records go ahead of an acquisition result that appears with them.
   chb_host_recmux #(
       .FIXED_PRIORITY(1'b1)
   ) u_meas_mux (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_rec_0  (i_time_rec),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rec_0   (i_time_rec),
       .i_follow_0(1'b0),
-      .o_ready_0(o_time_rec_ready),
-      .i_rec_1  (i_acq_rec),
-      .o_ready_1(o_acq_rec_ready),
-      .o_rec    (ring_rec[1]),
-      .i_ready  (ring_rec_ready[1])
+      .o_ready_0 (o_time_rec_ready),
+      .i_rec_1   (i_acq_rec),
+      .o_ready_1 (o_acq_rec_ready),
+      .o_rec     (ring_rec[1]),
+      .i_ready   (ring_rec_ready[1])
   );
 
   // MASTER

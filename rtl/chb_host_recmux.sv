@@ -3,7 +3,7 @@ module chb_host_recmux
   import chb_pkg::*;
 #(
     parameter bit FIXED_PRIORITY = 1'b0,  // 1: input 0 first, 0: alternate when both wait
-    parameter bit FOLLOW         = 1'b0   // 1: input 1 only directly after an input-0 record that asks
+    parameter bit FOLLOW = 1'b0  // 1: input 1 only directly after an input-0 record that asks
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -73,8 +73,7 @@ module chb_host_recmux
 `ifndef SYNTHESIS
   if (FOLLOW) begin : g_follow_check
     follow_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        word_done && owner |-> owe_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done && owner |-> owe_r);
   end
 
   record_starts_with_sop :

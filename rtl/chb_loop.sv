@@ -3,22 +3,22 @@ module chb_loop
   import chb_pkg::*;
   import chb_loop_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  reg_req_t                  i_reg,
-    output reg_rsp_t                  o_reg,
-    input  logic       [NUM_CHAN-1:0] i_owner,
-    input  logic                      i_dump_vld,
-    input  dump_t                     i_dump,
-    output logic       [         6:0] o_dump_free,
-    input  logic       [        15:0] i_loop_delay,
-    output logic                      o_arm_vld,
-    output arm_t                      o_arm,
-    input  logic                      i_arm_ready,
-    input  arm_result_t               i_arm_result,
-    output rec_word_t                 o_rec,
-    input  logic                      i_rec_ready,
-    output logic                      o_irq
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  reg_req_t                   i_reg,
+    output reg_rsp_t                   o_reg,
+    input  logic        [NUM_CHAN-1:0] i_owner,
+    input  logic                       i_dump_vld,
+    input  dump_t                      i_dump,
+    output logic        [         6:0] o_dump_free,
+    input  logic        [        15:0] i_loop_delay,
+    output logic                       o_arm_vld,
+    output arm_t                       o_arm,
+    input  logic                       i_arm_ready,
+    input  arm_result_t                i_arm_result,
+    output rec_word_t                  o_rec,
+    input  logic                       i_rec_ready,
+    output logic                       o_irq
 );
 
   localparam int Q_PTR_W = $clog2(QUEUE_DEPTH);
@@ -33,22 +33,22 @@ module chb_loop
   assign take = i_dump_vld && i_owner[i_dump.head.chan];
 
   always_comb begin
-    take_dump.chan      = i_dump.head.chan;
-    take_dump.gen       = i_dump.head.gen;
-    take_dump.first     = i_dump.head.first;
-    take_dump.epoch_idx = i_dump.head.epoch_idx;
-    take_dump.int_len   = i_dump.head.int_len;
-    take_dump.sec_idx   = i_dump.head.sec_idx;
-    take_dump.carr_rate = i_dump.head.carr_rate;
-    take_dump.code_rate = i_dump.head.code_rate;
-    take_dump.sum[S_IE] = i_dump.acc[2*TAP_E];
-    take_dump.sum[S_QE] = i_dump.acc[2*TAP_E+1];
-    take_dump.sum[S_IP] = i_dump.acc[2*TAP_P];
-    take_dump.sum[S_QP] = i_dump.acc[2*TAP_P+1];
-    take_dump.sum[S_IL] = i_dump.acc[2*TAP_L];
-    take_dump.sum[S_QL] = i_dump.acc[2*TAP_L+1];
-    take_dump.sum[S_IN] = i_dump.acc[2*TAP_N];
-    take_dump.sum[S_QN] = i_dump.acc[2*TAP_N+1];
+    take_dump.chan       = i_dump.head.chan;
+    take_dump.gen        = i_dump.head.gen;
+    take_dump.first      = i_dump.head.first;
+    take_dump.epoch_idx  = i_dump.head.epoch_idx;
+    take_dump.int_len    = i_dump.head.int_len;
+    take_dump.sec_idx    = i_dump.head.sec_idx;
+    take_dump.carr_rate  = i_dump.head.carr_rate;
+    take_dump.code_rate  = i_dump.head.code_rate;
+    take_dump.corr[S_IE] = i_dump.acc[2*TAP_E];
+    take_dump.corr[S_QE] = i_dump.acc[2*TAP_E+1];
+    take_dump.corr[S_IP] = i_dump.acc[2*TAP_P];
+    take_dump.corr[S_QP] = i_dump.acc[2*TAP_P+1];
+    take_dump.corr[S_IL] = i_dump.acc[2*TAP_L];
+    take_dump.corr[S_QL] = i_dump.acc[2*TAP_L+1];
+    take_dump.corr[S_IN] = i_dump.acc[2*TAP_N];
+    take_dump.corr[S_QN] = i_dump.acc[2*TAP_N+1];
   end
 
   logic [Q_PTR_W-1:0] wr_ptr_r, rd_ptr_r;
@@ -168,7 +168,7 @@ module chb_loop
 
   // STAGE TRACKING
   logic [PIPE_LEN-1:1] vld_r;
-  logic [SLOT_W-1:0] id_r[PIPE_LEN];
+  logic [  SLOT_W-1:0] id_r  [PIPE_LEN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -396,7 +396,7 @@ module chb_loop
   logic unused_tok;
   assign unused_tok = ^{done_tok.cfg, done_tok.carr_rate, done_tok.code_rate};
 
-  assign done_id  = id_r[LOOP_LAT];
+  assign done_id = id_r[LOOP_LAT];
   assign done_tok = slot_r[done_id];
 
   always_comb begin

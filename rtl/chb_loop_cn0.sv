@@ -57,7 +57,7 @@ module chb_loop_cn0
 
   // STAGE 1: LEADING ONES
   logic [AVG_W-1:0] value1_r[3];
-  logic [E_W-1:0] exp1_r[3];
+  logic [  E_W-1:0] exp1_r  [3];
 
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < 3; v++) begin

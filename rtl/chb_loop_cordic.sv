@@ -28,7 +28,7 @@ module chb_loop_cordic
   logic [B_W-1:0] b0_r;
   logic vld0_r, four0_r, zero0_r;
   logic [IN_W-2:0] magnitude_bits;
-  logic [B_W-1:0] b0;
+  logic [ B_W-1:0] b0;
 
   assign magnitude_bits = (i_x[IN_W-2:0] ^ {(IN_W - 1) {i_x[IN_W-1]}})
       | (i_y[IN_W-2:0] ^ {(IN_W - 1) {i_y[IN_W-1]}});

@@ -9,7 +9,7 @@ module chb_loop_div
     input  logic        [           3:0] i_cnt,
     input  logic        [MEAN_SUM_W-1:0] i_sum,
     output logic                         o_vld,
-    output logic signed [    DISC_W-1:0] o_quot,  // 2^-12
+    output logic signed [    DISC_W-1:0] o_quot,   // 2^-12
     output logic                         o_clip
 );
 

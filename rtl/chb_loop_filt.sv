@@ -10,15 +10,15 @@ module chb_loop_filt
     input  chan_t                         i_pre_chan,
     input  logic                          i_vld,
     input  token_t                        i_tok,
-    input  logic signed  [    DISC_W-1:0] i_e_phase,
-    input  logic signed  [    DISC_W-1:0] i_e_freq,
-    input  logic signed  [    DISC_W-1:0] i_e_code,
-    input  coef_t        [  NUM_COEF-1:0] i_coef,
-    input  logic         [          31:0] i_lock,      // LOOP_LOCK
-    input  logic         [    CN0_W-1:0] i_cl_thr,
+    input  logic signed [     DISC_W-1:0] i_e_phase,
+    input  logic signed [     DISC_W-1:0] i_e_freq,
+    input  logic signed [     DISC_W-1:0] i_e_code,
+    input  coef_t       [   NUM_COEF-1:0] i_coef,
+    input  logic        [           31:0] i_lock,       // LOOP_LOCK
+    input  logic        [      CN0_W-1:0] i_cl_thr,
     output logic                          o_vld,
-    output logic         [    CARR_W-1:0] o_carr_rate,
-    output logic         [CODE_RATE_W-1:0] o_code_rate,
+    output logic        [     CARR_W-1:0] o_carr_rate,
+    output logic        [CODE_RATE_W-1:0] o_code_rate,
     output logic                          o_pl,
     output logic                          o_cl,
     output logic                          o_freewheel,
@@ -33,10 +33,10 @@ module chb_loop_filt
   localparam logic signed [INTEG_W:0] RATE_MAX = (INTEG_W + 1)'(32'h7FFF_FFFF);
 
   // STATE MEMORY
-  logic [LATE_W-1:0] late_rd_data;
-  logic              late_wr_en;
-  chan_t             late_wr_addr;
-  late_t             late_wr_data;
+  logic  [LATE_W-1:0] late_rd_data;
+  logic               late_wr_en;
+  chan_t              late_wr_addr;
+  late_t              late_wr_data;
 
   chb_ram_1r1w #(
       .DEPTH(NUM_CHAN),
@@ -115,13 +115,13 @@ module chb_loop_filt
   end
 
   // STAGE 1: TERMS, LOCK COUNTERS
-  late_t late2_r;
-  integ_t term2_r[TERMS];
+  late_t  late2_r;
+  integ_t term2_r [TERMS];
   logic pl2_r, cl2_r;
   logic [LOCK_W-1:0] pl_cnt2_r, cl_cnt2_r;
 
-  function automatic logic [LOCK_W-1:0] count_step(input logic [LOCK_W-1:0] count,
-                                                   input logic pass, input logic [LOCK_W-1:0] top);
+  function automatic logic [LOCK_W-1:0] count_step(input logic [LOCK_W-1:0] count, input logic pass,
+                                                   input logic [LOCK_W-1:0] top);
     logic [LOCK_W-1:0] limit;
     limit = top == '0 ? LOCK_W'(1) : top;
     if (pass) count_step = count >= limit ? limit : count + 1'b1;
@@ -153,8 +153,8 @@ module chb_loop_filt
   end
 
   // STAGE 2: FIRST SUMS, LOCK LOSS
-  late_t late3_r;
-  integ_t term3_r[TERMS];
+  late_t  late3_r;
+  integ_t term3_r [TERMS];
   integ_t a1_3_r, f1_3_r, h1_3_r;
   logic pl3_r, cl3_r, lost3_r, fw3_r;
   logic [LOCK_W-1:0] pl_cnt3_r, cl_cnt3_r;
@@ -177,7 +177,7 @@ module chb_loop_filt
   logic order3;
   assign order3 = tok_r[2].cfg.carr_order == 2'd3;
 
-  late_t late4_r;
+  late_t  late4_r;
   integ_t term4_c0_r;
   integ_t frate4_r, f2_4_r, hp4_r, h1_4_r;
   logic pl4_r, cl4_r, lost4_r, fw4_r;
@@ -199,7 +199,7 @@ module chb_loop_filt
   end
 
   // STAGES 4 TO 12: CARRIER OUTPUT, AIDING, CODE OUTPUT
-  logic order3_4;
+  logic   order3_4;
   integ_t hnew_4;
   assign order3_4 = tok_r[3].cfg.carr_order == 2'd3;
   assign hnew_4   = h1_4_r;
@@ -224,18 +224,18 @@ module chb_loop_filt
 
   always_ff @(posedge i_clk) begin
     // stage 4
-    late_r[5]      <= late4_r;
-    term_c0_r[5]   <= term4_c0_r;
-    frate_r[5]     <= frate4_r;
-    freq_r[5]      <= order3_4 ? f2_4_r + frate4_r : f2_4_r;
-    hp_r[5]        <= hp4_r;
-    hnew_r[5]      <= hnew_4;
-    pl_r[5]        <= pl4_r;
-    cl_r[5]        <= cl4_r;
-    lost_r[5]      <= lost4_r;
-    fw_r[5]        <= fw4_r;
-    pl_cnt_r[5]    <= pl_cnt4_r;
-    cl_cnt_r[5]    <= cl_cnt4_r;
+    late_r[5]    <= late4_r;
+    term_c0_r[5] <= term4_c0_r;
+    frate_r[5]   <= frate4_r;
+    freq_r[5]    <= order3_4 ? f2_4_r + frate4_r : f2_4_r;
+    hp_r[5]      <= hp4_r;
+    hnew_r[5]    <= hnew_4;
+    pl_r[5]      <= pl4_r;
+    cl_r[5]      <= cl4_r;
+    lost_r[5]    <= lost4_r;
+    fw_r[5]      <= fw4_r;
+    pl_cnt_r[5]  <= pl_cnt4_r;
+    cl_cnt_r[5]  <= cl_cnt4_r;
     for (int s = 6; s <= 12; s++) begin
       late_r[s]   <= late_r[s-1];
       frate_r[s]  <= frate_r[s-1];
@@ -258,7 +258,9 @@ module chb_loop_filt
     // stage 7: clamp and aiding difference
     rc_r[8] <= rc_7_r > (CARR_W + 1)'(RATE_MAX) ? CARR_W'(32'h7FFF_FFFF) : CARR_W'(rc_7_r);
     dr8_r   <= DR_W'(rc_7_r > (CARR_W + 1)'(RATE_MAX) ? (CARR_W + 1)'(RATE_MAX) : rc_7_r)
-        - DR_W'($signed(late_r[7].rc0));
+        - DR_W'($signed(
+        late_r[7].rc0
+    ));
     for (int s = 9; s <= 12; s++) begin
       rc_r[s] <= rc_r[s-1];
     end
@@ -331,7 +333,9 @@ module chb_loop_filt
 `ifndef SYNTHESIS
   state_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pre_vld |=> i_vld && i_tok.chan == $past(i_pre_chan));
+      i_pre_vld |=> i_vld && i_tok.chan == $past(
+      i_pre_chan
+  ));
 
   latency_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> ##FILT_LAT o_vld);

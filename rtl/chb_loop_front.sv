@@ -46,18 +46,18 @@ module chb_loop_front
   } ctl_t;
 
   // STATE MEMORIES
-  logic             early_rd_en;
-  chan_t            early_rd_addr;
-  logic [EARLY_W-1:0] early_rd_data;
-  logic             early_wr_en;
-  chan_t            early_wr_addr;
-  early_t           early_wr_data;
-  logic             win_rd_en;
-  logic [WIN_AW-1:0] win_rd_addr;
-  logic [POW_W-1:0] win_rd_data;
-  logic             win_wr_en;
-  logic [WIN_AW-1:0] win_wr_addr;
-  logic [POW_W-1:0] win_wr_data;
+  logic                 early_rd_en;
+  chan_t                early_rd_addr;
+  logic   [EARLY_W-1:0] early_rd_data;
+  logic                 early_wr_en;
+  chan_t                early_wr_addr;
+  early_t               early_wr_data;
+  logic                 win_rd_en;
+  logic   [ WIN_AW-1:0] win_rd_addr;
+  logic   [  POW_W-1:0] win_rd_data;
+  logic                 win_wr_en;
+  logic   [ WIN_AW-1:0] win_wr_addr;
+  logic   [  POW_W-1:0] win_wr_data;
 
   // The search reads only in a cycle with neither an issue nor a write, so it never meets the
   // pipeline on the port or on an address.
@@ -92,7 +92,7 @@ module chb_loop_front
   );
 
   early_t early_rd;
-  assign early_rd = early_t'(early_rd_data);
+  assign early_rd      = early_t'(early_rd_data);
 
   assign o_ss_hist     = early_rd.hist;
   assign o_ss_hist_cnt = early_rd.hist_cnt;
@@ -118,7 +118,7 @@ module chb_loop_front
         int_len: i_dump.int_len,
         sec_idx: i_dump.sec_idx
     };
-    sum1_r <= i_dump.sum;
+    sum1_r <= i_dump.corr;
   end
 
   assign win_rd_en   = vld_r[1];
@@ -195,7 +195,7 @@ module chb_loop_front
   end
 
   // STAGE 4: POWERS, CROSS AND DOT
-  ctl_t ctl5_r;
+  ctl_t   ctl5_r;
   early_t early5_r;
   val_t ip5_r, qp5_r;
   logic clip5_r, neg5_r;
@@ -224,7 +224,7 @@ module chb_loop_front
   end
 
   // STAGE 5: DISCRIMINATOR NUMERATOR, MEAN SUM, AVERAGE STEPS, BIT PHASE
-  ctl_t ctl6_r;
+  ctl_t   ctl6_r;
   early_t early6_r;
   val_t ip6_r, qp6_r;
   logic clip6_r, neg6_r;
@@ -246,9 +246,9 @@ module chb_loop_front
   logic [POW_W-1:0] u5;
   logic [AVG_W-1:0] yp5, yn5;
 
-  assign u5   = ctl5_r.cfg.coherent ? POW_W'(abs5_r) : pp5_r;
-  assign yp5  = {pp5_r, 8'h00};
-  assign yn5  = {pn5_r, 8'h00};
+  assign u5  = ctl5_r.cfg.coherent ? POW_W'(abs5_r) : pp5_r;
+  assign yp5 = {pp5_r, 8'h00};
+  assign yn5 = {pn5_r, 8'h00};
 
   always_comb begin
     if (ctl5_r.first) begin
@@ -300,8 +300,8 @@ module chb_loop_front
 
   always_comb begin
     early_nxt = early6_r;
-    sum_nxt = drop6_r ? sum6_r - MEAN_SUM_W'(old6_r) : sum6_r;
-    bin_nxt = bin6_r == '1 ? bin6_r : bin6_r + 1'b1;
+    sum_nxt   = drop6_r ? sum6_r - MEAN_SUM_W'(old6_r) : sum6_r;
+    bin_nxt   = bin6_r == '1 ? bin6_r : bin6_r + 1'b1;
 
     // prompt mean
     if (ctl6_r.first) begin
@@ -368,7 +368,7 @@ module chb_loop_front
     early_nxt.hist_sec = ctl6_r.sec_idx;
   end
 
-  ctl_t ctl7_r;
+  ctl_t   ctl7_r;
   early_t early7_r;
   val_t ip7_r, qp7_r;
   logic clip7_r;
@@ -398,7 +398,7 @@ module chb_loop_front
   assign win_wr_data   = u7_r;
 
   logic fll_on;
-  assign fll_on = ctl7_r.cfg.fll && !ctl7_r.first;
+  assign fll_on      = ctl7_r.cfg.fll && !ctl7_r.first;
 
   assign o_vld       = vld_r[FRONT_LAT];
   assign o_prompt_i  = ip7_r;

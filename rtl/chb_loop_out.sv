@@ -3,18 +3,18 @@ module chb_loop_out
   import chb_pkg::*;
   import chb_loop_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_vld,
-    input  result_t     i_res,
-    output logic [2:0]  o_used,         // entries taken and not yet recorded
-    output logic        o_arm_vld,
-    output arm_t        o_arm,
-    input  logic        i_arm_ready,
-    input  arm_result_t i_arm_result,
-    output rec_word_t   o_rec,
-    input  logic        i_rec_ready,
-    output chan_evt_t   o_refused
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_vld,
+    input  result_t           i_res,
+    output logic        [2:0] o_used,        // entries taken and not yet recorded
+    output logic              o_arm_vld,
+    output arm_t              o_arm,
+    input  logic              i_arm_ready,
+    input  arm_result_t       i_arm_result,
+    output rec_word_t         o_rec,
+    input  logic              i_rec_ready,
+    output chan_evt_t         o_refused
 );
 
   localparam int PTR_W = $clog2(OUT_DEPTH);
@@ -65,13 +65,13 @@ module chb_loop_out
   assign arm_entry = entry_r[arm_ptr_r[PTR_W-1:0]];
 
   always_comb begin
-    o_arm                = '0;
-    o_arm.chan           = arm_entry.chan;
-    o_arm.op             = OP_UPDATE;
-    o_arm.idx            = arm_entry.upd_idx;
-    o_arm.upd.carr_rate  = arm_entry.carr_rate;
-    o_arm.upd.code_rate  = arm_entry.code_rate;
-    o_arm.gen            = arm_entry.gen;
+    o_arm               = '0;
+    o_arm.chan          = arm_entry.chan;
+    o_arm.op            = OP_UPDATE;
+    o_arm.idx           = arm_entry.upd_idx;
+    o_arm.upd.carr_rate = arm_entry.carr_rate;
+    o_arm.upd.code_rate = arm_entry.code_rate;
+    o_arm.gen           = arm_entry.gen;
   end
 
   assign o_refused.vld  = i_arm_result.vld && i_arm_result.result != RES_ACCEPTED;
@@ -146,11 +146,15 @@ module chb_loop_out
 
   arm_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arm_vld && !i_arm_ready |=> o_arm_vld && $stable(o_arm));
+      o_arm_vld && !i_arm_ready |=> o_arm_vld && $stable(
+      o_arm
+  ));
 
   record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec.vld && !i_rec_ready |=> o_rec.vld && $stable(o_rec.data));
+      o_rec.vld && !i_rec_ready |=> o_rec.vld && $stable(
+      o_rec.data
+  ));
 `endif
 
 endmodule

@@ -88,7 +88,7 @@ package chb_loop_pkg;
 
   // Laid out as the LOOP_CFG register
   typedef struct packed {
-    logic [4:0] bit_period;  // minus 1
+    logic [4:0] bit_period;   // minus 1
     logic [3:0] prescale;
     logic [3:0] mean_len;
     logic [2:0] reserved;
@@ -113,42 +113,42 @@ package chb_loop_pkg;
     logic [SEC_W-1:0]       sec_idx;
     logic [CARR_W-1:0]      carr_rate;
     logic [CODE_RATE_W-1:0] code_rate;
-    acc_t [NUM_SUMS-1:0]    sum;
+    acc_t [NUM_SUMS-1:0]    corr;
   } loop_dump_t;
 
   // State read at issue and written back by the front
   typedef struct packed {
-    val_t                         prev_i;
-    val_t                         prev_q;
-    logic [3:0]                   mean_k;
-    logic [3:0]                   mean_cnt;
-    logic [3:0]                   mean_slot;
-    logic [MEAN_SUM_W-1:0]        mean_sum;
-    logic [AVG_W-1:0]             avg_p;
-    logic [AVG_W-1:0]             avg_n;
-    logic [4:0]                   bs_phase;
-    logic                         bs_sign;
-    logic [4:0]                   bs_best;
-    logic [BIN_W-1:0]             bs_bcnt;
-    logic [BIN_W-1:0]             bs_second;
-    logic                         bs_valid;
-    logic [BINS-1:0][BIN_W-1:0]   bs_bin;
-    logic [HIST_W-1:0]            hist;
-    logic [6:0]                   hist_cnt;
-    logic [SEC_W-1:0]             hist_sec;
+    val_t                       prev_i;
+    val_t                       prev_q;
+    logic [3:0]                 mean_k;
+    logic [3:0]                 mean_cnt;
+    logic [3:0]                 mean_slot;
+    logic [MEAN_SUM_W-1:0]      mean_sum;
+    logic [AVG_W-1:0]           avg_p;
+    logic [AVG_W-1:0]           avg_n;
+    logic [4:0]                 bs_phase;
+    logic                       bs_sign;
+    logic [4:0]                 bs_best;
+    logic [BIN_W-1:0]           bs_bcnt;
+    logic [BIN_W-1:0]           bs_second;
+    logic                       bs_valid;
+    logic [BINS-1:0][BIN_W-1:0] bs_bin;
+    logic [HIST_W-1:0]          hist;
+    logic [6:0]                 hist_cnt;
+    logic [SEC_W-1:0]           hist_sec;
   } early_t;
 
   // State read and written around the filters
   typedef struct packed {
-    integ_t                 freq;
-    integ_t                 frate;
-    integ_t                 code;
-    logic [CARR_W-1:0]      rc0;
-    logic [LOCK_W-1:0]      pl_cnt;
-    logic                   pl;
-    logic [LOCK_W-1:0]      cl_cnt;
-    logic                   cl;
-    logic                   freewheel;
+    integ_t            freq;
+    integ_t            frate;
+    integ_t            code;
+    logic [CARR_W-1:0] rc0;
+    logic [LOCK_W-1:0] pl_cnt;
+    logic              pl;
+    logic [LOCK_W-1:0] cl_cnt;
+    logic              cl;
+    logic              freewheel;
   } late_t;
 
   // Token data kept from issue to the output entry

@@ -3,31 +3,31 @@ module chb_loop_regs
   import chb_pkg::*;
   import chb_loop_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  reg_req_t                        i_reg,
-    output reg_rsp_t                        o_reg,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  reg_req_t                 i_reg,
+    output reg_rsp_t                 o_reg,
     // Settings of the dump being issued
-    input  chan_t                           i_cfg_chan,
-    output loop_cfg_t                       o_cfg,
-    input  chan_t                           i_ofs_chan,
-    output logic          [           15:0] o_cn0_ofs,
-    output logic          [           31:0] o_lock,
-    output logic          [      CN0_W-1:0] o_cl_thr,
-    output logic          [            3:0] o_cn0_shift,
-    output logic          [      BIN_W-1:0] o_bs_thr,
+    input  chan_t                    i_cfg_chan,
+    output loop_cfg_t                o_cfg,
+    input  chan_t                    i_ofs_chan,
+    output logic      [        15:0] o_cn0_ofs,
+    output logic      [        31:0] o_lock,
+    output logic      [   CN0_W-1:0] o_cl_thr,
+    output logic      [         3:0] o_cn0_shift,
+    output logic      [   BIN_W-1:0] o_bs_thr,
     // Coefficients, read eight words from a fetch
-    input  logic                            i_coef_fetch,
-    input  chan_t                           i_coef_chan,
-    output coef_t         [   NUM_COEF-1:0] o_coef,
+    input  logic                     i_coef_fetch,
+    input  chan_t                    i_coef_chan,
+    output coef_t     [NUM_COEF-1:0] o_coef,
     // Secondary-code search
-    output logic                            o_ss_start,
-    output ss_req_t                         o_ss_req,
-    input  ss_stat_t                        i_ss_stat,
+    output logic                     o_ss_start,
+    output ss_req_t                  o_ss_req,
+    input  ss_stat_t                 i_ss_stat,
     // Events
-    input  stat_upd_t                       i_stat,
-    input  chan_evt_t                       i_refused,
-    output logic                            o_irq
+    input  stat_upd_t                i_stat,
+    input  chan_evt_t                i_refused,
+    output logic                     o_irq
 );
 
   localparam int COEF_W = $bits(coef_t);
@@ -57,12 +57,12 @@ module chb_loop_regs
   assign req_word = i_reg.addr[3:2];
 
   // PER-CHANNEL REGISTERS
-  loop_cfg_t  cfg_r     [NUM_CHAN];
-  logic [15:0] cn0_ofs_r[NUM_CHAN];
-  chan_stat_t stat_r    [NUM_CHAN];
-  logic [NUM_CHAN-1:0] lost_bits;
+  loop_cfg_t                 cfg_r     [NUM_CHAN];
+  logic       [        15:0] cn0_ofs_r [NUM_CHAN];
+  chan_stat_t                stat_r    [NUM_CHAN];
+  logic       [NUM_CHAN-1:0] lost_bits;
 
-  logic wr_chan;
+  logic                      wr_chan;
   assign wr_chan = i_reg.vld && i_reg.we && req_chan;
 
   always_ff @(posedge i_clk) begin
@@ -122,7 +122,9 @@ module chb_loop_regs
       bs_thr_r  <= BSYNC_THR_RESET;
       ss_req_r  <= '0;
     end else if (wr_glob) begin
-      unique case ({i_reg.addr[11:2], 2'b00})
+      unique case ({
+        i_reg.addr[11:2], 2'b00
+      })
         12'(REG_LOOP_LOCK): lock_r <= i_reg.wdata;
         12'(REG_LOOP_CN0_CFG): cn0_cfg_r <= i_reg.wdata[19:0];
         12'(REG_LOOP_BSYNC): bs_thr_r <= i_reg.wdata[BIN_W-1:0];
@@ -149,10 +151,10 @@ module chb_loop_regs
   assign o_ss_start = wr_glob && {i_reg.addr[11:2], 2'b00} == 12'(REG_LOOP_SS_CTRL)
       && i_reg.wdata[31];
 
-  assign o_lock      = lock_r;
-  assign o_cl_thr    = cn0_cfg_r[15:0];
+  assign o_lock = lock_r;
+  assign o_cl_thr = cn0_cfg_r[15:0];
   assign o_cn0_shift = cn0_cfg_r[19:16];
-  assign o_bs_thr    = bs_thr_r;
+  assign o_bs_thr = bs_thr_r;
 
   // COEFFICIENT RAM
   // A fetch reads eight words on the read port in eight cycles. A host read waits for the port.
@@ -167,7 +169,7 @@ module chb_loop_regs
   logic fetch_rd, fetch_back_r;
   logic [2:0] fetch_back_word_r;
   logic host_rd_pend_r, host_rd_back_r;
-  logic [COEF_AW-1:0] host_rd_addr_r;
+  logic  [ COEF_AW-1:0] host_rd_addr_r;
   coef_t [NUM_COEF-1:0] coef_r;
 
   assign coef_wr_en   = i_reg.vld && i_reg.we && req_coef;
@@ -247,7 +249,9 @@ module chb_loop_regs
         default: rdata = '0;
       endcase
     end else if (req_glob) begin
-      unique case ({i_reg.addr[11:2], 2'b00})
+      unique case ({
+        i_reg.addr[11:2], 2'b00
+      })
         12'(REG_LOOP_LOCK): rdata = lock_r;
         12'(REG_LOOP_CN0_CFG): rdata = 32'(cn0_cfg_r);
         12'(REG_LOOP_BSYNC): rdata = 32'(bs_thr_r);

@@ -27,17 +27,15 @@ def main():
         "  // A[i] = round(2^20 * atan(2^-i) / (2 pi)), 2^-20 cycle",
         f"  localparam logic [{ANGLE_FRAC - 1}:0] CORDIC_ANGLE[{CORDIC_STEPS}] = '{{",
     ]
-    angles = [f"    {ANGLE_FRAC}'d{angle(i)}" for i in range(CORDIC_STEPS)]
+    # one entry a line, as the formatter lays them out
+    angles = [f"      {ANGLE_FRAC}'d{angle(i)}" for i in range(CORDIC_STEPS)]
     lines.append(",\n".join(angles))
     lines.append("  };")
     lines.append("")
     lines.append("  // LG[f] = round half up(256 * log2(1 + f / 256))")
     lines.append("  localparam logic [7:0] LOG2_FRAC[256] = '{")
-    entries = [f"8'd{log_entry(f)}" for f in range(256)]
-    rows = []
-    for start in range(0, 256, 8):
-        rows.append("    " + ", ".join(entries[start:start + 8]))
-    lines.append(",\n".join(rows))
+    entries = [f"      8'd{log_entry(f)}" for f in range(256)]
+    lines.append(",\n".join(entries))
     lines.append("  };")
     lines.append("")
     lines.append("endpackage")
