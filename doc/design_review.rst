@@ -49,8 +49,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - Dumps carry the rates in force and a first-after-start flag, and the
        loop clears its history on that flag.
-     - ``tb_corr_code`` checks the flag and rates in every dump; loop not
-       built
+     - ``tb_corr_code`` checks the flag and rates in every dump; the loop
+       engine's clearing is not yet checked here
    * - 5
      - Disabling the front end to change gain drops samples, so ring index,
        tick counter and PPS drift apart.
@@ -90,7 +90,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - The scheduler holds a loop-owned channel at its last dump plus the
        delay until the update is armed, and the delay must be shorter than
        the integration.
-     - ``tb_sched`` (loop stand-in, hold); loop not built
+     - ``tb_sched`` (loop stand-in, hold); the loop engine is not yet
+       checked with the scheduler
    * - 10
      - M-of-N dwells on new captures start at arbitrary samples, so the code
        bin moves between dwells.
@@ -132,7 +133,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - Coherent mode takes ``sign(I_P) * (I_E - I_L)`` over the running
        mean of ``|I_P|``, non-coherent mode ``|E|^2 - |L|^2`` over the
        running mean of ``|P|^2``.
-     - Rule in doc/interface.rst; loop not built
+     - Rule in doc/interface.rst and ``chb_loop_front``; not yet checked by
+       a loop testbench here
    * - R2
      - A loop-owned channel with a backlog runs past a new dump's update
        sample, the update is refused as late, and the hold never releases.
