@@ -84,13 +84,13 @@ module chb_loop_filt
     term_err[K_D1] = i_e_code;
   end
 
-  token_t tok_r[FILT_LAT];
+  token_t tok_r;
   late_t late1_r;
   logic signed [PROD_W-1:0] prod1_r[TERMS];
   logic pl_pass1_r, cl_pass1_r;
 
   always_ff @(posedge i_clk) begin
-    late1_r <= late_in;
+    if (i_vld) late1_r <= late_in;
     for (int k = 0; k < TERMS; k++) begin
       prod1_r[k] <= PROD_W'(term_err[k]) * PROD_W'(i_coef[k].m);
     end
@@ -98,12 +98,10 @@ module chb_loop_filt
     cl_pass1_r <= i_tok.cn0 >= i_cl_thr;
   end
 
-  // Token fields ride along
+  // The token and its state are held, not shifted: the next token enters at least
+  // ISSUE_GAP cycles later, after this one has left.
   always_ff @(posedge i_clk) begin
-    tok_r[0] <= i_tok;
-    for (int s = 1; s < FILT_LAT; s++) begin
-      tok_r[s] <= tok_r[s-1];
-    end
+    if (i_vld) tok_r <= i_tok;
   end
 
   // Coefficient shifts are taken with the inputs and held to the aiding stage, which no later
@@ -115,8 +113,7 @@ module chb_loop_filt
   end
 
   // STAGE 1: TERMS, LOCK COUNTERS
-  late_t  late2_r;
-  integ_t term2_r [TERMS];
+  integ_t term2_r[TERMS];
   logic pl2_r, cl2_r;
   logic [LOCK_W-1:0] pl_cnt2_r, cl_cnt2_r;
 
@@ -142,7 +139,6 @@ module chb_loop_filt
   assign cl_cnt_nxt = count_step(late1_r.cl_cnt, cl_pass1_r, i_lock[31:24]);
 
   always_ff @(posedge i_clk) begin
-    late2_r <= late1_r;
     for (int k = 0; k < TERMS; k++) begin
       term2_r[k] <= integ_t'({prod1_r[k], 32'h0}) >>> coef_r[k].s;
     end
@@ -153,40 +149,36 @@ module chb_loop_filt
   end
 
   // STAGE 2: FIRST SUMS, LOCK LOSS
-  late_t  late3_r;
-  integ_t term3_r [TERMS];
+  integ_t term3_r[TERMS];
   integ_t a1_3_r, f1_3_r, h1_3_r;
   logic pl3_r, cl3_r, lost3_r, fw3_r;
   logic [LOCK_W-1:0] pl_cnt3_r, cl_cnt3_r;
 
   always_ff @(posedge i_clk) begin
-    late3_r   <= late2_r;
     term3_r   <= term2_r;
-    a1_3_r    <= late2_r.frate + term2_r[K_C2];
-    f1_3_r    <= late2_r.freq + term2_r[K_C1];
-    h1_3_r    <= tok_r[1].cfg.code_order2 ? late2_r.code + term2_r[K_D1] : late2_r.code;
+    a1_3_r    <= late1_r.frate + term2_r[K_C2];
+    f1_3_r    <= late1_r.freq + term2_r[K_C1];
+    h1_3_r    <= tok_r.cfg.code_order2 ? late1_r.code + term2_r[K_D1] : late1_r.code;
     pl3_r     <= pl2_r;
     cl3_r     <= cl2_r;
     pl_cnt3_r <= pl_cnt2_r;
     cl_cnt3_r <= cl_cnt2_r;
-    lost3_r   <= late2_r.cl && !cl2_r && !late2_r.freewheel;
-    fw3_r     <= late2_r.freewheel || (late2_r.cl && !cl2_r);
+    lost3_r   <= late1_r.cl && !cl2_r && !late1_r.freewheel;
+    fw3_r     <= late1_r.freewheel || (late1_r.cl && !cl2_r);
   end
 
   // STAGE 3: FLL TERMS
   logic order3;
-  assign order3 = tok_r[2].cfg.carr_order == 2'd3;
+  assign order3 = tok_r.cfg.carr_order == 2'd3;
 
-  late_t  late4_r;
   integ_t term4_c0_r;
   integ_t frate4_r, f2_4_r, hp4_r, h1_4_r;
   logic pl4_r, cl4_r, lost4_r, fw4_r;
   logic [LOCK_W-1:0] pl_cnt4_r, cl_cnt4_r;
 
   always_ff @(posedge i_clk) begin
-    late4_r    <= late3_r;
     term4_c0_r <= term3_r[K_C0];
-    frate4_r   <= order3 ? a1_3_r + term3_r[K_F1] : late3_r.frate;
+    frate4_r   <= order3 ? a1_3_r + term3_r[K_F1] : late1_r.frate;
     f2_4_r     <= f1_3_r + term3_r[K_F0];
     hp4_r      <= h1_3_r + term3_r[K_D0];
     h1_4_r     <= h1_3_r;
@@ -201,10 +193,9 @@ module chb_loop_filt
   // STAGES 4 TO 12: CARRIER OUTPUT, AIDING, CODE OUTPUT
   logic   order3_4;
   integ_t hnew_4;
-  assign order3_4 = tok_r[3].cfg.carr_order == 2'd3;
+  assign order3_4 = tok_r.cfg.carr_order == 2'd3;
   assign hnew_4   = h1_4_r;
 
-  late_t late_r[5:12];
   integ_t term_c0_r[5:5];
   integ_t frate_r[5:12];
   integ_t freq_r[5:12];
@@ -224,7 +215,6 @@ module chb_loop_filt
 
   always_ff @(posedge i_clk) begin
     // stage 4
-    late_r[5]    <= late4_r;
     term_c0_r[5] <= term4_c0_r;
     frate_r[5]   <= frate4_r;
     freq_r[5]    <= order3_4 ? f2_4_r + frate4_r : f2_4_r;
@@ -237,7 +227,6 @@ module chb_loop_filt
     pl_cnt_r[5]  <= pl_cnt4_r;
     cl_cnt_r[5]  <= cl_cnt4_r;
     for (int s = 6; s <= 12; s++) begin
-      late_r[s]   <= late_r[s-1];
       frate_r[s]  <= frate_r[s-1];
       freq_r[s]   <= freq_r[s-1];
       hnew_r[s]   <= hnew_r[s-1];
@@ -259,7 +248,7 @@ module chb_loop_filt
     rc_r[8] <= rc_7_r > (CARR_W + 1)'(RATE_MAX) ? CARR_W'(32'h7FFF_FFFF) : CARR_W'(rc_7_r);
     dr8_r   <= DR_W'(rc_7_r > (CARR_W + 1)'(RATE_MAX) ? (CARR_W + 1)'(RATE_MAX) : rc_7_r)
         - DR_W'($signed(
-        late_r[7].rc0
+        late1_r.rc0
     ));
     for (int s = 9; s <= 12; s++) begin
       rc_r[s] <= rc_r[s-1];
@@ -287,7 +276,7 @@ module chb_loop_filt
     else if (rp_round > (CARR_W + 1)'(CODE_RATE_MAX)) rp_filt = CODE_RATE_MAX;
     else rp_filt = CODE_RATE_W'(rp_round);
 
-    late_nxt = late_r[12];
+    late_nxt = late1_r;
     if (!fw_r[12]) begin
       late_nxt.freq  = freq_r[12];
       late_nxt.frate = frate_r[12];
@@ -301,7 +290,7 @@ module chb_loop_filt
   end
 
   assign late_wr_en   = vld_r[FILT_LAT-1];
-  assign late_wr_addr = tok_r[FILT_LAT-2].chan;
+  assign late_wr_addr = tok_r.chan;
   assign late_wr_data = late_nxt;
 
   logic [CARR_W-1:0] carr_out_r;
@@ -309,8 +298,8 @@ module chb_loop_filt
   logic pl_out_r, cl_out_r, fw_out_r, lost_out_r;
 
   always_ff @(posedge i_clk) begin
-    carr_out_r <= fw_r[12] ? tok_r[FILT_LAT-2].carr_rate : rc_r[12];
-    code_out_r <= fw_r[12] ? tok_r[FILT_LAT-2].code_rate : rp_filt;
+    carr_out_r <= fw_r[12] ? tok_r.carr_rate : rc_r[12];
+    code_out_r <= fw_r[12] ? tok_r.code_rate : rp_filt;
     pl_out_r   <= pl_r[12];
     cl_out_r   <= cl_r[12];
     fw_out_r   <= fw_r[12];
@@ -327,7 +316,7 @@ module chb_loop_filt
 
   // Only the rounded upper halves of the outputs are used
   logic unused_filt;
-  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0]};
+  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0], tok_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -339,6 +328,10 @@ module chb_loop_filt
 
   latency_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> ##FILT_LAT o_vld);
+
+  // The held token and state need the filter empty when the next one enters.
+  one_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> vld_r == '0);
 
   code_rate_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -110,27 +110,28 @@ module chb_loop_front
   ctl_t ctl1_r;
   acc_t [NUM_SUMS-1:0] sum1_r;
 
+  // The dump's fields and its state are held, not shifted: the next dump is issued only after
+  // this one has left the front.
   always_ff @(posedge i_clk) begin
-    ctl1_r <= '{
-        chan: i_dump.chan,
-        first: i_dump.first,
-        cfg: i_cfg,
-        int_len: i_dump.int_len,
-        sec_idx: i_dump.sec_idx
-    };
-    sum1_r <= i_dump.corr;
+    if (i_issue)
+      ctl1_r <= '{
+          chan: i_dump.chan,
+          first: i_dump.first,
+          cfg: i_cfg,
+          int_len: i_dump.int_len,
+          sec_idx: i_dump.sec_idx
+      };
+    if (i_issue) sum1_r <= i_dump.corr;
   end
 
   assign win_rd_en   = vld_r[1];
   assign win_rd_addr = {ctl1_r.chan, early_rd.mean_slot};
 
-  ctl_t ctl2_r;
   early_t early2_r;
   logic signed [32:0] round2_r[NUM_SUMS];
 
   always_ff @(posedge i_clk) begin
-    ctl2_r   <= ctl1_r;
-    early2_r <= early_rd;
+    if (vld_r[1]) early2_r <= early_rd;
     for (int k = 0; k < NUM_SUMS; k++) begin
       round2_r[k] <= 33'(sum1_r[k])
           + (ctl1_r.cfg.prescale == '0 ? 33'sd0 : 33'sd1 <<< (ctl1_r.cfg.prescale - 1'b1));
@@ -138,21 +139,17 @@ module chb_loop_front
   end
 
   // STAGE 2: SHIFT AND CLAMP
-  ctl_t ctl3_r;
-  early_t early3_r;
   val_t x3_r[NUM_SUMS];
   logic clip3_r;
   logic [POW_W-1:0] old3_r;
 
   always_ff @(posedge i_clk) begin
     logic clip;
-    ctl3_r   <= ctl2_r;
-    early3_r <= early2_r;
-    old3_r   <= win_rd_data;
+    old3_r <= win_rd_data;
     clip = 1'b0;
     for (int k = 0; k < NUM_SUMS; k++) begin
       logic signed [32:0] shifted;
-      shifted = round2_r[k] >>> ctl2_r.cfg.prescale;
+      shifted = round2_r[k] >>> ctl1_r.cfg.prescale;
       if (shifted > 33'sd32767) begin
         x3_r[k] <= 16'sh7FFF;
         clip = 1'b1;
@@ -167,8 +164,6 @@ module chb_loop_front
   end
 
   // STAGE 3: PRODUCTS
-  ctl_t ctl4_r;
-  early_t early4_r;
   val_t x4_r[NUM_SUMS];
   logic clip4_r;
   logic [POW_W-1:0] old4_r;
@@ -178,25 +173,21 @@ module chb_loop_front
   logic neg4_r;
 
   always_ff @(posedge i_clk) begin
-    ctl4_r   <= ctl3_r;
-    early4_r <= early3_r;
-    clip4_r  <= clip3_r;
-    old4_r   <= old3_r;
+    clip4_r <= clip3_r;
+    old4_r  <= old3_r;
     for (int k = 0; k < NUM_SUMS; k++) begin
       x4_r[k]  <= x3_r[k];
       sq4_r[k] <= POW_W'(32'(x3_r[k]) * 32'(x3_r[k]));
     end
-    cross_a4_r <= 32'(early3_r.prev_i) * 32'(x3_r[S_QP]);
-    cross_b4_r <= 32'(early3_r.prev_q) * 32'(x3_r[S_IP]);
-    dot_a4_r   <= 32'(early3_r.prev_i) * 32'(x3_r[S_IP]);
-    dot_b4_r   <= 32'(early3_r.prev_q) * 32'(x3_r[S_QP]);
+    cross_a4_r <= 32'(early2_r.prev_i) * 32'(x3_r[S_QP]);
+    cross_b4_r <= 32'(early2_r.prev_q) * 32'(x3_r[S_IP]);
+    dot_a4_r   <= 32'(early2_r.prev_i) * 32'(x3_r[S_IP]);
+    dot_b4_r   <= 32'(early2_r.prev_q) * 32'(x3_r[S_QP]);
     el4_r      <= 18'(x3_r[S_IE]) - 18'(x3_r[S_IL]);
     neg4_r     <= x3_r[S_IP] < 0;
   end
 
   // STAGE 4: POWERS, CROSS AND DOT
-  ctl_t   ctl5_r;
-  early_t early5_r;
   val_t ip5_r, qp5_r;
   logic clip5_r, neg5_r;
   logic [POW_W-1:0] old5_r;
@@ -206,8 +197,6 @@ module chb_loop_front
   logic [VAL_W:0] abs5_r;
 
   always_ff @(posedge i_clk) begin
-    ctl5_r   <= ctl4_r;
-    early5_r <= early4_r;
     ip5_r    <= x4_r[S_IP];
     qp5_r    <= x4_r[S_QP];
     clip5_r  <= clip4_r;
@@ -224,8 +213,6 @@ module chb_loop_front
   end
 
   // STAGE 5: DISCRIMINATOR NUMERATOR, MEAN SUM, AVERAGE STEPS, BIT PHASE
-  ctl_t   ctl6_r;
-  early_t early6_r;
   val_t ip6_r, qp6_r;
   logic clip6_r, neg6_r;
   logic signed [32:0] cross6_r, dot6_r;
@@ -246,49 +233,47 @@ module chb_loop_front
   logic [POW_W-1:0] u5;
   logic [AVG_W-1:0] yp5, yn5;
 
-  assign u5  = ctl5_r.cfg.coherent ? POW_W'(abs5_r) : pp5_r;
+  assign u5  = ctl1_r.cfg.coherent ? POW_W'(abs5_r) : pp5_r;
   assign yp5 = {pp5_r, 8'h00};
   assign yn5 = {pn5_r, 8'h00};
 
   always_comb begin
-    if (ctl5_r.first) begin
-      mean_k = ctl5_r.cfg.mean_len == '0 ? 4'd1 : ctl5_r.cfg.mean_len;
+    if (ctl1_r.first) begin
+      mean_k = ctl1_r.cfg.mean_len == '0 ? 4'd1 : ctl1_r.cfg.mean_len;
     end else begin
-      mean_k = early5_r.mean_k;
+      mean_k = early2_r.mean_k;
     end
-    if (ctl5_r.first) begin
+    if (ctl1_r.first) begin
       phase_next = '0;
-    end else if (early5_r.bs_valid) begin
-      phase_next = early5_r.bs_phase;
-    end else if (6'(early5_r.bs_phase) + 6'd1 >= 6'(ctl5_r.cfg.bit_period) + 6'd1) begin
+    end else if (early2_r.bs_valid) begin
+      phase_next = early2_r.bs_phase;
+    end else if (6'(early2_r.bs_phase) + 6'd1 >= 6'(ctl1_r.cfg.bit_period) + 6'd1) begin
       phase_next = '0;
     end else begin
-      phase_next = early5_r.bs_phase + 1'b1;
+      phase_next = early2_r.bs_phase + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ctl6_r   <= ctl5_r;
-    early6_r <= early5_r;
     ip6_r    <= ip5_r;
     qp6_r    <= qp5_r;
     clip6_r  <= clip5_r;
     neg6_r   <= neg5_r;
     cross6_r <= cross5_r;
     dot6_r   <= dot5_r;
-    num6_r   <= ctl5_r.cfg.coherent ? 33'(coh5_r) : $signed({1'b0, pe5_r}) - $signed({1'b0, pl5_r});
+    num6_r   <= ctl1_r.cfg.coherent ? 33'(coh5_r) : $signed({1'b0, pe5_r}) - $signed({1'b0, pl5_r});
     u6_r     <= u5;
     k6_r     <= mean_k;
-    sum6_r   <= ctl5_r.first ? MEAN_SUM_W'(u5) : early5_r.mean_sum + MEAN_SUM_W'(u5);
-    drop6_r  <= !ctl5_r.first && early5_r.mean_cnt == mean_k;
+    sum6_r   <= ctl1_r.first ? MEAN_SUM_W'(u5) : early2_r.mean_sum + MEAN_SUM_W'(u5);
+    drop6_r  <= !ctl1_r.first && early2_r.mean_cnt == mean_k;
     old6_r   <= old5_r;
     yp6_r    <= yp5;
     yn6_r    <= yn5;
-    dp6_r    <= $signed({1'b0, yp5}) - $signed({1'b0, early5_r.avg_p});
-    dn6_r    <= $signed({1'b0, yn5}) - $signed({1'b0, early5_r.avg_n});
+    dp6_r    <= $signed({1'b0, yp5}) - $signed({1'b0, early2_r.avg_p});
+    dn6_r    <= $signed({1'b0, yn5}) - $signed({1'b0, early2_r.avg_n});
     phase6_r <= phase_next;
-    edge6_r  <= neg5_r != early5_r.bs_sign;
-    bin6_r   <= early5_r.bs_bin[phase_next];
+    edge6_r  <= neg5_r != early2_r.bs_sign;
+    bin6_r   <= early2_r.bs_bin[phase_next];
   end
 
   // STAGE 6: NEW STATE
@@ -299,17 +284,17 @@ module chb_loop_front
   logic [BIN_W-1:0] bin_nxt;
 
   always_comb begin
-    early_nxt = early6_r;
+    early_nxt = early2_r;
     sum_nxt   = drop6_r ? sum6_r - MEAN_SUM_W'(old6_r) : sum6_r;
     bin_nxt   = bin6_r == '1 ? bin6_r : bin6_r + 1'b1;
 
     // prompt mean
-    if (ctl6_r.first) begin
+    if (ctl1_r.first) begin
       cnt_nxt  = 4'd1;
       slot_nxt = k6_r == 4'd1 ? 4'd0 : 4'd1;
     end else begin
-      cnt_nxt  = early6_r.mean_cnt == k6_r ? k6_r : early6_r.mean_cnt + 1'b1;
-      slot_nxt = early6_r.mean_slot + 1'b1 == k6_r ? 4'd0 : early6_r.mean_slot + 1'b1;
+      cnt_nxt  = early2_r.mean_cnt == k6_r ? k6_r : early2_r.mean_cnt + 1'b1;
+      slot_nxt = early2_r.mean_slot + 1'b1 == k6_r ? 4'd0 : early2_r.mean_slot + 1'b1;
     end
     early_nxt.mean_k    = k6_r;
     early_nxt.mean_cnt  = cnt_nxt;
@@ -321,16 +306,16 @@ module chb_loop_front
     early_nxt.prev_q = qp6_r;
 
     // C/N0 averages
-    if (ctl6_r.first) begin
+    if (ctl1_r.first) begin
       early_nxt.avg_p = yp6_r;
       early_nxt.avg_n = yn6_r;
     end else begin
-      early_nxt.avg_p = AVG_W'($signed({1'b0, early6_r.avg_p}) + (dp6_r >>> i_cn0_shift));
-      early_nxt.avg_n = AVG_W'($signed({1'b0, early6_r.avg_n}) + (dn6_r >>> i_cn0_shift));
+      early_nxt.avg_p = AVG_W'($signed({1'b0, early2_r.avg_p}) + (dp6_r >>> i_cn0_shift));
+      early_nxt.avg_n = AVG_W'($signed({1'b0, early2_r.avg_n}) + (dn6_r >>> i_cn0_shift));
     end
 
     // bit sync
-    if (ctl6_r.first) begin
+    if (ctl1_r.first) begin
       early_nxt.bs_phase  = '0;
       early_nxt.bs_sign   = neg6_r;
       early_nxt.bs_best   = '0;
@@ -338,18 +323,18 @@ module chb_loop_front
       early_nxt.bs_second = '0;
       early_nxt.bs_valid  = 1'b0;
       early_nxt.bs_bin    = '0;
-    end else if (!early6_r.bs_valid) begin
+    end else if (!early2_r.bs_valid) begin
       early_nxt.bs_phase = phase6_r;
       early_nxt.bs_sign  = neg6_r;
       if (edge6_r) begin
         early_nxt.bs_bin[phase6_r] = bin_nxt;
-        if (phase6_r == early6_r.bs_best) begin
+        if (phase6_r == early2_r.bs_best) begin
           early_nxt.bs_bcnt = bin_nxt;
-        end else if (bin_nxt > early6_r.bs_bcnt) begin
-          early_nxt.bs_second = early6_r.bs_bcnt;
+        end else if (bin_nxt > early2_r.bs_bcnt) begin
+          early_nxt.bs_second = early2_r.bs_bcnt;
           early_nxt.bs_best   = phase6_r;
           early_nxt.bs_bcnt   = bin_nxt;
-        end else if (bin_nxt > early6_r.bs_second) begin
+        end else if (bin_nxt > early2_r.bs_second) begin
           early_nxt.bs_second = bin_nxt;
         end
       end
@@ -358,17 +343,16 @@ module chb_loop_front
     end
 
     // sign history
-    if (ctl6_r.first) begin
+    if (ctl1_r.first) begin
       early_nxt.hist     = HIST_W'(neg6_r);
       early_nxt.hist_cnt = 7'd1;
     end else begin
-      early_nxt.hist     = {early6_r.hist[HIST_W-2:0], neg6_r};
-      early_nxt.hist_cnt = early6_r.hist_cnt == 7'd64 ? 7'd64 : early6_r.hist_cnt + 1'b1;
+      early_nxt.hist     = {early2_r.hist[HIST_W-2:0], neg6_r};
+      early_nxt.hist_cnt = early2_r.hist_cnt == 7'd64 ? 7'd64 : early2_r.hist_cnt + 1'b1;
     end
-    early_nxt.hist_sec = ctl6_r.sec_idx;
+    early_nxt.hist_sec = ctl1_r.sec_idx;
   end
 
-  ctl_t   ctl7_r;
   early_t early7_r;
   val_t ip7_r, qp7_r;
   logic clip7_r;
@@ -377,7 +361,6 @@ module chb_loop_front
   logic [3:0] slot7_r;
 
   always_ff @(posedge i_clk) begin
-    ctl7_r   <= ctl6_r;
     early7_r <= early_nxt;
     ip7_r    <= ip6_r;
     qp7_r    <= qp6_r;
@@ -386,19 +369,19 @@ module chb_loop_front
     dot7_r   <= dot6_r;
     num7_r   <= num6_r;
     u7_r     <= u6_r;
-    slot7_r  <= ctl6_r.first ? 4'd0 : early6_r.mean_slot;
+    slot7_r  <= ctl1_r.first ? 4'd0 : early2_r.mean_slot;
   end
 
   // STAGE 7: WRITE-BACK AND RESULTS
   assign early_wr_en   = vld_r[FRONT_LAT];
-  assign early_wr_addr = ctl7_r.chan;
+  assign early_wr_addr = ctl1_r.chan;
   assign early_wr_data = early7_r;
   assign win_wr_en     = vld_r[FRONT_LAT];
-  assign win_wr_addr   = {ctl7_r.chan, slot7_r};
+  assign win_wr_addr   = {ctl1_r.chan, slot7_r};
   assign win_wr_data   = u7_r;
 
   logic fll_on;
-  assign fll_on      = ctl7_r.cfg.fll && !ctl7_r.first;
+  assign fll_on      = ctl1_r.cfg.fll && !ctl1_r.first;
 
   assign o_vld       = vld_r[FRONT_LAT];
   assign o_prompt_i  = ip7_r;
@@ -410,13 +393,13 @@ module chb_loop_front
   assign o_sum       = early7_r.mean_sum;
   assign o_avg_p     = early7_r.avg_p;
   assign o_avg_n     = early7_r.avg_n;
-  assign o_int_len   = ctl7_r.int_len;
+  assign o_int_len   = ctl1_r.int_len;
   assign o_bs_valid  = early7_r.bs_valid;
   assign o_bs_offset = early7_r.bs_best;
   assign o_clipped   = clip7_r;
 
   logic unused_front;
-  assign unused_front = ^{ctl7_r.sec_idx, i_dump.gen, i_dump.epoch_idx, i_dump.carr_rate,
+  assign unused_front = ^{ctl1_r.sec_idx, i_dump.gen, i_dump.epoch_idx, i_dump.carr_rate,
                           i_dump.code_rate};
 
   // ASSERTIONS
