@@ -752,7 +752,8 @@ are loaded with ``aP = PP * 256`` and ``aN = PN * 256`` by a dump with
 ``lg(v) = 256 * e + LG[f]`` for an integer ``v >= 1``, where
 ``e = floor(log2 v)`` and ``f`` the 8 bits below the leading one
 (``floor(v * 2^(8-e)) - 256``, zeros filled in for ``e < 8``), and
-``LG[f] = round(256 * log2(1 + f / 256))`` (round half up, 0 to 255):
+``LG[f] = round(256 * log2(1 + f / 256))`` (round half up, 0 to 255), the
+estimate from the averages after this dump's step is:
 
 * if ``aP <= aN`` or ``aN = 0``, ``CN0 = 0``;
 * else ``L = lg(aP - aN) - lg(aN) - lg(N)`` and
