@@ -738,9 +738,11 @@ order, and ``C0 = 2 zeta wn * 2^16 / fs``, ``C1 = wn^2 * T * 2^16 / fs`` for
 the second). A 10 Hz third-order PLL at 10 ms and 65.4704 Msps has ``C0``
 about 0.0306 (``m`` 32111, ``s`` 20). ``A`` is the code-to-carrier frequency
 ratio (1/1540 for GPS L1 C/A, ``m`` 21789, ``s`` 25). A first-order code
-loop of noise bandwidth ``Bn`` has ``D0 = 4 Bn * 2^32 / (fs * g)``, with
-``g`` the discriminator slope in 2^-12 per chip (negative, -8,192 for the
-coherent discriminator), and ``D1`` 0.
+loop updated every ``T`` has the noise bandwidth ``Bn`` with
+``D0 = 4 Bn / (1 + 2 Bn T) * 2^32 / (fs * g)``, where ``g`` is the
+discriminator slope in 2^-12 per chip (negative, -8,192 for the coherent
+discriminator), and ``D1`` 0. The factor ``1 / (1 + 2 Bn T)`` is the
+correction of the discrete loop, 9% at 5 Hz and 10 ms.
 
 Lock detectors and C/N0
 ^^^^^^^^^^^^^^^^^^^^^^^
