@@ -246,6 +246,28 @@ then compares one offset per cycle.
      - 
      - One-cycle ``IRQ_STATUS.loop`` event
 
+Cycles after the issue of a dump:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Front results, early state written back, CORDIC and divider inputs
+     - 7
+   * - C/N0
+     - 15
+   * - Coefficient fetch starts
+     - 18
+   * - Code discriminator, Costas angle, FLL angle
+     - 26, 27, 28
+   * - Filters start, late state read the cycle before
+     - 28
+   * - Late state written back
+     - 40
+   * - Output entry written, arm offered the next cycle (``LOOP_LAT``)
+     - 41
+
 A testbench may offer a dump in any cycle while ``o_dump_free`` is nonzero.
 It sees the arm ``LOOP_LAT`` cycles after the dump is issued (see the
 package) and the record after the outcome. The issue of a dump waits 16
