@@ -2,6 +2,7 @@
 #include <sstream>
 
 #include "chb_chan.h"
+#include "chb_loop.h"
 
 namespace chb {
 
@@ -93,6 +94,7 @@ void ChannelModel::close(const Session& s, uint64_t n, uint32_t int_len, int32_t
   d.code_rate = code_rate;
   d.acc = st_.acc;
   model_.dumps_.push_back(d);
+  if (model_.build_.has_loop && s.cfg.owner == 1) model_.loop_dump(const_cast<Session&>(s), d);
   st_.acc.fill(0);
   st_.count = 0;
   st_.first = false;
@@ -120,6 +122,8 @@ void ChannelModel::process(const Session& s, uint64_t n, std::map<uint64_t, Comm
         close(s, n, int_len, carr_rate, code_rate);
       else
         close(s, n, int_len, st_.carr_rate, st_.code_rate);
+      // the loop engine may have armed an update after n
+      upd = s.updates.lower_bound(n);
     }
   }
 
@@ -235,7 +239,7 @@ void ChannelModel::retract(uint64_t after) {
 // MODEL
 
 Model::Model(const BuildConfig& build, const ModelOptions& options)
-    : build_(build), options_(options), code_ram_(kCodeRamWords, 0) {
+    : build_(build), options_(options), code_ram_(kCodeRamWords, 0), loop_(new LoopEngine) {
   if (build_.num_streams < 1) build_.num_streams = 1;
   if (build_.num_streams > kMaxStreams) build_.num_streams = kMaxStreams;
   for (int ch = 0; ch < kChannels; ++ch) ch_[ch].reset(new ChannelModel(*this, ch));

@@ -365,6 +365,8 @@ struct ChannelView {
 };
 
 class ChannelModel; // per-channel recurrences, private to the model
+class LoopEngine;   // loop engine of the default build (chb_loop.h)
+struct Session;
 
 class Model {
  public:
@@ -436,9 +438,14 @@ class Model {
   // the model has already passed, an apply too late, missing inputs)
   const std::vector<std::string>& errors() const { return errors_; }
 
+  // Loop engine: takes the dumps of loop-owned channels as the model closes
+  // them, arms their updates and keeps their records
+  LoopEngine& loop() { return *loop_; }
+
  private:
   friend class ChannelModel;
   void fe_run_to(uint64_t last_sample);
+  void loop_dump(Session& session, const Dump& dump);
 
   BuildConfig build_;
   ModelOptions options_;
@@ -459,6 +466,7 @@ class Model {
   std::deque<Dump> dumps_;
   std::map<uint64_t, uint64_t> epoch_at_; // sample to k
   std::vector<std::string> errors_;
+  std::unique_ptr<LoopEngine> loop_;
 };
 
 }  // namespace chb

@@ -1,0 +1,456 @@
+#include "chb_loop.h"
+
+#include "chb_chan.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace chb {
+
+namespace {
+
+const int64_t kAtan[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                           652,    326,   163,   81,    41,    20,    10,   5};
+
+int64_t clamp64(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : (v > hi ? hi : v); }
+
+// Arithmetic shift right of a 128-bit value (floor division by 2^s)
+__int128 asr(__int128 v, uint32_t s) { return s >= 127 ? (v < 0 ? -1 : 0) : (v >> s); }
+
+int32_t mantissa(uint32_t coef) { return static_cast<int16_t>(coef & 0xFFFF); }
+uint32_t shift(uint32_t coef) { return (coef >> 16) & 0x3F; }
+
+uint32_t field(uint32_t v, int lo, int width) { return (v >> lo) & ((1u << width) - 1); }
+
+int32_t sign_of(int64_t v) { return v < 0 ? -1 : 1; }
+
+// Wraps a 128-bit sum to 64 bits, two's complement
+int64_t wrap64(__int128 v) { return static_cast<int64_t>(static_cast<uint64_t>(static_cast<unsigned __int128>(v))); }
+
+}  // namespace
+
+// RECORD
+
+std::vector<uint64_t> loop_record(const LoopRecord& r, uint32_t ring_seq) {
+  uint32_t specific = (r.channel & 0x3F) | ((r.generation & 0xF) << 6) | (uint32_t(r.phase_lock) << 10) |
+                      (uint32_t(r.code_lock) << 11) | (uint32_t(r.refused) << 12) | (uint32_t(r.freewheel) << 13) |
+                      (uint32_t(r.first) << 14);
+  std::vector<uint64_t> w(4);
+  w[0] = record_header(kRecLoop, 4, ring_seq, specific);
+  w[1] = (r.dump_sample & kIndexMask) | (uint64_t(static_cast<uint16_t>(r.e_freq)) << 48);
+  w[2] = uint64_t(static_cast<uint32_t>(r.carr_rate)) | (uint64_t(r.code_rate) << 32);
+  w[3] = uint64_t(r.cn0 & 0xFFFF) | (uint64_t(r.bit_offset & 0x1F) << 16) | (uint64_t(r.bit_valid) << 21) |
+         (uint64_t(r.clipped) << 22) | (uint64_t(static_cast<uint16_t>(r.e_phase)) << 32) |
+         (uint64_t(static_cast<uint16_t>(r.e_code)) << 48);
+  return w;
+}
+
+bool decode_loop_record(const std::vector<uint64_t>& w, LoopRecord& r) {
+  if (w.size() < 4 || record_type(w[0]) != kRecLoop || record_length(w[0]) != 4) return false;
+  uint32_t specific = w[0] >> 48;
+  r.channel = specific & 0x3F;
+  r.generation = (specific >> 6) & 0xF;
+  r.phase_lock = (specific >> 10) & 1;
+  r.code_lock = (specific >> 11) & 1;
+  r.refused = (specific >> 12) & 1;
+  r.freewheel = (specific >> 13) & 1;
+  r.first = (specific >> 14) & 1;
+  r.dump_sample = w[1] & kIndexMask;
+  r.e_freq = static_cast<int16_t>(w[1] >> 48);
+  r.carr_rate = static_cast<int32_t>(static_cast<uint32_t>(w[2]));
+  r.code_rate = static_cast<uint32_t>(w[2] >> 32);
+  r.cn0 = w[3] & 0xFFFF;
+  r.bit_offset = (w[3] >> 16) & 0x1F;
+  r.bit_valid = (w[3] >> 21) & 1;
+  r.clipped = (w[3] >> 22) & 1;
+  r.e_phase = static_cast<int16_t>(w[3] >> 32);
+  r.e_code = static_cast<int16_t>(w[3] >> 48);
+  return true;
+}
+
+// ARITHMETIC
+
+int32_t LoopEngine::prescale(int32_t v, uint32_t s, bool& clipped) {
+  int64_t r = v;
+  if (s > 0) r = (r + (int64_t(1) << (s - 1))) >> s;
+  if (r < -32768 || r > 32767) clipped = true;
+  return static_cast<int32_t>(clamp64(r, -32768, 32767));
+}
+
+int32_t LoopEngine::cordic(int64_t x, int64_t y, bool four, bool& clipped) {
+  if (x == 0 && y == 0) return 0;
+  int b = 0;
+  while (!(x >= -(int64_t(1) << b) && x < (int64_t(1) << b) && y >= -(int64_t(1) << b) && y < (int64_t(1) << b))) b++;
+  if (b <= 16) {
+    x *= int64_t(1) << (16 - b);
+    y *= int64_t(1) << (16 - b);
+  } else {
+    x >>= (b - 16);
+    y >>= (b - 16);
+  }
+  int64_t z = 0;
+  if (!four) {
+    if (x < 0) {
+      x = -x;
+      y = -y;
+    }
+  } else if (x < 0 && y >= 0) {
+    int64_t t = x;
+    x = y;
+    y = -t;
+    z = int64_t(1) << 18;
+  } else if (x < 0 && y < 0) {
+    int64_t t = x;
+    x = -y;
+    y = t;
+    z = -(int64_t(1) << 18);
+  }
+  for (int i = 0; i < 16; ++i) {
+    int64_t xo = x;
+    if (y >= 0) {
+      x = x + (y >> i);
+      y = y - (xo >> i);
+      z += kAtan[i];
+    } else {
+      x = x - (y >> i);
+      y = y + (xo >> i);
+      z -= kAtan[i];
+    }
+  }
+  int64_t e = (z + 8) >> 4;
+  if (e < -32768 || e > 32767) clipped = true;
+  return static_cast<int32_t>(clamp64(e, -32768, 32767));
+}
+
+int64_t LoopEngine::term(int32_t e, uint32_t coef) {
+  __int128 p = static_cast<__int128>(static_cast<int64_t>(e) * mantissa(coef)) * (static_cast<__int128>(1) << 32);
+  return wrap64(asr(p, shift(coef)));
+}
+
+int32_t LoopEngine::lg(uint64_t v) {
+  static int32_t table[256];
+  static bool ready = false;
+  if (!ready) {
+    for (int f = 0; f < 256; ++f) table[f] = static_cast<int32_t>(std::floor(256.0 * std::log2(1.0 + f / 256.0) + 0.5));
+    ready = true;
+  }
+  int e = 63 - __builtin_clzll(v);
+  uint64_t f = e >= 8 ? (v >> (e - 8)) - 256 : (v << (8 - e)) - 256;
+  return 256 * e + table[f & 255];
+}
+
+// REGISTERS
+
+LoopEngine::LoopEngine() {}
+
+void LoopEngine::write(uint32_t addr, uint32_t value) {
+  if (addr >= 0x0800 && addr < 0x0C00) {
+    int ch = (addr - 0x0800) >> 4;
+    switch (addr & 0xC) {
+      case 0x0:
+        regs_[ch].cfg = value & 0x001FFF1F;
+        break;
+      case 0x4:
+        regs_[ch].cn0_ofs = value & 0xFFFF;
+        break;
+      case 0x8:
+        if (value & (1u << 9)) state_[ch].lock_lost = false;
+        if (value & (1u << 10)) state_[ch].refused = false;
+        break;
+      default:
+        break;
+    }
+  } else if (addr == 0x0C00) {
+    lock_reg = value;
+  } else if (addr == 0x0C04) {
+    cn0_cfg = value & 0x000FFFFF;
+  } else if (addr == 0x0C08) {
+    bsync = value & 0xFF;
+  } else if (addr >= 0x1000 && addr < 0x1800) {
+    int ch = (addr - 0x1000) >> 5;
+    regs_[ch].coef[(addr >> 2) & 7] = value & 0x003FFFFF;
+  }
+}
+
+uint32_t LoopEngine::read(uint32_t addr) const {
+  if (addr >= 0x0800 && addr < 0x0C00) {
+    int ch = (addr - 0x0800) >> 4;
+    switch (addr & 0xC) {
+      case 0x0:
+        return regs_[ch].cfg;
+      case 0x4:
+        return regs_[ch].cn0_ofs;
+      case 0x8:
+        return status(ch);
+      default:
+        return 0;
+    }
+  }
+  if (addr == 0x0C00) return lock_reg;
+  if (addr == 0x0C04) return cn0_cfg;
+  if (addr == 0x0C08) return bsync;
+  if (addr == 0x0C10 || addr == 0x0C14) {
+    uint32_t v = 0;
+    for (int k = 0; k < 32; ++k) v |= uint32_t(state_[k + (addr == 0x0C14 ? 32 : 0)].lock_lost) << k;
+    return v;
+  }
+  if (addr >= 0x1000 && addr < 0x1800) return regs_[(addr - 0x1000) >> 5].coef[(addr >> 2) & 7];
+  return 0;
+}
+
+uint32_t LoopEngine::status(int ch) const {
+  const LoopState& s = state_[ch & 63];
+  return uint32_t(s.phase_lock) | (uint32_t(s.code_lock) << 1) | (uint32_t(s.freewheel) << 2) |
+         (uint32_t(s.bit_valid) << 3) | ((s.best & 0x1F) << 4) | (uint32_t(s.lock_lost) << 9) |
+         (uint32_t(s.refused) << 10) | ((s.cn0 & 0xFFFF) << 16);
+}
+
+// ONE DUMP
+
+LoopRecord LoopEngine::process(const Dump& d) {
+  int ch = d.channel & 63;
+  const LoopChannelRegs& rg = regs_[ch];
+  LoopState& st = state_[ch];
+  LoopRecord rec;
+  rec.channel = ch;
+  rec.generation = d.generation & 15;
+  rec.first = d.first;
+  rec.dump_sample = d.epoch_sample & kIndexMask;
+  rec.update_sample = (d.epoch_sample + delay_) & kIndexMask;
+
+  uint32_t carr_order = field(rg.cfg, 0, 2);
+  bool fll = field(rg.cfg, 2, 1);
+  bool coherent = field(rg.cfg, 3, 1);
+  bool code_order2 = field(rg.cfg, 4, 1);
+  uint32_t mean_len = field(rg.cfg, 8, 4);
+  uint32_t ps = field(rg.cfg, 12, 4);
+  uint32_t period = field(rg.cfg, 16, 5) + 1;
+
+  // prescale
+  bool clipped = false;
+  int32_t ie = prescale(d.acc[2], ps, clipped), qe = prescale(d.acc[3], ps, clipped);
+  int32_t ip = prescale(d.acc[4], ps, clipped), qp = prescale(d.acc[5], ps, clipped);
+  int32_t il = prescale(d.acc[6], ps, clipped), ql = prescale(d.acc[7], ps, clipped);
+  int32_t in = prescale(d.acc[10], ps, clipped), qn = prescale(d.acc[11], ps, clipped);
+  int64_t pe = int64_t(ie) * ie + int64_t(qe) * qe;
+  int64_t pl = int64_t(il) * il + int64_t(ql) * ql;
+  int64_t pp = int64_t(ip) * ip + int64_t(qp) * qp;
+  int64_t pn = int64_t(in) * in + int64_t(qn) * qn;
+  int sign = ip < 0 ? 1 : 0;
+
+  // history
+  if (d.first) {
+    uint32_t keep_lost = st.lock_lost, keep_refused = st.refused;
+    st = LoopState();
+    st.lock_lost = keep_lost;
+    st.refused = keep_refused;
+    st.seen = true;
+    st.mean_len = mean_len ? mean_len : 1;
+    st.f = int64_t(d.carr_rate) * (int64_t(1) << 32);
+    st.g3 = 0;
+    st.h = int64_t(d.code_rate) * (int64_t(1) << 32);
+    st.rc0 = d.carr_rate;
+    st.n = 1;
+  } else {
+    st.n++;
+  }
+
+  // discriminators
+  int32_t e_ph = cordic(ip, qp, false, clipped);
+  int32_t e_f = 0;
+  if (fll && !d.first) {
+    int64_t cross = int64_t(st.ip0) * qp - int64_t(st.qp0) * ip;
+    int64_t dot = int64_t(st.ip0) * ip + int64_t(st.qp0) * qp;
+    e_f = cordic(dot, cross, true, clipped);
+  }
+  st.ip0 = ip;
+  st.qp0 = qp;
+
+  int64_t num = coherent ? int64_t(sign_of(ip)) * (int64_t(ie) - il) : pe - pl;
+  uint64_t u = coherent ? uint64_t(std::llabs(ip)) : uint64_t(pp);
+  st.prompt.push_back(u);
+  while (st.prompt.size() > st.mean_len) st.prompt.pop_front();
+  uint64_t c = std::min<uint64_t>(st.n, st.mean_len);
+  uint64_t sum = 0;
+  for (uint64_t k = 0; k < c && k < st.prompt.size(); ++k) sum += st.prompt[st.prompt.size() - 1 - k];
+  int32_t e_c = 0;
+  if (sum != 0) {
+    unsigned __int128 q = (static_cast<unsigned __int128>(std::llabs(num)) * c << 12) / sum;
+    if (q > 32767) {
+      q = 32767;
+      clipped = true;
+    }
+    e_c = sign_of(num) * static_cast<int32_t>(q);
+  }
+
+  // C/N0
+  uint32_t shift_cn0 = field(cn0_cfg, 16, 4);
+  if (d.first) {
+    st.a_p = pp * 256;
+    st.a_n = pn * 256;
+  } else {
+    st.a_p = st.a_p + ((pp * 256 - st.a_p) >> shift_cn0);
+    st.a_n = st.a_n + ((pn * 256 - st.a_n) >> shift_cn0);
+  }
+  uint32_t cn0 = 0;
+  if (!(st.a_p <= st.a_n || st.a_n == 0)) {
+    int64_t l = int64_t(lg(uint64_t(st.a_p - st.a_n))) - lg(uint64_t(st.a_n)) - lg(std::max<uint32_t>(d.int_len, 1));
+    int64_t v = ((l * 771) >> 8) + int64_t(rg.cn0_ofs & 0xFFFF);
+    cn0 = static_cast<uint32_t>(clamp64(v, 0, 65535));
+  }
+  st.cn0 = cn0;
+
+  // lock detectors
+  uint32_t phase_thr = field(lock_reg, 0, 16);
+  uint32_t phase_m = std::max(1u, field(lock_reg, 16, 8));
+  uint32_t code_m = std::max(1u, field(lock_reg, 24, 8));
+  uint32_t code_thr = field(cn0_cfg, 0, 16);
+  bool was_code_lock = st.code_lock;
+  auto detect = [](bool pass, uint32_t m, uint32_t& cnt, bool& flag) {
+    cnt = pass ? std::min(cnt + 1, m) : (cnt > 0 ? cnt - 1 : 0);
+    if (cnt == m) flag = true;
+    if (cnt == 0) flag = false;
+  };
+  detect(uint32_t(std::abs(e_ph)) <= phase_thr, phase_m, st.phase_cnt, st.phase_lock);
+  detect(cn0 >= code_thr, code_m, st.code_cnt, st.code_lock);
+  if (was_code_lock && !st.code_lock) {
+    st.freewheel = true;
+    st.lock_lost = true;
+    rec.lock_lost = true;
+  }
+
+  // filters
+  if (st.freewheel) {
+    rec.carr_rate = d.carr_rate;
+    rec.code_rate = d.code_rate;
+  } else {
+    if (carr_order == 3) {
+      st.g3 = wrap64(static_cast<__int128>(st.g3) + term(e_ph, rg.coef[kC2]) + term(e_f, rg.coef[kF1]));
+      st.f = wrap64(static_cast<__int128>(st.f) + st.g3 + term(e_ph, rg.coef[kC1]) + term(e_f, rg.coef[kF0]));
+    } else {
+      st.f = wrap64(static_cast<__int128>(st.f) + term(e_ph, rg.coef[kC1]) + term(e_f, rg.coef[kF0]));
+    }
+    int64_t oc = wrap64(static_cast<__int128>(st.f) + term(e_ph, rg.coef[kC0]));
+    __int128 rc = (static_cast<__int128>(oc) + (static_cast<__int128>(1) << 31)) >> 32;
+    if (rc > 2147483647) rc = 2147483647;
+    int32_t rc_new = static_cast<int32_t>(rc);
+    __int128 diff = static_cast<__int128>(rc_new) - st.rc0;
+    uint32_t aid_coef = rg.coef[kAid];
+    int64_t aid = wrap64(asr(diff * mantissa(aid_coef) * (static_cast<__int128>(1) << 32), shift(aid_coef)));
+    if (code_order2) st.h = wrap64(static_cast<__int128>(st.h) + term(e_c, rg.coef[kD1]));
+    int64_t op = wrap64(static_cast<__int128>(st.h) + term(e_c, rg.coef[kD0]) + aid);
+    __int128 rp = (static_cast<__int128>(op) + (static_cast<__int128>(1) << 31)) >> 32;
+    if (rp < 0) rp = 0;
+    if (rp > (1 << 30)) rp = 1 << 30;
+    rec.carr_rate = rc_new;
+    rec.code_rate = static_cast<uint32_t>(rp);
+  }
+
+  // bit sync
+  if (d.first) {
+    st.prev_sign = sign;
+  } else if (!st.bit_valid) {
+    st.ph = st.ph + 1 >= period ? 0 : st.ph + 1;
+    if (sign != st.prev_sign) {
+      uint32_t h = std::min(st.bins[st.ph] + 1, 255u);
+      st.bins[st.ph] = h;
+      if (st.ph == st.best) {
+        st.bcnt = h;
+      } else if (h > st.bcnt) {
+        st.second = st.bcnt;
+        st.best = st.ph;
+        st.bcnt = h;
+      } else if (h > st.second) {
+        st.second = h;
+      }
+    }
+    if (st.bcnt >= field(bsync, 0, 8) && 2 * st.second <= st.bcnt) st.bit_valid = true;
+    st.prev_sign = sign;
+  } else {
+    st.prev_sign = sign;
+  }
+
+  // sign history
+  if (d.first) {
+    st.signs = uint64_t(sign);
+    st.sign_count = 1;
+  } else {
+    st.signs = (st.signs << 1) | uint64_t(sign);
+    st.sign_count = std::min(st.sign_count + 1, 64u);
+  }
+  st.newest_sec = d.sec_index;
+
+  rec.phase_lock = st.phase_lock;
+  rec.code_lock = st.code_lock;
+  rec.freewheel = st.freewheel;
+  rec.cn0 = cn0;
+  rec.bit_offset = st.best;
+  rec.bit_valid = st.bit_valid;
+  rec.clipped = clipped;
+  rec.e_phase = e_ph;
+  rec.e_freq = e_f;
+  rec.e_code = e_c;
+  return rec;
+}
+
+SecondarySearch LoopEngine::search(int ch, uint32_t len_m1, uint64_t code) const {
+  const LoopState& st = state_[ch & 63];
+  uint32_t sl = (len_m1 & 0x3F) + 1;
+  SecondarySearch r;
+  r.newest_sec = st.newest_sec;
+  r.count = st.sign_count;
+  r.valid = st.sign_count >= sl;
+  int best = -1;
+  for (uint32_t k = 0; k < sl; ++k) {
+    int m = 0;
+    for (uint32_t i = 0; i < sl; ++i) {
+      uint32_t chip = (code >> ((k + sl - i % sl) % sl)) & 1;
+      m += ((st.signs >> i) & 1) == chip ? 1 : -1;
+    }
+    if (std::abs(m) > best) {
+      best = std::abs(m);
+      r.offset = k;
+      r.score = m;
+    }
+  }
+  return r;
+}
+
+}  // namespace chb
+
+namespace chb {
+
+// The scheduler holds a loop-owned channel before X + D until the update is
+// armed, so the outcome is fixed by the session alone: an update at or after
+// the session's stop is refused, as is one the range rule refuses.
+void Model::loop_dump(Session& s, const Dump& d) {
+  LoopRecord rec = loop_->process(d);
+  uint64_t at = rec.update_sample;
+  uint32_t int_len = s.start.int_len;
+  for (const auto& kv : s.updates)
+    if (kv.first <= at && kv.second.set_int) int_len = kv.second.int_len;
+  bool refused = s.forced || s.cancelled || (s.stop != kNever && at >= s.stop);
+  for (const auto& kv : s.updates)
+    if (kv.first >= at) refused = true;
+  if (static_cast<uint64_t>(int_len) * (static_cast<uint64_t>(s.start.code_len) << 32) <=
+      static_cast<uint64_t>(loop_->delay()) * rec.code_rate)
+    refused = true;
+  rec.refused = refused;
+  if (refused) {
+    loop_->note_refused(d.channel);
+  } else {
+    Command cmd;
+    cmd.op = kOpUpdate;
+    cmd.channel = d.channel;
+    cmd.source = kSrcLoop;
+    cmd.idx = at;
+    cmd.carr_rate = rec.carr_rate;
+    cmd.code_rate = rec.code_rate;
+    cmd.int_len = int_len;
+    cmd.generation = d.generation;
+    s.updates[at] = cmd;
+  }
+  loop_->records.push_back(rec);
+}
+
+}  // namespace chb
