@@ -52,8 +52,14 @@ TOP_LONGEST := code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_u
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
-HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status)
+# Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
+LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
+  jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent
+
+HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result
@@ -186,6 +192,30 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 # The throughput target's full 20 ms of 64 channels takes minutes, so it runs outside CI.
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
+
+# LOOP HARNESS
+# The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
+LOOP_RTL = rtl/chb_pkg.sv $(sort $(wildcard rtl/chb_loop*_pkg.sv)) $(sort $(wildcard rtl/common/*.sv)) \
+  $(filter-out %_pkg.sv,$(sort $(wildcard rtl/chb_loop*.sv)))
+LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+
+build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	  --x-initial unique --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
+	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ $(addprefix $(CURDIR)/,$(LOOP_SRCS)) > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
+
+build/loop/harness.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory build/loop/tb_loop > $(@D)/harness.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
+
+build/loop/%.result: FORCE | build/loop/harness.status
+	@if [ "$$(cat build/loop/harness.status)" = ok ] \
+	  && build/loop/tb_loop --case $* > build/loop/$*.log 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # MODEL SELF-TEST
 # It prints its own count and exits 1 on a failure.

@@ -1,0 +1,397 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "chb_loop.h"
+#include "loop_chan.h"
+#include "loop_sky.h"
+
+#ifndef LOOP_MODEL_ONLY
+#include "Vtb_loop.h"
+#include "verilated.h"
+#endif
+
+using namespace loopsky;
+
+namespace {
+
+// JITTER CASES
+struct Case {
+  const char* name;
+  double cn0;
+  double d;  // early-to-late spacing in chips
+  bool coherent;
+  uint64_t seed;
+};
+
+const Case kCases[] = {
+    {"jitter_30_d02_coherent", 30.0, 0.2, true, 0x30020001},
+    {"jitter_30_d1_coherent", 30.0, 1.0, true, 0x30100002},
+    {"jitter_36_d02_coherent", 36.0, 0.2, true, 0x36020003},
+    {"jitter_36_d1_coherent", 36.0, 1.0, true, 0x36100004},
+    {"jitter_30_d02_noncoherent", 30.0, 0.2, false, 0x30020005},
+    {"jitter_30_d1_noncoherent", 30.0, 1.0, false, 0x30100006},
+    {"jitter_36_d02_noncoherent", 36.0, 0.2, false, 0x36020007},
+    {"jitter_36_d1_noncoherent", 36.0, 1.0, false, 0x36100008},
+};
+
+constexpr double kPllHz = 10.0;
+constexpr double kDllHz = 5.0;
+constexpr uint32_t kIntLen = 10;  // 10 ms of C/A periods
+constexpr double kT = 0.01;
+constexpr uint32_t kDelay = 1024;
+constexpr uint32_t kPrescale = 5;
+constexpr double kTolerance = 0.15;
+
+// Coefficient word m * 2^-s with the mantissa in 16 bits
+uint32_t coef(double value)
+{
+  if (value == 0.0) return 0;
+  int s = 0;
+  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
+  long m = std::lround(value * std::ldexp(1.0, s));
+  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
+}
+
+struct Settings {
+  uint32_t cfg = 0;
+  uint32_t k[8] = {};
+};
+
+Settings settings_for(const Case& c)
+{
+  Settings st;
+  st.cfg = 3u | (c.coherent ? (1u << 3) : 0) | (10u << 8) | (kPrescale << 12) | (19u << 16);
+  double wn = kPllHz / 0.7845;
+  st.k[chb::kC0] = coef(2.4 * wn * 65536.0 / kFs);
+  st.k[chb::kC1] = coef(1.1 * wn * wn * kT * 65536.0 / kFs);
+  st.k[chb::kC2] = coef(wn * wn * wn * kT * kT * 65536.0 / kFs);
+  st.k[chb::kAid] = coef(1.0 / 1540.0);
+  // Discriminator slope in 2^-12 per chip of replica lead. The non-coherent
+  // one is normalized by the prompt power with its noise, so its slope drops
+  // by A^2 / (A^2 + 2 sigma^2) = cT / (1 + cT).
+  double s = c.d / 2.0;
+  double slope = c.coherent ? 8192.0 : 4.0 * (1.0 - s) * 4096.0;
+  if (!c.coherent) {
+    double ct = std::pow(10.0, c.cn0 / 10.0) * kT;
+    slope *= ct / (1.0 + ct);
+  }
+  st.k[chb::kD0] = coef(-4.0 * kDllHz * 4294967296.0 / (kFs * slope));
+  return st;
+}
+
+double theory(const Case& c)
+{
+  double coherent = dll_jitter_coherent(kDllHz, c.d, c.cn0);
+  if (c.coherent) return coherent;
+  double cn0 = std::pow(10.0, c.cn0 / 10.0);
+  return coherent * std::sqrt(1.0 + 2.0 / (kT * cn0 * (2.0 - c.d)));
+}
+
+// ENGINES
+// The loop closes through the design, or through the model alone.
+struct Arm {
+  int chan;
+  uint32_t op;
+  uint64_t idx;
+  int32_t carr_rate;
+  uint32_t code_rate;
+  bool set_int, restart;
+  uint32_t int_len, gen;
+};
+
+class Engine {
+ public:
+  virtual ~Engine() = default;
+  virtual void write(uint32_t addr, uint32_t value) = 0;
+  virtual uint32_t read(uint32_t addr) = 0;
+  // Offers every dump, returns the arms and records of all of them
+  virtual void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
+                   std::vector<std::vector<uint64_t>>& records) = 0;
+  virtual uint64_t cycles() const { return 0; }
+};
+
+class ModelEngine : public Engine {
+ public:
+  chb::LoopEngine engine;
+  void write(uint32_t addr, uint32_t value) override { engine.write(addr, value); }
+  uint32_t read(uint32_t addr) override { return engine.read(addr); }
+  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
+           std::vector<std::vector<uint64_t>>& records) override
+  {
+    for (const chb::Dump& d : dumps) {
+      chb::LoopRecord r = engine.process(d);
+      arms.push_back(Arm{r.channel, 3, r.update_sample, r.carr_rate, r.code_rate, false, false, 0, r.generation});
+      records.push_back(chb::loop_record(r, 0));
+    }
+  }
+};
+
+#ifndef LOOP_MODEL_ONLY
+class RtlEngine : public Engine {
+ public:
+  RtlEngine()
+  {
+    top_.reset(new Vtb_loop);
+    top_->i_rst_n = 0;
+    top_->i_owner = ~0ull;
+    top_->i_loop_delay = kDelay;
+    for (int k = 0; k < 10; k++) tick();
+    top_->i_rst_n = 1;
+    tick();
+  }
+  ~RtlEngine() override { top_->final(); }
+
+  void write(uint32_t addr, uint32_t value) override { access(true, addr, value); }
+  uint32_t read(uint32_t addr) override { return access(false, addr, 0); }
+  uint64_t cycles() const override { return cycle_; }
+
+  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
+           std::vector<std::vector<uint64_t>>& records) override
+  {
+    size_t next = 0;
+    size_t want = dumps.size();
+    size_t arms_before = arms.size(), recs_before = records.size();
+    std::deque<std::pair<uint64_t, Arm>> results;
+    std::vector<uint64_t> rec;
+    uint64_t limit = cycle_ + 64 * want + 20000;
+    while (arms.size() - arms_before < want || records.size() - recs_before < want) {
+      if (cycle_ > limit) {
+        std::printf("FAIL: %zu of %zu arms and %zu records after %llu cycles\n", arms.size() - arms_before, want,
+                    records.size() - recs_before, (unsigned long long)(cycle_ - limit + 64 * want + 20000));
+        std::exit(1);
+      }
+      top_->i_clk = 0;
+      top_->eval();
+      // dump offer
+      top_->i_dump_vld = 0;
+      if (next < dumps.size() && top_->o_dump_free > 0) {
+        drive(dumps[next]);
+        top_->i_dump_vld = 1;
+      }
+      // arm result, three cycles after the arm
+      top_->i_result_vld = 0;
+      if (!results.empty() && results.front().first <= cycle_) {
+        const Arm& a = results.front().second;
+        top_->i_result_vld = 1;
+        top_->i_result_chan = a.chan;
+        top_->i_result_op = a.op;
+        top_->i_result_code = 0;
+        results.pop_front();
+      }
+      top_->i_arm_ready = 1;
+      top_->i_rec_ready = (cycle_ % 3) != 0;
+      top_->eval();
+      if (top_->i_dump_vld) next++;
+      if (top_->o_arm_vld && top_->i_arm_ready) {
+        Arm a{int(top_->o_arm_chan), top_->o_arm_op, top_->o_arm_idx, int32_t(top_->o_arm_carr_rate),
+              top_->o_arm_code_rate, bool(top_->o_arm_set_int), bool(top_->o_arm_restart), top_->o_arm_int_len,
+              top_->o_arm_gen};
+        arms.push_back(a);
+        results.push_back({cycle_ + 3, a});
+      }
+      if (top_->o_rec_vld && top_->i_rec_ready) {
+        if (top_->o_rec_sop) rec.clear();
+        rec.push_back(top_->o_rec_data);
+        if (top_->o_rec_eop) records.push_back(rec);
+      }
+      top_->i_clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+  }
+
+ private:
+  void tick()
+  {
+    top_->i_clk = 0;
+    top_->eval();
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  uint32_t access(bool we, uint32_t addr, uint32_t value)
+  {
+    top_->i_clk = 0;
+    top_->i_reg_vld = 1;
+    top_->i_reg_we = we;
+    top_->i_reg_addr = addr;
+    top_->i_reg_wdata = value;
+    top_->eval();
+    tick();
+    top_->i_reg_vld = 0;
+    for (int k = 0; k < 8; k++) {
+      top_->i_clk = 0;
+      top_->eval();
+      if (top_->o_reg_vld) {
+        uint32_t data = top_->o_reg_rdata;
+        tick();
+        return data;
+      }
+      tick();
+    }
+    std::printf("FAIL: no register answer for 0x%05x\n", addr);
+    std::exit(1);
+  }
+
+  void drive(const chb::Dump& d)
+  {
+    top_->i_dump_chan = d.channel;
+    top_->i_dump_gen = d.generation;
+    top_->i_dump_first = d.first;
+    top_->i_dump_restarted = d.restarted;
+    top_->i_dump_stream = d.stream;
+    top_->i_dump_epoch = d.epoch_sample;
+    top_->i_dump_seq = d.seq;
+    top_->i_dump_kcnt = d.code_periods;
+    top_->i_dump_sec = d.sec_index;
+    top_->i_dump_int_len = d.int_len;
+    top_->i_dump_carr_rate = uint32_t(d.carr_rate);
+    top_->i_dump_code_rate = d.code_rate;
+    for (int k = 0; k < 12; k++) top_->i_dump_acc[k] = uint32_t(d.acc[k]);
+  }
+
+  std::unique_ptr<Vtb_loop> top_;
+  uint64_t cycle_ = 0;
+};
+#endif
+
+// MEASUREMENT
+
+int run_case(const Case& c, Engine& engine, uint32_t dumps_per_channel, int channels)
+{
+  Settings st = settings_for(c);
+  chb::LoopEngine model;
+  model.set_delay(kDelay);
+  auto both = [&](uint32_t addr, uint32_t value) {
+    engine.write(addr, value);
+    model.write(addr, value);
+  };
+  // Code lock at 20 dB-Hz, so that no lock loss opens the loops at 30 dB-Hz
+  both(0x0C04, (5u << 16) | (20u << 8));
+  for (int ch = 0; ch < channels; ch++) {
+    both(0x0800 + 0x10 * ch, st.cfg);
+    for (int k = 0; k < 8; k++) both(0x1000 + 0x20 * ch + 4 * k, st.k[k]);
+  }
+  unsigned errors = 0;
+  for (int ch = 0; ch < channels; ch++)
+    if (engine.read(0x0800 + 0x10 * ch) != st.cfg || engine.read(0x1000 + 0x20 * ch + 4 * chb::kD0) != st.k[chb::kD0]) {
+      if (errors++ < 4) std::printf("channel %d: LOOP_CFG or LOOP_K reads back wrong\n", ch);
+    }
+
+  Statistics stats;
+  stats.cn0_dbhz = c.cn0;
+  stats.spacing = std::round(c.d / 2.0 * 32768.0) / 32768.0;
+  stats.sigma_q = 2.0;
+  std::vector<Channel> chans;
+  for (int ch = 0; ch < channels; ch++) chans.emplace_back(ch, stats, c.seed * 1000003ull + ch, kIntLen, kDelay);
+
+  // Pooled variance of the code error about each channel's mean, after the
+  // pull-in of the first 100 dumps
+  const uint32_t skip = 100;
+  std::vector<double> sum(channels, 0), sum2(channels, 0);
+  double phase2 = 0;
+  uint64_t count = 0, losses = 0;
+  for (uint32_t round = 0; round < dumps_per_channel; round++) {
+    std::vector<chb::Dump> dumps;
+    for (int ch = 0; ch < channels; ch++) dumps.push_back(chans[ch].next());
+    std::vector<Arm> arms;
+    std::vector<std::vector<uint64_t>> records;
+    engine.run(dumps, arms, records);
+    for (int ch = 0; ch < channels; ch++) {
+      chb::LoopRecord want = model.process(dumps[ch]);
+      std::vector<uint64_t> want_words = chb::loop_record(want, 0);
+      const Arm& a = arms[ch];
+      if (a.chan != want.channel || a.op != 3 || a.idx != want.update_sample || a.carr_rate != want.carr_rate ||
+          a.code_rate != want.code_rate || a.set_int || a.restart || a.gen != want.generation) {
+        if (errors++ < 8)
+          std::printf("dump %u channel %d: arm ch %d op %u at %llu rates %d %u gen %u, model ch %d at %llu rates %d %u gen %u\n",
+                      round, ch, a.chan, a.op, (unsigned long long)a.idx, a.carr_rate, a.code_rate, a.gen,
+                      want.channel, (unsigned long long)want.update_sample, want.carr_rate, want.code_rate,
+                      want.generation);
+      }
+      const std::vector<uint64_t>& got = records[ch];
+      for (size_t w = 0; w < 4; w++) {
+        uint64_t mask = w == 0 ? ~(0xFFFFull << 32) : ~0ull;  // the host fills the ring sequence
+        uint64_t seen = w < got.size() ? got[w] : 0;
+        if (got.size() != 4 || (seen & mask) != (want_words[w] & mask)) {
+          if (errors++ < 8)
+            std::printf("dump %u channel %d: record word %zu 0x%016llx, model 0x%016llx\n", round, ch, w,
+                        (unsigned long long)seen, (unsigned long long)want_words[w]);
+        }
+      }
+      // the loop closes through what the engine armed
+      chans[a.chan & 63].arm(a.carr_rate, a.code_rate);
+      losses += want.lock_lost;
+      if (round >= skip) {
+        double e = chans[ch].last_code_error();
+        sum[ch] += e;
+        sum2[ch] += e * e;
+        phase2 += chans[ch].last_phase_error() * chans[ch].last_phase_error();
+      }
+    }
+    if (round >= skip) count++;
+  }
+  double var = 0;
+  for (int ch = 0; ch < channels; ch++) var += sum2[ch] / count - (sum[ch] / count) * (sum[ch] / count);
+  double measured = std::sqrt(var / channels);
+  double expected = theory(c);
+  double coherent = dll_jitter_coherent(kDllHz, c.d, c.cn0);
+  double ratio = measured / expected;
+  double phase_rms = std::sqrt(phase2 / double(count * channels));
+  std::printf("%s: code jitter %.5f chips, theory %.5f chips (coherent early-minus-late %.5f), ratio %.3f, "
+              "carrier phase rms %.4f cycles, %llu dumps, %llu lock losses, %llu engine cycles\n",
+              c.name, measured, expected, coherent, ratio, phase_rms,
+              (unsigned long long)(uint64_t(dumps_per_channel) * channels), (unsigned long long)losses,
+              (unsigned long long)engine.cycles());
+  bool pass = errors == 0 && losses == 0 && std::fabs(ratio - 1.0) <= kTolerance;
+  if (errors) std::printf("%u mismatches with the model\n", errors);
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", c.name);
+  return pass ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv)
+{
+  std::string name;
+  uint32_t dumps = 3000;
+  int channels = 64;
+  bool model_only = false;
+  for (int k = 1; k < argc; k++) {
+    std::string arg = argv[k];
+    if (arg == "--case" && k + 1 < argc) name = argv[++k];
+    else if (arg == "--dumps" && k + 1 < argc) dumps = uint32_t(std::atoi(argv[++k]));
+    else if (arg == "--channels" && k + 1 < argc) channels = std::atoi(argv[++k]);
+    else if (arg == "--model") model_only = true;
+    else if (arg == "--list") {
+      for (const Case& c : kCases) std::printf("%s\n", c.name);
+      return 0;
+    } else {
+      std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--model] | --list\n");
+      return 2;
+    }
+  }
+  for (const Case& c : kCases) {
+    if (name != c.name) continue;
+#ifndef LOOP_MODEL_ONLY
+    if (!model_only) {
+      Verilated::commandArgs(argc, argv);
+      RtlEngine engine;
+      return run_case(c, engine, dumps, channels);
+    }
+#endif
+    (void)model_only;
+    ModelEngine engine;
+    engine.engine.set_delay(kDelay);
+    return run_case(c, engine, dumps, channels);
+  }
+  std::printf("unknown case '%s'\n", name.c_str());
+  return 2;
+}
