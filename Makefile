@@ -36,6 +36,11 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
+# Loop engine tests, default build only
+TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
+  loop_secondary_sync loop_all64 loop_restart loop_lowest_rate loop_coherent_rule
+TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
+TOP_ARGS_loop_lowest_rate := --test loop_lowest_rate --smp-ps 244378
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -44,7 +49,7 @@ TOP_ARGS_throughput_short := --test throughput --length-ms 1
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+TOP_LONGEST := loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
   start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
   ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
   same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
@@ -313,7 +318,7 @@ pnr:
 COVERAGE_DIR := build/coverage
 COVERAGE_JOBS ?= 3
 COVERAGE_UNITS := $(foreach test,$(UNIT_TESTS),$(COVERAGE_DIR)/unit/$(test).dat)
-coverage_tops = $(foreach name,$(TOP_NAMES),$(COVERAGE_DIR)/top/$(1).$(name).dat)
+coverage_tops = $(foreach name,$(TOP_NAMES) $(TOP_NAMES_$(1)),$(COVERAGE_DIR)/top/$(1).$(name).dat)
 
 .PHONY: coverage-harness
 .PRECIOUS: $(COVERAGE_DIR)/unit/%/tb

@@ -214,6 +214,7 @@ chb::JudgeContext Bench::context_before()
   uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
   ctx.epoch_done_valid = !(hi & CHB_TIME_EPOCH_DONE_NONE);
   ctx.epoch_done_min = ctx.epoch_done_valid ? ((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
+  ctx.loop_delay = loop_delay_;
   return ctx;
 }
 
@@ -378,6 +379,9 @@ void Bench::match()
   if (!holds_.empty()) horizon = std::min(horizon, *holds_.begin());
   if (horizon > model.advanced()) model.advance_to(horizon - 1);
   for (auto& dump : model.take_dumps()) model_q_[dump.channel].push_back(dump);
+  auto& loops = model.loop().records;
+  for (const chb::LoopRecord& loop : loops) model_loop_q_[loop.channel].push_back(loop);
+  loops.clear();
 
   for (int ch = 0; ch < chb::kChannels; ch++) {
     auto& design = design_q_[ch];
@@ -403,6 +407,21 @@ void Bench::match()
                             (unsigned long long)sample));
       design.pop_front();
     }
+
+    auto& design_loops = design_loop_q_[ch];
+    auto& model_loops = model_loop_q_[ch];
+    while (!design_loops.empty() && !model_loops.empty()) {
+      compare_loop(ch, design_loops.front(), model_loops.front());
+      design_loops.pop_front();
+      model_loops.pop_front();
+    }
+    while (!design_loops.empty()) {
+      uint64_t sample = design_loops.front().data[1] & chb::kIndexMask;
+      if (sample >= model.advanced()) break;
+      env.check(false, strf("channel %d: loop record for the dump at %llu that the model does not produce", ch,
+                            (unsigned long long)sample));
+      design_loops.pop_front();
+    }
   }
 
   while (!epoch_q_.empty()) {
@@ -426,7 +445,21 @@ void Bench::on_trk(const Record& record)
   } else if (record.type == CHB_REC_LOST) {
     env.check(expect.allow_markers, strf("tracking ring: lost-record marker at 0x%x", record.offset));
     markers_.push_back(record);
-  } else if (record.type == CHB_REC_LOOP && expect.allow_loop) {
+  } else if (record.type == CHB_REC_LOOP && NUM_STREAMS == 2) {
+    chb::LoopRecord loop;
+    chb::decode_loop_record(record.data, loop);
+    design_loop_q_[loop.channel].push_back(record);
+    loop_log_[loop.channel].push_back(loop);
+    // An accepted update joins the phase arithmetic of the channel
+    if (!loop.refused) {
+      Command cmd;
+      cmd.op = chb::kOpUpdate;
+      cmd.channel = loop.channel;
+      cmd.idx = (loop.dump_sample + loop_delay_) & chb::kIndexMask;
+      cmd.carr_rate = loop.carr_rate;
+      cmd.code_rate = loop.code_rate;
+      track_[loop.channel].update(cmd);
+    }
   } else {
     env.check(false, strf("tracking ring: unexpected record type 0x%02x", record.type));
   }
@@ -468,6 +501,34 @@ void Bench::compare_dump(int ch, const Record& record, const chb::Dump& dump)
                             (unsigned long long)record.data[k]));
   }
   dumps_checked_++;
+}
+
+void Bench::compare_loop(int ch, const Record& record, const chb::LoopRecord& loop)
+{
+  std::vector<uint64_t> want = chb::loop_record(loop, record.seq);
+  int bad = 0;
+  for (size_t k = 0; k < want.size(); k++) {
+    uint64_t seen = k < record.data.size() ? record.data[k] : 0;
+    if (want[k] == seen) continue;
+    if (bad++ < 4)
+      env.check(false, strf("channel %d loop record for the dump at %llu, word %zu: expected 0x%016llx, seen 0x%016llx",
+                            ch, (unsigned long long)loop.dump_sample, k, (unsigned long long)want[k],
+                            (unsigned long long)seen));
+  }
+  loops_checked_++;
+}
+
+void Bench::loop_write(uint32_t addr, uint32_t value)
+{
+  env.wr(addr, value);
+  model.loop().write(addr, value);
+}
+
+void Bench::set_loop_delay(uint32_t samples)
+{
+  env.wr(CHB_LOOP_DELAY, samples);
+  loop_delay_ = samples & CHB_LOOP_DELAY_MASK;
+  model.loop().set_delay(loop_delay_);
 }
 
 void Bench::check_invariants(int ch, const Record& record)
@@ -673,6 +734,12 @@ void Bench::finish(uint64_t lead)
     if (!model_q_[ch].empty())
       env.check(false, strf("channel %d: %zu dumps missing, first closed at %llu", ch, model_q_[ch].size(),
                             (unsigned long long)model_q_[ch].front().epoch_sample));
+    env.check(design_loop_q_[ch].empty(),
+              strf("channel %d: %zu loop records the model does not produce", ch, design_loop_q_[ch].size()));
+    if (!model_loop_q_[ch].empty() && !(expect.allow_gaps || expect.allow_markers))
+      env.check(false, strf("channel %d: %zu loop records missing, first for the dump at %llu", ch,
+                            model_loop_q_[ch].size(), (unsigned long long)model_loop_q_[ch].front().dump_sample));
+    model_loop_q_[ch].clear();
   }
   // With every channel idle, epochs complete as soon as they open, ahead of
   // the samples; such records must hold no valid entry.

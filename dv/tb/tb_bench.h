@@ -7,6 +7,7 @@
 #include <set>
 #include <vector>
 
+#include "chb_loop.h"
 #include "chb_model.h"
 #include "siggen.h"
 #include "tb_env.h"
@@ -103,6 +104,13 @@ class Bench {
   void set_epochs(const chb::EpochConfig& cfg, bool enable);
   void fe_apply(const std::array<chb::FeSettings, 2>& settings);
 
+  // Loop engine: registers written to the design and the model alike
+  void loop_write(uint32_t addr, uint32_t value);
+  void set_loop_delay(uint32_t samples);
+  uint32_t loop_delay() const { return loop_delay_; }
+  uint64_t loops_checked() const { return loops_checked_; }
+  std::vector<chb::LoopRecord>& design_loops(int ch) { return loop_log_[ch]; }
+
   // Stream break caused by the test
   void note_break();
   // Core reset: payload registers and ring offsets are back at zero
@@ -129,6 +137,7 @@ class Bench {
   void on_meas(const Record& record);
   void match();
   void compare_dump(int ch, const Record& record, const chb::Dump& dump);
+  void compare_loop(int ch, const Record& record, const chb::LoopRecord& loop);
   void check_invariants(int ch, const Record& record);
   void compare_epoch(const Record& record);
   void write_cmd_reg(uint32_t addr, uint32_t value);
@@ -150,6 +159,11 @@ class Bench {
   std::array<bool, chb::kChannels> int_changed_{};
   std::array<uint32_t, chb::kChannels> last_seq_{};
   std::deque<Record> epoch_q_;
+  std::array<std::deque<Record>, chb::kChannels> design_loop_q_;
+  std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
+  std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
+  uint64_t loops_checked_ = 0;
+  uint32_t loop_delay_ = CHB_LOOP_DELAY_RESET;
   std::vector<Record> tmarks_;
   std::vector<Record> markers_;
   uint64_t dumps_checked_ = 0, epochs_checked_ = 0, skipped_ = 0;
