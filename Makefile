@@ -200,8 +200,7 @@ throughput-full: build/tb/default/harness.status
 
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
-LOOP_RTL = rtl/chb_pkg.sv $(sort $(wildcard rtl/chb_loop*_pkg.sv)) $(sort $(wildcard rtl/common/*.sv)) \
-  $(filter-out %_pkg.sv,$(sort $(wildcard rtl/chb_loop*.sv)))
+LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
 LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
 
 build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)

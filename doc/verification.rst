@@ -23,6 +23,65 @@ dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
 once across the units with half in control logic. Each is applied to a copy
 of the tree and run against the unit test named in its row.
 
+Loop engine
+-----------
+
+The reference model holds the loop engine of doc/interface.rst in integer
+arithmetic. It takes the dumps of loop-owned channels as it closes them, arms
+each update for ``X + LOOP_DELAY`` and predicts the loop record, which the
+top-level harness compares word by word with the record in memory. The
+scheduler holds a loop-owned channel until its update is armed, so the model
+judges the update from the channel's own commands: an update at or after the
+channel's stop is refused, and any other is accepted.
+
+The jitter harness in dv/loop runs ``chb_loop`` alone under Verilator, with
+64 channels closed through the rates the engine arms. For each integration it
+draws the E, P, L, VE, VL and noise sums of a channel from the statistics of
+the correlators for the code and carrier errors of that integration. With
+the replica ``tau`` chips ahead of the signal, mean carrier phase error
+``phi``, spacing ``s`` and a triangular chip correlation ``R``, tap ``k``
+(``-2`` to ``2``) has the mean ``A R(tau + k s) (cos phi, sin phi)``, scaled
+by the loss of the carrier drift over the integration and by the data bit.
+The noise has the standard deviation ``sigma`` per component and is
+correlated between taps by ``R`` of their offset, and the noise tap holds no
+signal. ``A / sigma = sqrt(2 (C/N0) T)``, so the C/N0 is taken after the
+wipe-off and quantization losses. The NCOs follow the interface's integer
+arithmetic, with the old rates for ``LOOP_DELAY`` samples into each
+integration. The satellites have constant Doppler and data bits of 20 ms.
+
+Every arm and record of the engine is compared with the model as well. The
+code jitter is the standard deviation of ``tau`` about each channel's mean,
+pooled over the channels after the first second. It is compared with thermal
+noise theory for the discriminator in use, from Kaplan and Hegarty,
+Understanding GPS: Principles and Applications, 2nd edition, Section 5.6.3
+(C/A and P(Y) code tracking loop measurement errors), equation 5.23 for an
+infinite front-end bandwidth:
+
+* non-coherent early-minus-late power:
+  ``sigma^2 = Bn D / (2 C/N0) * (1 + 2 / (T C/N0 (2 - D)))`` chips^2;
+* coherent early-minus-late: the same with the bracketed squaring loss equal
+  to one, as the text gives for a coherent discriminator,
+  ``sigma^2 = Bn D / (2 C/N0)`` chips^2.
+
+``D`` is the early-to-late spacing (twice ``CH_SPACING``), ``Bn`` the code
+loop noise bandwidth and ``T`` the integration. The eight cases are 30 and
+36 dB-Hz, ``D`` of 0.2 and 1 chip, and the coherent and non-coherent
+discriminators, each at 10 ms with a third-order 10 Hz PLL and a first-order
+5 Hz DLL aided by the carrier. The DLL gain is ``4 Bn`` over the
+discriminator slope, which for the non-coherent discriminator is scaled by
+``(C/N0) T / (1 + (C/N0) T)`` because its prompt mean holds the noise power.
+A case passes within 15% of its formula. A discrete first-order loop with
+``4 Bn T`` = 0.2 has about 5% more jitter than the formula.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - D (chip)
+     - Discriminator
+     - Theory (chip)
+     - Measured (chip)
+
 Formal proofs
 -------------
 
