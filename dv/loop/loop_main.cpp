@@ -226,7 +226,7 @@ class RtlEngine : public Engine {
     top_->eval();
     tick();
     top_->i_reg_vld = 0;
-    for (int k = 0; k < 8; k++) {
+    for (int k = 0; k < 16; k++) {
       top_->i_clk = 0;
       top_->eval();
       if (top_->o_reg_vld) {

@@ -313,7 +313,7 @@ LoopRecord LoopEngine::process(const Dump& d) {
   };
   detect(uint32_t(std::abs(e_ph)) <= phase_thr, phase_m, st.phase_cnt, st.phase_lock);
   detect(cn0 >= code_thr, code_m, st.code_cnt, st.code_lock);
-  if (was_code_lock && !st.code_lock) {
+  if (was_code_lock && !st.code_lock && !st.freewheel) {
     st.freewheel = true;
     st.lock_lost = true;
     rec.lock_lost = true;
