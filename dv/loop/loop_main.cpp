@@ -3,6 +3,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
+#include <random>
 #include <memory>
 #include <string>
 #include <vector>
@@ -114,19 +116,31 @@ class Engine {
   virtual void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
                    std::vector<std::vector<uint64_t>>& records) = 0;
   virtual uint64_t cycles() const { return 0; }
+  virtual void set_delay(uint32_t samples) = 0;
+  // Outcome code the judge gives each arm (0 accepted)
+  virtual void set_refusals(std::function<uint32_t(const Arm&)> refuse) { refuse_ = std::move(refuse); }
+
+ protected:
+  std::function<uint32_t(const Arm&)> refuse_;
 };
 
 class ModelEngine : public Engine {
  public:
   chb::LoopEngine engine;
   void write(uint32_t addr, uint32_t value) override { engine.write(addr, value); }
+  void set_delay(uint32_t samples) override { engine.set_delay(samples); }
   uint32_t read(uint32_t addr) override { return engine.read(addr); }
   void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
            std::vector<std::vector<uint64_t>>& records) override
   {
     for (const chb::Dump& d : dumps) {
       chb::LoopRecord r = engine.process(d);
-      arms.push_back(Arm{r.channel, 3, r.update_sample, r.carr_rate, r.code_rate, false, false, 0, r.generation});
+      Arm a{r.channel, 3, r.update_sample, r.carr_rate, r.code_rate, false, false, 0, r.generation};
+      arms.push_back(a);
+      if (refuse_ && refuse_(a)) {
+        r.refused = true;
+        engine.note_refused(r.channel);
+      }
       records.push_back(chb::loop_record(r, 0));
     }
   }
@@ -148,6 +162,7 @@ class RtlEngine : public Engine {
   ~RtlEngine() override { top_->final(); }
 
   void write(uint32_t addr, uint32_t value) override { access(true, addr, value); }
+  void set_delay(uint32_t samples) override { top_->i_loop_delay = samples; }
   uint32_t read(uint32_t addr) override { return access(false, addr, 0); }
   uint64_t cycles() const override { return cycle_; }
 
@@ -181,7 +196,7 @@ class RtlEngine : public Engine {
         top_->i_result_vld = 1;
         top_->i_result_chan = a.chan;
         top_->i_result_op = a.op;
-        top_->i_result_code = 0;
+        top_->i_result_code = refuse_ ? refuse_(a) : 0;
         results.pop_front();
       }
       top_->i_arm_ready = 1;
@@ -356,6 +371,127 @@ int run_case(const Case& c, Engine& engine, uint32_t dumps_per_channel, int chan
   return pass ? 0 : 1;
 }
 
+// RANDOM SETTINGS AND SUMS
+// Every register field, extreme sums, first dumps, refusals and lock losses,
+// compared word by word with the model.
+int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
+{
+  std::mt19937_64 rng(seed);
+  auto rnd = [&](uint64_t n) { return n ? rng() % n : 0; };
+  chb::LoopEngine model;
+  uint32_t delay = 128 + uint32_t(rnd(60000));
+  model.set_delay(delay);
+  engine.set_delay(delay);
+  auto both = [&](uint32_t addr, uint32_t value) {
+    engine.write(addr, value);
+    model.write(addr, value);
+  };
+  auto coefficient = [&](uint32_t lo, uint32_t hi) {
+    return uint32_t(rng() & 0xFFFF) | ((lo + uint32_t(rnd(hi - lo + 1))) << 16);
+  };
+  auto configure = [&](int ch) {
+    both(0x0800 + 0x10 * ch, uint32_t(rng()));
+    both(0x0804 + 0x10 * ch, uint32_t(rnd(12000)));
+    for (int k = 0; k < 8; k++) both(0x1000 + 0x20 * ch + 4 * k, coefficient(k == chb::kAid ? 18 : 8, 40));
+  };
+  both(0x0C00, uint32_t(rng()) & 0x0707FFFF);
+  both(0x0C04, uint32_t(rnd(0x2000)) | (uint32_t(rnd(16)) << 16));
+  both(0x0C08, uint32_t(rnd(8)));
+  for (int ch = 0; ch < 64; ch++) configure(ch);
+  unsigned errors = 0;
+  for (int ch = 0; ch < 64; ch++)
+    for (uint32_t addr : {0x0800u + 0x10 * ch, 0x0804u + 0x10 * ch, 0x1000u + 0x20 * ch + 4 * uint32_t(rnd(8))})
+      if (engine.read(addr) != model.read(addr) && errors++ < 8)
+        std::printf("register 0x%04x reads 0x%08x, model 0x%08x\n", addr, engine.read(addr), model.read(addr));
+
+  std::array<uint64_t, 64> epoch{};
+  std::array<uint32_t, 64> gen{}, seq{};
+  std::array<bool, 64> started{};
+  auto refuse_of = [](const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); };
+  engine.set_refusals(refuse_of);
+  uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0;
+  for (uint32_t round = 0; round < rounds; round++) {
+    std::vector<chb::Dump> dumps;
+    for (int n = 0; n < 64; n++) {
+      chb::Dump d;
+      d.channel = int(rnd(64));
+      int ch = d.channel;
+      d.first = !started[ch] || rnd(40) == 0;
+      if (d.first) {
+        started[ch] = true;
+        gen[ch] = (gen[ch] + 1) & 15;
+        seq[ch] = 0;
+        if (rnd(4) == 0) configure(ch);
+      }
+      d.generation = gen[ch];
+      d.int_len = 1 + uint32_t(rnd(20));
+      epoch[ch] += 65470 * d.int_len + rnd(64);
+      d.epoch_sample = epoch[ch] | (rnd(8) == 0 ? (uint64_t(0xFFFF) << 32) : 0);
+      d.seq = seq[ch]++;
+      d.code_periods = uint32_t(rng());
+      d.sec_index = uint32_t(rnd(1024));
+      d.carr_rate = int32_t(uint32_t(rng()));
+      d.code_rate = uint32_t(rnd(1u << 30));
+      int scale = int(rnd(32));
+      for (int k = 0; k < 12; k++) {
+        int64_t v = int64_t(rng() >> 1) >> (62 - scale);
+        if (rnd(2)) v = -v;
+        if (rnd(50) == 0) v = rnd(2) ? INT32_MAX : INT32_MIN;
+        d.acc[k] = int32_t(std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, v)));
+      }
+      dumps.push_back(d);
+    }
+    std::vector<Arm> arms;
+    std::vector<std::vector<uint64_t>> records;
+    engine.run(dumps, arms, records);
+    for (size_t n = 0; n < dumps.size(); n++) {
+      chb::LoopRecord want = model.process(dumps[n]);
+      const Arm& a = arms[n];
+      Arm expect{want.channel, 3, want.update_sample, want.carr_rate, want.code_rate, false, false, 0, want.generation};
+      if (refuse_of(a)) {
+        want.refused = true;
+        model.note_refused(want.channel);
+      }
+      if (a.chan != expect.chan || a.op != 3 || a.idx != expect.idx || a.carr_rate != expect.carr_rate ||
+          a.code_rate != expect.code_rate || a.set_int || a.restart || a.gen != expect.gen) {
+        if (errors++ < 8)
+          std::printf("round %u dump %zu: arm ch %d at %llu rates %d %u gen %u, model ch %d at %llu rates %d %u gen %u\n",
+                      round, n, a.chan, (unsigned long long)a.idx, a.carr_rate, a.code_rate, a.gen, expect.chan,
+                      (unsigned long long)expect.idx, expect.carr_rate, expect.code_rate, expect.gen);
+      }
+      std::vector<uint64_t> want_words = chb::loop_record(want, 0);
+      const std::vector<uint64_t>& got = records[n];
+      for (size_t w = 0; w < 4; w++) {
+        uint64_t mask = w == 0 ? ~(0xFFFFull << 32) : ~0ull;
+        uint64_t seen = w < got.size() ? got[w] : 0;
+        if ((got.size() != 4 || (seen & mask) != (want_words[w] & mask)) && errors++ < 8)
+          std::printf("round %u dump %zu (channel %d%s): record word %zu 0x%016llx, model 0x%016llx\n", round, n,
+                      want.channel, dumps[n].first ? ", first" : "", w, (unsigned long long)seen,
+                      (unsigned long long)want_words[w]);
+      }
+      first_dumps += dumps[n].first;
+      refused += want.refused;
+      losses += want.lock_lost;
+      clipped += want.clipped;
+      freewheel += want.freewheel;
+    }
+  }
+  for (int ch = 0; ch < 64; ch++) {
+    uint32_t seen = engine.read(0x0808 + 0x10 * ch), want = model.status(ch);
+    if (seen != want && errors++ < 8) std::printf("LOOP_STATUS of channel %d 0x%08x, model 0x%08x\n", ch, seen, want);
+  }
+  for (uint32_t addr : {0x0C10u, 0x0C14u})
+    if (engine.read(addr) != model.read(addr) && errors++ < 8)
+      std::printf("register 0x%04x reads 0x%08x, model 0x%08x\n", addr, engine.read(addr), model.read(addr));
+  std::printf("random: %u rounds of 64 dumps, %llu first, %llu refused, %llu lock losses, %llu in freewheel, "
+              "%llu clipped, %u mismatches\n",
+              rounds, (unsigned long long)first_dumps, (unsigned long long)refused, (unsigned long long)losses,
+              (unsigned long long)freewheel, (unsigned long long)clipped, errors);
+  bool pass = errors == 0 && losses > 0 && refused > 0 && clipped > 0;
+  std::printf("%s random\n", pass ? "PASS" : "FAIL");
+  return pass ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv)
@@ -364,19 +500,35 @@ int main(int argc, char** argv)
   uint32_t dumps = 3000;
   int channels = 64;
   bool model_only = false;
+  uint32_t rounds = 2000;
+  uint64_t seed = 0x7A4D0001;
   for (int k = 1; k < argc; k++) {
     std::string arg = argv[k];
     if (arg == "--case" && k + 1 < argc) name = argv[++k];
     else if (arg == "--dumps" && k + 1 < argc) dumps = uint32_t(std::atoi(argv[++k]));
     else if (arg == "--channels" && k + 1 < argc) channels = std::atoi(argv[++k]);
     else if (arg == "--model") model_only = true;
+    else if (arg == "--rounds" && k + 1 < argc) rounds = uint32_t(std::atoi(argv[++k]));
+    else if (arg == "--seed" && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s\n", c.name);
+      std::printf("random\n");
       return 0;
     } else {
-      std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--model] | --list\n");
+      std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
       return 2;
     }
+  }
+  if (name == "random") {
+#ifndef LOOP_MODEL_ONLY
+    if (!model_only) {
+      Verilated::commandArgs(argc, argv);
+      RtlEngine engine;
+      return run_random(engine, rounds, seed);
+    }
+#endif
+    ModelEngine engine;
+    return run_random(engine, rounds, seed);
   }
   for (const Case& c : kCases) {
     if (name != c.name) continue;
