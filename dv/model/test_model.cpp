@@ -7,6 +7,7 @@
 #include <string>
 
 #include "../gen/siggen.h"
+#include "chb_loop.h"
 #include "chb_model.h"
 
 using namespace chb;
@@ -848,6 +849,45 @@ void test_generator() {
   check(pe[9].i == 0 && pe[10].i == 90 && pe[14].i == 90 && pe[15].i == 0 && pe[112].q == 90, "generator_pulse");
 }
 
+void test_loop_engine() {
+  bool clipped = false;
+  int32_t q = LoopEngine::cordic(0, 65536, false, clipped);
+  check(std::abs(q - 16384) <= 2 && !clipped, "loop_cordic_quarter", fmt("%g", q));
+  q = LoopEngine::cordic(1, 1, false, clipped);
+  check(std::abs(q - 8192) <= 2, "loop_cordic_eighth", fmt("%g", q));
+  q = LoopEngine::cordic(-5, 5, false, clipped);
+  check(std::abs(q + 8192) <= 2, "loop_cordic_two_quadrant_fold", fmt("%g", q));
+  q = LoopEngine::cordic(-5, -5, true, clipped);
+  check(std::abs(q + 24576) <= 2, "loop_cordic_four_quadrant", fmt("%g", q));
+  clipped = false;
+  LoopEngine::cordic(-100, 0, true, clipped);
+  check(clipped, "loop_cordic_half_cycle_clips");
+  check(LoopEngine::lg(1) == 0 && LoopEngine::lg(256) == 2048 && LoopEngine::lg(3) == 406, "loop_lg");
+  check(LoopEngine::term(-1, (33u << 16) | 1) == -1 && LoopEngine::term(3, (32u << 16) | 2) == 6, "loop_term_floor");
+  clipped = false;
+  check(LoopEngine::prescale(-3, 1, clipped) == -1 && LoopEngine::prescale(3, 1, clipped) == 2 && !clipped,
+        "loop_prescale_rounds_half_up");
+  LoopEngine::prescale(70000, 1, clipped);
+  check(clipped, "loop_prescale_clips");
+
+  // Coherent rule: the same code error at twice the amplitude, and under a data bit -1
+  LoopEngine engine;
+  int32_t e[3];
+  for (int k = 0; k < 3; ++k) {
+    engine.write(0x0800 + 0x10 * k, 3 | (1u << 3) | (1u << 8));
+    Dump d;
+    d.channel = k;
+    d.first = true;
+    d.int_len = 1;
+    int scale = k == 1 ? 2 : 1, sign = k == 2 ? -1 : 1;
+    d.acc[2] = 3000 * scale * sign;
+    d.acc[4] = 4000 * scale * sign;
+    d.acc[6] = 1000 * scale * sign;
+    e[k] = engine.process(d).e_code;
+  }
+  check(e[0] == 2048 && e[1] == 2048 && e[2] == 2048, "loop_coherent_rule", fmt("%g %g %g", e[0], e[1], e[2]));
+}
+
 }  // namespace
 
 int main() {
@@ -868,6 +908,7 @@ int main() {
   test_records();
   test_time();
   test_generator();
+  test_loop_engine();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

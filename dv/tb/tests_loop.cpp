@@ -128,10 +128,14 @@ void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
   auto& loops = bench.design_loops(ch);
   env.check(loops.size() >= at_least,
             strf("channel %d: %zu loop records, expected at least %zu", ch, loops.size(), at_least));
+  // An update at or after the closing stop is refused by the rules
   for (const chb::LoopRecord& loop : loops)
-    env.check(!loop.refused && !loop.freewheel,
-              strf("channel %d: loop record for the dump at %llu is refused or freewheeling", ch,
-                   (unsigned long long)loop.dump_sample));
+    env.check((!loop.refused || loop.dump_sample + bench.loop_delay() >= bench.track(ch).stop_sample()) &&
+                  !loop.freewheel,
+              strf("channel %d: loop record for the dump at %llu: refused %d, freewheel %d, C/N0 %.1f dB-Hz, "
+                   "code lock %d, ePh %d, eC %d",
+                   ch, (unsigned long long)loop.dump_sample, loop.refused, loop.freewheel, loop.cn0 / 256.0,
+                   loop.code_lock, loop.e_phase, loop.e_code));
 }
 
 }  // namespace
@@ -386,7 +390,6 @@ TB_TEST(loop_restart, seed_loop_restart, true)
               strf("first update after the restart: %.1f Hz, satellite B %.1f Hz, A %.1f Hz", first.carr_rate * hz,
                    want_b * hz, want_a * hz));
   }
-  for (const chb::LoopRecord& loop : loops) env.check(!loop.refused, "a loop update was refused");
   report(env, bench);
 }
 
@@ -412,12 +415,13 @@ TB_TEST(loop_lowest_rate, seed_loop_lowest_rate, true)
   uint64_t start = bench.now() + 3000;
   expect_outcome(env, start_channel(bench, ch, 0, start, int_len), chb::kAccepted, "start");
   bench.run_to(start + run_samples(env, 3.2 * int_len));
-  bench.finish(delay + 3000);
-  check_loops(env, bench, ch, 2);
+  // Before the closing stop, which refuses the update that would follow it
   uint32_t refused = CHB_FIELD_GET(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)), CHB_CH_STATUS_REFUSED_SHIFT,
                                    CHB_CH_STATUS_REFUSED_MASK);
   env.check(refused == 0, strf("CH_STATUS.refused 0x%03x", refused));
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP), "IRQ_STATUS.loop set");
+  bench.finish(delay + 3000);
+  check_loops(env, bench, ch, 2);
   report(env, bench);
 }
 
@@ -425,9 +429,9 @@ TB_TEST(loop_lowest_rate, seed_loop_lowest_rate, true)
 TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
 {
   Bench bench(env, gen_config(env));
-  const uint32_t length = 256;
-  chb::gen::Satellite sat = memory_sat(env, length, 55.0);
-  sat.data = {0, 1};
+  const uint32_t length = 1023;
+  chb::gen::Satellite sat = memory_sat(env, length, 65.0);
+  sat.data = {0, 1, 1};
   sat.bit_periods = 2;
   bench.gen.add(sat);
   loop_bring_up(bench);
@@ -448,9 +452,9 @@ TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
   setup_loop(bench, b, ls);
   uint64_t start = bench.now() + 3000;
   bench.hold(start);
-  // The replica leads the signal by 0.1 chip on both
+  // The replica leads the signal by a quarter chip on both
   chb::Command ca = start_code(bench, a, 0, start, 1, length, 0);
-  ca.code_phase = (ca.code_phase + (1ull << 32) / 10) % (uint64_t(length) << 32);
+  ca.code_phase = (ca.code_phase + (1ull << 30)) % (uint64_t(length) << 32);
   chb::Command cb = ca;
   cb.channel = b;
   cb.stream = 1;
@@ -459,14 +463,16 @@ TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
   expect_outcome(env, bench.command(ca), chb::kAccepted, "start at the first amplitude");
   expect_outcome(env, bench.command(cb), chb::kAccepted, "start at twice the amplitude");
   bench.release(start);
-  bench.run_to(start + run_samples(env, 2.5));
+  bench.run_to(start + run_samples(env, 9.0));
   bench.finish();
 
   auto& la = bench.design_loops(a);
   auto& lb = bench.design_loops(b);
   check_loops(env, bench, a, 8);
   check_loops(env, bench, b, 8);
+  env.note(strf("data bits every %u periods", sat.bit_periods));
   for (size_t k = 1; k < 8 && k < la.size() && k < lb.size(); k++) {
+    env.note(strf("dump %zu: eC %d and %d", k, la[k].e_code, lb[k].e_code));
     int32_t ea = la[k].e_code, eb = lb[k].e_code;
     env.check(ea > 0 && eb > 0, strf("dump %zu: code discriminators %d and %d, a leading replica gives positive", k,
                                      ea, eb));
