@@ -81,6 +81,51 @@ A case passes within 15% of its formula. A discrete first-order loop with
      - Discriminator
      - Theory (chip)
      - Measured (chip)
+   * - 30
+     - 0.2
+     - coherent
+     - 0.02236
+     - 0.02401
+   * - 30
+     - 1
+     - coherent
+     - 0.05000
+     - 0.05441
+   * - 36
+     - 0.2
+     - coherent
+     - 0.01121
+     - 0.01184
+   * - 36
+     - 1
+     - coherent
+     - 0.02506
+     - 0.02671
+   * - 30
+     - 0.2
+     - non-coherent
+     - 0.02357
+     - 0.02521
+   * - 30
+     - 1
+     - non-coherent
+     - 0.05477
+     - 0.06075
+   * - 36
+     - 0.2
+     - non-coherent
+     - 0.01136
+     - 0.01210
+   * - 36
+     - 1
+     - non-coherent
+     - 0.02568
+     - 0.02770
+
+Each case runs 3,000 dumps on each of the 64 channels and takes about 30
+seconds. A ninth run of the same harness draws every register field, sums
+up to full scale, first dumps, refusals and lock losses at random, and
+compares each arm, record and ``LOOP_STATUS`` with the model.
 
 Formal proofs
 -------------
