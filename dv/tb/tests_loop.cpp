@@ -414,7 +414,7 @@ TB_TEST(loop_lowest_rate, seed_loop_lowest_rate, true)
   setup_loop(bench, ch, ls);
   uint64_t start = bench.now() + 3000;
   expect_outcome(env, start_channel(bench, ch, 0, start, int_len), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 3.2 * int_len));
+  bench.run_to(start + run_samples(env, 1.1 * int_len));
   // Before the closing stop, which refuses the update that would follow it
   uint32_t refused = CHB_FIELD_GET(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)), CHB_CH_STATUS_REFUSED_SHIFT,
                                    CHB_CH_STATUS_REFUSED_MASK);
