@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 #include <functional>
 #include <random>
@@ -199,8 +200,9 @@ class RtlEngine : public Engine {
         top_->i_result_code = refuse_ ? refuse_(a) : 0;
         results.pop_front();
       }
-      top_->i_arm_ready = 1;
-      top_->i_rec_ready = (cycle_ % 3) != 0;
+      // Backpressure on the arm and record ports, and results after 1 to 12 cycles
+      top_->i_arm_ready = (stall_() & 3) != 0;
+      top_->i_rec_ready = (stall_() % 3) != 0;
       top_->eval();
       if (top_->i_dump_vld) next++;
       if (top_->o_arm_vld && top_->i_arm_ready) {
@@ -208,7 +210,7 @@ class RtlEngine : public Engine {
               top_->o_arm_code_rate, bool(top_->o_arm_set_int), bool(top_->o_arm_restart), top_->o_arm_int_len,
               top_->o_arm_gen};
         arms.push_back(a);
-        results.push_back({cycle_ + 3, a});
+        results.push_back({std::max(cycle_ + 1 + stall_() % 12, results.empty() ? 0 : results.back().first), a});
       }
       if (top_->o_rec_vld && top_->i_rec_ready) {
         if (top_->o_rec_sop) rec.clear();
@@ -274,6 +276,7 @@ class RtlEngine : public Engine {
 
   std::unique_ptr<Vtb_loop> top_;
   uint64_t cycle_ = 0;
+  std::mt19937 stall_{12345};
 };
 #endif
 
@@ -399,6 +402,9 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   both(0x0C08, uint32_t(rnd(8)));
   for (int ch = 0; ch < 64; ch++) configure(ch);
   unsigned errors = 0;
+  for (uint32_t addr : {0x0C00u, 0x0C04u, 0x0C08u})
+    if (engine.read(addr) != model.read(addr) && errors++ < 8)
+      std::printf("register 0x%04x reads 0x%08x, model 0x%08x\n", addr, engine.read(addr), model.read(addr));
   for (int ch = 0; ch < 64; ch++)
     for (uint32_t addr : {0x0800u + 0x10 * ch, 0x0804u + 0x10 * ch, 0x1000u + 0x20 * ch + 4 * uint32_t(rnd(8))})
       if (engine.read(addr) != model.read(addr) && errors++ < 8)
@@ -409,7 +415,7 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   std::array<bool, 64> started{};
   auto refuse_of = [](const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); };
   engine.set_refusals(refuse_of);
-  uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0;
+  uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0, searches = 0;
   for (uint32_t round = 0; round < rounds; round++) {
     std::vector<chb::Dump> dumps;
     for (int n = 0; n < 64; n++) {
@@ -475,17 +481,42 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       clipped += want.clipped;
       freewheel += want.freewheel;
     }
+
+    // A secondary-code search on a random channel while the engine is idle
+    if (round % 8 == 0) {
+      int ch = int(rnd(64));
+      uint32_t len = uint32_t(rnd(64));
+      uint64_t code = rng();
+      engine.write(0x0C24, uint32_t(code));
+      engine.write(0x0C28, uint32_t(code >> 32));
+      engine.write(0x0C20, uint32_t(ch) | (len << 8) | (1u << 31));
+      uint32_t status = 0;
+      for (int k = 0; k < 200 && !(status & 2); k++) status = engine.read(0x0C2C);
+      uint32_t info = engine.read(0x0C30);
+      chb::SecondarySearch want = model.search(ch, len, code);
+      uint32_t want_status = 2u | (uint32_t(want.valid) << 2) | (want.offset << 8) | ((uint32_t(want.score) & 0xFF) << 16);
+      uint32_t want_info = (want.newest_sec & 0x3FF) | ((want.count & 0x7F) << 16);
+      searches++;
+      if ((status != want_status || info != want_info) && errors++ < 8)
+        std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x\n", ch,
+                    len + 1, status, info, want_status, want_info);
+    }
   }
   for (int ch = 0; ch < 64; ch++) {
     uint32_t seen = engine.read(0x0808 + 0x10 * ch), want = model.status(ch);
+    if (seen != want && errors++ < 8) std::printf("LOOP_STATUS of channel %d 0x%08x, model 0x%08x\n", ch, seen, want);
+    // clear the sticky bits of every other channel
+    if (ch & 1) both(0x0808 + 0x10 * ch, 3u << 9);
+    seen = engine.read(0x0808 + 0x10 * ch);
+    want = model.status(ch);
     if (seen != want && errors++ < 8) std::printf("LOOP_STATUS of channel %d 0x%08x, model 0x%08x\n", ch, seen, want);
   }
   for (uint32_t addr : {0x0C10u, 0x0C14u})
     if (engine.read(addr) != model.read(addr) && errors++ < 8)
       std::printf("register 0x%04x reads 0x%08x, model 0x%08x\n", addr, engine.read(addr), model.read(addr));
-  std::printf("random: %u rounds of 64 dumps, %llu first, %llu refused, %llu lock losses, %llu in freewheel, "
-              "%llu clipped, %u mismatches\n",
-              rounds, (unsigned long long)first_dumps, (unsigned long long)refused, (unsigned long long)losses,
+  std::printf("random: %u rounds of 64 dumps, %llu searches, %llu first, %llu refused, %llu lock losses, "
+              "%llu in freewheel, %llu clipped, %u mismatches\n",
+              rounds, (unsigned long long)searches, (unsigned long long)first_dumps, (unsigned long long)refused, (unsigned long long)losses,
               (unsigned long long)freewheel, (unsigned long long)clipped, errors);
   bool pass = errors == 0 && losses > 0 && refused > 0 && clipped > 0;
   std::printf("%s random\n", pass ? "PASS" : "FAIL");
