@@ -436,6 +436,13 @@ void Bench::match()
 
 void Bench::on_trk(const Record& record)
 {
+  unsigned prev_type = last_trk_type_;
+  int prev_channel = last_trk_channel_;
+  uint64_t prev_sample = last_trk_sample_;
+  last_trk_type_ = record.type;
+  last_trk_channel_ = record.data.empty() ? -1 : int((record.data[0] >> 48) & 0x3F);
+  last_trk_sample_ = record.data.size() > 1 ? record.data[1] & chb::kIndexMask : 0;
+
   if (record.type == CHB_REC_DUMP) {
     int ch = int((record.data[0] >> 48) & 0x3F);
     design_q_[ch].push_back(record);
@@ -448,6 +455,11 @@ void Bench::on_trk(const Record& record)
   } else if (record.type == CHB_REC_LOOP && NUM_STREAMS == 2) {
     chb::LoopRecord loop;
     chb::decode_loop_record(record.data, loop);
+    // A loop record directly follows the dump it was computed from
+    bool follows = prev_type == CHB_REC_DUMP && prev_channel == loop.channel && prev_sample == loop.dump_sample;
+    env.check(follows || expect.allow_gaps,
+              strf("channel %d: loop record for the dump at %llu does not follow that dump", loop.channel,
+                   (unsigned long long)loop.dump_sample));
     design_loop_q_[loop.channel].push_back(record);
     loop_log_[loop.channel].push_back(loop);
     // An accepted update joins the phase arithmetic of the channel

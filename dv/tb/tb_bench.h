@@ -163,6 +163,9 @@ class Bench {
   std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
   std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
   uint64_t loops_checked_ = 0;
+  unsigned last_trk_type_ = 0;  // the tracking ring's previous record
+  int last_trk_channel_ = -1;
+  uint64_t last_trk_sample_ = 0;
   uint32_t loop_delay_ = CHB_LOOP_DELAY_RESET;
   std::vector<Record> tmarks_;
   std::vector<Record> markers_;
