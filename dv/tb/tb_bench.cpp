@@ -377,6 +377,11 @@ void Bench::match()
   // the ring still holds can be taken in.
   uint64_t horizon = model.inputs() > lag_ ? model.inputs() - lag_ : 0;
   if (!holds_.empty()) horizon = std::min(horizon, *holds_.begin());
+  while (!loop_writes_.empty() && loop_writes_.front().cut <= horizon) {
+    if (loop_writes_.front().cut > model.advanced()) model.advance_to(loop_writes_.front().cut - 1);
+    model.loop().write(loop_writes_.front().addr, loop_writes_.front().value);
+    loop_writes_.pop_front();
+  }
   if (horizon > model.advanced()) model.advance_to(horizon - 1);
   for (auto& dump : model.take_dumps()) model_q_[dump.channel].push_back(dump);
   auto& loops = model.loop().records;
@@ -534,6 +539,13 @@ void Bench::loop_write(uint32_t addr, uint32_t value)
 {
   env.wr(addr, value);
   model.loop().write(addr, value);
+}
+
+void Bench::loop_write_at(uint64_t cut, uint32_t addr, uint32_t value)
+{
+  env.wr(addr, value);
+  env.check(cut >= model.advanced(), "harness: loop register write for samples the model has passed");
+  loop_writes_.push_back(LoopWrite{cut, addr, value});
 }
 
 void Bench::set_loop_delay(uint32_t samples)

@@ -107,6 +107,9 @@ class Bench {
   // Loop engine: registers written to the design and the model alike
   void loop_write(uint32_t addr, uint32_t value);
   void set_loop_delay(uint32_t samples);
+  // A loop register write that the design sees between two dumps: the model
+  // takes it once it has processed every sample before cut
+  void loop_write_at(uint64_t cut, uint32_t addr, uint32_t value);
   uint32_t loop_delay() const { return loop_delay_; }
   uint64_t loops_checked() const { return loops_checked_; }
   std::vector<chb::LoopRecord>& design_loops(int ch) { return loop_log_[ch]; }
@@ -163,6 +166,11 @@ class Bench {
   std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
   std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
   uint64_t loops_checked_ = 0;
+  struct LoopWrite {
+    uint64_t cut;
+    uint32_t addr, value;
+  };
+  std::deque<LoopWrite> loop_writes_;
   unsigned last_trk_type_ = 0;  // the tracking ring's previous record
   int last_trk_channel_ = -1;
   uint64_t last_trk_sample_ = 0;

@@ -15,6 +15,7 @@ constexpr uint64_t seed_loop_all64 = 0x100C'0006;
 constexpr uint64_t seed_loop_restart = 0x100C'0007;
 constexpr uint64_t seed_loop_lowest_rate = 0x100C'0008;
 constexpr uint64_t seed_loop_coherent_rule = 0x100C'0009;
+constexpr uint64_t seed_loop_lock_loss = 0x100C'000A;
 
 // LOOP SETTINGS
 
@@ -483,5 +484,57 @@ TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
   unsigned negative = 0;
   for (const Record& r : bench.design_dumps(a)) negative += int32_t(uint32_t(r.data[6])) < 0;
   env.check(negative >= 2, strf("only %u dumps with a negative prompt", negative));
+  report(env, bench);
+}
+
+// LOCK LOSS AND FREEWHEEL
+TB_TEST(loop_lock_loss, seed_loop_lock_loss, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 256;
+  chb::gen::Satellite sat = memory_sat(env, length, 50.0);
+  bench.gen.add(sat);
+  loop_bring_up(bench);
+  int ch = 44;
+  config_loop_mem(bench, ch, sat.chips, 0x800);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 40.0;
+  setup_loop(bench, ch, ls);
+  uint64_t start = bench.now() + 3000;
+  expect_outcome(env, issue(bench, start_code(bench, ch, 0, start, 1, length)), chb::kAccepted, "start");
+  bench.run_to(start + run_samples(env, 1.5));
+
+  // Raise the code-lock threshold between two dumps, well clear of both
+  auto& loops = bench.design_loops(ch);
+  env.check(!loops.empty() && loops.back().code_lock, "no code lock before the threshold change");
+  uint64_t last = loops.empty() ? start : loops.back().dump_sample;
+  for (int tries = 0; tries < 4 && !loops.empty() && bench.now() > last + 8000; tries++) {
+    bench.run_to(last + 16384 + 3000);
+    last = loops.back().dump_sample;
+  }
+  bench.run_to(last + 4000);
+  env.check(bench.design_loops(ch).back().dump_sample == last, "harness: a dump closed during the threshold change");
+  bench.loop_write_at(last + 1, CHB_LOOP_BASE + 0x404, (5u << 16) | (60u << 8));
+  env.check(bench.now() + 4000 < last + 16384, "harness: the threshold change came too late");
+  bench.run_to(last + run_samples(env, 2.0));
+
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+  uint32_t lost = env.rd(CHB_LOOP_BASE + (ch < 32 ? 0x410 : 0x414));
+  bench.finish();
+  bool freewheel = false;
+  for (const chb::LoopRecord& loop : bench.design_loops(ch)) {
+    if (loop.freewheel) {
+      env.check(loop.carr_rate == bench.track(ch).carr_rate_at(loop.dump_sample) &&
+                    loop.code_rate == bench.track(ch).code_rate_at(loop.dump_sample),
+                "a freewheeling update does not carry the dump's rates");
+      freewheel = true;
+    }
+  }
+  env.check(freewheel, "no freewheeling loop record after the lock loss");
+  env.check(irq & CHB_IRQ_LOOP, "IRQ_STATUS.loop not set by the lock loss");
+  env.check((status & (1u << 9)) && (status & (1u << 2)), strf("LOOP_STATUS 0x%08x without lock_lost and freewheel", status));
+  env.check((lost >> (ch & 31)) & 1, "LOOP_LOST bit of the channel not set");
   report(env, bench);
 }
