@@ -34,6 +34,16 @@ scheduler holds a loop-owned channel until its update is armed, so the model
 judges the update from the channel's own commands: an update at or after the
 channel's stop is refused, and any other is accepted.
 
+The top-level tests of loop-owned channels run in the default build only.
+They cover phase lock of a GPS C/A channel through a Doppler rate, data-bit
+edges inside integrations, negative Doppler through a carrier-phase wrap,
+bit sync at the generator's edges, the secondary-code search on a memory
+code, all 64 channels at 65.4704 Msps, a restart on another satellite, 4.092
+Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
+and under data bits, and a lock loss. Each also checks that a loop record
+directly follows its dump. A loop register written while a channel runs is
+handed to the model at a sample between two of its dumps.
+
 The jitter harness in dv/loop runs ``chb_loop`` alone under Verilator, with
 64 channels closed through the rates the engine arms. For each integration it
 draws the E, P, L, VE, VL and noise sums of a channel from the statistics of
