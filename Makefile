@@ -38,7 +38,8 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
-  loop_secondary_sync loop_all64 loop_restart loop_lowest_rate loop_coherent_rule loop_lock_loss
+  loop_secondary_sync loop_all64 loop_restart loop_lowest_rate loop_coherent_rule loop_lock_loss \
+  loop_configs loop_min_delay_all64
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 TOP_ARGS_loop_lowest_rate := --test loop_lowest_rate --smp-ps 244378
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777

@@ -16,6 +16,8 @@ constexpr uint64_t seed_loop_restart = 0x100C'0007;
 constexpr uint64_t seed_loop_lowest_rate = 0x100C'0008;
 constexpr uint64_t seed_loop_coherent_rule = 0x100C'0009;
 constexpr uint64_t seed_loop_lock_loss = 0x100C'000A;
+constexpr uint64_t seed_loop_configs = 0x100C'000B;
+constexpr uint64_t seed_loop_min_delay_all64 = 0x100C'000C;
 
 // LOOP SETTINGS
 
@@ -23,6 +25,9 @@ struct LoopSetup {
   double pll_hz = 15.0;
   double dll_hz = 1.0;
   bool coherent = true;
+  bool fll = false;
+  uint32_t carr_order = 3;
+  bool code_order2 = false;
   uint32_t prescale = 1;
   uint32_t mean_len = 10;
   uint32_t bit_period = 20;
@@ -46,7 +51,8 @@ void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
 {
   double fs = sample_rate(bench.env);
   double t = ls.code_period_s * ls.int_len;
-  uint32_t cfg = 3u | (ls.coherent ? CHB_LOOP_CFG_COHERENT_DLL : 0) | (ls.mean_len << CHB_LOOP_CFG_PROMPT_LEN_SHIFT) |
+  uint32_t cfg = ls.carr_order | (ls.fll ? CHB_LOOP_CFG_FLL_ASSIST : 0) | (ls.coherent ? CHB_LOOP_CFG_COHERENT_DLL : 0) |
+                 (ls.code_order2 ? CHB_LOOP_CFG_CODE_ORDER2 : 0) | (ls.mean_len << CHB_LOOP_CFG_PROMPT_LEN_SHIFT) |
                  (ls.prescale << 12) | ((ls.bit_period - 1) << 16);
   uint32_t base = chb_loop_reg(ch, 0);
   bench.loop_write(base + CHB_LOOP_CFG, cfg);
@@ -56,8 +62,18 @@ void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
   k[chb::kC0] = 2.4 * wn * 65536.0 / fs;
   k[chb::kC1] = 1.1 * wn * wn * t * 65536.0 / fs;
   k[chb::kC2] = wn * wn * wn * t * t * 65536.0 / fs;
+  if (ls.carr_order != 3) {
+    k[chb::kC0] = 2.0 * 0.707 * wn * 65536.0 / fs;
+    k[chb::kC1] = wn * wn * t * 65536.0 / fs;
+  }
+  // FLL terms of a few hertz, and a code integrator two decades below the proportional term
+  if (ls.fll) {
+    k[chb::kF0] = 0.5 / t * 65536.0 / fs / 8.0;
+    k[chb::kF1] = k[chb::kF0] / 64.0;
+  }
   k[chb::kAid] = 1.0 / 1540.0;
-  k[chb::kD0] = -4.0 * ls.dll_hz * 4294967296.0 / (fs * 8192.0);
+  k[chb::kD0] = -4.0 * ls.dll_hz * 4294967296.0 / (fs * (ls.coherent ? 8192.0 : 16384.0));
+  if (ls.code_order2) k[chb::kD1] = k[chb::kD0] / 100.0;
   for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, coef(k[n]));
 }
 
@@ -536,5 +552,104 @@ TB_TEST(loop_lock_loss, seed_loop_lock_loss, true)
   env.check(irq & CHB_IRQ_LOOP, "IRQ_STATUS.loop not set by the lock loss");
   env.check((status & (1u << 9)) && (status & (1u << 2)), strf("LOOP_STATUS 0x%08x without lock_lost and freewheel", status));
   env.check((lost >> (ch & 31)) & 1, "LOOP_LOST bit of the channel not set");
+  report(env, bench);
+}
+
+// EVERY LOOP SETTING UNDER TRAFFIC
+TB_TEST(loop_configs, seed_loop_configs, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 256;
+  const int count = 8;
+  std::vector<chb::gen::Satellite> sats;
+  for (int k = 0; k < count; k++) {
+    sats.push_back(memory_sat(env, length, 44.0 + 2.0 * k));
+    bench.gen.add(sats.back());
+  }
+  loop_bring_up(bench);
+  bench.loop_write(0x0C04, (3u << 16) | (30u << 8));
+  bench.loop_write(0x0C08, 3);
+  uint64_t start = bench.now() + 4000;
+  bench.hold(start);
+  for (int k = 0; k < count; k++) {
+    LoopSetup ls;
+    ls.code_period_s = length / 1.023e6;
+    ls.pll_hz = 30.0 + 5.0 * k;
+    ls.dll_hz = 2.0;
+    ls.coherent = k & 1;
+    ls.fll = (k >> 1) & 1;
+    ls.carr_order = (k >> 2) & 1 ? 2 : 3;
+    ls.code_order2 = k % 3 == 0;
+    ls.mean_len = 1 + uint32_t(env.rand(15));
+    ls.prescale = uint32_t(env.rand(3));
+    ls.bit_period = 2 + uint32_t(env.rand(30));
+    ls.int_len = 1 + uint32_t(k % 2);
+    int chan = 8 * k + k % 8;
+    chb::ChannelConfig cfg;
+    cfg.mode = 1;
+    cfg.mem_base = 0x900 + 16 * k;
+    cfg.owner = 1;
+    cfg.spacing = uint32_t(1638 + env.rand(32768 - 1638));
+    for (uint32_t w = 0; w < length / 32; w++) {
+      uint32_t word = 0;
+      for (uint32_t b = 0; b < 32; b++) word |= uint32_t(sats[k].chips[w * 32 + b]) << b;
+      bench.write_code_ram(cfg.mem_base + w, word);
+    }
+    bench.config_channel(chan, cfg);
+    setup_loop(bench, chan, ls);
+    expect_outcome(env, bench.command(start_code(bench, chan, k, start + env.rand(256), ls.int_len, length, k % 2)),
+                   chb::kAccepted, "start");
+  }
+  bench.release(start);
+  bench.run_to(start + run_samples(env, 3.0));
+  bench.finish();
+  for (int k = 0; k < count; k++) check_loops(env, bench, 8 * k + k % 8, 4);
+  report(env, bench);
+}
+
+// ALL 64 CHANNELS ON SHORT CODES AT THE SHORTEST LOOP DELAY
+TB_TEST(loop_min_delay_all64, seed_loop_min_delay_all64, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 64;
+  const int visible = 8;
+  std::vector<chb::gen::Satellite> sats;
+  for (int k = 0; k < visible; k++) {
+    sats.push_back(memory_sat(env, length, 48.0));
+    bench.gen.add(sats.back());
+  }
+  loop_bring_up(bench, 128);
+  bench.run_to(4000);
+  uint64_t base = bench.now() + 8000;
+  bench.hold(base);
+  for (int ch = 0; ch < 64; ch++) {
+    int k = ch % visible;
+    chb::ChannelConfig cfg;
+    cfg.mode = 1;
+    cfg.mem_base = 0xA00 + 2 * k;
+    cfg.owner = 1;
+    if (ch < visible)
+      for (uint32_t w = 0; w < 2; w++) {
+        uint32_t word = 0;
+        for (uint32_t b = 0; b < 32; b++) word |= uint32_t(sats[k].chips[w * 32 + b]) << b;
+        bench.write_code_ram(cfg.mem_base + w, word);
+      }
+    bench.config_channel(ch, cfg);
+    LoopSetup ls;
+    ls.code_period_s = length / 1.023e6;
+    ls.pll_hz = 60.0;
+    ls.dll_hz = 5.0;
+    ls.prescale = 0;
+    setup_loop(bench, ch, ls);
+    expect_outcome(env, bench.command(start_code(bench, ch, k, base + env.rand(1024), 1, length, ch % NUM_STREAMS)),
+                   chb::kAccepted, "start");
+  }
+  bench.release(base);
+  bench.run_to(base + run_samples(env, 1.0));
+  for (int ch = 0; ch < 64; ch++)
+    env.check(!(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_OVERRUN), strf("channel %d overran", ch));
+  env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
+  bench.finish();
+  for (int ch = 0; ch < 64; ch++) check_loops(env, bench, ch, 10);
   report(env, bench);
 }
