@@ -40,7 +40,9 @@ edges inside integrations, negative Doppler through a carrier-phase wrap,
 bit sync at the generator's edges, the secondary-code search on a memory
 code, all 64 channels at 65.4704 Msps, a restart on another satellite, 4.092
 Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
-and under data bits, and a lock loss. Each also checks that a loop record
+and under data bits, a lock loss, eight channels that differ in every loop
+setting, and 64 channels on 64-chip codes at the shortest ``LOOP_DELAY``
+(128). Each also checks that a loop record
 directly follows its dump. A loop register written while a channel runs is
 handed to the model at a sample between two of its dumps.
 
