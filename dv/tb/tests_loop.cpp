@@ -142,6 +142,10 @@ void report(Env& env, Bench& bench)
 
 void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
 {
+  // After the closing stops every dump has reached the model as well
+  uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+  env.check(status == bench.model.loop().status(ch),
+            strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
   auto& loops = bench.design_loops(ch);
   env.check(loops.size() >= at_least,
             strf("channel %d: %zu loop records, expected at least %zu", ch, loops.size(), at_least));
