@@ -42,9 +42,10 @@ code, all 64 channels at 65.4704 Msps, a restart on another satellite, 4.092
 Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
 and under data bits, a lock loss, eight channels that differ in every loop
 setting, and 64 channels on 64-chip codes at the shortest ``LOOP_DELAY``
-(128). Each also checks that a loop record
-directly follows its dump. A loop register written while a channel runs is
-handed to the model at a sample between two of its dumps.
+(128). Each also checks that a loop record directly follows its dump, and
+compares ``LOOP_STATUS`` with the model after the closing stops. A loop
+register written while a channel runs is handed to the model at a sample
+between two of its dumps.
 
 The jitter harness in dv/loop runs ``chb_loop`` alone under Verilator, with
 64 channels closed through the rates the engine arms. For each integration it
