@@ -738,9 +738,11 @@ order, and ``C0 = 2 zeta wn * 2^16 / fs``, ``C1 = wn^2 * T * 2^16 / fs`` for
 the second). A 10 Hz third-order PLL at 10 ms and 65.4704 Msps has ``C0``
 about 0.0306 (``m`` 32111, ``s`` 20). ``A`` is the code-to-carrier frequency
 ratio (1/1540 for GPS L1 C/A, ``m`` 21789, ``s`` 25). A first-order code
-loop of noise bandwidth ``Bn`` has ``D0 = 4 Bn * 2^32 / (fs * g)``, with
-``g`` the discriminator slope in 2^-12 per chip (negative, -8,192 for the
-coherent discriminator), and ``D1`` 0.
+loop updated every ``T`` has the noise bandwidth ``Bn`` with
+``D0 = 4 Bn / (1 + 2 Bn T) * 2^32 / (fs * g)``, where ``g`` is the
+discriminator slope in 2^-12 per chip (negative, -8,192 for the coherent
+discriminator), and ``D1`` 0. The factor ``1 / (1 + 2 Bn T)`` is the
+correction of the discrete loop, 9% at 5 Hz and 10 ms.
 
 Lock detectors and C/N0
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -752,7 +754,8 @@ are loaded with ``aP = PP * 256`` and ``aN = PN * 256`` by a dump with
 ``lg(v) = 256 * e + LG[f]`` for an integer ``v >= 1``, where
 ``e = floor(log2 v)`` and ``f`` the 8 bits below the leading one
 (``floor(v * 2^(8-e)) - 256``, zeros filled in for ``e < 8``), and
-``LG[f] = round(256 * log2(1 + f / 256))`` (round half up, 0 to 255):
+``LG[f] = round(256 * log2(1 + f / 256))`` (round half up, 0 to 255), the
+estimate from the averages after this dump's step is:
 
 * if ``aP <= aN`` or ``aN = 0``, ``CN0 = 0``;
 * else ``L = lg(aP - aN) - lg(aN) - lg(N)`` and
