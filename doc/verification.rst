@@ -80,11 +80,11 @@ infinite front-end bandwidth:
 loop noise bandwidth and ``T`` the integration. The eight cases are 30 and
 36 dB-Hz, ``D`` of 0.2 and 1 chip, and the coherent and non-coherent
 discriminators, each at 10 ms with a third-order 10 Hz PLL and a first-order
-5 Hz DLL aided by the carrier. The DLL gain is ``4 Bn`` over the
-discriminator slope, which for the non-coherent discriminator is scaled by
-``(C/N0) T / (1 + (C/N0) T)`` because its prompt mean holds the noise power.
-A case passes within 15% of its formula. A discrete first-order loop with
-``4 Bn T`` = 0.2 has about 5% more jitter than the formula.
+5 Hz DLL aided by the carrier. The DLL gain is ``4 Bn / (1 + 2 Bn T)`` over
+the discriminator slope, so that the discrete loop has the noise bandwidth
+``Bn``. For the non-coherent discriminator the slope is scaled by
+``(C/N0) T / (1 + (C/N0) T)``, because its prompt mean holds the noise
+power. A case passes within 15% of its formula.
 
 .. list-table::
    :header-rows: 1
@@ -98,42 +98,42 @@ A case passes within 15% of its formula. A discrete first-order loop with
      - 0.2
      - coherent
      - 0.02236
-     - 0.02401
+     - 0.02275
    * - 30
      - 1
      - coherent
      - 0.05000
-     - 0.05441
+     - 0.05149
    * - 36
      - 0.2
      - coherent
      - 0.01121
-     - 0.01184
+     - 0.01123
    * - 36
      - 1
      - coherent
      - 0.02506
-     - 0.02671
+     - 0.02532
    * - 30
      - 0.2
      - non-coherent
      - 0.02357
-     - 0.02521
+     - 0.02387
    * - 30
      - 1
      - non-coherent
      - 0.05477
-     - 0.06075
+     - 0.05738
    * - 36
      - 0.2
      - non-coherent
      - 0.01136
-     - 0.01210
+     - 0.01147
    * - 36
      - 1
      - non-coherent
      - 0.02568
-     - 0.02770
+     - 0.02622
 
 Each case runs 3,000 dumps on each of the 64 channels and takes about 30
 seconds. A ninth run of the same harness draws every register field, sums

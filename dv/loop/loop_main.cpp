@@ -84,7 +84,8 @@ Settings settings_for(const Case& c)
     double ct = std::pow(10.0, c.cn0 / 10.0) * kT;
     slope *= ct / (1.0 + ct);
   }
-  st.k[chb::kD0] = coef(-4.0 * kDllHz * 4294967296.0 / (kFs * slope));
+  // 4 Bn / (1 + 2 Bn T) makes the discrete loop's noise bandwidth Bn
+  st.k[chb::kD0] = coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (kFs * slope));
   return st;
 }
 

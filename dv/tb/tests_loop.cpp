@@ -72,7 +72,7 @@ void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
     k[chb::kF1] = k[chb::kF0] / 64.0;
   }
   k[chb::kAid] = 1.0 / 1540.0;
-  k[chb::kD0] = -4.0 * ls.dll_hz * 4294967296.0 / (fs * (ls.coherent ? 8192.0 : 16384.0));
+  k[chb::kD0] = -4.0 * ls.dll_hz / (1.0 + 2.0 * ls.dll_hz * t) * 4294967296.0 / (fs * (ls.coherent ? 8192.0 : 16384.0));
   if (ls.code_order2) k[chb::kD1] = k[chb::kD0] / 100.0;
   for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, coef(k[n]));
 }
