@@ -51,9 +51,9 @@ void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
 {
   double fs = sample_rate(bench.env);
   double t = ls.code_period_s * ls.int_len;
-  uint32_t cfg = ls.carr_order | (ls.fll ? CHB_LOOP_CFG_FLL_ASSIST : 0) | (ls.coherent ? CHB_LOOP_CFG_COHERENT_DLL : 0) |
-                 (ls.code_order2 ? CHB_LOOP_CFG_CODE_ORDER2 : 0) | (ls.mean_len << CHB_LOOP_CFG_PROMPT_LEN_SHIFT) |
-                 (ls.prescale << 12) | ((ls.bit_period - 1) << 16);
+  uint32_t cfg = ls.carr_order | (ls.fll ? CHB_LOOP_CFG_FLL : 0) | (ls.coherent ? CHB_LOOP_CFG_COHERENT : 0) |
+                 (ls.code_order2 ? CHB_LOOP_CFG_CODE_ORDER2 : 0) | (ls.mean_len << CHB_LOOP_CFG_MEAN_LEN_SHIFT) |
+                 (ls.prescale << CHB_LOOP_CFG_PRESCALE_SHIFT) | ((ls.bit_period - 1) << CHB_LOOP_CFG_BIT_PERIOD_SHIFT);
   uint32_t base = chb_loop_reg(ch, 0);
   bench.loop_write(base + CHB_LOOP_CFG, cfg);
   bench.loop_write(base + 0x4, uint32_t(std::lround(-10.0 * std::log10(ls.code_period_s) * 256.0)));
