@@ -45,6 +45,12 @@ TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
   acq_noncoherent2 acq_target
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
+# Loop engine tests, default build only
+TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
+  loop_secondary_sync loop_all64 loop_restart loop_lowest_rate loop_coherent_rule loop_lock_loss \
+  loop_configs loop_min_delay_all64
+TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
+TOP_ARGS_loop_lowest_rate := --test loop_lowest_rate --smp-ps 244378
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -58,7 +64,7 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+TOP_LONGEST := loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
   start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
   ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
   same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
@@ -66,8 +72,14 @@ TOP_LONGEST := code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_u
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
-HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status)
+# Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
+LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
+  jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random
+
+HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
@@ -207,6 +219,29 @@ acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_coherent10
 	build/tb/default/tb_top --test acq_coherent10_confirm
 
+# LOOP HARNESS
+# The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
+LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
+LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+
+build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	  --x-initial unique --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
+	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/obj \
+	  -o $(CURDIR)/$@ $(addprefix $(CURDIR)/,$(LOOP_SRCS)) > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
+
+build/loop/harness.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory build/loop/tb_loop > $(@D)/harness.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
+
+build/loop/%.result: FORCE | build/loop/harness.status
+	@if [ "$$(cat build/loop/harness.status)" = ok ] \
+	  && build/loop/tb_loop --case $* > build/loop/$*.log 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
 # MODEL SELF-TEST
 # It prints its own count and exits 1 on a failure.
 build/model/test_model: dv/model/test_model.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
@@ -331,7 +366,7 @@ pnr:
 COVERAGE_DIR := build/coverage
 COVERAGE_JOBS ?= 3
 COVERAGE_UNITS := $(foreach test,$(UNIT_TESTS),$(COVERAGE_DIR)/unit/$(test).dat)
-coverage_tops = $(foreach name,$(TOP_NAMES),$(COVERAGE_DIR)/top/$(1).$(name).dat)
+coverage_tops = $(foreach name,$(TOP_NAMES) $(TOP_NAMES_$(1)),$(COVERAGE_DIR)/top/$(1).$(name).dat)
 
 .PHONY: coverage-harness
 .PRECIOUS: $(COVERAGE_DIR)/unit/%/tb

@@ -51,6 +51,123 @@ dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
 once across the units with half in control logic. Each is applied to a copy
 of the tree and run against the unit test named in its row.
 
+Loop engine
+-----------
+
+The reference model holds the loop engine of doc/interface.rst in integer
+arithmetic. It takes the dumps of loop-owned channels as it closes them, arms
+each update for ``X + LOOP_DELAY`` and predicts the loop record, which the
+top-level harness compares word by word with the record in memory. The
+scheduler holds a loop-owned channel until its update is armed, so the model
+judges the update from the channel's own commands: an update at or after the
+channel's stop is refused, and any other is accepted.
+
+The top-level tests of loop-owned channels run in the default build only.
+They cover phase lock of a GPS C/A channel through a Doppler rate, data-bit
+edges inside integrations, negative Doppler through a carrier-phase wrap,
+bit sync at the generator's edges, the secondary-code search on a memory
+code, all 64 channels at 65.4704 Msps, a restart on another satellite, 4.092
+Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
+and under data bits, a lock loss, eight channels that differ in every loop
+setting, and 64 channels on 64-chip codes at the shortest ``LOOP_DELAY``
+(128). Each also checks that a loop record directly follows its dump, and
+compares ``LOOP_STATUS`` with the model after the closing stops. A loop
+register written while a channel runs is handed to the model at a sample
+between two of its dumps.
+
+The jitter harness in dv/loop runs ``chb_loop`` alone under Verilator, with
+64 channels closed through the rates the engine arms. For each integration it
+draws the E, P, L, VE, VL and noise sums of a channel from the statistics of
+the correlators for the code and carrier errors of that integration. With
+the replica ``tau`` chips ahead of the signal, mean carrier phase error
+``phi``, spacing ``s`` and a triangular chip correlation ``R``, tap ``k``
+(``-2`` to ``2``) has the mean ``A R(tau + k s) (cos phi, sin phi)``, scaled
+by the loss of the carrier drift over the integration and by the data bit.
+The noise has the standard deviation ``sigma`` per component and is
+correlated between taps by ``R`` of their offset, and the noise tap holds no
+signal. ``A / sigma = sqrt(2 (C/N0) T)``, so the C/N0 is taken after the
+wipe-off and quantization losses. The NCOs follow the interface's integer
+arithmetic, with the old rates for ``LOOP_DELAY`` samples into each
+integration. The satellites have constant Doppler and data bits of 20 ms.
+
+Every arm and record of the engine is compared with the model as well. The
+code jitter is the standard deviation of ``tau`` about each channel's mean,
+pooled over the channels after the first second. It is compared with thermal
+noise theory for the discriminator in use, from Kaplan and Hegarty,
+Understanding GPS: Principles and Applications, 2nd edition, Section 5.6.3
+(C/A and P(Y) code tracking loop measurement errors), equation 5.23 for an
+infinite front-end bandwidth:
+
+* non-coherent early-minus-late power:
+  ``sigma^2 = Bn D / (2 C/N0) * (1 + 2 / (T C/N0 (2 - D)))`` chips^2;
+* coherent early-minus-late: the same with the bracketed squaring loss equal
+  to one, as the text gives for a coherent discriminator,
+  ``sigma^2 = Bn D / (2 C/N0)`` chips^2.
+
+``D`` is the early-to-late spacing (twice ``CH_SPACING``), ``Bn`` the code
+loop noise bandwidth and ``T`` the integration. The eight cases are 30 and
+36 dB-Hz, ``D`` of 0.2 and 1 chip, and the coherent and non-coherent
+discriminators, each at 10 ms with a third-order 10 Hz PLL and a first-order
+5 Hz DLL aided by the carrier. The DLL gain is ``4 Bn / (1 + 2 Bn T)`` over
+the discriminator slope, so that the discrete loop has the noise bandwidth
+``Bn``. For the non-coherent discriminator the slope is scaled by
+``(C/N0) T / (1 + (C/N0) T)``, because its prompt mean holds the noise
+power. A case passes within 15% of its formula.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - D (chip)
+     - Discriminator
+     - Theory (chip)
+     - Measured (chip)
+   * - 30
+     - 0.2
+     - coherent
+     - 0.02236
+     - 0.02275
+   * - 30
+     - 1
+     - coherent
+     - 0.05000
+     - 0.05149
+   * - 36
+     - 0.2
+     - coherent
+     - 0.01121
+     - 0.01123
+   * - 36
+     - 1
+     - coherent
+     - 0.02506
+     - 0.02532
+   * - 30
+     - 0.2
+     - non-coherent
+     - 0.02357
+     - 0.02387
+   * - 30
+     - 1
+     - non-coherent
+     - 0.05477
+     - 0.05738
+   * - 36
+     - 0.2
+     - non-coherent
+     - 0.01136
+     - 0.01147
+   * - 36
+     - 1
+     - non-coherent
+     - 0.02568
+     - 0.02622
+
+Each case runs 3,000 dumps on each of the 64 channels and takes about 30
+seconds. A ninth run of the same harness draws every register field, sums
+up to full scale, first dumps, refusals and lock losses at random, and
+compares each arm, record and ``LOOP_STATUS`` with the model.
+
 Formal proofs
 -------------
 

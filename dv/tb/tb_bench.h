@@ -7,6 +7,7 @@
 #include <set>
 #include <vector>
 
+#include "chb_loop.h"
 #include "chb_model.h"
 #include "siggen.h"
 #include "tb_env.h"
@@ -105,6 +106,16 @@ class Bench {
   void set_epochs(const chb::EpochConfig& cfg, bool enable);
   void fe_apply(const std::array<chb::FeSettings, 2>& settings);
 
+  // Loop engine: registers written to the design and the model alike
+  void loop_write(uint32_t addr, uint32_t value);
+  void set_loop_delay(uint32_t samples);
+  // A loop register write that the design sees between two dumps: the model
+  // takes it once it has processed every sample before cut
+  void loop_write_at(uint64_t cut, uint32_t addr, uint32_t value);
+  uint32_t loop_delay() const { return loop_delay_; }
+  uint64_t loops_checked() const { return loops_checked_; }
+  std::vector<chb::LoopRecord>& design_loops(int ch) { return loop_log_[ch]; }
+
   // Stream break caused by the test
   void note_break();
   // Core reset: payload registers and ring offsets are back at zero
@@ -132,6 +143,7 @@ class Bench {
   void on_meas(const Record& record);
   void match();
   void compare_dump(int ch, const Record& record, const chb::Dump& dump);
+  void compare_loop(int ch, const Record& record, const chb::LoopRecord& loop);
   void check_invariants(int ch, const Record& record);
   void compare_epoch(const Record& record);
   void write_cmd_reg(uint32_t addr, uint32_t value);
@@ -153,6 +165,19 @@ class Bench {
   std::array<bool, chb::kChannels> int_changed_{};
   std::array<uint32_t, chb::kChannels> last_seq_{};
   std::deque<Record> epoch_q_;
+  std::array<std::deque<Record>, chb::kChannels> design_loop_q_;
+  std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
+  std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
+  uint64_t loops_checked_ = 0;
+  struct LoopWrite {
+    uint64_t cut;
+    uint32_t addr, value;
+  };
+  std::deque<LoopWrite> loop_writes_;
+  unsigned last_trk_type_ = 0;  // the tracking ring's previous record
+  int last_trk_channel_ = -1;
+  uint64_t last_trk_sample_ = 0;
+  uint32_t loop_delay_ = CHB_LOOP_DELAY_RESET;
   std::vector<Record> tmarks_;
   std::deque<Record> acq_records_;
   std::vector<Record> markers_;
