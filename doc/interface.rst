@@ -884,7 +884,10 @@ Code row. Replica sample ``u`` (0 to ``4B - 1``) uses chip
 ``u = 0``, no secondary code) and, with ``boc_en``, the subcarrier bit
 ``floor(u * 2L / 4B) mod 2``. Its value is +1 for a replica bit of 0 and -1
 for 1. Bin ``k`` of the code row is the sum of samples ``4k`` to ``4k + 3``,
-and the row is normalized and transformed like a data row. The code settings
+and the row is normalized and transformed like a data row, except that its
+``s0`` is the largest ``s`` from 0 to 15 with ``mx * 2^s < 2^15``. A code
+spectrum is concentrated in fewer bins than that of a noise row, so the code
+row keeps one more bit of headroom in the transform. The code settings
 come from ``ACQ_CODE`` and ``ACQ_G1`` to ``ACQ_MEM``, with the same encoding
 as the channel registers.
 

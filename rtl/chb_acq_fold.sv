@@ -186,21 +186,25 @@ module chb_acq_fold
         row_max_r[b] <= mx_val_r;
       end
     end
+    // The buffer's info slot is rewritten at the earliest on the edge that takes the exponent.
     if (exp_vld_r) begin
-      exp_r[exp_buf_r] <= frame_exp(row_max_r[exp_buf_r]);
+      exp_r[exp_buf_r] <= frame_exp(row_max_r[exp_buf_r], info_r[exp_buf_r].code_row);
     end
   end
 
-  // Largest s up to 15 with max * 2^s below 2^16
-  function automatic logic [EXP_W-1:0] frame_exp(input logic [BIN_W-1:0] value);
+  // Largest s up to 15 with max * 2^s below 2^16, or below 2^15 for a code row
+  function automatic logic [EXP_W-1:0] frame_exp(input logic [BIN_W-1:0] value,
+                                                 input logic code_row);
     logic [EXP_W-1:0] width;
+    int               limit;
+    limit = code_row ? 15 : 16;
     width = '0;
     for (int bit_index = 0; bit_index < BIN_W; bit_index++) begin
       if (value[bit_index]) begin
         width = EXP_W'(bit_index + 1);
       end
     end
-    return value == '0 ? EXP_W'(15) : EXP_W'(16 - 32'(width));
+    return value == '0 ? EXP_W'(15) : EXP_W'(limit - 32'(width));
   endfunction
 
   // BUFFER CONTROL
