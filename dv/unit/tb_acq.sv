@@ -234,7 +234,8 @@ module tb;
   int exp_im[4096];
   int exp_s0;
 
-  task automatic normalize(input int nbins);
+  // Largest s0 with mx * 2^s0 below the limit, 2^16 for a data row and 2^15 for the code row
+  task automatic normalize(input int nbins, input int limit);
     int mx;
     mx = 0;
     for (int k = 0; k < nbins; k++) begin
@@ -244,7 +245,7 @@ module tb;
       if (-exp_im[k] > mx) mx = -exp_im[k];
     end
     exp_s0 = 15;
-    while (exp_s0 > 0 && mx * (1 << exp_s0) >= 65536) exp_s0--;
+    while (exp_s0 > 0 && mx * (1 << exp_s0) >= limit) exp_s0--;
     for (int k = 0; k < nbins; k++) begin
       exp_re[k] = exp_re[k] * (1 << exp_s0);
       exp_im[k] = exp_im[k] * (1 << exp_s0);
@@ -278,7 +279,7 @@ module tb;
         end
       end
     end
-    normalize(nbins);
+    normalize(nbins, 1 << 16);
   endtask
 
   // Code row of a Gold or memory code
@@ -325,7 +326,7 @@ module tb;
         exp_re[k] += b ? -1 : 1;
       end
     end
-    normalize(nbins);
+    normalize(nbins, 1 << 15);
   endtask
 
   // STAND-INS FOR THE TRANSFORM AND THE DETECTOR
