@@ -365,6 +365,7 @@ module tb;
   widx_t   verdict_w;
   logic    want_dwell;
   int      dwells_done;
+  int      dwell_starts;
 
   always @(posedge i_clk) cycle <= cycle + 1;
 
@@ -461,7 +462,7 @@ module tb;
   always @(posedge i_clk) begin
     verdict  <= '0;
     det_done <= 1'b0;
-    if (pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
+    if (i_rst_n && pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
       fork
         begin
           repeat (30) @(posedge i_clk);
@@ -482,8 +483,9 @@ module tb;
     end
   end
 
+  // Outputs are random until the first clock edge in reset, so look only outside reset.
   always @(posedge i_clk) begin
-    if (dwell_start.vld) begin
+    if (i_rst_n && dwell_start.vld) begin
       longint ns;
       longint mns;
       longint period;
@@ -495,6 +497,7 @@ module tb;
         $display("ERROR dwell period %0d, expected %0d", dwell_start.period, period);
         errors++;
       end
+      dwell_starts++;
       dwell_m_cap = longint'(dwell_start.period) * 4 * search_bins;
       model_capture(search_c0, search_stream, dwell_m_cap,
                     4 * search_bins * search_coh * search_ncoh + 3, search_ds, search_thr);
@@ -522,6 +525,7 @@ module tb;
     frames        = 0;
     want_dwell    = dwell;
     dwells_done   = 0;
+    dwell_starts  = 0;
     dwell_dopp    = nd > 1 ? 1 : 0;
     dwell_phase   = np > 2 ? 2 : 0;
     c0            = longint'(wr_word - widx_t'(behind)) * 16 + 7;
@@ -557,6 +561,10 @@ module tb;
              last_data_eop - start_cycle, last_data_eop - first_data_sop + 1);
     if (row_count != nd * np * ncoh) begin
       $display("ERROR %0d search rows, expected %0d", row_count, nd * np * ncoh);
+      errors++;
+    end
+    if (dwell_starts != (dwell ? 1 : 0)) begin
+      $display("ERROR %0d dwell starts, expected %0d", dwell_starts, dwell ? 1 : 0);
       errors++;
     end
     if (dwell && dwell_rows != ncoh) begin
