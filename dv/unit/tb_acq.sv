@@ -234,7 +234,8 @@ module tb;
   int exp_im[4096];
   int exp_s0;
 
-  task automatic normalize(input int nbins);
+  // Largest s0 with mx * 2^s0 below the limit, 2^16 for a data row and 2^15 for the code row
+  task automatic normalize(input int nbins, input int limit);
     int mx;
     mx = 0;
     for (int k = 0; k < nbins; k++) begin
@@ -244,7 +245,7 @@ module tb;
       if (-exp_im[k] > mx) mx = -exp_im[k];
     end
     exp_s0 = 15;
-    while (exp_s0 > 0 && mx * (1 << exp_s0) >= 65536) exp_s0--;
+    while (exp_s0 > 0 && mx * (1 << exp_s0) >= limit) exp_s0--;
     for (int k = 0; k < nbins; k++) begin
       exp_re[k] = exp_re[k] * (1 << exp_s0);
       exp_im[k] = exp_im[k] * (1 << exp_s0);
@@ -278,7 +279,7 @@ module tb;
         end
       end
     end
-    normalize(nbins);
+    normalize(nbins, 1 << 16);
   endtask
 
   // Code row of a Gold or memory code
@@ -325,7 +326,7 @@ module tb;
         exp_re[k] += b ? -1 : 1;
       end
     end
-    normalize(nbins);
+    normalize(nbins, 1 << 15);
   endtask
 
   // STAND-INS FOR THE TRANSFORM AND THE DETECTOR
@@ -364,6 +365,7 @@ module tb;
   widx_t   verdict_w;
   logic    want_dwell;
   int      dwells_done;
+  int      dwell_starts;
 
   always @(posedge i_clk) cycle <= cycle + 1;
 
@@ -460,7 +462,7 @@ module tb;
   always @(posedge i_clk) begin
     verdict  <= '0;
     det_done <= 1'b0;
-    if (pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
+    if (i_rst_n && pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
       fork
         begin
           repeat (30) @(posedge i_clk);
@@ -481,8 +483,9 @@ module tb;
     end
   end
 
+  // Outputs are random until the first clock edge in reset, so look only outside reset.
   always @(posedge i_clk) begin
-    if (dwell_start.vld) begin
+    if (i_rst_n && dwell_start.vld) begin
       longint ns;
       longint mns;
       longint period;
@@ -494,6 +497,7 @@ module tb;
         $display("ERROR dwell period %0d, expected %0d", dwell_start.period, period);
         errors++;
       end
+      dwell_starts++;
       dwell_m_cap = longint'(dwell_start.period) * 4 * search_bins;
       model_capture(search_c0, search_stream, dwell_m_cap,
                     4 * search_bins * search_coh * search_ncoh + 3, search_ds, search_thr);
@@ -521,6 +525,7 @@ module tb;
     frames        = 0;
     want_dwell    = dwell;
     dwells_done   = 0;
+    dwell_starts  = 0;
     dwell_dopp    = nd > 1 ? 1 : 0;
     dwell_phase   = np > 2 ? 2 : 0;
     c0            = longint'(wr_word - widx_t'(behind)) * 16 + 7;
@@ -556,6 +561,10 @@ module tb;
              last_data_eop - start_cycle, last_data_eop - first_data_sop + 1);
     if (row_count != nd * np * ncoh) begin
       $display("ERROR %0d search rows, expected %0d", row_count, nd * np * ncoh);
+      errors++;
+    end
+    if (dwell_starts != (dwell ? 1 : 0)) begin
+      $display("ERROR %0d dwell starts, expected %0d", dwell_starts, dwell ? 1 : 0);
       errors++;
     end
     if (dwell && dwell_rows != ncoh) begin
