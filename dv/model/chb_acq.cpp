@@ -233,15 +233,21 @@ std::vector<Cpx> code_row(const AcqCode& code, const std::vector<uint32_t>& code
   return b;
 }
 
-uint32_t frame_exponent(const std::vector<Cpx>& row) {
+static uint32_t row_exponent(const std::vector<Cpx>& row, uint32_t limit_bits) {
   int64_t mx = 0;
   for (const Cpx& v : row) mx = std::max({mx, v.re < 0 ? -v.re : v.re, v.im < 0 ? -v.im : v.im});
   if (mx == 0) return 15;
   uint32_t s = 0;
   for (uint32_t t = 0; t <= 15; ++t)
-    if ((mx << t) < (int64_t(1) << 16)) s = t;
+    if ((mx << t) < (int64_t(1) << limit_bits)) s = t;
   return s;
 }
+
+uint32_t frame_exponent(const std::vector<Cpx>& row) { return row_exponent(row, 16); }
+
+// One bit less headroom than a data row, as a code row at 2,048 or 4,096 bins
+// otherwise saturates its forward transform
+uint32_t code_exponent(const std::vector<Cpx>& row) { return row_exponent(row, 15); }
 
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0) {
   std::vector<Cpx> x(row.size());
@@ -561,8 +567,8 @@ AcqEngine::Lookup AcqEngine::begin(const AcqRequest& req) {
 
 const std::vector<Cpx>& AcqEngine::spectrum_for(const AcqRequest& req, const std::vector<uint32_t>& code_ram) {
   if (pending_hit_) return slots_[hit_slot_].spectrum;
-  fill_spectrum_ = acq::forward(acq::normalize(acq::code_row(req.code, code_ram),
-                                               acq::frame_exponent(acq::code_row(req.code, code_ram))));
+  std::vector<Cpx> row = acq::code_row(req.code, code_ram);
+  fill_spectrum_ = acq::forward(acq::normalize(row, acq::code_exponent(row)));
   return fill_spectrum_;
 }
 
@@ -597,7 +603,7 @@ AcqResult AcqEngine::finish(const AcqRequest& req, const acq::SampleFn& sample, 
   const std::vector<Cpx>& spectrum = spectrum_for(req, code_ram);
   if (trace) {
     trace->code_bins = acq::code_row(req.code, code_ram);
-    trace->code_exp = acq::frame_exponent(trace->code_bins);
+    trace->code_exp = acq::code_exponent(trace->code_bins);
   }
 
   // An error ends the search at once; the search fields are all there or none

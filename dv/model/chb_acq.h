@@ -177,8 +177,9 @@ int carrier_sin(uint32_t theta);
 std::vector<Cpx> data_row(const std::vector<AcqSample>& cap, uint64_t m_cap, uint32_t bins, uint32_t coh,
                           int32_t dopp_rate, uint32_t phase, uint32_t block);
 std::vector<Cpx> code_row(const AcqCode& code, const std::vector<uint32_t>& code_ram);
-// Frame exponent s0 and the transform input b * 2^s0
+// Frame exponent s0 of a data row, exponent of a code row, and the transform input b * 2^s0
 uint32_t frame_exponent(const std::vector<Cpx>& row);
+uint32_t code_exponent(const std::vector<Cpx>& row);
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0);
 
 Cpx twiddle(uint32_t t, uint32_t bins);  // Wq[t]
