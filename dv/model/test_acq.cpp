@@ -182,6 +182,10 @@ void test_capture_and_rows() {
   check(acq::frame_exponent(std::vector<Cpx>{Cpx{4, 0}}) == 13 && acq::frame_exponent(std::vector<Cpx>{Cpx{360, 0}}) == 7 &&
             acq::frame_exponent(std::vector<Cpx>{Cpx{0, 0}}) == 15,
         "frame_exponent");
+  check(acq::code_exponent(std::vector<Cpx>{Cpx{4, 0}}) == 12 && acq::code_exponent(std::vector<Cpx>{Cpx{-4, 3}}) == 12 &&
+            acq::code_exponent(std::vector<Cpx>{Cpx{360, 0}}) == 6 &&
+            acq::code_exponent(std::vector<Cpx>{Cpx{0, 0}}) == 15,
+        "code_exponent");
 
   AcqRequest q;
   q.code.len = 1023;
@@ -192,6 +196,61 @@ void test_capture_and_rows() {
   q.carr_center = 100;
   q.aid = 0x80000000u;
   check(acq_code_rate(q, 50) == 1000 - 25, "handoff_code_rate");
+}
+
+// Code spectra stay clear of saturation at every size
+uint64_t code_spectrum_clips(const AcqCode& code, const std::vector<uint32_t>& ram, uint32_t* exponent) {
+  std::vector<Cpx> row = acq::code_row(code, ram);
+  *exponent = acq::code_exponent(row);
+  uint64_t before = acq::saturations();
+  acq::forward(acq::normalize(row, *exponent));
+  return acq::saturations() - before;
+}
+
+void test_code_spectra() {
+  std::vector<uint32_t> ram(8192, 0);
+  for (uint32_t size = 0; size <= 2; ++size) {
+    int clean = 0;
+    std::string detail;
+    for (int prn = 1; prn <= 32; ++prn) {
+      AcqCode code;
+      code.set_gps_ca(prn);
+      code.size = size;
+      uint32_t exponent = 0;
+      uint64_t clips = code_spectrum_clips(code, ram, &exponent);
+      if (clips == 0 && exponent == 12)
+        ++clean;
+      else
+        detail += fmt(" PRN %d: %llu clipped, exponent %u;", prn, (unsigned long long)clips, exponent);
+    }
+    check(clean == 32, fmt("code_spectrum_gps_%u", 1024u << size), fmt("%d of 32 clean%s", clean, detail.c_str()));
+  }
+
+  struct Memory {
+    uint32_t size, len;
+    bool boc;
+  };
+  const Memory memories[] = {{0, 64, false},   {0, 1000, false}, {0, 1024, false}, {0, 1023, true},
+                             {1, 1500, false}, {1, 2048, false}, {1, 2046, true},  {2, 3000, false},
+                             {2, 4096, false}, {2, 4092, true},  {2, 511, false}};
+  uint64_t seed = 300;
+  for (const Memory& m : memories) {
+    for (int draw = 0; draw < 3; ++draw) {
+      std::vector<uint8_t> chips = gen::SigGen::random_code(m.len, seed++);
+      std::fill(ram.begin(), ram.end(), 0);
+      for (uint32_t x = 0; x < m.len; ++x) ram[(40 + x / 32) % 8192] |= uint32_t(chips[x]) << (x % 32);
+      AcqCode code;
+      code.mode = 1;
+      code.len = m.len;
+      code.mem_base = 40;
+      code.size = m.size;
+      code.boc_en = m.boc;
+      uint32_t exponent = 0;
+      uint64_t clips = code_spectrum_clips(code, ram, &exponent);
+      check(clips == 0, fmt("code_spectrum_memory_%u_%u%s_%d", 1024u << m.size, m.len, m.boc ? "_boc" : "", draw),
+            fmt("%llu clipped, exponent %u", (unsigned long long)clips, exponent));
+    }
+  }
 }
 
 void test_judge() {
@@ -442,6 +501,7 @@ int main(int argc, char** argv) {
   test_twiddles();
   test_transform_accuracy();
   test_capture_and_rows();
+  test_code_spectra();
   test_judge();
   test_cache();
   test_searches(dir);
