@@ -4,11 +4,8 @@
 For every case the acquisition self-test wrote, the folded data rows and the
 code row are correlated again in floating point, and the power summed over the
 non-coherent blocks. Both surfaces are normalized to their largest cell. They
-must have the same peak cell, and they must agree within TOLERANCE of the peak
-wherever the code spectrum is exact. A case whose code spectrum has clipped
-values (stage outputs saturated by the 18-bit transform, as happens for a GPS
-C/A code at 2,048 and 4,096 bins) is reported with its deviation, and only its
-peak cell is compared.
+must have the same peak cell and agree within TOLERANCE of the peak at every
+cell. The number of clipped code spectrum values is printed beside each case.
 """
 
 import argparse
@@ -59,8 +56,8 @@ def main():
         model_peak = np.unravel_index(int(model.argmax()), model.shape)
         ref_peak = np.unravel_index(int(ref.argmax()), ref.shape)
         same_peak = tuple(map(int, model_peak)) == tuple(map(int, ref_peak))
-        ok = same_peak and (clipped > 0 or deviation <= TOLERANCE)
-        note = f"{clipped} code spectrum values clipped, surface not compared" if clipped else f"tolerance {TOLERANCE}"
+        ok = same_peak and deviation <= TOLERANCE
+        note = f"tolerance {TOLERANCE}, {clipped} code spectrum values clipped"
         print(f"{'PASS' if ok else 'FAIL'} {name}: B {bins}, {dopplers} x {phases} rows of {blocks} blocks, "
               f"peak model {tuple(map(int, model_peak))} float {tuple(map(int, ref_peak))}, "
               f"largest deviation {deviation:.4f} ({note})")
