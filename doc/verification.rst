@@ -28,10 +28,10 @@ the writer positions read before the start and after the record. Its
 self-test writes the correlation surfaces of a few searches, and
 dv/model/check_acq_numpy.py correlates the same folded rows again with
 NumPy's floating-point FFT. The two surfaces, each normalized to its largest
-cell, must share the peak cell and agree within 0.05 of the peak. A GPS C/A
-code row at 2,048 or 4,096 bins saturates a few points of its 18-bit
-spectrum, and for such a case only the peak cell is compared. The
-acquisition tests (``acq_*``) compare every result record word by word and
+cell, must share the peak cell and agree within 0.05 of the peak at every
+size. The self-test also transforms the code rows of GPS C/A PRNs 1 to 32 at
+1,024, 2,048 and 4,096 bins and of a few random memory codes, and no
+component of their spectra may saturate. The acquisition tests (``acq_*``) compare every result record word by word and
 every dump of a handed-off channel with the model. ``make acq-coherent10``
 runs the 10-period coherent searches, which read 10 ms of samples per
 capture, outside CI.
