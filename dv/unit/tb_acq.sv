@@ -230,11 +230,14 @@ module tb;
     return int'(carr_sin(f));
   endfunction
 
+  localparam int DATA_LIMIT = 65536;  // 2^16
+  localparam int CODE_LIMIT = 32768;  // 2^15
+
   int exp_re[4096];
   int exp_im[4096];
   int exp_s0;
 
-  task automatic normalize(input int nbins);
+  task automatic normalize(input int nbins, input int limit);
     int mx;
     mx = 0;
     for (int k = 0; k < nbins; k++) begin
@@ -244,7 +247,7 @@ module tb;
       if (-exp_im[k] > mx) mx = -exp_im[k];
     end
     exp_s0 = 15;
-    while (exp_s0 > 0 && mx * (1 << exp_s0) >= 65536) exp_s0--;
+    while (exp_s0 > 0 && mx * (1 << exp_s0) >= limit) exp_s0--;
     for (int k = 0; k < nbins; k++) begin
       exp_re[k] = exp_re[k] * (1 << exp_s0);
       exp_im[k] = exp_im[k] * (1 << exp_s0);
@@ -278,7 +281,7 @@ module tb;
         end
       end
     end
-    normalize(nbins);
+    normalize(nbins, DATA_LIMIT);
   endtask
 
   // Code row of a Gold or memory code
@@ -325,7 +328,7 @@ module tb;
         exp_re[k] += b ? -1 : 1;
       end
     end
-    normalize(nbins);
+    normalize(nbins, CODE_LIMIT);
   endtask
 
   // STAND-INS FOR THE TRANSFORM AND THE DETECTOR
