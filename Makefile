@@ -47,10 +47,9 @@ TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
-  loop_secondary_sync loop_all64 loop_restart loop_lowest_rate loop_coherent_rule loop_lock_loss \
+  loop_secondary_sync loop_all64 loop_restart loop_coherent_rule loop_lock_loss \
   loop_configs loop_min_delay_all64
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
-TOP_ARGS_loop_lowest_rate := --test loop_lowest_rate --smp-ps 244378
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -85,7 +84,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10 FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 loop-lowest-rate FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -213,6 +212,11 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
 
+# The loop test at the lowest sample rate with the longest loop delay simulates 36 ms, about
+# 11 minutes, so it runs outside CI too.
+loop-lowest-rate: build/tb/default/harness.status
+	build/tb/default/tb_top --test loop_lowest_rate --smp-ps 244378
+
 # Coherent integration over 10 periods reads 10 ms of samples per capture, and confirmed 3 of 5
 # it runs four such captures, so both stay outside CI as well.
 acq-coherent10: build/tb/default/harness.status
@@ -236,6 +240,17 @@ build/loop/harness.status: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory build/loop/tb_loop > $(@D)/harness.out 2>&1; \
 	  then echo ok > $@; else echo failed > $@; fi
+
+# The loop engine's unit test for the mutants: the random case, checked against the model.
+build-loop: build/loop/tb_loop ;
+
+run-loop: build/loop/tb_loop FORCE
+	@build/loop/tb_loop --case random > build/loop/run.log 2>&1 \
+	  || { tail -20 build/loop/run.log; echo "loop: FAIL (build/loop/run.log)"; exit 1; }
+	@echo "loop: PASS"
+
+build/loop/build.status: FORCE | build/loop/harness.status
+	@cp build/loop/harness.status $@
 
 build/loop/%.result: FORCE | build/loop/harness.status
 	@if [ "$$(cat build/loop/harness.status)" = ok ] \
@@ -310,7 +325,7 @@ format:
 # dv/mutants/mutants.tsv lists deliberate one-line test bugs. Each runs on a copy of the tree
 # against its unit test, after that test's own build, whose objects the copy starts from. A
 # unit's rows join CI once its own tests pass.
-MUTANT_UNITS_CI := fe buf time host code corr sched acq fft det itf
+MUTANT_UNITS_CI := fe buf time host code corr sched acq fft det itf loop
 
 MUTANT_ROWS := $(shell awk -F '\t' '!/^\#/ && $$1 != "id" {print $$1 ":" $$2 ":" $$8}' \
   dv/mutants/mutants.tsv)

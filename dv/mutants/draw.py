@@ -28,6 +28,7 @@ UNITS = {
     "fft": ("rtl/chb_fft*.sv", "tb_fft"),
     "det": ("rtl/chb_det*.sv", "tb_det"),
     "itf": ("rtl/chb_itf*.sv", "tb_itf"),
+    "loop": ("rtl/chb_loop*.sv", "loop"),
 }
 
 # Fixed operator list, tried in this order on the right-hand side of a line

@@ -26,7 +26,7 @@ def run_one(row, timeout):
     shutil.rmtree(copy, ignore_errors=True)
     # The test's own objects come along with their times, so only the sources that the
     # mutant changes are compiled again.
-    for part in ("rtl", "dv/unit", "dv/sim", "Makefile", "tools", f"build/{test}/obj"):
+    for part in ("rtl", "dv", "Makefile", "tools", f"build/{test}/obj"):
         source = ROOT / part
         target = copy / part
         target.parent.mkdir(parents=True, exist_ok=True)
