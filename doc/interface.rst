@@ -1233,7 +1233,8 @@ and error code 0. ``ACQ_STATUS.error`` and the interrupt follow the error code
 of the record. A failed capture read also counts in
 ``RING_OVERRUNS`` and never disturbs tracking. Abort while idle is ignored. A
 core reset ends a search with no record. ``ACQ_CYCLES`` counts core cycles
-from the accepted start to the cycle the result record is offered to the ring.
+from the cycle after the accepted start to the end of the search, which is
+when the last word of the result record has been taken for the ring.
 
 
 Measurement epochs
