@@ -56,15 +56,16 @@ Units
      - Pulse blanking and notch filters (default build)
      - Built
    * - ``chb_acq``, ``chb_fft``, ``chb_det``
-     - Acquisition
-     - Not built
+     - Acquisition: capture, rows, transforms, spectrum cache, detection,
+       handoff
+     - Built
    * - ``chb_loop``
-     - Tracking loops
+     - Tracking loops (default build)
      - Built
 
-Units that are not built answer their register range with zeros through
-``chb_reg_null``, and their ports into the built units are held idle in
-``chb_top``.
+A unit left out of a build (``chb_itf`` and ``chb_loop`` in the minimal
+build) answers its register range with zeros through ``chb_reg_null``, and its
+ports into the other units are held idle in ``chb_top``.
 
 Tracking pipeline
 -----------------
