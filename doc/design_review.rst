@@ -5,8 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second reading of the plan
 against the requirements added cases R1 to R6. Each row gives the failing
 case, its severity, the fix that is now in the specification or the design,
-and the test or run that covers it. "Not built" means the unit is not in this
-release; the rule is in doc/interface.rst and the case is in the test plan.
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -42,15 +41,18 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - A control slot for start and stop written by host or handoff, a
        two-entry update queue for the owner, stop wins over pending updates.
      - ``tb_sched`` (stop meets pending updates, owner refusal); top-level
-       ``refused_reasons``; handoff not built
+       ``refused_reasons``, ``acq_handoff`` (handoff to a busy channel refused
+       as ``state``) and ``loop_restart``
    * - 4
      - A reused channel's first loop update runs from the previous
        satellite's state.
      - high
      - Dumps carry the rates in force and a first-after-start flag, and the
        loop clears its history on that flag.
-     - ``tb_corr_code`` checks the flag and rates in every dump; the loop
-       engine's clearing is not yet checked here
+     - ``tb_corr_code`` checks the flag and rates in every dump; top-level
+       ``loop_restart`` (stop, then a start on another satellite: the first
+       update follows the new Doppler, every loop record checked against
+       the model)
    * - 5
      - Disabling the front end to change gain drops samples, so ring index,
        tick counter and PPS drift apart.
@@ -66,7 +68,8 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - Tags include code settings and FFT size, host writes into a cached
        code invalidate the slot, and a flush command.
-     - Not built (acquisition)
+     - ``tb_fft`` (invalidation of valid and filling slots, flush); top-level
+       ``acq_cache`` (code A rewritten as code B, B found)
    * - 7
      - An error response on the second burst of a record publishes a valid
        header over a stale body.
@@ -90,8 +93,9 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - The scheduler holds a loop-owned channel at its last dump plus the
        delay until the update is armed, and the delay must be shorter than
        the integration.
-     - ``tb_sched`` (loop stand-in, hold); the loop engine is not yet
-       checked with the scheduler
+     - ``tb_sched`` (loop stand-in, hold); ``make loop-lowest-rate`` (4.092
+       Msps, ``LOOP_DELAY`` 65,535, no update refused), outside CI because it
+       takes about 11 minutes
    * - 10
      - M-of-N dwells on new captures start at arbitrary samples, so the code
        bin moves between dwells.
@@ -99,7 +103,10 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - New captures start a whole number of code periods after the first,
        with the decimator phase carried over, and oversize requests are
        refused.
-     - Not built (acquisition)
+     - ``tb_det`` and ``tb_acq`` (dwell period index); top-level
+       ``acq_confirm`` and ``acq_refusals`` (size); ``make acq-coherent10``
+       (coherent 10 periods with 3 of 5 on new captures, outside CI, about
+       13 minutes)
    * - 11
      - With every channel caught up, one-block runs need two context
        accesses a cycle and the correlator saturates.
@@ -113,13 +120,15 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - high
      - The capture starts behind the writer and reads the stored part at
        ring speed; the cold spectrum is built during the capture.
-     - Not built (acquisition)
+     - Top-level ``acq_target`` (64 Doppler bins, four phases, 1,024 bins,
+       cold and warm cache, at most 310,000 cycles)
    * - 13
      - Read-modify-write memories of the acquisition path need two accesses
        a cycle on one port.
      - medium
      - Each such memory is split into two single-port banks.
-     - Not built (acquisition)
+     - ``tb_acq`` (C and K of 2); top-level ``acq_noncoherent2`` at full
+       rate against the model
    * - 14
      - A window held only ahead of the prompt has lost the chips the late
        taps need at 1-chip spacing.
@@ -133,15 +142,16 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - Coherent mode takes ``sign(I_P) * (I_E - I_L)`` over the running
        mean of ``|I_P|``, non-coherent mode ``|E|^2 - |L|^2`` over the
        running mean of ``|P|^2``.
-     - Rule in doc/interface.rst and ``chb_loop_front``; not yet checked by
-       a loop testbench here
+     - Top-level ``loop_coherent_rule`` (same code error at two amplitudes
+       and under a data bit of -1); the loop harness's jitter cases
    * - R2
      - A loop-owned channel with a backlog runs past a new dump's update
        sample, the update is refused as late, and the hold never releases.
      - high
      - Runs of a loop-owned channel are at most ``LOOP_DELAY / 16`` blocks,
        and the channel is chosen again only after the run's dumps are known.
-     - ``tb_sched`` (loop-owned channel started 100 blocks in the past)
+     - ``tb_sched`` (loop-owned channel started 100 blocks in the past);
+       top-level ``loop_all64`` and ``loop_min_delay_all64``
    * - R3
      - A loop result for a stopped satellite is applied to the next start on
        the same channel.
@@ -149,7 +159,7 @@ release; the rule is in doc/interface.rst and the case is in the test plan.
      - A 4-bit generation per start, carried by dumps and loop updates; a
        loop update of another generation is refused as stale, and a stop
        empties the queue.
-     - ``tb_sched`` (stale update refused)
+     - ``tb_sched`` (stale update refused); top-level ``loop_restart``
    * - R4
      - A short enable low time or a one-cycle core reset is missed by the
        sample domain, and the FIFO pointers disagree after a reset of one
