@@ -1,5 +1,5 @@
 Verification
-=====
+============
 
 Testbenches
 -----------
@@ -16,8 +16,11 @@ and ``--seed`` runs it on another.
 
 The unit testbenches in dv/unit check the scheduler, the code generator with
 the correlator, the front end, the interference unit, the ring, the time
-base, the host and the asynchronous FIFO, each under Verilator and again in the simulator, with
-random initial state and assertions on.
+base, the host, the asynchronous FIFO and the three acquisition units, each
+under Verilator and again in the simulator, with random initial state and
+assertions on. The testbenches of the interference unit, ``chb_acq`` and
+``chb_det`` compare against models of the interface note written inside the
+testbench, and the transform testbench against a double-precision transform.
 
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 transforms, detection, confirmation, handoff and spectrum cache of the
@@ -47,9 +50,12 @@ saturation. A zero row must give zero cells exactly, and a row that is a
 shifted copy of the code row must peak at its shift. The cache is checked
 against a list model of the recency order.
 
-dv/mutants/mutants.tsv lists 30 deliberate test bugs, one line each, drawn
-once across the units with half in control logic. Each is applied to a copy
-of the tree and run against the unit test named in its row.
+dv/mutants/mutants.tsv lists deliberate test bugs, one line each, drawn
+with shuf across the units with half in control logic: 30 in the tracking
+path and four more in each of ``chb_acq``, ``chb_fft``, ``chb_det``,
+``chb_itf`` and ``chb_loop``. Each is applied to a copy of the tree and run
+against the test named in its row, which is the unit's testbench, or for the
+loop engine the random case of the loop harness.
 
 Loop engine
 -----------
@@ -95,8 +101,8 @@ code jitter is the standard deviation of ``tau`` about each channel's mean,
 pooled over the channels after the first second. It is compared with thermal
 noise theory for the discriminator in use, from Kaplan and Hegarty,
 Understanding GPS: Principles and Applications, 2nd edition, Section 5.6.3
-(C/A and P(Y) code tracking loop measurement errors), equation 5.23 for an
-infinite front-end bandwidth:
+(C/A and P(Y) code tracking loop measurement errors), for an infinite
+front-end bandwidth:
 
 * non-coherent early-minus-late power:
   ``sigma^2 = Bn D / (2 C/N0) * (1 + 2 / (T C/N0 (2 - D)))`` chips^2;
