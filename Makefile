@@ -94,7 +94,8 @@ all: lint elab test
 # Lint, elab, test and the mutants form one graph, so the quick steps and the unit testbenches
 # run while the two harnesses compile. Every step runs to its end even after a failure, and the
 # reports follow in that order.
-ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $$(MUTANT_OUTCOMES_CI)
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $$(MUTANT_OUTCOMES_CI) \
+  $$(MUTANT_PROOFS)
 	@status=0; summary=""; \
 	for step in lint elab; do \
 	  cat build/ci/$$step.log; \
@@ -337,13 +338,21 @@ MUTANT_OUTCOMES_CI := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call row_fiel
 
 mutants_ci_report = python3 dv/mutants/run.py --report --units $(MUTANT_UNITS_CI)
 
+# Survivors proved equivalent rather than caught by a test
+MUTANT_EQUIV := $(shell awk -F '\t' '/^M/ {print $$1}' dv/mutants/equivalent.tsv)
+MUTANT_PROOFS := $(foreach id,$(MUTANT_EQUIV),build/mutants/$(id).equiv)
+
+build/mutants/%.equiv: FORCE
+	@mkdir -p $(@D)
+	@python3 dv/mutants/equiv.py $* --outcome $@ || echo "crashed in equiv.py" > $@
+
 build/mutants/%.outcome: FORCE | build/$$(call mutant_test,$$*)/build.status
 	+@python3 dv/mutants/run.py --ids $* --outcome $@ || echo "crashed in run.py" > $@
 
-mutants: $(MUTANT_OUTCOMES)
+mutants: $(MUTANT_OUTCOMES) $(MUTANT_PROOFS)
 	@python3 dv/mutants/run.py --report
 
-mutants-ci: $(MUTANT_OUTCOMES_CI)
+mutants-ci: $(MUTANT_OUTCOMES_CI) $(MUTANT_PROOFS)
 	@$(mutants_ci_report)
 
 

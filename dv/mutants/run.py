@@ -17,6 +17,7 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 
 
@@ -95,11 +96,23 @@ def main():
     if len(waived) > 2:
         print(f"{len(waived)} waivers, at most two are allowed")
         return 1
+    # A survivor listed as equivalent passes only with its eqy proof (dv/mutants/equiv.py).
+    equivalent = {}
+    for line in EQUIVALENT.read_text().splitlines()[2:]:
+        ident, reason = line.split("\t", 1)
+        equivalent[ident] = reason
     killed = 0
     failed = 0
     for ident, outcome in outcomes:
+        proof = WORK / f"{ident}.equiv"
+        proved = proof.exists() and proof.read_text().strip() == "proved"
         if outcome == "survived" and ident in waived:
             outcome = f"survived, waived: {waived[ident]}"
+        elif outcome == "survived" and ident in equivalent and proved:
+            outcome = f"survived, proved equivalent by eqy: {equivalent[ident]}"
+        elif outcome == "survived" and ident in equivalent:
+            outcome = "survived, equivalence not proved"
+            failed += 1
         elif outcome != "killed":
             failed += 1
         print(f"{ident} {outcome}")
