@@ -257,6 +257,195 @@ module tb;
     end
   endfunction
 
+  // BIT-EXACT TRANSFORM
+  // Integer arithmetic of the transforms as specified, with twiddles from their formula
+  int twiddle_re[3][FFT_MAX / 2];
+  int twiddle_im[3][FFT_MAX / 2];
+  bit twiddle_used[2][3][FFT_MAX / 2];  // direction, size, index: met a nonzero operand
+  longint exact_re[FFT_MAX];
+  longint exact_im[FFT_MAX];
+  longint spectrum_re[FFT_MAX];
+  longint spectrum_im[FFT_MAX];
+  int got_cell_re[FFT_MAX];
+  int got_cell_im[FFT_MAX];
+  int exact_frames[3];
+
+  function automatic longint round_away(input real value);
+    return value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+  endfunction
+
+  function automatic longint saturate(input longint value, input int width);
+    longint top;
+    top = (longint'(1) << (width - 1)) - 1;
+    return value > top ? top : value < -top - 1 ? -top - 1 : value;
+  endfunction
+
+  function automatic void make_twiddles();
+    for (int size = 0; size < 3; size++) begin
+      for (int index = 0; index < points(size) / 2; index++) begin
+        real angle;
+        angle = 2.0 * PI * real'(index) / real'(points(size));
+        twiddle_re[size][index] = int'(saturate(round_away(32768.0 * $cos(angle)), 16));
+        twiddle_im[size][index] = int'(saturate(round_away(-32768.0 * $sin(angle)), 16));
+      end
+    end
+  endfunction
+
+  // Product with Wq[index], or with its conjugate in the inverse, before any saturation
+  function automatic void rotate(input int size, input bit inverse, input int index,
+                                 inout longint re, inout longint im);
+    longint product_re, product_im, cosine, sine;
+    if (re != 0 || im != 0) begin
+      twiddle_used[inverse][size][index] = 1'b1;
+    end
+    if (index == 0) begin
+      return;
+    end
+    if (index == points(size) / 4) begin
+      product_re = inverse ? -im : im;
+      product_im = inverse ? re : -re;
+    end else begin
+      cosine = longint'(twiddle_re[size][index]);
+      sine = longint'(twiddle_im[size][index]);
+      sine = inverse ? -sine : sine;
+      product_re = (re * cosine - im * sine + 16384) >>> 15;
+      product_im = (re * sine + im * cosine + 16384) >>> 15;
+    end
+    re = product_re;
+    im = product_im;
+  endfunction
+
+  function automatic longint stage_sum(input longint u, input longint v, input bit scaled);
+    return saturate(scaled ? (u + v + 1) >>> 1 : u + v, FFT_DW);
+  endfunction
+
+  // Forward transform of exact_*, natural order in, bit-reversed order out
+  function automatic void exact_forward(input int size);
+    int count;
+    count = points(size);
+    for (int stage = 0; stage < 10 + size; stage++) begin
+      int half;
+      bit scaled;
+      half   = count >> (stage + 1);
+      scaled = stage % 2 == 1;
+      for (int group = 0; group < count; group += 2 * half) begin
+        for (int offset = 0; offset < half; offset++) begin
+          longint a_re, a_im, b_re, b_im, d_re, d_im;
+          a_re = exact_re[group+offset];
+          a_im = exact_im[group+offset];
+          b_re = exact_re[group+offset+half];
+          b_im = exact_im[group+offset+half];
+          exact_re[group+offset] = stage_sum(a_re, b_re, scaled);
+          exact_im[group+offset] = stage_sum(a_im, b_im, scaled);
+          d_re = stage_sum(a_re, -b_re, scaled);
+          d_im = stage_sum(a_im, -b_im, scaled);
+          rotate(size, 1'b0, offset << stage, d_re, d_im);
+          exact_re[group+offset+half] = saturate(d_re, FFT_DW);
+          exact_im[group+offset+half] = saturate(d_im, FFT_DW);
+        end
+      end
+    end
+  endfunction
+
+  // Inverse transform of exact_*, bit-reversed order in, natural order out
+  function automatic void exact_inverse(input int size);
+    int count;
+    count = points(size);
+    for (int stage = 0; stage < 10 + size; stage++) begin
+      int half;
+      bit scaled;
+      half   = 1 << stage;
+      scaled = stage % 2 == 1;
+      for (int group = 0; group < count; group += 2 * half) begin
+        for (int offset = 0; offset < half; offset++) begin
+          longint a_re, a_im, t_re, t_im;
+          a_re = exact_re[group+offset];
+          a_im = exact_im[group+offset];
+          t_re = exact_re[group+offset+half];
+          t_im = exact_im[group+offset+half];
+          rotate(size, 1'b1, offset * (count / (2 * half)), t_re, t_im);
+          exact_re[group+offset] = stage_sum(a_re, t_re, scaled);
+          exact_im[group+offset] = stage_sum(a_im, t_im, scaled);
+          exact_re[group+offset+half] = stage_sum(a_re, -t_re, scaled);
+          exact_im[group+offset+half] = stage_sum(a_im, -t_im, scaled);
+        end
+      end
+    end
+  endfunction
+
+  // Every cell of the frame against the integer transforms of its data and code rows
+  function automatic void check_exact(input int slot_index);
+    int size, count, wrong;
+    size  = ring_size[slot_index];
+    count = points(size);
+    for (int index = 0; index < count; index++) begin
+      exact_re[index] = longint'(ring_c_re[slot_index][index]);
+      exact_im[index] = longint'(ring_c_im[slot_index][index]);
+    end
+    exact_forward(size);
+    for (int index = 0; index < count; index++) begin
+      spectrum_re[index] = exact_re[index];
+      spectrum_im[index] = exact_im[index];
+      exact_re[index] = longint'(ring_x_re[slot_index][index]);
+      exact_im[index] = longint'(ring_x_im[slot_index][index]);
+    end
+    exact_forward(size);
+
+    // Product with the conjugate code spectrum
+    for (int index = 0; index < count; index++) begin
+      longint product_re, product_im;
+      product_re = exact_re[index] * spectrum_re[index] + exact_im[index] * spectrum_im[index];
+      product_im = exact_im[index] * spectrum_re[index] - exact_re[index] * spectrum_im[index];
+      exact_re[index] = saturate((product_re + (longint'(1) << 18)) >>> 19, FFT_DW);
+      exact_im[index] = saturate((product_im + (longint'(1) << 18)) >>> 19, FFT_DW);
+    end
+    exact_inverse(size);
+
+    wrong = 0;
+    for (int index = 0; index < count; index++) begin
+      if (longint'(got_cell_re[index]) != exact_re[index]
+          || longint'(got_cell_im[index]) != exact_im[index]) begin
+        if (wrong < 3) begin
+          fail($sformatf(
+               "frame of %0d points, cell %0d: (%0d, %0d), expected exactly (%0d, %0d)",
+               count,
+               index,
+               got_cell_re[index],
+               got_cell_im[index],
+               exact_re[index],
+               exact_im[index]
+               ));
+        end
+        wrong++;
+      end
+    end
+    if (wrong > 0) begin
+      fail($sformatf("frame of %0d points: %0d cells differ from the exact transform", count,
+                     wrong));
+    end
+    exact_frames[size]++;
+  endfunction
+
+  // Every twiddle index of every size met a nonzero operand in both directions.
+  function automatic void check_twiddle_coverage();
+    for (int size = 0; size < 3; size++) begin
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        int missed;
+        missed = 0;
+        for (int index = 0; index < points(size) / 2; index++) begin
+          missed += twiddle_used[inverse][size][index] ? 0 : 1;
+        end
+        if (missed > 0) begin
+          fail($sformatf("%0d twiddles of the %0d-point %s transform were never exercised",
+                         missed, points(size), inverse == 1 ? "inverse" : "forward"));
+        end
+      end
+      if (exact_frames[size] == 0) begin
+        fail($sformatf("no %0d-point frame was checked exactly", points(size)));
+      end
+    end
+  endfunction
+
   // L2 error bound of a transform of signal norm `norm`, with error `error` at its input. A
   // scaled sum rounds by up to 1/2 and a rotation by up to 1/2 on every component, and the
   // twiddle is off by TWIDDLE_ERROR at most. Unscaled stages grow norms by sqrt(2), scaled
@@ -268,7 +457,7 @@ module tb;
     stages   = 10 + size;
     rounding = 0.5 * $sqrt(2.0 * points(size));
     for (int stage = 0; stage < stages; stage++) begin
-      bit  scaled;
+      bit scaled;
       real gain;
       scaled = stage % 2 == 1;
       gain   = scaled ? $sqrt(0.5) : $sqrt(2.0);
@@ -378,6 +567,7 @@ module tb;
     if (ring_peak[slot_index] >= 0 && peak_bin != ring_peak[slot_index]) begin
       fail($sformatf("correlation peak at bin %0d, expected %0d", peak_bin, ring_peak[slot_index]));
     end
+    check_exact(slot_index);
     frames_checked++;
   endfunction
 
@@ -411,6 +601,8 @@ module tb;
           end
           got_re[cell_pos] = real'(o_cell.re);
           got_im[cell_pos] = real'(o_cell.im);
+          got_cell_re[cell_pos] = int'(o_cell.re);
+          got_cell_im[cell_pos] = int'(o_cell.im);
           cell_pos++;
           if (cell_pos == count) begin
             check_frame(ring_head);
@@ -652,6 +844,7 @@ module tb;
     bit hit;
     acq_code_t code;
     model_reset();
+    make_twiddles();
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
     check_valid("after reset");
@@ -782,7 +975,10 @@ module tb;
     send_frame(1'b0, slot, 2);
     settle();
 
+    check_twiddle_coverage();
     $display("%0d frames checked, worst error %0.3f of its bound", frames_checked, worst_ratio);
+    $display("exactly checked frames of 1024, 2048 and 4096 points: %0d %0d %0d", exact_frames[0],
+             exact_frames[1], exact_frames[2]);
     if (errors == 0 && frames_checked > 0) begin
       $display("PASS");
     end else begin
