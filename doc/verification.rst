@@ -47,8 +47,13 @@ rotation adds at most 1/2 on every component, the twiddle is off by at most
 ``0.71 * 2^-15``, and unscaled stages grow earlier errors by ``sqrt(2)`` while
 scaled ones shrink them by as much. The stimulus keeps every stage clear of
 saturation. A zero row must give zero cells exactly, and a row that is a
-shifted copy of the code row must peak at its shift. The cache is checked
-against a list model of the recency order.
+shifted copy of the code row must peak at its shift. Every cell of every
+data frame must also equal the integer transform of the interface
+specification exactly. The testbench computes it with twiddles from their
+formula and with each stage's rounding, scaling and saturation, the product
+and the inverse. It fails unless frames of all three sizes were checked this
+way and every twiddle index of each size met a nonzero operand in both
+directions. The cache is checked against a list model of the recency order.
 
 dv/mutants/mutants.tsv lists deliberate test bugs, one line each, drawn
 with shuf across the units with half in control logic: 30 in the tracking
