@@ -1,9 +1,13 @@
-// Interference unit against a model written from its formulas, sample by sample.
+// Interference unit against a model written from its formulas, sample by sample, and its registers.
 module tb;
   import chb_pkg::*;
   import chb_itf_pkg::*;
 
-  localparam int SAMPLES = 30000;
+  localparam int SAMPLES = 30000;  // first run
+  localparam int CUT = SAMPLES;  // second run, cut short one sample after its first window
+  localparam int RESTART = CUT + (1 << ITF_WINDOW_W) + 1;  // third run
+  localparam int TOTAL = RESTART + 58000;
+  localparam real TONE = -0.396484375;  // cycles per sample, coarse angle 154
   localparam int WINDOW = 1 << ITF_WINDOW_W;
   localparam real FS = 65.4704e6;
   localparam real PI = 3.14159265358979323846;
@@ -42,6 +46,31 @@ module tb;
       .o_e_im    (e_im),
       .o_snap_vld(snap_vld),
       .o_snap    (snap)
+  );
+
+  logic             core_rst_n = 1'b0;
+  reg_req_t         reg_req = '0;
+  reg_rsp_t         reg_rsp;
+  itf_en_t   [ 1:0] reg_en;
+  itf_cfg_t         reg_cfg;
+  logic             fe_running = 1'b0;
+  logic             reg_snap_vld = 1'b0;
+  itf_snap_t [ 1:0] reg_snap = '0;
+  logic      [31:0] reg_seq = '0;
+
+  chb_itf_regs #(
+      .NUM_STREAMS(2)
+  ) u_regs (
+      .i_clk       (clk),
+      .i_rst_n     (core_rst_n),
+      .i_reg       (reg_req),
+      .o_reg       (reg_rsp),
+      .o_en        (reg_en),
+      .o_cfg       (reg_cfg),
+      .i_fe_running(fe_running),
+      .i_snap_vld  (reg_snap_vld),
+      .i_snap      (reg_snap),
+      .i_seq       (reg_seq)
   );
 
   // MODEL
@@ -117,17 +146,19 @@ module tb;
   // STIMULUS
   // Two tones, noise, a pulse train with a hold, full-scale corners and
   // applies that switch every function on and off.
-  longint   in_re      [SAMPLES];
-  longint   in_im      [SAMPLES];
-  bit       apply_at   [SAMPLES];
-  itf_en_t  en_at      [SAMPLES];
-  itf_cfg_t cfg_at     [SAMPLES];
-  longint   expect_re  [      $];
-  longint   expect_im  [      $];
-  longint   expect_snap[      $] [4];
+  longint   in_re      [TOTAL];
+  longint   in_im      [TOTAL];
+  bit       apply_at   [TOTAL];
+  itf_en_t  en_at      [TOTAL];
+  itf_cfg_t cfg_at     [TOTAL];
+  longint   expect_re  [    $];
+  longint   expect_im  [    $];
+  longint   expect_snap[    $] [4];
+  // last sample of each snapshot's window
+  int       snap_end   [    $];
 
   task automatic build_stimulus();
-    for (int n = 0; n < SAMPLES; n++) begin
+    for (int n = 0; n < RESTART; n++) begin
       real re;
       real im;
       re = 40.0 * $cos(2.0 * PI * 2.3e6 / FS * n) + 15.0 * $cos(-2.0 * PI * 7.7e6 / FS * n + 1.0);
@@ -169,7 +200,52 @@ module tb;
     apply_at[20100] = 1'b1;
     en_at[20100] = '{blank: 1'b0, notch0: 1'b1, notch1: 1'b1};
     cfg_at[20100] = '{threshold: 8'd0, hold: 16'd5, pole: {4'd6, 4'd6}, step: {4'd12, 4'd12}};
+
+    // Second run: restarted while its first window's last sample, which also
+    // carries an apply, is still inside the unit. Neither that window's
+    // snapshot nor the apply may come out after the start.
+    apply_at[CUT+100] = 1'b1;
+    en_at[CUT+100] = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b1};
+    cfg_at[CUT+100] = '{
+        threshold: 8'd70,
+        hold: 16'd7,
+        pole: {4'd5, 4'd7},
+        step: {4'd13, 4'd14}
+    };
+    apply_at[RESTART-2] = 1'b1;
+    en_at[RESTART-2] = '{blank: 1'b0, notch0: 1'b1, notch1: 1'b0};
+    cfg_at[RESTART-2] = cfg_at[CUT+100];
+
+    // Third run: a strong tone that notch 0 follows from 0 down to the coarse
+    // angle 154 at its largest step, with a few pulses over the blanker's top
+    // threshold. The first run left every function enabled, so a start that
+    // kept its settings, state or window would show in the output.
+    for (int n = RESTART; n < TOTAL; n++) begin
+      real phase;
+      phase = 2.0 * PI * TONE * real'(n - RESTART);
+      in_re[n] = clamp(round_away(20000.0 * $cos(phase)) + longint'($urandom_range(0, 255)) - 128,
+                       ITF_V_W);
+      in_im[n] = clamp(round_away(20000.0 * $sin(phase)) + longint'($urandom_range(0, 255)) - 128,
+                       ITF_V_W);
+      if ((n - RESTART) % 7000 == 3000) begin
+        in_re[n] = 60000;
+        in_im[n] = -20000;
+      end
+      apply_at[n] = 1'b0;
+    end
+    apply_at[RESTART+10] = 1'b1;
+    en_at[RESTART+10] = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b1};
+    cfg_at[RESTART+10] = '{
+        threshold: 8'd255,
+        hold: 16'd2,
+        pole: {4'd6, 4'd4},
+        step: {4'd10, 4'd15}
+    };
   endtask
+
+  int angle_hits = 0;  // samples through notch 0 at the coarse angle 154
+  int run_first[3] = '{0, CUT, RESTART};
+  int snap_first[3];
 
   task automatic run_model();
     itf_en_t  en;
@@ -177,24 +253,29 @@ module tb;
     notch_t   notch [2];
     longint   hold;
     longint   count;
-    en    = '0;
-    cfg   = ITF_CFG_RESET;
-    hold  = 0;
-    count = 0;
-    foreach (notch[j]) begin
-      notch[j] = '{
-          freq: 0,
-          s_re: 0,
-          s_im: 0,
-          steps: '{0, 0, 0},
-          sum_v: 0,
-          sum_y: 0,
-          lock: 0
-      };
-    end
-    for (int n = 0; n < SAMPLES; n++) begin
+    int       first;
+    for (int n = 0; n < TOTAL; n++) begin
       longint b_re, b_im, y0_re, y0_im, y1_re, y1_im;
       bit blank, window_end;
+      if (n == 0 || n == CUT || n == RESTART) begin
+        first = n;
+        snap_first[n == 0 ? 0 : n == CUT ? 1 : 2] = expect_snap.size();
+        en    = '0;
+        cfg   = ITF_CFG_RESET;
+        hold  = 0;
+        count = 0;
+        foreach (notch[j]) begin
+          notch[j] = '{
+              freq: 0,
+              s_re: 0,
+              s_im: 0,
+              steps: '{0, 0, 0},
+              sum_v: 0,
+              sum_y: 0,
+              lock: 0
+          };
+        end
+      end
       if (apply_at[n]) begin
         en  = en_at[n];
         cfg = cfg_at[n];
@@ -213,7 +294,8 @@ module tb;
       b_re = blank ? 0 : in_re[n];
       b_im = blank ? 0 : in_im[n];
       if (blank && count < 64'hFFFF_FFFF) count++;
-      window_end = (n + 1) % WINDOW == 0;
+      window_end = (n - first + 1) % WINDOW == 0;
+      if (en.notch0 && ((notch[0].freq >> 24) & 255) == 154) angle_hits++;
       notch_step(notch[0], en.notch0, int'(cfg.pole[0]), int'(cfg.step[0]), b_re, b_im, window_end,
                  y0_re, y0_im);
       notch_step(notch[1], en.notch1, int'(cfg.pole[1]), int'(cfg.step[1]), y0_re, y0_im,
@@ -223,6 +305,7 @@ module tb;
       if (window_end) begin
         expect_snap.push_back('{notch[0].freq, notch[1].freq, count, {notch[1].lock, notch[0].lock}
                               });
+        snap_end.push_back(n);
       end
     end
   endtask
@@ -233,11 +316,21 @@ module tb;
   int snaps = 0;
   int locks = 0;
   int blanks = 0;
+  int runs = 0;
 
+  // A start drops whatever of the previous run is still inside the unit: at
+  // most the three samples of its latency, and their snapshot and apply.
   always @(posedge clk) begin
+    if (rst_n && out_apply && !out_valid) begin
+      $error("apply flag without a sample");
+      errors++;
+    end
     if (rst_n && out_valid) begin
-      if (outputs >= SAMPLES) begin
+      if (outputs >= TOTAL) begin
         $error("output beyond the input");
+        errors++;
+      end else if (out_apply != apply_at[outputs]) begin
+        $error("sample %0d: apply flag %b, expected %b", outputs, out_apply, apply_at[outputs]);
         errors++;
       end else if (longint'(e_re) != expect_re[outputs] || longint'(e_im) != expect_im[outputs]) begin
         if (errors < 10) begin
@@ -257,14 +350,150 @@ module tb;
         $error("snapshot %0d: %h %h %0d %b", snaps, snap.freq[0], snap.freq[1], snap.blanked,
                snap.lock);
         errors++;
+      end else if (outputs - 1 < snap_end[snaps] || outputs - 1 > snap_end[snaps] + 16) begin
+        $error("snapshot %0d after output %0d, its window ends at %0d", snaps, outputs - 1,
+               snap_end[snaps]);
+        errors++;
       end
       locks += $countones(snap.lock);
       blanks = int'(snap.blanked);
       snaps++;
     end
+    if (rst_n && start) begin
+      if (runs > 0 && outputs < run_first[runs] - 3) begin
+        $error("start after output %0d, the run ended at %0d", outputs - 1, run_first[runs] - 1);
+        errors++;
+      end
+      outputs = run_first[runs];
+      snaps   = snap_first[runs];
+      runs++;
+    end
   end
 
+  // REGISTERS
+  localparam logic [AXIL_AW-1:0] ITF_BASE = AXIL_AW'(32'h200);
+
+  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    bit answered;
+    @(posedge clk);
+    reg_req <= '{vld: 1'b1, we: write, addr: ITF_BASE + AXIL_AW'(offset), wdata: wdata};
+    @(posedge clk);
+    reg_req <= '0;
+    answered = 1'b0;
+    rdata = 'x;
+    for (int wait_cycles = 0; wait_cycles < 8 && !answered; wait_cycles++) begin
+      @(negedge clk);
+      if (reg_rsp.vld) begin
+        answered = 1'b1;
+        rdata = reg_rsp.rdata;
+      end
+    end
+    if (!answered) begin
+      $error("register 0x%03h: no response", 12'h200 + 12'(offset));
+      errors++;
+    end
+  endtask
+
+  task automatic reg_write(input logic [7:0] offset, input logic [31:0] wdata);
+    logic [31:0] unused;
+    reg_access(1'b1, offset, wdata, unused);
+  endtask
+
+  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected);
+    logic [31:0] rdata;
+    reg_access(1'b0, offset, '0, rdata);
+    if (rdata !== expected) begin
+      $error("register 0x%03h reads %h, expected %h", 12'h200 + 12'(offset), rdata, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_reset_values();
+    reg_expect(8'h00, 32'h0000_0000);
+    reg_expect(8'h04, 32'h0000_0000);
+    reg_expect(8'h08, 32'h0000_66AA);
+    for (int stream = 0; stream < 2; stream++) begin
+      for (int offset = 0; offset < 16; offset += 4) begin
+        reg_expect(8'(32'h10 + 16 * stream + offset), 32'h0);
+      end
+    end
+    reg_expect(8'h30, 32'h0);
+  endtask
+
+  task automatic expect_snapshot(input itf_snap_t [1:0] taken, input logic [31:0] seq);
+    for (int stream = 0; stream < 2; stream++) begin
+      reg_expect(8'(32'h10 + 16 * stream), taken[stream].freq[0]);
+      reg_expect(8'(32'h14 + 16 * stream), taken[stream].freq[1]);
+      reg_expect(8'(32'h18 + 16 * stream), taken[stream].blanked);
+      reg_expect(8'(32'h1C + 16 * stream), 32'(taken[stream].lock));
+    end
+    reg_expect(8'h30, seq);
+  endtask
+
+  task automatic send_snapshot(input bit running, input itf_snap_t [1:0] taken,
+                               input logic [31:0] seq);
+    @(posedge clk);
+    fe_running   <= running;
+    reg_snap_vld <= 1'b1;
+    reg_snap     <= taken;
+    reg_seq      <= seq;
+    @(posedge clk);
+    reg_snap_vld <= 1'b0;
+    reg_snap     <= '0;
+    reg_seq      <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic core_reset();
+    @(posedge clk);
+    core_rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    core_rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Reset values, field widths and pole clamping, snapshots taken only while
+  // the front end runs, and a core reset that clears every register.
+  task automatic register_test();
+    itf_snap_t [1:0] first;
+    itf_snap_t [1:0] dropped;
+    core_reset();
+    expect_reset_values();
+    reg_write(8'h00, 32'hFFFF_FFFF);
+    reg_expect(8'h00, 32'h0000_0077);
+    reg_write(8'h00, 32'h0000_0052);
+    reg_expect(8'h00, 32'h0000_0052);
+    reg_write(8'h04, 32'hFFFF_FFFF);
+    reg_expect(8'h04, 32'h00FF_FFFF);
+    reg_write(8'h04, 32'h1234_5678);
+    reg_expect(8'h04, 32'h0034_5678);
+    reg_write(8'h08, 32'h0000_01F0);
+    reg_expect(8'h08, 32'h0000_22F0);
+    reg_write(8'h08, 32'hFFFF_B3C5);
+    reg_expect(8'h08, 32'h0000_A3C5);
+    reg_write(8'h08, 32'h0000_7A9E);
+    reg_expect(8'h08, 32'h0000_7A9E);
+    reg_expect(8'h00, 32'h0000_0052);
+    reg_expect(8'h04, 32'h0034_5678);
+    foreach (first[stream]) begin
+      first[stream] = '{
+          freq: {$urandom(), $urandom()},
+          blanked: $urandom(),
+          lock: 2'($urandom())
+      };
+      dropped[stream] = ~first[stream];
+    end
+    send_snapshot(1'b1, first, 32'h0000_0003);
+    expect_snapshot(first, 32'h0000_0003);
+    send_snapshot(1'b0, dropped, 32'h0000_0004);
+    expect_snapshot(first, 32'h0000_0003);
+    core_reset();
+    expect_reset_values();
+  endtask
+
   initial begin
+    register_test();
     build_stimulus();
     run_model();
     repeat (4) @(posedge clk);
@@ -273,7 +502,22 @@ module tb;
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
-    for (int n = 0; n < SAMPLES; n++) begin
+    for (int n = 0; n < TOTAL; n++) begin
+      if (n == CUT) begin
+        valid <= 1'b0;
+        apply <= 1'b0;
+        repeat (20) @(posedge clk);
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+      end
+      if (n == RESTART) begin
+        valid <= 1'b0;
+        apply <= 1'b0;
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+      end
       valid   <= 1'b1;
       apply   <= apply_at[n];
       new_en  <= apply_at[n] ? en_at[n] : '0;
@@ -285,18 +529,19 @@ module tb;
     valid <= 1'b0;
     apply <= 1'b0;
     repeat (20) @(posedge clk);
-    if (outputs != SAMPLES || snaps != expect_snap.size()) begin
-      $error("%0d outputs and %0d snapshots, expected %0d and %0d", outputs, snaps, SAMPLES,
+    if (outputs != TOTAL || snaps != expect_snap.size()) begin
+      $error("%0d outputs and %0d snapshots, expected %0d and %0d", outputs, snaps, TOTAL,
              expect_snap.size());
       errors++;
     end
-    if (locks == 0 || blanks == 0) begin
-      $error("no lock or no blanking seen");
+    if (locks == 0 || blanks == 0 || angle_hits == 0) begin
+      $error("no lock, no blanking or no estimate at the coarse angle 154 seen");
       errors++;
     end
     if (errors != 0) begin
       $fatal(1, "tb_itf: %0d errors", errors);
     end
+    $display("%0d samples through notch 0 at the coarse angle 154, %0d locks", angle_hits, locks);
     $display("PASS");
     $finish;
   end
