@@ -97,6 +97,8 @@ module tb;
   logic [REC_ACQ_HEAD_WORDS-1:0][63:0] result_words = '0;
   logic         irq_done;
   logic         irq_error;
+  logic         fe_running = 1'b1;
+  logic         time_valid = 1'b1;
 
   chb_acq #(
       .NUM_STREAMS(2)
@@ -105,8 +107,8 @@ module tb;
       .i_rst_n        (i_rst_n),
       .i_reg          (reg_req),
       .o_reg          (reg_rsp),
-      .i_fe_running   (1'b1),
-      .i_time_valid   (1'b1),
+      .i_fe_running   (fe_running),
+      .i_time_valid   (time_valid),
       .i_break        (1'b0),
       .i_wr_word      (wr_word),
       .i_ring_run     (ring_run),
@@ -588,6 +590,28 @@ module tb;
     reg_write(ofs, saved);
   endtask
 
+  // The stream rule comes before the range rule, so a request that is also out of range must
+  // still be refused as stream.
+  task automatic check_stream_refusal(input logic running, input logic valid,
+                                      input logic [31:0] shape);
+    logic [31:0] status;
+    logic [31:0] saved;
+    reg_read(8'h34, saved);
+    reg_write(8'h34, shape);
+    fe_running <= running;
+    time_valid <= valid;
+    reg_write(8'h00, 32'h1);
+    reg_read(8'h04, status);
+    if (status[15:12] != 4'd6 || status[0]) begin
+      $display("ERROR stream refusal, running %0d time valid %0d, 34=%08x: status %08x", running,
+               valid, shape, status);
+      errors++;
+    end
+    fe_running <= 1'b1;
+    time_valid <= 1'b1;
+    reg_write(8'h34, saved);
+  endtask
+
   initial begin
     acq_code_t gold;
     acq_code_t mem;
@@ -627,6 +651,11 @@ module tb;
     check_refusal(8'h10, 32'h0020_0000, 3);  // L = 32
     check_refusal(8'h08, 32'h0000_0000, 4);  // C0 far behind
     check_refusal(8'h0C, 32'h0000_0100, 5);  // C0 far ahead
+    check_stream_refusal(1'b1, 1'b0, 32'h0000_1000);  // time base invalid, ND = 0
+    check_stream_refusal(1'b0, 1'b1, 32'h0000_1000);  // front end stopped, ND = 0
+    check_stream_refusal(1'b0, 1'b0, 32'h0000_1000);
+    check_stream_refusal(1'b1, 1'b0, 32'h0001_1001);  // time base invalid, shape in range
+    check_stream_refusal(1'b0, 1'b1, 32'h0001_1001);  // front end stopped, shape in range
 
     run_search(0, 2, 2, 2, 3, gold, 1, 1'b1, 4000, 4);
     run_search(1, 1, 1, 2, 2, mem, 0, 1'b0, 2000, 4);
