@@ -8,6 +8,7 @@ module tb;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int NO_PEAK = 99999;  // dwell plan: a dwell of noise only
   localparam int ABORT_DWELL = 100;  // abort row: abort in dwell (row - 100) instead
+  localparam int ABORT_MID = -10;  // abort row: abort within the last frame of row (-10 - row)
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -112,7 +113,11 @@ module tb;
   endfunction
 
   // STIMULUS
-  // A frame of B cells carries noise, and one bin carries a peak when peak_at >= 0.
+  // A frame of B cells carries noise, and one bin carries a peak when peak_at >= 0. With
+  // abort_cell >= 0 the abort comes with that cell, and the frame ends there.
+  int abort_cell = -1;
+  bit aborted = 1'b0;
+
   task automatic send_frame(input int dopp, input int phase, input int block, input int blocks,
                             input bit last, input bit dwell, input int peak_at,
                             input int peak_amp, input int noise);
@@ -144,7 +149,14 @@ module tb;
       point.im              = FFT_DW'(im);
       i_cell <= point;
       row_sum[k] = (block == 0 ? 0 : row_sum[k]) + power(re, im, exp);
+      if (k == abort_cell) i_abort <= '{vld: 1'b1, error: ACQ_ERR_BREAK};
       @(posedge i_clk);
+      if (k == abort_cell) begin
+        i_abort <= '0;
+        i_cell  <= '0;
+        aborted = 1'b1;
+        break;
+      end
     end
   endtask
 
@@ -288,8 +300,18 @@ module tb;
         end
         for (int block = 0; block < blocks; block++) begin
           bit here = dopp == plan_dopp && phase == plan_phase;
+          aborted = 1'b0;
+          abort_cell = -1;
+          if (abort_row <= ABORT_MID && row == ABORT_MID - abort_row && block == blocks - 1) begin
+            abort_cell = 8 + pick(num_bins - 16);
+          end
           send_frame(dopp, phase, block, blocks, dopp == dopp_cnt - 1 && phase == phases - 1,
                      1'b0, here ? plan_bin : -1, peak_amp, 300);
+          abort_cell = -1;
+        end
+        if (aborted) begin
+          error = 3;
+          break;
         end
         visit(dopp, phase, excl);
         row++;
@@ -442,6 +464,9 @@ module tb;
     run_search(0, 2, 1, 1, 2, 1, 0, 60000, 1, 1'b1, 0, 400, -1, none);
     // Stream break in the middle of the search
     run_search(0, 3, 2, 1, 2, 2, 3, 2000, 3, 1'b1, 0, 6000, 3, none);
+    // Stream break within the last frame of a row, then searches that must not see its cells
+    run_search(0, 2, 2, 1, 1, 1, 0, 1000, 2, 1'b1, 0, 6000, ABORT_MID - 1, none);
+    run_search(1, 2, 1, 1, 3, 1, 0, 1000, 2, 1'b1, 0, 6000, ABORT_MID - 1, none);
     // Largest size, confirmed at once, handoff accepted
     run_search(2, 1, 2, 1, 1, 1, 1, 3000, 4, 1'b1, 0, 20000, -1, '{0});
     // Abort in the second dwell
