@@ -9,6 +9,7 @@ module tb;
   localparam int NO_PEAK = 99999;  // dwell plan: a dwell of noise only
   localparam int ABORT_DWELL = 100;  // abort row: abort in dwell (row - 100) instead
   localparam int ABORT_MID = -10;  // abort row: abort within the last frame of row (-10 - row)
+  localparam int ABORT_END = -50;  // abort row: abort just after the last frame of row (-50 - row)
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -114,7 +115,8 @@ module tb;
 
   // STIMULUS
   // A frame of B cells carries noise, and one bin carries a peak when peak_at >= 0. With
-  // abort_cell >= 0 the abort comes with that cell, and the frame ends there.
+  // abort_cell >= 0 the abort comes with that cell, and the frame ends there. From B on, the
+  // abort comes (abort_cell - B) cycles after the cycle that follows the last cell.
   int abort_cell = -1;
   bit aborted = 1'b0;
 
@@ -157,6 +159,14 @@ module tb;
         aborted = 1'b1;
         break;
       end
+    end
+    if (abort_cell >= num_bins) begin
+      i_cell <= '0;
+      repeat (abort_cell - num_bins) @(posedge i_clk);
+      i_abort <= '{vld: 1'b1, error: ACQ_ERR_BREAK};
+      @(posedge i_clk);
+      i_abort <= '0;
+      aborted = 1'b1;
     end
   endtask
 
@@ -302,8 +312,12 @@ module tb;
           bit here = dopp == plan_dopp && phase == plan_phase;
           aborted = 1'b0;
           abort_cell = -1;
-          if (abort_row <= ABORT_MID && row == ABORT_MID - abort_row && block == blocks - 1) begin
+          if (block == blocks - 1 && abort_row <= ABORT_MID && abort_row > ABORT_END
+              && row == ABORT_MID - abort_row) begin
             abort_cell = 8 + pick(num_bins - 16);
+          end
+          if (block == blocks - 1 && abort_row <= ABORT_END && row == ABORT_END - abort_row) begin
+            abort_cell = num_bins + pick(3);
           end
           send_frame(dopp, phase, block, blocks, dopp == dopp_cnt - 1 && phase == phases - 1,
                      1'b0, here ? plan_bin : -1, peak_amp, 300);
@@ -467,6 +481,7 @@ module tb;
     // Stream break within the last frame of a row, then searches that must not see its cells
     run_search(0, 2, 2, 1, 1, 1, 0, 1000, 2, 1'b1, 0, 6000, ABORT_MID - 1, none);
     run_search(1, 2, 1, 1, 3, 1, 0, 1000, 2, 1'b1, 0, 6000, ABORT_MID - 1, none);
+    run_search(0, 3, 1, 1, 2, 1, 0, 1000, 2, 1'b1, 0, 6000, ABORT_END - 1, none);
     // Largest size, confirmed at once, handoff accepted
     run_search(2, 1, 2, 1, 1, 1, 1, 3000, 4, 1'b1, 0, 20000, -1, '{0});
     // Abort in the second dwell
