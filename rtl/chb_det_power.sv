@@ -189,9 +189,11 @@ module chb_det_power
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(dly_r.vld && dly_late_r && in_r.vld && !late_in));
 
+  // The flush is a one-cycle pulse, so it is named in the consequent rather than only in the
+  // disable, which simulators sample differently around the pulse.
   frames_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      in_r.vld && !in_r.eop |=> in_r.vld);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_r.vld && !in_r.eop |=> in_r.vld || i_flush || $past(i_flush));
 
   exponent_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_r.vld |-> in_r.exp >= EXP_W'(EXP_MIN));
