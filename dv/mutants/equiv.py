@@ -2,9 +2,9 @@
 """Prove a surviving mutant equivalent to the RTL with eqy.
 
 The mutants are deliberate test bugs. The module that holds the mutated line is
-read twice, as it is and with the fault, from copies of the default build's
-files with their assertion sections removed (they drive no output), and eqy
-proves the two equal. The outcome is "proved" only when eqy passes.
+read twice, as it is and with the fault, with the default build's files and
+without assertions (they drive no output), the RAM wrappers below it kept as
+black boxes, and eqy proves the two equal. The outcome is "proved" only when eqy passes.
 """
 import argparse
 import pathlib
@@ -17,16 +17,18 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 
 EQY = """[gold]
-read_slang -DSYNTHESIS {packages} {gold} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions {gold_files} --top {top}
 hierarchy -top {top}
+blackbox *chb_ram_*
 proc -norom
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS {packages} {gate} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions {gate_files} --top {top}
 hierarchy -top {top}
+blackbox *chb_ram_*
 proc -norom
 flatten
 memory_map
@@ -37,18 +39,6 @@ use sby
 depth 2
 engine smtbmc bitwuzla
 """
-
-
-def strip_assertions(text):
-    lines, skip = [], False
-    for line in text.splitlines(keepends=True):
-        if re.match(r"\s*// ASSERTIONS", line):
-            skip = True
-        if line.startswith("endmodule"):
-            skip = False
-        if not skip:
-            lines.append(line)
-    return "".join(lines)
 
 
 def main():
@@ -62,17 +52,12 @@ def main():
     file, old, new = row[2], row[5], row[6]
     work = WORK / f"equiv-{args.ident}"
     shutil.rmtree(work, ignore_errors=True)
-    (work / "src").mkdir(parents=True)
+    work.mkdir(parents=True)
 
     sources = [line.strip() for line in (ROOT / "rtl/chb_default.f").read_text().splitlines()
                if line.strip().endswith(".sv")]
-    packages = []
-    for source in sources:
-        target = work / "src" / pathlib.Path(source).name
-        target.write_text(strip_assertions((ROOT / source).read_text()))
-        if source.endswith("_pkg.sv"):
-            packages.append(f"src/{target.name}")
-    gold_text = (work / "src" / pathlib.Path(file).name).read_text()
+    copies = [str(ROOT / source) for source in sources]
+    gold_text = (ROOT / file).read_text()
     lines = gold_text.splitlines(keepends=True)
     matches = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == old]
     if not matches:
@@ -83,12 +68,15 @@ def main():
     lines[number] = indent + new + "\n"
     (work / "gate.sv").write_text("".join(lines))
     top = re.search(r"^module\s+(\w+)", gold_text, re.M).group(1)
-    gold = f"src/{pathlib.Path(file).name}"
+    gold = str(ROOT / file)
     gate = "gate.sv"
     if file.endswith("_pkg.sv"):
         pathlib.Path(args.outcome).write_text("not proved (a package line needs a user module)\n")
         return 0
-    (work / "proof.eqy").write_text(EQY.format(packages=" ".join(packages), gold=gold, gate=gate, top=top))
+    # The RAM wrappers stay black boxes on both sides and are matched by instance.
+    gold_files = " ".join(copies)
+    gate_files = " ".join(gate if c == gold else c for c in copies)
+    (work / "proof.eqy").write_text(EQY.format(gold_files=gold_files, gate_files=gate_files, top=top))
     result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
     (work / "eqy.out").write_text(result.stdout + result.stderr)
     outcome = "proved" if result.returncode == 0 else f"not proved (eqy exit {result.returncode})"
