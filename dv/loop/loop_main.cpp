@@ -119,6 +119,8 @@ class Engine {
                    std::vector<std::vector<uint64_t>>& records) = 0;
   virtual uint64_t cycles() const { return 0; }
   virtual void set_delay(uint32_t samples) = 0;
+  // Core reset of the engine
+  virtual void reset() = 0;
   // Outcome code the judge gives each arm (0 accepted)
   virtual void set_refusals(std::function<uint32_t(const Arm&)> refuse) { refuse_ = std::move(refuse); }
 
@@ -131,6 +133,12 @@ class ModelEngine : public Engine {
   chb::LoopEngine engine;
   void write(uint32_t addr, uint32_t value) override { engine.write(addr, value); }
   void set_delay(uint32_t samples) override { engine.set_delay(samples); }
+  void reset() override
+  {
+    uint32_t delay = engine.delay();
+    engine = chb::LoopEngine();
+    engine.set_delay(delay);
+  }
   uint32_t read(uint32_t addr) override { return engine.read(addr); }
   void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
            std::vector<std::vector<uint64_t>>& records) override
@@ -154,9 +162,19 @@ class RtlEngine : public Engine {
   RtlEngine()
   {
     top_.reset(new Vtb_loop);
-    top_->i_rst_n = 0;
     top_->i_owner = ~0ull;
     top_->i_loop_delay = kDelay;
+    reset();
+  }
+
+  void reset() override
+  {
+    top_->i_rst_n = 0;
+    top_->i_reg_vld = 0;
+    top_->i_dump_vld = 0;
+    top_->i_result_vld = 0;
+    top_->i_arm_ready = 0;
+    top_->i_rec_ready = 0;
     for (int k = 0; k < 10; k++) tick();
     top_->i_rst_n = 1;
     tick();
@@ -375,6 +393,65 @@ int run_case(const Case& c, Engine& engine, uint32_t dumps_per_channel, int chan
   return pass ? 0 : 1;
 }
 
+// RESET VALUES
+// The loop registers of the engine and of the given channels, against the
+// register tables of the interface description.
+unsigned check_reset(Engine& engine, const std::vector<int>& channels, bool coefficients, const char* when)
+{
+  unsigned errors = 0;
+  auto expect = [&](uint32_t addr, uint32_t want) {
+    uint32_t seen = engine.read(addr);
+    if (seen != want && errors++ < 8)
+      std::printf("%s: register 0x%04x reads 0x%08x, reset value 0x%08x\n", when, addr, seen, want);
+  };
+  // search result first, nearest the end of the reset
+  expect(0x0C2C, 0);  // LOOP_SS_STATUS
+  expect(0x0C30, 0);  // LOOP_SS_INFO
+  expect(0x0C20, 0);  // LOOP_SS_CTRL
+  expect(0x0C24, 0);  // LOOP_SS_CODE_LO
+  expect(0x0C28, 0);  // LOOP_SS_CODE_HI
+  expect(0x0C00, 0x10101000);  // LOOP_LOCK
+  expect(0x0C04, 0x00051A00);  // LOOP_CN0_CFG
+  expect(0x0C08, 16);          // LOOP_BSYNC
+  expect(0x0C10, 0);           // LOOP_LOST_LO
+  expect(0x0C14, 0);           // LOOP_LOST_HI
+  for (int ch : channels) {
+    uint32_t base = 0x0800 + 0x10 * uint32_t(ch);
+    expect(base + 0x0, 0x00130A02);  // LOOP_CFG
+    expect(base + 0x4, 7680);        // LOOP_CN0_OFS
+    expect(base + 0x8, 0);           // LOOP_STATUS
+    expect(base + 0xC, 0);           // reserved
+    if (coefficients)
+      for (uint32_t k = 0; k < 8; k++) expect(0x1000 + 0x20 * uint32_t(ch) + 4 * k, 0);  // LOOP_K
+  }
+  return errors;
+}
+
+// Every channel after the first reset, and again after a second one that
+// follows random settings and a finished search.
+int run_reset(Engine& engine, uint64_t seed)
+{
+  std::mt19937_64 rng(seed);
+  std::vector<int> all;
+  for (int ch = 0; ch < 64; ch++) all.push_back(ch);
+  unsigned errors = check_reset(engine, all, true, "after reset");
+  for (int ch = 0; ch < 64; ch++) {
+    engine.write(0x0800 + 0x10 * ch, uint32_t(rng()));
+    engine.write(0x0804 + 0x10 * ch, uint32_t(rng()));
+    for (int k = 0; k < 8; k++) engine.write(0x1000 + 0x20 * ch + 4 * k, uint32_t(rng()));
+  }
+  for (uint32_t addr : {0x0C00u, 0x0C04u, 0x0C08u, 0x0C24u, 0x0C28u}) engine.write(addr, uint32_t(rng()));
+  engine.write(0x0C20, uint32_t(rng() & 0x3F3F) | (1u << 31));
+  uint32_t status = 0;
+  for (int k = 0; k < 200 && !(status & 2); k++) status = engine.read(0x0C2C);
+  if (!(status & 2) && errors++ < 8) std::printf("search not done, LOOP_SS_STATUS 0x%08x\n", status);
+  engine.reset();
+  errors += check_reset(engine, all, true, "after the second reset");
+  std::printf("reset: %u mismatches\n", errors);
+  std::printf("%s reset\n", errors == 0 ? "PASS" : "FAIL");
+  return errors == 0 ? 0 : 1;
+}
+
 // RANDOM SETTINGS AND SUMS
 // Every register field, extreme sums, first dumps, refusals and lock losses,
 // compared word by word with the model.
@@ -382,6 +459,9 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
 {
   std::mt19937_64 rng(seed);
   auto rnd = [&](uint64_t n) { return n ? rng() % n : 0; };
+  // A few channels, and no coefficients, which the reset case covers
+  std::vector<int> some{0, 63, 1 + int(rnd(62)), 1 + int(rnd(62))};
+  unsigned errors = check_reset(engine, some, false, "after reset");
   chb::LoopEngine model;
   uint32_t delay = 128 + uint32_t(rnd(60000));
   model.set_delay(delay);
@@ -398,11 +478,13 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
     both(0x0804 + 0x10 * ch, uint32_t(rnd(12000)));
     for (int k = 0; k < 8; k++) both(0x1000 + 0x20 * ch + 4 * k, coefficient(k == chb::kAid ? 18 : 8, 40));
   };
-  both(0x0C00, uint32_t(rng()) & 0x0707FFFF);
-  both(0x0C04, uint32_t(rnd(0x2000)) | (uint32_t(rnd(16)) << 16));
-  both(0x0C08, uint32_t(rnd(8)));
-  for (int ch = 0; ch < 64; ch++) configure(ch);
-  unsigned errors = 0;
+  auto configure_all = [&]() {
+    both(0x0C00, uint32_t(rng()) & 0x0707FFFF);
+    both(0x0C04, uint32_t(rnd(0x2000)) | (uint32_t(rnd(16)) << 16));
+    both(0x0C08, uint32_t(rnd(8)));
+    for (int ch = 0; ch < 64; ch++) configure(ch);
+  };
+  configure_all();
   for (uint32_t addr : {0x0C00u, 0x0C04u, 0x0C08u})
     if (engine.read(addr) != model.read(addr) && errors++ < 8)
       std::printf("register 0x%04x reads 0x%08x, model 0x%08x\n", addr, engine.read(addr), model.read(addr));
@@ -418,6 +500,16 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   engine.set_refusals(refuse_of);
   uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0, searches = 0;
   for (uint32_t round = 0; round < rounds; round++) {
+    // A second core reset halfway, after a search has left its result
+    if (round == rounds / 2 && round > 0) {
+      engine.reset();
+      model = chb::LoopEngine();
+      model.set_delay(delay);
+      some = {0, 63, 1 + int(rnd(62)), 1 + int(rnd(62))};
+      errors += check_reset(engine, some, false, "after the second reset");
+      configure_all();
+      started.fill(false);
+    }
     std::vector<chb::Dump> dumps;
     for (int n = 0; n < 64; n++) {
       chb::Dump d;
@@ -524,6 +616,18 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   return pass ? 0 : 1;
 }
 
+#ifndef LOOP_MODEL_ONLY
+// Registers without a reset start from random values drawn from the case's
+// seed, unless +verilator+rand+reset or +verilator+seed on the command line
+// say otherwise.
+void start_random(int argc, char** argv, uint64_t seed)
+{
+  Verilated::randReset(2);
+  Verilated::randSeed(int(((seed ^ (seed >> 32)) & 0x7FFFFFFF) | 1));
+  Verilated::commandArgs(argc, argv);
+}
+#endif
+
 }  // namespace
 
 int main(int argc, char** argv)
@@ -542,19 +646,31 @@ int main(int argc, char** argv)
     else if (arg == "--model") model_only = true;
     else if (arg == "--rounds" && k + 1 < argc) rounds = uint32_t(std::atoi(argv[++k]));
     else if (arg == "--seed" && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
+    else if (arg.rfind("+verilator+", 0) == 0) continue;
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s\n", c.name);
-      std::printf("random\n");
+      std::printf("random\nreset\n");
       return 0;
     } else {
       std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
       return 2;
     }
   }
+  if (name == "reset") {
+#ifndef LOOP_MODEL_ONLY
+    if (!model_only) {
+      start_random(argc, argv, seed);
+      RtlEngine engine;
+      return run_reset(engine, seed);
+    }
+#endif
+    ModelEngine engine;
+    return run_reset(engine, seed);
+  }
   if (name == "random") {
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {
-      Verilated::commandArgs(argc, argv);
+      start_random(argc, argv, seed);
       RtlEngine engine;
       return run_random(engine, rounds, seed);
     }
@@ -566,7 +682,7 @@ int main(int argc, char** argv)
     if (name != c.name) continue;
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {
-      Verilated::commandArgs(argc, argv);
+      start_random(argc, argv, seed);
       RtlEngine engine;
       return run_case(c, engine, dumps, channels);
     }
