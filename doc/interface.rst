@@ -138,8 +138,9 @@ while the logic behind it is in reset.
   master holds ``awvalid``, ``wvalid`` and ``bready`` low. These outputs are
   flops with no path from any input in the same cycle, so they are low from
   the first clock edge that samples the reset, not before it. Every register returns to its
-  reset value, so the front end is disabled, every channel is idle and the
-  time base is invalid. A transfer in flight on either AXI port is abandoned.
+  reset value (the loop coefficients ``LOOP_K`` excepted, see `Loop engine
+  (0x0800, default build)`_), so the front end is disabled, every channel is
+  idle and the time base is invalid. A transfer in flight on either AXI port is abandoned.
   The integrator must quiesce the block before a core reset (see
   `Quiesce and idle`_) and reset the interconnect port with the core.
 * Every core reset is a stream break, so ``IRQ_STATUS.stream_break`` is set
@@ -2322,7 +2323,9 @@ Engine (0x0C00):
      - RO
      - 9:0 secondary index of the newest dump, 22:16 ``hc`` (of the search)
 
-Coefficients at 0x1000 + 0x20 * ``ch`` + 4 * ``k``, ``LOOP_K`` (RW, reset 0):
+Coefficients at 0x1000 + 0x20 * ``ch`` + 4 * ``k``, ``LOOP_K`` (RW, held in a
+RAM that a reset does not clear, so firmware writes every word of a channel
+before it gives the channel to the loop engine):
 15:0 mantissa ``m`` (signed), 21:16 shift ``s``. ``k`` = 0 ``C0`` (carrier
 proportional), 1 ``C1`` (carrier frequency), 2 ``C2`` (carrier frequency
 rate), 3 ``F0`` (FLL into frequency), 4 ``F1`` (FLL into frequency rate), 5

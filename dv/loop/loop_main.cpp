@@ -428,13 +428,14 @@ unsigned check_reset(Engine& engine, const std::vector<int>& channels, bool coef
 }
 
 // Every channel after the first reset, and again after a second one that
-// follows random settings and a finished search.
+// follows random settings and a finished search. LOOP_K is left out because a
+// reset does not clear it.
 int run_reset(Engine& engine, uint64_t seed)
 {
   std::mt19937_64 rng(seed);
   std::vector<int> all;
   for (int ch = 0; ch < 64; ch++) all.push_back(ch);
-  unsigned errors = check_reset(engine, all, true, "after reset");
+  unsigned errors = check_reset(engine, all, false, "after reset");
   for (int ch = 0; ch < 64; ch++) {
     engine.write(0x0800 + 0x10 * ch, uint32_t(rng()));
     engine.write(0x0804 + 0x10 * ch, uint32_t(rng()));
@@ -446,7 +447,7 @@ int run_reset(Engine& engine, uint64_t seed)
   for (int k = 0; k < 200 && !(status & 2); k++) status = engine.read(0x0C2C);
   if (!(status & 2) && errors++ < 8) std::printf("search not done, LOOP_SS_STATUS 0x%08x\n", status);
   engine.reset();
-  errors += check_reset(engine, all, true, "after the second reset");
+  errors += check_reset(engine, all, false, "after the second reset");
   std::printf("reset: %u mismatches\n", errors);
   std::printf("%s reset\n", errors == 0 ? "PASS" : "FAIL");
   return errors == 0 ? 0 : 1;

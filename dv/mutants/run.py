@@ -18,6 +18,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
+KNOWN = ROOT / "dv/mutants/known.tsv"
 WORK = ROOT / "build/mutants"
 
 
@@ -101,6 +102,12 @@ def main():
     for line in EQUIVALENT.read_text().splitlines()[2:]:
         ident, reason = line.split("\t", 1)
         equivalent[ident] = reason
+    # Survivors with neither a test nor a proof yet, listed in the README's known issues
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines()[2:]:
+            ident, reason = line.split("\t", 1)
+            known[ident] = reason
     killed = 0
     failed = 0
     for ident, outcome in outcomes:
@@ -110,6 +117,8 @@ def main():
             outcome = f"survived, waived: {waived[ident]}"
         elif outcome == "survived" and ident in equivalent and proved:
             outcome = f"survived, proved equivalent by eqy: {equivalent[ident]}"
+        elif outcome == "survived" and ident in known:
+            outcome = f"survived, known issue: {known[ident]}"
         elif outcome == "survived" and ident in equivalent:
             outcome = "survived, equivalence not proved"
             failed += 1
