@@ -17,18 +17,16 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 
 EQY = """[gold]
-read_slang -DSYNTHESIS --ignore-assertions {gold_files} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions {boxes} {gold_files} --top {top}
 hierarchy -top {top}
-blackbox *chb_ram_*
 proc -norom
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS --ignore-assertions {gate_files} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions {boxes} {gate_files} --top {top}
 hierarchy -top {top}
-blackbox *chb_ram_*
 proc -norom
 flatten
 memory_map
@@ -73,10 +71,13 @@ def main():
     if file.endswith("_pkg.sv"):
         pathlib.Path(args.outcome).write_text("not proved (a package line needs a user module)\n")
         return 0
-    # The RAM wrappers stay black boxes on both sides and are matched by instance.
+    # The RAM wrappers stay black boxes on both sides and are matched by instance. The frontend
+    # flattens as it elaborates, so they are named to it rather than boxed afterwards.
+    rams = sorted(path.stem for path in (ROOT / "rtl/common").glob("chb_ram_*.sv"))
+    boxes = " ".join(f"--blackboxed-module {ram}" for ram in rams if ram != top)
     gold_files = " ".join(copies)
     gate_files = " ".join(gate if c == gold else c for c in copies)
-    (work / "proof.eqy").write_text(EQY.format(gold_files=gold_files, gate_files=gate_files, top=top))
+    (work / "proof.eqy").write_text(EQY.format(boxes=boxes, gold_files=gold_files, gate_files=gate_files, top=top))
     result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
     (work / "eqy.out").write_text(result.stdout + result.stderr)
     outcome = "proved" if result.returncode == 0 else f"not proved (eqy exit {result.returncode})"
