@@ -81,6 +81,10 @@ def main():
     result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
     (work / "eqy.out").write_text(result.stdout + result.stderr)
     outcome = "proved" if result.returncode == 0 else f"not proved (eqy exit {result.returncode})"
+    failed = sorted(set(re.findall(r"Could not prove equivalence of partition '([^']+)'[^:]*: (.+)",
+                                   result.stdout)))
+    if failed:
+        outcome += "; " + ", ".join(f"{name}: {reason}" for name, reason in failed)
     pathlib.Path(args.outcome).write_text(outcome + "\n")
     return 0
 
