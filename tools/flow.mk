@@ -44,17 +44,33 @@ elab-macros-%:
 	  $(COMMON_FILES)
 
 # SYNTHESIS
-# Full size, default build, slow corner, on the ASAP7 macros. Macro libraries go last because the
-# first library sets the time unit. The script writes the estimate and the worst paths of each
-# clock beside the netlist.
-synth: check-top-default
-	@mkdir -p build/synth
-	$(GATESYN) tools/synth.tcl build/synth $(TOP) $(SYNTH_THREADS) syn/chb_top.sdc $(FILES_default) \
-	  '$(patsubst -G%,%,$(PARAMS_default))' CHB_ASAP7_MACROS \
+# Full size, each build in turn, slow corner, on the ASAP7 macros. Macro libraries go last because
+# the first library sets the time unit. The script writes the estimate and the worst paths of each
+# clock beside the netlist, and the check fails on a missing report or a negative setup slack with
+# ideal clocks. Both builds run even when the first fails.
+SYNTH_CLOCKS := core_clk smp_clk
+
+synth:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth-build-$$build || status=1; \
+	done; \
+	for build in $(BUILDS); do \
+	  cat build/synth/$$build/check.txt 2>/dev/null || echo "synth $$build: FAIL, no check"; \
+	done; \
+	exit $$status
+
+synth-build-%: check-top-%
+	@rm -rf build/synth/$*
+	@mkdir -p build/synth/$*
+	$(GATESYN) tools/synth.tcl build/synth/$* $(TOP) $(SYNTH_THREADS) syn/chb_top.sdc $(FILES_$*) \
+	  '$(patsubst -G%,%,$(PARAMS_$*))' CHB_ASAP7_MACROS \
 	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
-	  > build/synth/$(TOP).log 2>&1 || { tail -40 build/synth/$(TOP).log; exit 1; }
-	@tail -5 build/synth/$(TOP).stat
-	@grep -h 'FLOW-040' build/synth/$(TOP).log
+	  > build/synth/$*/$(TOP).log 2>&1 || { tail -40 build/synth/$*/$(TOP).log; exit 1; }
+	@tail -5 build/synth/$*/$(TOP).stat
+	@grep -h 'FLOW-040' build/synth/$*/$(TOP).log
+	@tools/synth_check.sh build/synth/$* $(TOP) $* $(SYNTH_CLOCKS) > build/synth/$*/check.txt; \
+	  status=$$?; cat build/synth/$*/check.txt; exit $$status
 
 # One unit of the default build alone, at the slow corner, with its own constraints in
 # syn/<unit>.sdc (synth-chb_itf).

@@ -31,6 +31,12 @@ set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
 
+# LAYOUT ALLOWANCE
+# gatesyn trades every picosecond it is given for area, so the logic is aimed at 0.9 of the
+# period to leave a tenth to placement and routing. Signals that reach eight or more register or
+# macro data pins get their buffer trees here, so the ideal-clock timing sees the driven load.
+set_layout_estimate -figures {aim 0.9 pin_trees 8}
+
 synthesize
 
 # REPORTS
@@ -39,6 +45,7 @@ report_cell_usage > $out_dir/$top.stat
 report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 4 > $out_dir/paths.txt
+report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.txt
 foreach clock [all_clocks] {
   set name [get_name $clock]
   report_checks -path_count 4 -to [all_registers -clock $name -data_pins] > $out_dir/paths_$name.txt
