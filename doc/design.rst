@@ -577,6 +577,33 @@ behavioural in simulation.
      - 32,768 x 36
      - ``chb_ram_sp``
 
+Timing closure
+--------------
+
+Synthesis aims every path at 0.9 of its period, so the estimate keeps a tenth
+of the period (250 ps of the core clock) for placement and routing. It also
+builds the buffer trees of signals that reach eight or more register or macro
+data pins, because timing with ideal clocks would otherwise see those loads
+on one gate. ``make synth`` synthesizes the default and the minimal build in
+turn and fails on a missing report or a negative setup slack with ideal
+clocks.
+
+Registers added for timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Latency
+   * - ``chb_time_base``
+     - The sub-sample step is taken one cycle late (``step_r``), and the carry
+       of the next fraction is formed a cycle ahead for each value the
+       fraction can take (``carry_r``), so the index increment and its 96
+       selects start at a flop
+     - None at the ports. A write of ``TIME_SUB_STEP`` reaches the phase one
+       core cycle later
+
 Budgets
 -------
 

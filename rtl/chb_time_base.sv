@@ -108,7 +108,18 @@ module chb_time_base
   sidx_t        index_r;
   sidx_t        index_p1_r;
   logic  [31:0] frac_r;
+  logic  [31:0] step_r;
+  logic         carry_r;  // frac_r + step_r overflows
   logic  [32:0] frac_sum;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the two carries of the three-way sum are read.
+  logic  [33:0] frac_sum_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         carry_x45;
+  logic         carry_x4;
+  logic         carry_x5m;
+  logic         carry_run;
+  logic         carry_nxt;
   logic         index_lt;
   logic         index_eq;
   logic         below;
@@ -116,13 +127,45 @@ module chb_time_base
   logic         first_event;
   logic         window_event;
 
-  assign frac_sum     = {1'b0, frac_r} + {1'b0, i_sub_step};
-  assign index_lt     = index_r < bin_m1_b_r;
-  assign index_eq     = index_r == bin_m1_b_r;
-  assign below        = index_lt || (index_eq && {2'b00, frac_r} < step_x3_r);
-  assign above        = !index_lt && !(index_eq && {2'b00, frac_r} < step_x4_r);
-  assign first_event  = !valid_r && zero_seen_r && change_b_r && !zero_b_r;
-  assign window_event = valid_r && change_b_r && !i_break;
+  assign frac_sum      = {1'b0, frac_r} + {1'b0, step_r};
+  assign index_lt      = index_r < bin_m1_b_r;
+  assign index_eq      = index_r == bin_m1_b_r;
+  assign below         = index_lt || (index_eq && {2'b00, frac_r} < step_x3_r);
+  assign above         = !index_lt && !(index_eq && {2'b00, frac_r} < step_x4_r);
+  assign first_event   = !valid_r && zero_seen_r && change_b_r && !zero_b_r;
+  assign window_event  = valid_r && change_b_r && !i_break;
+
+  // FRACTION CARRY
+  // The carry of the next fraction is formed a cycle ahead for each value that the fraction can
+  // take, because the 32-bit add in front of the 96 index selects missed the clock. The step is
+  // taken one cycle late for that, which only delays a write of the step by one cycle.
+  assign frac_sum_next = {2'b00, frac_r} + {2'b00, step_r} + {2'b00, i_sub_step};
+  assign carry_run     = frac_sum_next[33] || (frac_sum_next[32] && !frac_sum[32]);
+  assign carry_x45     = i_sub_step > ~step_x45_r;
+  assign carry_x4      = i_sub_step > ~step_x4_r[31:0];
+  assign carry_x5m     = i_sub_step > ~step_x5m_r;
+
+  always_comb begin
+    if (first_event) begin
+      carry_nxt = carry_x45;
+    end else if (window_event && below) begin
+      carry_nxt = carry_x4;
+    end else if (window_event && above) begin
+      carry_nxt = carry_x5m;
+    end else begin
+      carry_nxt = carry_run;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r  <= '0;
+      carry_r <= 1'b0;
+    end else begin
+      step_r  <= i_sub_step;
+      carry_r <= carry_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +201,7 @@ module chb_time_base
         frac_r     <= step_x5m_r;
       end else begin
         frac_r <= frac_sum[31:0];
-        if (frac_sum[32]) begin
+        if (carry_r) begin
           index_r    <= index_p1_r;
           index_p1_r <= index_p1_r + 1'b1;
         end
@@ -174,6 +217,9 @@ module chb_time_base
 `ifndef SYNTHESIS
   index_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) index_p1_r == index_r + 1'b1);
+
+  carry_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r == frac_sum[32]);
 
 `endif
 
