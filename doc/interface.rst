@@ -1037,8 +1037,13 @@ samples per code period.
 A capture holds the ``4 * B * C * K + 3`` decimated samples from a start index
 ``M_cap``. The search capture has ``M_cap = 0``. The words of the ring are read
 from the word that holds ``C0``, the stored part at up to one word every
-four cycles in cycles that the correlator leaves free, and the rest as the
-writer provides it. A word is read only after it has been written.
+four cycles, and the rest as the writer provides it. A word is read only after
+it has been written. Each stream's ring has 16 banks, and word ``w`` is in
+bank ``w mod 16``. In every cycle the correlator's read takes its bank, the
+writer takes its bank when the correlator leaves it free, and the capture
+reads its word when neither uses that bank. Load on the correlator therefore
+delays the capture by a few cycles at most, and the capture falls behind
+only where the writer provides words faster than one every four cycles.
 
 Search
 ~~~~~~
