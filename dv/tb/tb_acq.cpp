@@ -152,6 +152,7 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   bench.acq_records().pop_front();
   out.recorded = true;
   out.words = record.data;
+  out.offset = record.offset;
   uint64_t wr_now = env.ring_wr_word();
 
   std::vector<uint32_t> ram(chb::kCodeRamWords);

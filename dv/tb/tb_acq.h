@@ -12,6 +12,7 @@ struct AcqOutcome {
   uint32_t refusal = 0;
   chb::AcqResult result;
   std::vector<uint64_t> words;  // the design's record
+  uint32_t offset = 0;          // its byte offset in the measurement ring
   uint64_t harness_cycles = 0;  // start write to ACQ_STATUS.busy seen clear
   uint32_t acq_cycles = 0;      // ACQ_CYCLES
   bool hit = false;             // cache hit at the start
@@ -40,6 +41,7 @@ class AcqDriver {
   // Writes the request and ACQ_CTRL.start; the refusal is judged by the model
   uint32_t start(const chb::AcqRequest& req, const std::string& what);
   bool busy() const { return running_; }
+  uint64_t start_cycle() const { return start_cycle_; }  // core cycle of the ACQ_CTRL.start write
   // Waits for ACQ_STATUS.busy to clear, polling every few cycles
   bool wait_done(uint64_t limit_cycles, const std::string& what);
   // Takes the record, compares it word by word, checks the registers and takes in a handoff
