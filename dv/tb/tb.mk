@@ -47,4 +47,4 @@ test: $(TB_DIR)/tb_top
 	bash dv/tb/run_tests.sh $(TB_DIR)/tb_top dv/tb/tests.list
 
 throughput-full: $(TB_DIR)/tb_top
-	$(TB_DIR)/tb_top --test throughput --length-ms 20
+	$(TB_DIR)/tb_top --test throughput_loaded --length-ms 20

@@ -1,10 +1,181 @@
-#include "tb_common.h"
+#include <algorithm>
+#include <cmath>
+#include <vector>
+
+#include "tb_acq.h"
 
 using namespace tb;
 
 namespace {
 constexpr uint64_t seed_throughput = 0x7490'0401;
+constexpr uint64_t seed_throughput_loaded = 0x7490'0402;
+constexpr uint64_t seed_acq_target_loaded = 0x7490'0403;
+constexpr uint64_t seed_acq_reader_overrun = 0x7490'0404;
+
+constexpr bool HAS_LOOP = NUM_STREAMS == 2;
+constexpr int kVisible = 12;
+constexpr int kLoopChannels = HAS_LOOP ? 16 : 0;  // the highest channels
+constexpr uint64_t kAcqBudget = 310000;
+
+int sky_prn(int k) { return 1 + (5 * k) % 32; }
+
+// SKY AND TRACKING
+
+// Satellite 0 is strong enough for the acquisition target's 1 ms search
+void add_sky(Env& env, Bench& bench)
+{
+  for (int k = 0; k < kVisible; k++)
+    bench.gen.add(satellite(env, sky_prn(k), k == 0 ? 52.0 : 40.0 + double(env.rand(12))));
 }
+
+bool loop_owned(int ch) { return ch >= 64 - kLoopChannels; }
+
+// Coefficient word m * 2^-s with a 16-bit mantissa
+uint32_t loop_coef(double value)
+{
+  if (value == 0.0) return 0;
+  int s = 0;
+  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
+  long m = std::lround(value * std::ldexp(1.0, s));
+  return chb_loop_coef_value(int(m), unsigned(s));
+}
+
+// Third-order 15 Hz PLL and a coherent 1 Hz DLL at 1 ms
+void setup_loop(Bench& bench, int ch)
+{
+  const double pll_hz = 15.0, dll_hz = 1.0, t = 1e-3;
+  double fs = 1e12 / double(bench.env.options().clocks.smp_ps);
+  bench.loop_write(chb_loop_reg(ch, CHB_LOOP_CFG), 3 | CHB_LOOP_CFG_COHERENT | (10u << CHB_LOOP_CFG_MEAN_LEN_SHIFT) |
+                                                       (1u << CHB_LOOP_CFG_PRESCALE_SHIFT) |
+                                                       (19u << CHB_LOOP_CFG_BIT_PERIOD_SHIFT));
+  bench.loop_write(chb_loop_reg(ch, CHB_LOOP_CN0_OFS), CHB_LOOP_CN0_OFS_RESET);
+  double wn = pll_hz / 0.7845;
+  double k[8] = {};
+  k[chb::kC0] = 2.4 * wn * 65536.0 / fs;
+  k[chb::kC1] = 1.1 * wn * wn * t * 65536.0 / fs;
+  k[chb::kC2] = wn * wn * wn * t * t * 65536.0 / fs;
+  k[chb::kAid] = 1.0 / 1540.0;
+  k[chb::kD0] = -4.0 * dll_hz / (1.0 + 2.0 * dll_hz * t) * 4294967296.0 / (fs * 8192.0);
+  for (unsigned n = 0; n < 8; n++) bench.loop_write(chb_loop_coef(ch, n), loop_coef(k[n]));
+}
+
+// Every channel on stream 0, the loop engine's share included, armed together for a few
+// words ahead. Returns the first start sample.
+uint64_t start_tracking(Env& env, Bench& bench)
+{
+  if (HAS_LOOP) bench.loop_write(CHB_LOOP_LOCK, (4u << 24) | (4u << 16) | 0x1000);
+  uint64_t base = bench.now() + 8000;
+  bench.hold(base);
+  for (int ch = 0; ch < 64; ch++) {
+    chb::ChannelConfig cfg;
+    cfg.set_gps_ca(sky_prn(ch % kVisible));
+    cfg.owner = loop_owned(ch) ? 1 : 0;
+    bench.config_channel(ch, cfg);
+    if (loop_owned(ch)) setup_loop(bench, ch);
+    expect_outcome(env, issue(bench, bench.start_for(ch, ch % kVisible, base + env.rand(1024), 1 + uint32_t(env.rand(2)))),
+                   chb::kAccepted, "start");
+  }
+  bench.release(base);
+  return base;
+}
+
+// Rate updates on random host-owned channels; returns the number accepted
+unsigned random_updates(Env& env, Bench& bench, int count)
+{
+  unsigned accepted = 0;
+  for (int n = 0; n < count; n++) {
+    int ch = int(env.rand(64 - kLoopChannels));
+    uint64_t at = bench.now() + 400 + env.rand(4000);
+    if (issue(bench, jittered_update(bench, ch, ch % kVisible, at)) == chb::kAccepted) accepted++;
+  }
+  return accepted;
+}
+
+struct Occupancy {
+  uint32_t cycles = 0, busy = 0, runs = 0;
+  double fraction() const { return cycles ? double(busy) / double(cycles) : 1.0; }
+};
+
+Occupancy read_occupancy(Env& env)
+{
+  Occupancy o;
+  o.cycles = env.rd(CHB_STAT_CYCLES);
+  o.busy = env.rd(CHB_STAT_BUSY);
+  o.runs = env.rd(CHB_STAT_RUNS);
+  return o;
+}
+
+void check_no_channel_overrun(Env& env)
+{
+  for (int ch = 0; ch < 64; ch++)
+    env.check(!(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_OVERRUN), strf("channel %d overran", ch));
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_CHAN_OVERRUN), "IRQ_STATUS.chan_overrun set");
+}
+
+// After the closing stops every dump has reached the model as well
+unsigned check_loop_status(Env& env, Bench& bench)
+{
+  unsigned records = 0;
+  for (int ch = 64 - kLoopChannels; ch < 64; ch++) {
+    uint32_t status = env.rd(chb_loop_reg(ch, CHB_LOOP_STATUS));
+    env.check(status == bench.model.loop().status(ch),
+              strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
+    env.check(!bench.design_loops(ch).empty(), strf("channel %d: no loop record", ch));
+    records += unsigned(bench.design_loops(ch).size());
+  }
+  return records;
+}
+
+// Updates the loop engine armed and the judge accepted
+uint64_t loop_updates(Bench& bench)
+{
+  uint64_t accepted = 0;
+  for (int ch = 64 - kLoopChannels; ch < 64; ch++)
+    for (const chb::LoopRecord& loop : bench.design_loops(ch)) accepted += loop.refused ? 0 : 1;
+  return accepted;
+}
+
+// Core cycle at which a word of the measurement ring reached memory, from the bursts seen
+class RecordClock {
+ public:
+  explicit RecordClock(Env& env) : env_(env)
+  {
+    env.mem().observe = [this](const Burst& burst) {
+      bursts_.push_back(Seen{burst.addr, burst.beats, env_.sim().core_cycle()});
+    };
+  }
+  ~RecordClock() { env_.mem().observe = nullptr; }
+
+  void clear() { bursts_.clear(); }
+  // Last word of a record of the measurement ring
+  uint64_t landed(uint32_t offset, size_t words) const
+  {
+    RingReader& ring = env_.meas();
+    uint64_t addr = ring.base() + (offset + 8 * (words - 1)) % ring.size();
+    for (const Seen& seen : bursts_)
+      if (addr >= seen.addr && addr < seen.addr + 8ull * seen.beats) return seen.cycle;
+    return 0;
+  }
+
+ private:
+  struct Seen {
+    uint64_t addr;
+    unsigned beats;
+    uint64_t cycle;
+  };
+  Env& env_;
+  std::vector<Seen> bursts_;
+};
+
+std::string describe(const AcqOutcome& out)
+{
+  const chb::AcqResult& r = out.result;
+  return strf("ACQ_CYCLES %u, error %u, %s, peak bin %u phase %u Doppler bin %u, peak %llu over mean %llu",
+              out.acq_cycles, r.error, r.detected ? "detected" : "not detected", r.pk_bin, r.pk_phase, r.pk_dopp,
+              (unsigned long long)r.peak, (unsigned long long)r.mean);
+}
+
+}  // namespace
 
 // 64 channels on one stream at the full sample rate with random rate updates.
 // The length is an option: CI runs a short one, the full 20 ms is a target of its own.
@@ -63,4 +234,212 @@ TB_TEST(throughput, seed_throughput, true)
   env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
   bench.finish();
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
+}
+
+// The same load with every other unit at work: back-to-back searches of 64 Doppler bins and
+// four phases on the tracked stream, measurement epochs every millisecond, and in the default
+// build a share of loop-owned channels and the interference unit.
+TB_TEST(throughput_loaded, seed_throughput_loaded, true)
+{
+  Bench bench(env, gen_config(env));
+  add_sky(env, bench);
+  bench.bring_up();
+  bench.run_to(3000);
+
+  // Notches and blanker of both streams, with no tone to take. The notches are the narrowest,
+  // because a wide notch wandering over the noise takes enough of the signal to fail a detection.
+  if (NUM_STREAMS == 2) {
+    std::array<chb::FeSettings, 2> settings;
+    for (auto& s : settings) {
+      s.itf_ctrl = CHB_ITF_CTRL_BLANK_EN | CHB_ITF_CTRL_NOTCH0_EN | CHB_ITF_CTRL_NOTCH1_EN;
+      s.itf_blank = (60u << CHB_ITF_BLANK_THRESH_SHIFT) | (8u << CHB_ITF_BLANK_HOLD_SHIFT);
+      s.itf_mu = (13u << CHB_ITF_NOTCH_MU0_SHIFT) | (13u << CHB_ITF_NOTCH_MU1_SHIFT) |
+                 (10u << CHB_ITF_NOTCH_POLE0_SHIFT) | (10u << CHB_ITF_NOTCH_POLE1_SHIFT);
+    }
+    bench.fe_apply(settings);
+  }
+  bench.run_to(bench.now() + 1000);
+
+  bench.set_epochs(epochs_1ms(env, bench.now() + 12000), true);
+  uint64_t base = start_tracking(env, bench);
+  // The first capture starts once the ring is full
+  bench.run_to(std::max(base + 16 * 200, uint64_t(16 * 4200)));
+  env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
+
+  AcqDriver acq(bench);
+  auto request = [&] {
+    chb::AcqRequest q = acq.gps(sky_prn(0), acq.behind(3900), 0, 64, 0.0);
+    q.conf_n = 0;
+    return q;
+  };
+  unsigned searches = 0, detected = 0;
+  uint32_t fewest = ~0u, most = 0;
+  chb::AcqRequest q = request();
+  env.check(acq.start(q, "search 1") == chb::kAcqAccepted, "search 1 refused");
+
+  uint64_t end = bench.now() + run_samples(env, 1.0);
+  unsigned updates = 0;
+  while (bench.now() < end) {
+    bench.run_cycles(2000 + env.rand(6000));
+    updates += random_updates(env, bench, 4);
+    if (env.rd(chb::acq_reg::kStatus) & chb::acq_reg::kStatusBusy) continue;
+    std::string what = strf("search %u", searches + 1);
+    acq.wait_done(1, what);
+    AcqOutcome out = acq.check_result(what, chb::kAcqErrNone);
+    searches++;
+    detected += out.result.detected ? 1 : 0;
+    fewest = std::min(fewest, out.acq_cycles);
+    most = std::max(most, out.acq_cycles);
+    env.note(strf("%s: %s", what.c_str(), describe(out).c_str()));
+    acq.expect_found(q, out, 0, what);
+    q = request();
+    env.check(acq.start(q, strf("search %u", searches + 1)) == chb::kAcqAccepted,
+              strf("search %u refused", searches + 1));
+  }
+
+  // Statistics before the closing stops change the load
+  Occupancy o = read_occupancy(env);
+  env.note(strf("occupancy %.2f%% (%u busy of %u cycles), %u runs, %u updates from the host", 100 * o.fraction(),
+                o.busy, o.cycles, o.runs, updates));
+  env.check(o.fraction() <= 0.70, strf("occupancy %.2f%% above 70%%", 100 * o.fraction()));
+  check_no_channel_overrun(env);
+  env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
+
+  // The last search runs to its end
+  acq.wait_done(2000000, "last search");
+  AcqOutcome last = acq.check_result("last search", chb::kAcqErrNone);
+  acq.expect_found(q, last, 0, "last search");
+  searches++;
+  detected += last.result.detected ? 1 : 0;
+  fewest = std::min(fewest, last.acq_cycles);
+  most = std::max(most, last.acq_cycles);
+  env.note(strf("last search: %s", describe(last).c_str()));
+
+  bench.finish();
+  unsigned loops = HAS_LOOP ? check_loop_status(env, bench) : 0;
+  env.note(strf("%u searches, %u detected, %u to %u cycles by ACQ_CYCLES", searches, detected, fewest, most));
+  env.note(strf("%llu dumps, %llu epochs and %llu loop records checked", (unsigned long long)bench.dumps_checked(),
+                (unsigned long long)bench.epochs_checked(), (unsigned long long)bench.loops_checked()));
+  if (HAS_LOOP)
+    env.note(strf("%u loop records on %d loop-owned channels, %llu updates armed by the loop engine", loops,
+                  kLoopChannels, (unsigned long long)loop_updates(bench)));
+  env.check(bench.epochs_checked() > 0, "no epoch record checked");
+}
+
+// The acquisition target with every channel tracking on the searched stream. The cycles run
+// from the write of ACQ_CTRL.start to the burst that brings the last word of the result
+// record into memory.
+TB_TEST(acq_target_loaded, seed_acq_target_loaded, true)
+{
+  Bench bench(env, gen_config(env));
+  add_sky(env, bench);
+  bench.bring_up();
+  bench.run_to(4000);
+  uint64_t base = start_tracking(env, bench);
+  bench.run_to(std::max(base + 16 * 400, uint64_t(16 * 4200)));
+  env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
+
+  AcqDriver acq(bench);
+  RecordClock clock(env);
+  auto measure = [&](const char* what) {
+    chb::AcqRequest q = acq.gps(sky_prn(0), acq.behind(3900), 0, 64, 0.0);
+    q.conf_n = 0;
+    clock.clear();
+    AcqOutcome out = acq.search(q, what);
+    acq.expect_found(q, out, 0, what);
+    uint64_t landed = out.recorded ? clock.landed(out.offset, out.words.size()) : 0;
+    env.check(landed > acq.start_cycle(), strf("%s: no burst seen for the last word of the result record", what));
+    uint64_t to_memory = landed > acq.start_cycle() ? landed - acq.start_cycle() : ~0ull;
+    std::printf("%s: %u cycles by ACQ_CYCLES, %llu to ACQ_STATUS.busy clear, %llu to the record in memory "
+                "(budget %llu)\n",
+                what, out.acq_cycles, (unsigned long long)out.harness_cycles, (unsigned long long)to_memory,
+                (unsigned long long)kAcqBudget);
+    env.note(strf("%s: %s", what, describe(out).c_str()));
+    env.check(out.acq_cycles <= kAcqBudget && to_memory <= kAcqBudget,
+              strf("%s took %llu cycles to the record in memory (ACQ_CYCLES %u), budget %llu", what,
+                   (unsigned long long)to_memory, out.acq_cycles, (unsigned long long)kAcqBudget));
+    return out;
+  };
+  measure("loaded target search, cold");
+  AcqOutcome warm = measure("loaded target search, warm");
+  env.check(warm.hit, "warm search missed the cache");
+
+  Occupancy o = read_occupancy(env);
+  env.note(strf("occupancy %.2f%% (%u busy of %u cycles) during the searches", 100 * o.fraction(), o.busy, o.cycles));
+  check_no_channel_overrun(env);
+  env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
+  bench.finish();
+  if (HAS_LOOP) check_loop_status(env, bench);
+  env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
+}
+
+// The correlator starves the acquisition reader while every channel stays inside the ring.
+// The test runs the core clock at 66 cycles per ring word (--core-ps 3700), where 64 channels
+// leave about two free cycles a word once caught up. The channels start in the past, spread
+// over 3,600 words, so the correlator issues a block in every cycle while they catch up.
+TB_TEST(acq_reader_overrun, seed_acq_reader_overrun, true)
+{
+  double cycles_per_word = 16.0 * double(env.options().clocks.smp_ps) / double(env.options().clocks.core_ps);
+  env.check(cycles_per_word < 68.0,
+            strf("%.1f core cycles per ring word leave the reader its four cycles a word (run with --core-ps 3700)",
+                 cycles_per_word));
+  Bench bench(env, gen_config(env));
+  add_sky(env, bench);
+  bench.bring_up();
+  bench.run_to(16 * 4400);
+
+  // The most lagging start is armed first, so that its code prime comes first
+  uint64_t wr = env.ring_wr_word();
+  std::vector<uint64_t> samples;
+  for (int ch = 0; ch < 64; ch++) samples.push_back(16 * (wr - 3600 + 56 * uint64_t(ch)) + env.rand(16));
+  bench.hold(samples.front());
+  for (int ch = 0; ch < 64; ch++) {
+    chb::ChannelConfig cfg;
+    cfg.set_gps_ca(sky_prn(ch % kVisible));
+    bench.config_channel(ch, cfg);
+    expect_outcome(env, bench.command(bench.start_for(ch, ch % kVisible, samples[ch], 1)), chb::kAccepted,
+                   "start in the past");
+  }
+  bench.release(samples.front());
+  env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
+  env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero before the search");
+
+  // The capture starts at the oldest word the start rule allows, a few words inside it
+  // because the writer moves while the start is judged
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(sky_prn(0), 0, 0, 64, 0.0);
+  q.conf_n = 0;
+  q.c0 = 16 * (env.ring_wr_word() - 4096 + 72 + 3);
+  env.check(acq.start(q, "starved search") == chb::kAcqAccepted, "starved search refused");
+  unsigned updates = 0;
+  uint64_t limit = env.sim().core_cycle() + 4000000;
+  while ((env.rd(chb::acq_reg::kStatus) & chb::acq_reg::kStatusBusy) && env.sim().core_cycle() < limit) {
+    bench.run_cycles(2000 + env.rand(6000));
+    updates += random_updates(env, bench, 2);
+  }
+  Occupancy o = read_occupancy(env);
+  acq.wait_done(1, "starved search");
+  AcqOutcome out = acq.check_result("starved search", chb::kAcqErrOverrun);
+  uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
+  uint32_t status = env.rd(chb::acq_reg::kStatus);
+  std::printf("starved search: %s, ACQ_STATUS 0x%08x, RING_OVERRUNS %u\n", describe(out).c_str(), status, overruns);
+  std::printf("occupancy %.2f%% (%u busy of %u cycles) at %.1f cycles per ring word\n", 100 * o.fraction(), o.busy,
+              o.cycles, cycles_per_word);
+  env.check(chb::acq_reg::status_error(status) == chb::kAcqErrOverrun && (status & chb::acq_reg::kStatusDone) &&
+                !(status & chb::acq_reg::kStatusBusy),
+            strf("ACQ_STATUS 0x%08x after the overrun", status));
+
+  // Tracking goes on untouched, and no further read fails
+  uint64_t end = bench.now() + run_samples(env, 1.0);
+  while (bench.now() < end) {
+    bench.run_cycles(2000 + env.rand(6000));
+    updates += random_updates(env, bench, 2);
+  }
+  check_no_channel_overrun(env);
+  env.check(env.rd(CHB_RING_OVERRUNS) == overruns,
+            strf("RING_OVERRUNS went from %u to %u after the search", overruns, env.rd(CHB_RING_OVERRUNS)));
+  bench.finish();
+  env.note(strf("%u updates, %llu dumps checked", updates, (unsigned long long)bench.dumps_checked()));
 }
