@@ -214,8 +214,8 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # The throughput target's full 20 ms of 64 channels, with acquisition, epochs and in the
-# default build the loop engine and the interference unit at work, takes about a quarter of an
-# hour in each build, so it runs outside CI. Under make -j2 the two builds run side by side.
+# default build the loop engine and the interference unit at work, takes 6 to 14 minutes in
+# each build, so it runs outside CI. Under make -j2 the two builds run side by side.
 THROUGHPUT_FULL := $(addprefix throughput-full-,$(BUILDS))
 .PHONY: $(THROUGHPUT_FULL)
 

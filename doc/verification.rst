@@ -179,6 +179,129 @@ seconds. A ninth run of the same harness draws every register field, sums
 up to full scale, first dumps, refusals and lock losses at random, and
 compares each arm, record and ``LOOP_STATUS`` with the model.
 
+Throughput and acquisition load
+-------------------------------
+
+Correlator occupancy is read from the scheduler statistics before the closing
+stops: ``STAT_BUSY`` over ``STAT_CYCLES``, the share of core cycles in which a
+block issued. A ring word of 16 samples arrives every 97.75 core cycles at 400
+MHz and 65.4704 Msps, and 64 channels on one stream need one block each per
+word, so the floor is 64 / 97.75 = 65.47%.
+
+``throughput`` starts 64 GPS C/A channels on stream 0 with integrations of 1
+or 2 ms and issues four rate updates at random samples every 2,000 to 8,000
+cycles. ``throughput_loaded`` runs the same load with every other unit at
+work on the same stream:
+
+* back-to-back searches of 64 Doppler bins and four phases over 1,024 bins
+  with 1 ms coherent integration, each from 3,900 words behind the writer,
+  for a 52 dB-Hz satellite;
+* measurement epochs every millisecond;
+* in the default build, channels 48 to 63 owned by the loop engine (third-order
+  15 Hz PLL, 1 Hz DLL) and the interference unit with its blanker and both
+  notches enabled (pole shift 10).
+
+Host updates go to the host-owned channels only. Every dump, loop record, epoch
+record and search record is compared with the model word by word, and every
+search must find the satellite within three quarter-chips and one Doppler bin.
+A test fails on an occupancy above 70%, a channel overrun or a failed ring
+read. ``make test`` runs both tests for 1 ms (``throughput_short`` and
+``throughput_loaded_short``). ``make throughput-full`` runs
+``throughput_loaded`` for 20 ms in each build, 6 to 14 minutes a build
+depending on the machine's load, and keeps the logs in
+build/top/<build>.throughput_full.log. The table gives its figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Occupancy
+     - Runs
+     - Host updates
+     - Records checked
+     - Searches
+   * - ``throughput``, default, 1 ms
+     - 65.47% (249,363 of 380,902 cycles)
+     - 31,170
+     - 262
+     - 47 dumps
+     - none
+   * - ``throughput_loaded``, default, 20 ms
+     - 65.47% (5,238,125 of 8,000,719 cycles)
+     - 654,766
+     - 5,552
+     - 996 dumps, 22 epochs, 238 loop records
+     - 28, all detected, 292,474 to 292,755 cycles
+   * - ``throughput_loaded``, minimal, 20 ms
+     - 65.47% (5,239,609 of 8,002,911 cycles)
+     - 654,952
+     - 5,671
+     - 996 dumps, 22 epochs
+     - 28, all detected, 292,436 to 292,744 cycles
+
+The acquisition target is measured with the same 64 channels tracking on the
+searched stream (``acq_target_loaded``), once cold and once with the spectrum
+in the cache. The harness counts core cycles from the AXI4-Lite write of
+``ACQ_CTRL.start`` to the burst that brings the last word of the result record
+into memory, as the memory model sees it, and the test fails above 310,000.
+The idle figures come from ``acq_target``, which stops at ``ACQ_STATUS.busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - ``ACQ_CYCLES`` cold, warm
+     - To the record in memory, cold, warm
+   * - ``acq_target`` (idle)
+     - default
+     - 292,162, 292,159
+     - not measured
+   * - ``acq_target`` (idle)
+     - minimal
+     - 292,160, 292,159
+     - not measured
+   * - ``acq_target_loaded`` (65.47%)
+     - default
+     - 292,554, 292,578
+     - 292,561, 292,585
+   * - ``acq_target_loaded`` (65.46%)
+     - minimal
+     - 292,546, 292,556
+     - 292,552, 292,560
+
+Tracking adds about 400 cycles to a search, and the record reaches memory 6 to
+7 cycles after ``ACQ_CYCLES`` stops, so the target holds with a margin of
+17,400 cycles.
+
+Acquisition-reader overrun
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification lets the reader take the stored part of a capture at up to
+one word every four cycles in cycles that the correlator leaves free. At the
+specified clocks the correlator takes 64 of the 97.75 cycles of each word and
+leaves 33.75, enough for eight reads per word written, so a capture from the
+oldest word the start rule allows (72 words of slack) catches up with the
+writer. Each word read takes one free cycle, and reads are at least four
+cycles apart, so the reader needs one to four free cycles per word and can
+fall behind only below 65 to 68 cycles per word, while tracking keeps up only
+above 64. ``acq_reader_overrun`` therefore runs the core clock at 66 cycles
+per word (``--core-ps 3700``, 270 MHz). It starts the 64 channels in the
+past, spread from 3,600 to 72 words behind the writer, so the correlator
+issues a block in every cycle while they catch up, and starts a search from 3
+words inside the oldest word. By the specification the reader then never moves, and the writer
+overtakes the capture within about 75 words. The test expects the overrun end
+(error code 2) with its result record, ``ACQ_STATUS`` and ``RING_OVERRUNS``,
+no channel overrun, and every dump equal to the model.
+
+The design never starves the reader. In both builds the search ends with error
+0 in 292,163 cycles, with ``STAT_BUSY`` equal to ``STAT_CYCLES`` over the whole
+search, and no read fails. The same test at the specified clocks, run without
+the clock option, ends the same way. The reader evidently has ring cycles
+that the specification does not give it, so the corner case cannot be reached
+by load, and ``acq_reader_overrun`` fails until the specification states the
+reader's share or the design follows it.
+
 Formal proofs
 -------------
 
