@@ -44,7 +44,7 @@ TOP_NAMES += time_mark_lost
 TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
   acq_noncoherent2 acq_target
-TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_overrun
+TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reader_overrun
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -56,8 +56,10 @@ TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
 TOP_ARGS_throughput_loaded_short := --test throughput_loaded --length-ms 1
-# 66 core cycles per ring word, so that 64 channels leave the acquisition reader about two
-TOP_ARGS_acq_reader_overrun := --test acq_reader_overrun --core-ps 3700
+# 66 core cycles per ring word keep 64 catching-up channels busy for the whole search, and
+# 3.02 cycles per word let the writer overtake the acquisition reader
+TOP_ARGS_acq_reader_load := --test acq_reader_load --core-ps 3700
+TOP_ARGS_acq_reader_overrun := --test acq_reader_overrun --core-ps 81000
 TOP_ARGS_itf_apply_traffic_16m := --test itf_apply_traffic --smp-ps 61094
 # The reset tests let some synchronizer changes resolve a cycle late (dv/sim/chb_sync_bit.sv).
 TOP_ARGS_smp_reset_mid_traffic := --test smp_reset_mid_traffic +chb_sync_jitter
@@ -67,7 +69,7 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_overrun loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_load loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
   start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
   ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
   same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \

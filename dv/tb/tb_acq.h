@@ -42,6 +42,7 @@ class AcqDriver {
   uint32_t start(const chb::AcqRequest& req, const std::string& what);
   bool busy() const { return running_; }
   uint64_t start_cycle() const { return start_cycle_; }  // core cycle of the ACQ_CTRL.start write
+  uint64_t start_wr_word() const { return wr_start_; }   // RING_WR_WORD read just before that write
   // Waits for ACQ_STATUS.busy to clear, polling every few cycles
   bool wait_done(uint64_t limit_cycles, const std::string& what);
   // Takes the record, compares it word by word, checks the registers and takes in a handoff

@@ -11,6 +11,7 @@ constexpr uint64_t seed_throughput = 0x7490'0401;
 constexpr uint64_t seed_throughput_loaded = 0x7490'0402;
 constexpr uint64_t seed_acq_target_loaded = 0x7490'0403;
 constexpr uint64_t seed_acq_reader_overrun = 0x7490'0404;
+constexpr uint64_t seed_acq_reader_load = 0x7490'0405;
 
 constexpr bool HAS_LOOP = NUM_STREAMS == 2;
 constexpr int kVisible = 12;
@@ -374,15 +375,16 @@ TB_TEST(acq_target_loaded, seed_acq_target_loaded, true)
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
 
-// The correlator starves the acquisition reader while every channel stays inside the ring.
-// The test runs the core clock at 66 cycles per ring word (--core-ps 3700), where 64 channels
-// leave about two free cycles a word once caught up. The channels start in the past, spread
-// over 3,600 words, so the correlator issues a block in every cycle while they catch up.
-TB_TEST(acq_reader_overrun, seed_acq_reader_overrun, true)
+// The acquisition reader with the correlator issuing a block in every cycle. The core clock
+// runs at 66 cycles per ring word (--core-ps 3700), and the 64 channels start in the past,
+// spread over 3,600 words, so that they are still catching up when the search ends. The
+// correlator holds one of the 16 ring banks in a cycle, so the reader still finds its own bank
+// free and the search must end with its result.
+TB_TEST(acq_reader_load, seed_acq_reader_load, true)
 {
   double cycles_per_word = 16.0 * double(env.options().clocks.smp_ps) / double(env.options().clocks.core_ps);
   env.check(cycles_per_word < 68.0,
-            strf("%.1f core cycles per ring word leave the reader its four cycles a word (run with --core-ps 3700)",
+            strf("%.1f core cycles per ring word let the channels catch up during the search (run with --core-ps 3700)",
                  cycles_per_word));
   Bench bench(env, gen_config(env));
   add_sky(env, bench);
@@ -406,13 +408,13 @@ TB_TEST(acq_reader_overrun, seed_acq_reader_overrun, true)
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
   env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero before the search");
 
-  // The capture starts at the oldest word the start rule allows, a few words inside it
-  // because the writer moves while the start is judged
+  // The capture starts a few words inside the oldest word the start rule allows, because the
+  // writer moves while the start is judged
   AcqDriver acq(bench);
   chb::AcqRequest q = acq.gps(sky_prn(0), 0, 0, 64, 0.0);
   q.conf_n = 0;
   q.c0 = 16 * (env.ring_wr_word() - 4096 + 72 + 3);
-  env.check(acq.start(q, "starved search") == chb::kAcqAccepted, "starved search refused");
+  env.check(acq.start(q, "loaded search") == chb::kAcqAccepted, "loaded search refused");
   unsigned updates = 0;
   uint64_t limit = env.sim().core_cycle() + 4000000;
   while ((env.rd(chb::acq_reg::kStatus) & chb::acq_reg::kStatusBusy) && env.sim().core_cycle() < limit) {
@@ -420,26 +422,128 @@ TB_TEST(acq_reader_overrun, seed_acq_reader_overrun, true)
     updates += random_updates(env, bench, 2);
   }
   Occupancy o = read_occupancy(env);
-  acq.wait_done(1, "starved search");
-  AcqOutcome out = acq.check_result("starved search", chb::kAcqErrOverrun);
-  uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
-  uint32_t status = env.rd(chb::acq_reg::kStatus);
-  std::printf("starved search: %s, ACQ_STATUS 0x%08x, RING_OVERRUNS %u\n", describe(out).c_str(), status, overruns);
+  acq.wait_done(1, "loaded search");
+  AcqOutcome out = acq.check_result("loaded search", chb::kAcqErrNone);
+  acq.expect_found(q, out, 0, "loaded search");
+  std::printf("loaded search: %s, RING_OVERRUNS %u\n", describe(out).c_str(), env.rd(CHB_RING_OVERRUNS));
   std::printf("occupancy %.2f%% (%u busy of %u cycles) at %.1f cycles per ring word\n", 100 * o.fraction(), o.busy,
               o.cycles, cycles_per_word);
+  env.check(o.fraction() >= 0.999, strf("occupancy %.2f%% during the search, the correlator was not fully loaded",
+                                        100 * o.fraction()));
+
+  check_no_channel_overrun(env);
+  bench.finish();
+  env.note(strf("%u updates, %llu dumps checked", updates, (unsigned long long)bench.dumps_checked()));
+}
+
+// The writer overtakes the acquisition reader on the reader's own rate. At a core period near
+// 81 ns a ring word is written every three core cycles, and the reader takes at most one every
+// four, so a capture that starts near the oldest legal word is lost before it is read. Two
+// channels track on the same stream meanwhile.
+TB_TEST(acq_reader_overrun, seed_acq_reader_overrun, true)
+{
+  const int tracked = 2;
+  double cycles_per_word = 16.0 * double(env.options().clocks.smp_ps) / double(env.options().clocks.core_ps);
+  env.check(cycles_per_word < 3.5,
+            strf("%.2f core cycles per ring word let the reader keep up (run with --core-ps 81000)", cycles_per_word));
+  Bench bench(env, gen_config(env));
+  add_sky(env, bench);
+  bench.bring_up();
+  bench.run_to(4000);
+
+  bench.set_epochs(epochs_1ms(env, bench.now() + 12000), true);
+  uint64_t base = bench.now() + 8000;
+  bench.hold(base);
+  for (int ch = 0; ch < tracked; ch++) {
+    bench.config_ca(ch, sky_prn(ch));
+    expect_outcome(env, issue(bench, bench.start_for(ch, size_t(ch), base + env.rand(1024), 1)), chb::kAccepted,
+                   "start");
+  }
+  bench.release(base);
+  bench.run_to(16 * 4400);
+  env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
+  env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero before the search");
+
+  // Lead for the writer's progress while the start is written. The request writes are timed
+  // once and scaled to the accesses of the driver's start up to ACQ_CTRL.start (27).
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(sky_prn(0), 0, 0, 8, 0.0);
+  q.conf_n = 0;
+  uint64_t before = env.sim().core_cycle();
+  acq.write_request(q);
+  double start_cycles = double(env.sim().core_cycle() - before) * 27.0 / 18.0;
+  uint64_t lead = uint64_t(std::ceil(start_cycles / cycles_per_word)) + 3;
+  q.c0 = 16 * (env.ring_wr_word() + lead - 4096 + 72);
+  env.check(acq.start(q, "search near the oldest word") == chb::kAcqAccepted, "search near the oldest word refused");
+  uint64_t wr_after = env.ring_wr_word();
+
+  // Words left before the writer reaches the first word of the capture. The start rule leaves at
+  // least 72, and the writer positions read around the start bound it.
+  uint64_t first = q.c0 / 16;
+  double slack_min = std::max(72.0, double(first + 4096) - double(wr_after));
+  double slack_max = double(first + 4096) - double(acq.start_wr_word());
+  // A reader at its full rate loses word first + j once 4j cycles exceed (slack + j) words of
+  // the writer, so the capture is lost after slack / (4 / cycles_per_word - 1) words. A slower
+  // reader only fails earlier.
+  double lost_after = slack_max / (4.0 / cycles_per_word - 1.0);
+  uint64_t stored = acq.start_wr_word() - first;
+  env.check(cycles_per_word < 4.0 && lost_after < double(stored),
+            strf("the reader can keep up: lost after %.0f words of %llu stored", lost_after, (unsigned long long)stored));
+  std::printf("capture from word %llu, %.0f to %.0f words inside the ring at the start, %.3f cycles per word\n",
+              (unsigned long long)first, slack_min, slack_max, cycles_per_word);
+  std::printf("a reader at full rate is overtaken after %.0f words, %.0f cycles\n", lost_after, 4.0 * lost_after);
+
+  uint64_t limit = env.sim().core_cycle() + 400000;
+  while ((env.rd(chb::acq_reg::kStatus) & chb::acq_reg::kStatusBusy) && env.sim().core_cycle() < limit)
+    bench.run_cycles(200);
+  acq.wait_done(1, "search near the oldest word");
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  uint32_t status = env.rd(chb::acq_reg::kStatus);
+  env.check((irq & CHB_IRQ_ACQ_ERROR) && !(irq & CHB_IRQ_ACQ_DONE), strf("IRQ_STATUS 0x%08x after the overrun", irq));
   env.check(chb::acq_reg::status_error(status) == chb::kAcqErrOverrun && (status & chb::acq_reg::kStatusDone) &&
-                !(status & chb::acq_reg::kStatusBusy),
+                !(status & chb::acq_reg::kStatusBusy) && !(status & chb::acq_reg::kStatusDetected),
             strf("ACQ_STATUS 0x%08x after the overrun", status));
 
-  // Tracking goes on untouched, and no further read fails
-  uint64_t end = bench.now() + run_samples(env, 1.0);
+  // The record against the model with the overrun end, so every search field is zero
+  AcqOutcome out = acq.check_result("search near the oldest word", chb::kAcqErrOverrun);
+  uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
+  std::printf("search near the oldest word: %s, ACQ_STATUS 0x%08x, RING_OVERRUNS %u\n", describe(out).c_str(), status,
+              overruns);
+  env.check(overruns >= 1, "RING_OVERRUNS zero after the overrun");
+  env.check(double(out.acq_cycles) >= (slack_min - 1.0) * cycles_per_word,
+            strf("ACQ_CYCLES %u, before the writer could reach the capture (%.0f cycles)", out.acq_cycles,
+                 (slack_min - 1.0) * cycles_per_word));
+  env.check(out.acq_cycles < 4 * stored,
+            strf("ACQ_CYCLES %u, enough for the whole stored part of the capture", out.acq_cycles));
+
+  // A capture 300 words behind the writer is read in time. The reader may fall to one word in
+  // 5.8 cycles before the writer overtakes it.
+  chb::AcqRequest late = acq.gps(sky_prn(0), acq.behind(300), 0, 8, 0.0);
+  late.conf_n = 0;
+  late.dopp_start = int32_t(acq.dopp_word(bench.gen.doppler(0, double(late.c0)), late.dec_step) -
+                            int64_t(late.dopp_count / 2) * late.dopp_step);
+  AcqOutcome found = acq.search(late, "search 300 words behind");
+  acq.expect_found(late, found, 0, "search 300 words behind");
+  std::printf("search 300 words behind: %s\n", describe(found).c_str());
+
+  // Tracking goes on with updates, and no further read fails
+  unsigned updates = 0;
+  uint64_t end = bench.now() + run_samples(env, 4.0);
   while (bench.now() < end) {
-    bench.run_cycles(2000 + env.rand(6000));
-    updates += random_updates(env, bench, 2);
+    bench.run_cycles(400 + env.rand(1200));
+    for (int ch = 0; ch < tracked; ch++) {
+      uint64_t at = bench.now() + 2000 + env.rand(4000);
+      if (issue(bench, jittered_update(bench, ch, size_t(ch), at)) == chb::kAccepted) updates++;
+    }
   }
+  Occupancy o = read_occupancy(env);
+  std::printf("occupancy %.2f%% (%u busy of %u cycles), %u runs\n", 100 * o.fraction(), o.busy, o.cycles, o.runs);
   check_no_channel_overrun(env);
   env.check(env.rd(CHB_RING_OVERRUNS) == overruns,
             strf("RING_OVERRUNS went from %u to %u after the search", overruns, env.rd(CHB_RING_OVERRUNS)));
   bench.finish();
-  env.note(strf("%u updates, %llu dumps checked", updates, (unsigned long long)bench.dumps_checked()));
+  env.check(bench.epochs_checked() > 0, "no epoch record checked");
+  env.note(strf("%u updates, %llu dumps and %llu epochs checked", updates, (unsigned long long)bench.dumps_checked(),
+                (unsigned long long)bench.epochs_checked()));
 }
