@@ -277,30 +277,96 @@ Tracking adds about 400 cycles to a search, and the record reaches memory 6 to
 Acquisition-reader overrun
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification lets the reader take the stored part of a capture at up to
-one word every four cycles in cycles that the correlator leaves free. At the
-specified clocks the correlator takes 64 of the 97.75 cycles of each word and
-leaves 33.75, enough for eight reads per word written, so a capture from the
-oldest word the start rule allows (72 words of slack) catches up with the
-writer. Each word read takes one free cycle, and reads are at least four
-cycles apart, so the reader needs one to four free cycles per word and can
-fall behind only below 65 to 68 cycles per word, while tracking keeps up only
-above 64. ``acq_reader_overrun`` therefore runs the core clock at 66 cycles
-per word (``--core-ps 3700``, 270 MHz). It starts the 64 channels in the
-past, spread from 3,600 to 72 words behind the writer, so the correlator
-issues a block in every cycle while they catch up, and starts a search from 3
-words inside the oldest word. By the specification the reader then never moves, and the writer
-overtakes the capture within about 75 words. The test expects the overrun end
-(error code 2) with its result record, ``ACQ_STATUS`` and ``RING_OVERRUNS``,
-no channel overrun, and every dump equal to the model.
+The ring of each stream is kept in 16 banks, word ``w`` in bank ``w mod 16``.
+In every cycle the correlator's read wins its bank, the writer takes its bank
+when the correlator leaves it free, and the acquisition reader takes the bank
+of its next word when neither uses it, at most one word every four cycles.
+Correlator load therefore cannot starve the reader, and the writer can
+overtake a capture only through the reader's own rate.
 
-The design never starves the reader. In both builds the search ends with error
-0 in 292,163 cycles, with ``STAT_BUSY`` equal to ``STAT_CYCLES`` over the whole
-search, and no read fails. The same test at the specified clocks, run without
-the clock option, ends the same way. The reader evidently has ring cycles
-that the specification does not give it, so the corner case cannot be reached
-by load, and ``acq_reader_overrun`` fails until the specification states the
-reader's share or the design follows it.
+``acq_reader_overrun`` runs the core clock at 81,000 ps (``--core-ps 81000``),
+so a ring word of 16 samples (244.4 ns at 65.4704 Msps) is written every 3.017
+core cycles. While the reader takes one word in four cycles the writer stores
+4 / 3.017 = 1.326 words, so a capture loses 0.326 words of its lead for every
+word read. The test starts the capture near the oldest word the start rule
+allows. Read around the start, the writer leaves it 72 to 77 words inside the
+ring, so a reader at its full rate is overtaken after at most 77 / 0.326 = 236
+words, or 945 cycles. A reader that starts later or reads more slowly fails
+earlier. The stored part of the capture is about 4,020 words, so the search
+must end with an overrun. The exact cycle depends on the bank arbitration and
+on the reader's start, which the specification leaves open, so the model does
+not predict it. The test checks what the specification fixes:
+
+* the result record, compared word by word with the model's record for an
+  overrun end (error code 2, every search field zero);
+* ``ACQ_STATUS`` with ``error`` 2 and ``done``, and ``IRQ_STATUS.acq_error``
+  without ``acq_done``;
+* ``RING_OVERRUNS`` of at least 1 (the driver allows 1 to 8);
+* ``ACQ_CYCLES`` no lower than the 214 cycles the writer needs to reach the
+  capture, and lower than four cycles per stored word.
+
+Channels 0 and 1 track satellites on the same stream throughout, with
+measurement epochs every millisecond. Each needs one block per word, 2 / 3.017
+= 66.3% of the cycles. A second search then starts 300 words behind the writer,
+about 3,800 words inside the ring. That lead lasts for the whole capture
+unless the reader falls below one word in 5.8 cycles, so the search must end
+with its result and find the satellite. The channels track
+for 4 ms more with random rate updates, and every dump and epoch record is
+compared with the model. A channel overrun or a further failed read fails the
+test.
+
+``acq_reader_load`` keeps the correlator fully loaded instead. It runs the core
+clock at 66 cycles per word (``--core-ps 3700``) and starts 64 channels in the
+past, spread from 3,600 to 72 words behind the writer, so that a block issues
+in every cycle while they catch up. A search of 64 Doppler bins and four
+phases from 3 words inside the oldest allowed word must end with its result
+and find the satellite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - End
+     - ``ACQ_CYCLES``
+     - Occupancy
+     - Records checked
+     - Wall time
+   * - ``acq_reader_overrun``
+     - default
+     - overrun, ``RING_OVERRUNS`` 1
+     - 533
+     - 66.29%
+     - 22 dumps, 12 epochs
+     - 9 s
+   * - ``acq_reader_overrun``
+     - minimal
+     - overrun, ``RING_OVERRUNS`` 1
+     - 530
+     - 66.29%
+     - 22 dumps, 12 epochs
+     - 10 s
+   * - ``acq_reader_load``
+     - default
+     - detected, no failed read
+     - 292,164
+     - 100.00%
+     - 109 dumps
+     - 30 s
+   * - ``acq_reader_load``
+     - minimal
+     - detected, no failed read
+     - 292,172
+     - 100.00%
+     - 109 dumps
+     - 31 s
+
+The overrun came after 530 to 533 cycles, well inside the 945-cycle bound.
+In the default build ``acq_reader_overrun`` also passes at core periods of
+70,000, 76,000, 86,000 and 90,000 ps (3.49 to 2.72 cycles per word, the
+overrun after 824 to 421 cycles) and at 81,000 ps on seeds 1 to 3 (543 to 563
+cycles). Wall times come from runs beside other jobs on a shared machine, and
+``acq_reader_load`` took up to 72 seconds under heavier load.
 
 Formal proofs
 -------------
