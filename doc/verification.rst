@@ -179,6 +179,195 @@ seconds. A ninth run of the same harness draws every register field, sums
 up to full scale, first dumps, refusals and lock losses at random, and
 compares each arm, record and ``LOOP_STATUS`` with the model.
 
+Throughput and acquisition load
+-------------------------------
+
+Correlator occupancy is read from the scheduler statistics before the closing
+stops: ``STAT_BUSY`` over ``STAT_CYCLES``, the share of core cycles in which a
+block issued. A ring word of 16 samples arrives every 97.75 core cycles at 400
+MHz and 65.4704 Msps, and 64 channels on one stream need one block each per
+word, so the floor is 64 / 97.75 = 65.47%.
+
+``throughput`` starts 64 GPS C/A channels on stream 0 with integrations of 1
+or 2 ms and issues four rate updates at random samples every 2,000 to 8,000
+cycles. ``throughput_loaded`` runs the same load with every other unit at
+work on the same stream:
+
+* back-to-back searches of 64 Doppler bins and four phases over 1,024 bins
+  with 1 ms coherent integration, each from 3,900 words behind the writer,
+  for a 52 dB-Hz satellite;
+* measurement epochs every millisecond;
+* in the default build, channels 48 to 63 owned by the loop engine (third-order
+  15 Hz PLL, 1 Hz DLL) and the interference unit with its blanker and both
+  notches enabled (pole shift 10).
+
+Host updates go to the host-owned channels only. Every dump, loop record, epoch
+record and search record is compared with the model word by word, and every
+search must find the satellite within three quarter-chips and one Doppler bin.
+A test fails on an occupancy above 70%, a channel overrun or a failed ring
+read. ``make test`` runs both tests for 1 ms (``throughput_short`` and
+``throughput_loaded_short``). ``make throughput-full`` runs
+``throughput_loaded`` for 20 ms in each build, 6 to 14 minutes a build
+depending on the machine's load, and keeps the logs in
+build/top/<build>.throughput_full.log. The table gives its figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Occupancy
+     - Runs
+     - Host updates
+     - Records checked
+     - Searches
+   * - ``throughput``, default, 1 ms
+     - 65.47% (249,363 of 380,902 cycles)
+     - 31,170
+     - 262
+     - 47 dumps
+     - none
+   * - ``throughput_loaded``, default, 20 ms
+     - 65.47% (5,238,125 of 8,000,719 cycles)
+     - 654,766
+     - 5,552
+     - 996 dumps, 22 epochs, 238 loop records
+     - 28, all detected, 292,474 to 292,755 cycles
+   * - ``throughput_loaded``, minimal, 20 ms
+     - 65.47% (5,239,609 of 8,002,911 cycles)
+     - 654,952
+     - 5,671
+     - 996 dumps, 22 epochs
+     - 28, all detected, 292,436 to 292,744 cycles
+
+The acquisition target is measured with the same 64 channels tracking on the
+searched stream (``acq_target_loaded``), once cold and once with the spectrum
+in the cache. The harness counts core cycles from the AXI4-Lite write of
+``ACQ_CTRL.start`` to the burst that brings the last word of the result record
+into memory, as the memory model sees it, and the test fails above 310,000.
+The idle figures come from ``acq_target``, which stops at ``ACQ_STATUS.busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - ``ACQ_CYCLES`` cold, warm
+     - To the record in memory, cold, warm
+   * - ``acq_target`` (idle)
+     - default
+     - 292,162, 292,159
+     - not measured
+   * - ``acq_target`` (idle)
+     - minimal
+     - 292,160, 292,159
+     - not measured
+   * - ``acq_target_loaded`` (65.47%)
+     - default
+     - 292,554, 292,578
+     - 292,561, 292,585
+   * - ``acq_target_loaded`` (65.46%)
+     - minimal
+     - 292,546, 292,556
+     - 292,552, 292,560
+
+Tracking adds about 400 cycles to a search, and the record reaches memory 6 to
+7 cycles after ``ACQ_CYCLES`` stops, so the target holds with a margin of
+17,400 cycles.
+
+Acquisition-reader overrun
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ring of each stream is kept in 16 banks, word ``w`` in bank ``w mod 16``.
+In every cycle the correlator's read wins its bank, the writer takes its bank
+when the correlator leaves it free, and the acquisition reader takes the bank
+of its next word when neither uses it, at most one word every four cycles.
+Correlator load therefore cannot starve the reader, and the writer can
+overtake a capture only through the reader's own rate.
+
+``acq_reader_overrun`` runs the core clock at 81,000 ps (``--core-ps 81000``),
+so a ring word of 16 samples (244.4 ns at 65.4704 Msps) is written every 3.017
+core cycles. While the reader takes one word in four cycles the writer stores
+4 / 3.017 = 1.326 words, so a capture loses 0.326 words of its lead for every
+word read. The test starts the capture near the oldest word the start rule
+allows. Read around the start, the writer leaves it 72 to 77 words inside the
+ring, so a reader at its full rate is overtaken after at most 77 / 0.326 = 236
+words, or 945 cycles. A reader that starts later or reads more slowly fails
+earlier. The stored part of the capture is about 4,020 words, so the search
+must end with an overrun. The exact cycle depends on the bank arbitration and
+on the reader's start, which the specification leaves open, so the model does
+not predict it. The test checks what the specification fixes:
+
+* the result record, compared word by word with the model's record for an
+  overrun end (error code 2, every search field zero);
+* ``ACQ_STATUS`` with ``error`` 2 and ``done``, and ``IRQ_STATUS.acq_error``
+  without ``acq_done``;
+* ``RING_OVERRUNS`` of at least 1 (the driver allows 1 to 8);
+* ``ACQ_CYCLES`` no lower than the 214 cycles the writer needs to reach the
+  capture, and lower than four cycles per stored word.
+
+Channels 0 and 1 track satellites on the same stream throughout, with
+measurement epochs every millisecond. Each needs one block per word, 2 / 3.017
+= 66.3% of the cycles. A second search then starts 300 words behind the writer,
+about 3,800 words inside the ring. That lead lasts for the whole capture
+unless the reader falls below one word in 5.8 cycles, so the search must end
+with its result and find the satellite. The channels track
+for 4 ms more with random rate updates, and every dump and epoch record is
+compared with the model. A channel overrun or a further failed read fails the
+test.
+
+``acq_reader_load`` keeps the correlator fully loaded instead. It runs the core
+clock at 66 cycles per word (``--core-ps 3700``) and starts 64 channels in the
+past, spread from 3,600 to 72 words behind the writer, so that a block issues
+in every cycle while they catch up. A search of 64 Doppler bins and four
+phases from 3 words inside the oldest allowed word must end with its result
+and find the satellite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - End
+     - ``ACQ_CYCLES``
+     - Occupancy
+     - Records checked
+     - Wall time
+   * - ``acq_reader_overrun``
+     - default
+     - overrun, ``RING_OVERRUNS`` 1
+     - 533
+     - 66.29%
+     - 22 dumps, 12 epochs
+     - 9 s
+   * - ``acq_reader_overrun``
+     - minimal
+     - overrun, ``RING_OVERRUNS`` 1
+     - 530
+     - 66.29%
+     - 22 dumps, 12 epochs
+     - 10 s
+   * - ``acq_reader_load``
+     - default
+     - detected, no failed read
+     - 292,164
+     - 100.00%
+     - 109 dumps
+     - 30 s
+   * - ``acq_reader_load``
+     - minimal
+     - detected, no failed read
+     - 292,172
+     - 100.00%
+     - 109 dumps
+     - 31 s
+
+The overrun came after 530 to 533 cycles, well inside the 945-cycle bound.
+In the default build ``acq_reader_overrun`` also passes at core periods of
+70,000, 76,000, 86,000 and 90,000 ps (3.49 to 2.72 cycles per word, the
+overrun after 824 to 421 cycles) and at 81,000 ps on seeds 1 to 3 (543 to 563
+cycles). Wall times come from runs beside other jobs on a shared machine, and
+``acq_reader_load`` took up to 72 seconds under heavier load.
+
 Formal proofs
 -------------
 
