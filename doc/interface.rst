@@ -1009,6 +1009,9 @@ A start is refused, with the reason in ``ACQ_STATUS.refusal``, no record and
      - ``1 <= ND <= 64``, ``1 <= C <= 10``, ``K >= 1``, ``64 <= L <= B``,
        ``ACQ_DEC_STEP`` nonzero, ``ACQ_QUANT`` nonzero, and with ``N > 0``
        also ``1 <= M <= N``.
+   * - 7
+     - ``step``
+     - ``ACQ_DEC_STEP >= 2^12``.
    * - 2
      - ``size``
      - ``4 * B * C * K + 3 <= 81,920`` (the capture).
@@ -1068,6 +1071,12 @@ row, the frame exponent ``s0`` is the largest ``s`` from 0 to 15 with
 Transform
 ~~~~~~~~~
 
+The transform is block floating point with one data exponent per frame, the
+``s0`` of the normalization. Every other scaling is fixed, and chosen so that
+no value of any row the engine can form leaves the 18-bit range at any legal
+setting (the bound below). The forward transform halves every stage, the
+product drops 15 bits, and the inverse transform never scales.
+
 Both transforms have ``N_B`` radix-2 stages on 18-bit signed components.
 Twiddle ``t`` of size ``B`` is ``Wq[t] = (c, s)`` with
 ``c = sat16(round(2^15 * cos(2 pi t / B)))`` and
@@ -1076,53 +1085,106 @@ halves away from zero and ``sat16`` to -32,768 to 32,767. A multiplication
 ``y = a * W`` is exact, ``(re, im) = (a_re * c - a_im * s, a_re * s + a_im * c)``,
 followed by ``(v + 2^14) >>> 15`` on each component, except for ``t = 0``
 (``y = a``) and ``t = B/4`` (``y = (a_im, -a_re)`` forward, ``(-a_im, a_re)``
-inverse), which are exact. Stage ``st`` (0 to ``N_B - 1``) is scaled when
-``st`` is odd. A scaled sum is ``(u + v + 1) >>> 1``, an unscaled one
-``u + v``, and every stage output is saturated to -2^17 to 2^17 - 1. In the
-forward transform the stage output of the lower half is the rounded product
-with the twiddle (or its exact form at ``t = B/4``), and it is saturated as
-well. In the inverse transform the product ``t`` is not saturated, and only
-the sums ``S(a + t)`` and ``S(a - t)`` are.
+inverse), which are exact.
 
 Forward, decimation in frequency, natural-order input. Stage ``st`` has
 ``h = B / 2^(st+1)``. For every ``g`` that is a multiple of ``2h`` and
 ``j = 0 .. h-1``, with ``a = x[g+j]`` and ``b = x[g+j+h]``:
-``x[g+j] = S(a + b)`` and ``x[g+j+h] = S(a - b) * Wq[j * 2^st]``, where ``S``
-is the stage's scaling and saturation. The output is ``X`` in bit-reversed
-order, ``X_out[u] = x[u]`` after the last stage, emitted for ``u = 0 .. B-1``.
+``x[g+j] = H(a + b)`` and ``x[g+j+h] = H(a - b) * Wq[j * 2^st]``, where
+``H(v) = (v + 1) >>> 1`` on each component. Every stage is scaled this way.
+The output is ``X`` in bit-reversed order, ``X_out[u] = x[u]`` after the last
+stage, emitted for ``u = 0 .. B-1``. It equals ``DFT(x) / B`` up to rounding.
 
 Product. The code spectrum ``S_out`` is the forward output of the code row,
-kept in the same order. ``Y[u] = sat18(((X_out[u] * conj(S_out[u])) + 2^18) >>> 19)``
+kept in the same order. ``Y[u] = ((X_out[u] * conj(S_out[u])) + 2^14) >>> 15``
 on each component, with ``re = Xr * Sr + Xi * Si`` and
 ``im = Xi * Sr - Xr * Si`` formed exactly.
 
 Inverse, decimation in time, bit-reversed input ``y[u] = Y[u]``. Stage
 ``st`` has ``h = 2^st``. For every ``g`` that is a multiple of ``2h`` and
 ``j = 0 .. h-1``, with ``a = y[g+j]`` and
-``t = y[g+j+h] * conj(Wq[j * B / (2h)])``: ``y[g+j] = S(a + t)`` and
-``y[g+j+h] = S(a - t)``. The output ``z[k] = y[k]`` is in natural order, and
-``z[k]`` is the circular correlation of the data row with the code row at a
-lag of ``k`` bins.
+``t = y[g+j+h] * conj(Wq[j * B / (2h)])``: ``y[g+j] = a + t`` and
+``y[g+j+h] = a - t``, unscaled. The output ``z[k] = y[k]`` is in natural
+order. Up to rounding, ``z[k] = 2^(s0 + sc - 15) * r[k] / B``, where ``r[k]``
+is the circular correlation ``sum(n) b[n + k] * c[n]`` of the data row ``b``
+with the code row ``c`` at a lag of ``k`` bins and ``sc`` is the code row's
+exponent.
 
 Code row. Replica sample ``u`` (0 to ``4B - 1``) uses chip
 ``floor(u * L / 4B)`` of the primary code (`Codes`_, code phase 0 at
 ``u = 0``, no secondary code) and, with ``boc_en``, the subcarrier bit
 ``floor(u * 2L / 4B) mod 2``. Its value is +1 for a replica bit of 0 and -1
-for 1. Bin ``k`` of the code row is the sum of samples ``4k`` to ``4k + 3``,
-and the row is normalized and transformed like a data row, except that its
-``s0`` is the largest ``s`` from 0 to 15 with ``mx * 2^s < 2^15``. A code
-spectrum is concentrated in fewer bins than that of a noise row, so the code
-row keeps one more bit of headroom in the transform. The code settings
-come from ``ACQ_CODE`` and ``ACQ_G1`` to ``ACQ_MEM``, with the same encoding
-as the channel registers.
+for 1. Bin ``k`` of the code row, ``c[k]``, is the sum of samples ``4k`` to
+``4k + 3`` (-4 to 4, imaginary part 0). With ``mx`` the largest ``|c[k]|``,
+the code exponent ``sc`` is the largest ``s`` from 0 to 15 with
+``mx * 2^s <= 2^15`` (15 when ``mx = 0``), and the transform input is
+``c[k] * 2^sc``. The code settings come from ``ACQ_CODE`` and ``ACQ_G1`` to
+``ACQ_MEM``, with the same encoding as the channel registers.
+
+Range. No value leaves the 18-bit range, so no saturation is specified. The
+bound follows from three facts: a scaled butterfly and a rotation never
+increase the largest magnitude by more than their rounding, the sum of
+``|X[u]| * |S[u]|`` is at most the product of the two spectra's energies'
+square roots (Cauchy-Schwarz), and every inverse value is a partial sum of
+``Y`` rotated by twiddles, so it is at most the sum of ``|Y[u]|``. Rounding
+adds at most 4 to a magnitude per forward stage (half an LSB per component
+in the butterfly and in the product, and the twiddle's gain of at most
+``1 + 2^-15.5``). Magnitudes are of complex values, so each component is
+within them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bound on the magnitude
+   * - Data row input ``x``
+     - ``sqrt(2) * (2^16 - 1) < 92,682``
+   * - Code row input
+     - ``2^15``
+   * - Forward stage ``st`` output, data row
+     - ``92,682 + 4 * (st + 1) <= 92,730``
+   * - Forward stage ``st`` output, code row
+     - ``32,768 + 4 * (st + 1) <= 32,816``
+   * - Energy ``sqrt(sum |X_out[u]|^2)``
+     - ``92,682 + 48 * sqrt(B) <= 95,754``
+   * - Energy ``sqrt(sum |S_out[u]|^2)``
+     - ``32,768 + 48 * sqrt(B) <= 35,840``
+   * - Product ``Y[u]``, and ``sum |Y[u]|``
+     - ``95,754 * 35,840 / 2^15 + 0.71 * B <= 107,626``
+   * - Inverse stage ``st`` output
+     - ``107,626 * (1 + 2^-15.5)^(st + 1) + 0.71 * 2^(st + 1) <= 110,600``
+
+Every bound is below ``2^17 - 1 = 131,071``. The table holds for every row
+of 1,024 to 4,096 bins, 1 to 10 coherent periods, any code of 64 chips up to
+``B``, BOC on or off, including a noise-free satellite and a CW tone that
+fills the capture, because it depends only on the normalization. A row of
+noise stays well above the rounding: at 4,096 bins its forward output has a
+standard deviation of about 2^8 per component, its product of about 4 and
+its correlation of about 2^8.
+
+Loss. The rounding of the transform and of the power adds noise. For
+searches of noise rows, with or without satellites, at any legal setting,
+the peak-to-mean ratio ``peak * B * ND * NP / T`` of a search (`Detection`_)
+must be within 0.5 dB of the same ratio computed from the same rows ``b``
+and code row ``c`` in double precision, with cells
+``sum(c = 0 .. K-1) |r[k]|^2``. For a row of noise, the power of
+``z[k] - 2^(s0 + sc - 15) * r[k] / B`` must be at most 2% of the power of
+``z[k]``. It is about 1% at 4,096 bins and below 0.2% at 1,024 bins, so the
+ratio stays within 0.1 dB.
 
 Detection
 ~~~~~~~~~
 
-Power. ``q[k] = (z_I[k]^2 + z_Q[k]^2) >> (2 * s0 - 14)``, with the frame's
-``s0`` (a right shift of 0 when ``s0 = 7``). Non-coherent sum. The cell of
-row ``(i, p)`` at bin ``k`` is ``Q[k] = sum(c = 0 .. K-1) q[k]`` (48 bits,
-never overflowing).
+Power. ``q[k] = floor((z_I[k]^2 + z_Q[k]^2) * 2^(22 - 2 * s0))``, with the
+frame's ``s0``: a left shift by ``22 - 2 * s0`` when ``s0 <= 11`` and a right
+shift by ``2 * s0 - 22`` otherwise. Up to rounding ``q[k]`` is
+``|r[k]|^2 * 2^(2 * sc - 8) / B^2``, so cells of rows with different ``s0``
+are on one scale within a search. With ``s0`` at least 7, ``q[k] < 2^41``
+(at ``s0 = 7`` a row has ``|z| <= 80,500``, and from ``s0 = 8`` the transform
+bound applies). Non-coherent sum. The cell of row ``(i, p)`` at bin ``k`` is
+``Q[k] = sum(c = 0 .. K-1) q[k]``, below 2^46 since the capture allows
+``K <= 19``, in 48 bits. The sum ``T`` of every cell of a search has at most
+``256 * 20,479 < 2^22.4`` terms ``q``, so it stays below 2^64.
 
 Peak and second peak. The cells of every row of the search are visited in
 row order and bin order. The circular distance of two bins is
@@ -1225,6 +1287,9 @@ measurement ring, setting ``ACQ_STATUS.done`` and clearing ``busy``:
    * - ``ACQ_CTRL.abort``
      - 4 ``aborted``
      - ``acq_error``
+   * - A dwell whose ``P_g`` would pass 65,535
+     - 5 ``period``
+     - ``acq_error``
 
 An error ends the search at once, with no handoff, and is recorded with the
 fields found so far left at zero. An error is taken until the handoff start
@@ -1232,7 +1297,11 @@ has been taken by the judge, or, without a handoff, until the result record is
 offered. One that comes later is ignored, and the search ends with its result
 and error code 0. ``ACQ_STATUS.error`` and the interrupt follow the error code
 of the record. A failed capture read also counts in
-``RING_OVERRUNS`` and never disturbs tracking. Abort while idle is ignored. A
+``RING_OVERRUNS`` and never disturbs tracking. The ``period`` end is
+taken when a dwell's ``P_g`` is computed, before its capture reads the ring.
+It cannot be refused at the start, because ``P_g`` depends on how far the
+writer has gone by then. That dwell is not run and has no word in the
+record. Abort while idle is ignored. A
 core reset ends a search with no record. ``ACQ_CYCLES`` counts core cycles
 from the cycle after the accepted start to the end of the search, which is
 when the last word of the result record has been taken for the ring.
@@ -1559,7 +1628,7 @@ Acquisition result record (type 0x03, ``10 + D`` words for ``D`` dwells run):
      - dwell ``g``: passed
    * - 10 + g - 1
      - 63:32
-     - dwell ``g``: peak cell, bits 31:0
+     - dwell ``g``: peak cell, saturated to 2^32 - 1
 
 The handoff channel and the judge's outcome are those of a handoff start that
 the judge has taken, and are zero when none was offered. Words 7 to 9 are
