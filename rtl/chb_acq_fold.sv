@@ -149,7 +149,8 @@ module chb_acq_fold
     end
   end
 
-  // ROW MAXIMUM
+  // ROW MAXIMUM AND EXPONENT
+  // The exponent is taken with the last bin's maximum, before the row's buffer can start again.
   logic [BIN_W-1:0]            abs_re;
   logic [BIN_W-1:0]            abs_im;
   logic                        mx_vld_r;
@@ -157,28 +158,25 @@ module chb_acq_fold
   logic [BIN_W-1:0]            mx_val_r;
   logic                        mx_end_r;
   logic [      1:0][BIN_W-1:0] row_max_r;
-  logic                        exp_vld_r;
-  logic                        exp_buf_r;
+  logic [BIN_W-1:0]            final_max;
   logic [      1:0][EXP_W-1:0] exp_r;
 
-  assign abs_re = f3_r.re[BIN_W-1] ? BIN_W'(-f3_r.re) : BIN_W'(f3_r.re);
-  assign abs_im = f3_r.im[BIN_W-1] ? BIN_W'(-f3_r.im) : BIN_W'(f3_r.im);
+  assign abs_re    = f3_r.re[BIN_W-1] ? BIN_W'(-f3_r.re) : BIN_W'(f3_r.re);
+  assign abs_im    = f3_r.im[BIN_W-1] ? BIN_W'(-f3_r.im) : BIN_W'(f3_r.im);
+  assign final_max = mx_val_r > row_max_r[mx_buf_r] ? mx_val_r : row_max_r[mx_buf_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mx_vld_r  <= 1'b0;
-      exp_vld_r <= 1'b0;
+      mx_vld_r <= 1'b0;
     end else begin
-      mx_vld_r  <= f3_r.vld && f3_r.last && !i_flush;
-      exp_vld_r <= mx_vld_r && mx_end_r && !i_flush;
+      mx_vld_r <= f3_r.vld && f3_r.last && !i_flush;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mx_buf_r  <= f3_buf_r;
-    mx_val_r  <= abs_re > abs_im ? abs_re : abs_im;
-    mx_end_r  <= f3_r.row_end;
-    exp_buf_r <= mx_buf_r;
+    mx_buf_r <= f3_buf_r;
+    mx_val_r <= abs_re > abs_im ? abs_re : abs_im;
+    mx_end_r <= f3_r.row_end;
     for (int b = 0; b < 2; b++) begin
       if (i_start && fill_ptr_r == 1'(b)) begin
         row_max_r[b] <= '0;
@@ -186,25 +184,27 @@ module chb_acq_fold
         row_max_r[b] <= mx_val_r;
       end
     end
-    // The buffer's info slot is rewritten at the earliest on the edge that takes the exponent.
-    if (exp_vld_r) begin
-      exp_r[exp_buf_r] <= frame_exp(row_max_r[exp_buf_r], info_r[exp_buf_r].code_row);
+    if (mx_vld_r && mx_end_r) begin
+      exp_r[mx_buf_r] <= frame_exp(final_max, info_r[mx_buf_r].code_row);
     end
   end
 
-  // Largest s up to 15 with max * 2^s below 2^16, or below 2^15 for a code row
+  // Largest s up to 15 with max * 2^s below 2^16, or at most 2^15 for a code row
   function automatic logic [EXP_W-1:0] frame_exp(input logic [BIN_W-1:0] value,
                                                  input logic code_row);
     logic [EXP_W-1:0] width;
-    int               limit;
-    limit = code_row ? 15 : 16;
-    width = '0;
+    logic             power_of_two;
+    width        = '0;
+    power_of_two = (value & (value - 1'b1)) == '0;
     for (int bit_index = 0; bit_index < BIN_W; bit_index++) begin
       if (value[bit_index]) begin
         width = EXP_W'(bit_index + 1);
       end
     end
-    return value == '0 ? EXP_W'(15) : EXP_W'(limit - 32'(width));
+    if (value == '0) begin
+      return EXP_W'(15);
+    end
+    return code_row && !power_of_two ? EXP_W'(15 - 32'(width)) : EXP_W'(16 - 32'(width));
   endfunction
 
   // BUFFER CONTROL

@@ -9,7 +9,7 @@ package chb_acq_pkg;
   localparam int FFT_DW = 18;  // transform data, each component
   localparam int BIN_W = 10;  // folded bin, each component
   localparam int EXP_W = 4;  // frame exponent s0, 0 to 15
-  localparam int PROD_SHIFT = 19;  // rounding shift of the spectrum product
+  localparam int PROD_SHIFT = 15;  // rounding shift of the spectrum product
   localparam int TWID_W = 16;  // twiddle components, 2^15 is one
   localparam int CELL_W = 48;  // non-coherent cell
   localparam int MEAN_W = 64;  // sum of every cell of a search
@@ -28,6 +28,7 @@ package chb_acq_pkg;
   localparam int PERIOD_W = 16;  // capture period index of a dwell
   localparam int THRESH_W = 16;
   localparam int QUANT_W = 12;
+  localparam int DEC_STEP_MIN_W = 12;  // ACQ_DEC_STEP below 2^12 is refused
   localparam int LEAD_W = 16;
   localparam int REC_ACQ_HEAD_WORDS = 10;  // result record without its dwell words
 
@@ -39,7 +40,8 @@ package chb_acq_pkg;
     ACQ_REF_RANGE  = 4'd3,
     ACQ_REF_OLD    = 4'd4,
     ACQ_REF_AHEAD  = 4'd5,
-    ACQ_REF_STREAM = 4'd6
+    ACQ_REF_STREAM = 4'd6,
+    ACQ_REF_STEP   = 4'd7
   } acq_refusal_e;
 
   // End of a search that produced no verdict (ACQ_STATUS.error, record)
@@ -47,7 +49,8 @@ package chb_acq_pkg;
     ACQ_ERR_NONE    = 4'd0,
     ACQ_ERR_OVERRUN = 4'd2,
     ACQ_ERR_BREAK   = 4'd3,
-    ACQ_ERR_ABORT   = 4'd4
+    ACQ_ERR_ABORT   = 4'd4,
+    ACQ_ERR_PERIOD  = 4'd5
   } acq_error_e;
 
   // CODE OF A SEARCH
@@ -68,39 +71,39 @@ package chb_acq_pkg;
 
   // REQUEST, AS TAKEN AT START
   typedef struct packed {
-    acq_code_t                    code;
-    logic                         stream;
-    sidx_t                        cap_idx;      // C0
-    logic [31:0]                  dec_step;     // decimated samples per input sample, 2^-32
-    logic [QUANT_W-1:0]           quant;        // requantization threshold T
-    logic signed [CARR_W-1:0]     dopp_start;   // cycles per decimated sample, 2^-32
-    logic signed [CARR_W-1:0]     dopp_step;
-    logic [DOPP_W:0]              dopp_cnt;     // 1 to 64
-    logic [PHASE_W-1:0]           phases_m1;
-    logic [COH_W-1:0]             coh;          // C
-    logic [NCOH_W-1:0]            ncoh;         // K
-    logic [THRESH_W-1:0]          thresh;       // 2^-8
-    logic [MN_W-1:0]              conf_m;
-    logic [MN_W-1:0]              conf_n;
-    logic [FFT_AW-1:0]            excl;         // second-peak exclusion half-width, bins
-    logic [CODE_RATE_W-1:0]       chip_rate;
-    logic signed [CARR_W-1:0]     carr_center;  // carrier rate with no Doppler, per input sample
-    logic [31:0]                  aid;          // code Doppler per carrier Doppler, 2^-32
-    logic                         hand_en;
-    chan_t                        hand_chan;
-    logic [INT_LEN_W-1:0]         hand_int;
-    logic [LEAD_W-1:0]            hand_lead;    // ring words
+    acq_code_t                code;
+    logic                     stream;
+    sidx_t                    cap_idx;      // C0
+    logic [31:0]              dec_step;     // decimated samples per input sample, 2^-32
+    logic [QUANT_W-1:0]       quant;        // requantization threshold T
+    logic signed [CARR_W-1:0] dopp_start;   // cycles per decimated sample, 2^-32
+    logic signed [CARR_W-1:0] dopp_step;
+    logic [DOPP_W:0]          dopp_cnt;     // 1 to 64
+    logic [PHASE_W-1:0]       phases_m1;
+    logic [COH_W-1:0]         coh;          // C
+    logic [NCOH_W-1:0]        ncoh;         // K
+    logic [THRESH_W-1:0]      thresh;       // 2^-8
+    logic [MN_W-1:0]          conf_m;
+    logic [MN_W-1:0]          conf_n;
+    logic [FFT_AW-1:0]        excl;         // second-peak exclusion half-width, bins
+    logic [CODE_RATE_W-1:0]   chip_rate;
+    logic signed [CARR_W-1:0] carr_center;  // carrier rate with no Doppler, per input sample
+    logic [31:0]              aid;          // code Doppler per carrier Doppler, 2^-32
+    logic                     hand_en;
+    chan_t                    hand_chan;
+    logic [INT_LEN_W-1:0]     hand_int;
+    logic [LEAD_W-1:0]        hand_lead;    // ring words
   } acq_req_t;
 
   // ROW STREAM, CHB_ACQ TO CHB_FFT
   // A frame is one row of the search, one dwell block or one code row, in bin order.
   typedef struct packed {
-    logic                  dwell;       // row of a confirmation dwell
-    logic [DOPP_W-1:0]     dopp;        // Doppler bin
-    logic [PHASE_W-1:0]    phase;
-    logic                  blk_first;   // first non-coherent block of its row
-    logic                  blk_last;    // last non-coherent block of its row
-    logic                  search_last; // last row of the search or of the dwell
+    logic               dwell;        // row of a confirmation dwell
+    logic [DOPP_W-1:0]  dopp;         // Doppler bin
+    logic [PHASE_W-1:0] phase;
+    logic               blk_first;    // first non-coherent block of its row
+    logic               blk_last;     // last non-coherent block of its row
+    logic               search_last;  // last row of the search or of the dwell
   } row_tag_t;
 
   typedef struct packed {
@@ -161,9 +164,8 @@ package chb_acq_pkg;
   } verdict_t;
 
   // Code bin distance modulo the transform size
-  function automatic logic [FFT_AW-1:0] bin_dist(input logic [FFT_AW-1:0] a,
-                                                 input logic [FFT_AW-1:0] b,
-                                                 input logic [FFT_SIZE_W-1:0] size);
+  function automatic logic [FFT_AW-1:0] bin_dist(
+      input logic [FFT_AW-1:0] a, input logic [FFT_AW-1:0] b, input logic [FFT_SIZE_W-1:0] size);
     logic [FFT_AW-1:0] mask;
     logic [FFT_AW-1:0] fwd;
     logic [FFT_AW-1:0] back;

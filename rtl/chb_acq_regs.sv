@@ -147,6 +147,8 @@ module chb_acq_regs
   logic                busy2_r;
   logic                stream_ok2_r;
   logic                range_ok2_r;
+  logic                step_ok1_r;
+  logic                step_ok2_r;
   logic                size_ok2_r;
   logic                old_ok2_r;
   logic                ahead_ok2_r;
@@ -173,6 +175,7 @@ module chb_acq_regs
     busy1_r        <= i_busy;
     stream_ok1_r   <= i_fe_running && i_time_valid && (NUM_STREAMS > 1 || !req_r.stream);
     range_ok1_r    <= range_ok;
+    step_ok1_r     <= req_r.dec_step[31:DEC_STEP_MIN_W] != '0;
     ck1_r          <= CK_W'(req_r.coh) * CK_W'(req_r.ncoh);
     old_pass1_r    <= i_wr_word < widx_t'(OLD_MARGIN);
     old_limit1_r   <= {i_wr_word - widx_t'(OLD_MARGIN), 4'h0};
@@ -185,6 +188,7 @@ module chb_acq_regs
     busy2_r      <= busy1_r;
     stream_ok2_r <= stream_ok1_r;
     range_ok2_r  <= range_ok1_r;
+    step_ok2_r   <= step_ok1_r;
     size_ok2_r   <= ck_bins <= SIZE_LIMIT;
     old_ok2_r    <= old_pass1_r || req_r.cap_idx >= old_limit1_r;
     ahead_ok2_r  <= {1'b0, req_r.cap_idx} <= ahead_limit1_r;
@@ -205,6 +209,8 @@ module chb_acq_regs
       refusal = ACQ_REF_STREAM;
     end else if (!range_ok2_r) begin
       refusal = ACQ_REF_RANGE;
+    end else if (!step_ok2_r) begin
+      refusal = ACQ_REF_STEP;
     end else if (!size_ok2_r) begin
       refusal = ACQ_REF_SIZE;
     end else if (!old_ok2_r) begin

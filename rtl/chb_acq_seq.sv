@@ -90,6 +90,7 @@ module chb_acq_seq
   logic        [        47:0] m_ns_r;
   logic        [        31:0] frac_ns_r;
   logic        [PERIOD_W-1:0] period_next_r;
+  logic                       period_over_r;  // the dwell's P_g would pass the record field
 
   // SIZES OF THE REQUEST
   logic        [         3:0] shift;  // log2(4B)
@@ -173,13 +174,16 @@ module chb_acq_seq
       end_code = ACQ_ERR_OVERRUN;
     end else if (i_abort) begin
       end_code = ACQ_ERR_ABORT;
+    end else if (state_r == ST_DWELL_GO && period_over_r) begin
+      end_code = ACQ_ERR_PERIOD;
     end
   end
 
   assign end_now = running && !start_r && !i_det_done && end_code != ACQ_ERR_NONE;
 
   // DWELL PERIOD
-  // P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1), saturated to the record field.
+  // P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1). A value past the record field ends the
+  // search before the dwell starts.
   logic        [        47:0] grid_period;
   logic        [  PERIOD_W:0] cand_period;
   logic        [  PERIOD_W:0] cont_period;
@@ -188,7 +192,8 @@ module chb_acq_seq
   logic signed [   REL_W-1:0] dwell_rel;
 
   assign grid_period = m_ns_r >> shift;
-  assign cand_period  = grid_period >= 48'(1 << PERIOD_W) - 1 ? '1 : (PERIOD_W + 1)'(grid_period) + 1'b1;
+  assign cand_period  = grid_period >= 48'(1 << PERIOD_W) - 1 ? (PERIOD_W + 1)'(1 << PERIOD_W)
+                                                                 : (PERIOD_W + 1)'(grid_period) + 1'b1;
   assign cont_period = (PERIOD_W + 1)'(period_r) + (PERIOD_W + 1)'(ck_r);
   assign dwell_period = period_next_r;
   assign dwell_start_m = 32'(period_next_r) << shift;
@@ -297,10 +302,12 @@ module chb_acq_seq
           state_r <= ST_DWELL_GO;
         end
         ST_DWELL_GO: begin
-          o_cap_go          <= 1'b1;
-          cap_done_r        <= 1'b0;
-          o_dwell_start.vld <= 1'b1;
-          state_r           <= ST_CAPTURE;
+          if (!period_over_r) begin
+            o_cap_go          <= 1'b1;
+            cap_done_r        <= 1'b0;
+            o_dwell_start.vld <= 1'b1;
+            state_r           <= ST_CAPTURE;
+          end
         end
         ST_FINISH: ;
         ST_ABORTED: ;
@@ -379,8 +386,8 @@ module chb_acq_seq
       end
     end
     if (state_r == ST_DWELL_PERIOD) begin
-      period_next_r <= cand_period > cont_period ? PERIOD_W'(cand_period)
-                     : cont_period[PERIOD_W] ? '1 : PERIOD_W'(cont_period);
+      period_next_r <= cand_period > cont_period ? PERIOD_W'(cand_period) : PERIOD_W'(cont_period);
+      period_over_r <= cand_period[PERIOD_W] || cont_period[PERIOD_W];
     end
     if (state_r == ST_DWELL_GO) begin
       period_r <= period_next_r;

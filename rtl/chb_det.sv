@@ -57,7 +57,8 @@ module chb_det
   logic [CELL_W-1:0] row_cell;
   cell_pos_t peak_pos;
   logic peak_clear;
-  peak_t peak, second;
+  peak_t peak;
+  peak_t second;
   logic [MEAN_W-1:0] sum;
   logic peak_busy;
 
@@ -107,7 +108,8 @@ module chb_det
   peak_t test_peak_r;
   logic [MEAN_W-1:0] test_sum_r;
   logic [FACTOR_W-1:0] factor_r;
-  logic test_done, test_above;
+  logic test_done;
+  logic test_above;
   logic [MEAN_W-1:0] test_mean;
 
   chb_det_thresh u_thresh (
@@ -126,8 +128,10 @@ module chb_det
 
   // PEAK RATE, CODE PHASE AND HANDOFF
   logic hand_kill;
-  logic peak_go, hand_go;
-  logic peak_done, hand_done;
+  logic peak_go;
+  logic hand_go;
+  logic peak_done;
+  logic hand_done;
   logic [CARR_W-1:0] dopp_rate;
   code_ph_t phase0;
   sidx_t hand_idx;
@@ -156,7 +160,9 @@ module chb_det
   );
 
   // CONTROL
-  logic test_done_r, peak_done_r, test_above_r;
+  logic test_done_r;
+  logic peak_done_r;
+  logic test_above_r;
   logic [MEAN_W-1:0] search_mean_r;
   peak_t search_second_r;
   logic search_done_r;
@@ -164,11 +170,14 @@ module chb_det
   logic [CARR_W-1:0] dopp_rate_r;
   code_ph_t phase0_r;
   logic detected_r;
-  logic [DWELL_CNT_W-1:0] dwells_r, passed_r, failed_r;
+  logic [DWELL_CNT_W-1:0] dwells_r;
+  logic [DWELL_CNT_W-1:0] passed_r;
+  logic [DWELL_CNT_W-1:0] failed_r;
   logic [PERIOD_W-1:0] period_r;
   logic near_r;
   dwell_word_t [DWELL_MAX:0] dwell_words_r;  // one spare, so any 4-bit index is in range
-  logic hand_offered_r, armed_r;
+  logic hand_offered_r;
+  logic armed_r;
   logic [3:0] outcome_r;
   acq_error_e error_r;
   verdict_t verdict_r;
@@ -330,7 +339,7 @@ module chb_det
   always_ff @(posedge i_clk) begin
     if (state_r == ST_DWELL_JUDGE) begin
       dwell_words_r[dwells_r] <= '{
-          peak: test_peak_r.value[31:0],
+          peak: test_peak_r.value[CELL_W-1:32] != '0 ? '1 : test_peak_r.value[31:0],
           rsvd: '0,
           passed: dwell_pass,
           above: test_above_r,

@@ -70,7 +70,8 @@ module chb_det_accum
   end
 
   // STAGE 3 AND 4: SUM, LOWER HALF FIRST
-  cell_pos_t pos3_r, pos4_r;
+  cell_pos_t pos3_r;
+  cell_pos_t pos4_r;
   logic [SUM_LO_W:0] low3_r;
   logic [HIGH_W-1:0] stored_high3_r;
   logic [HIGH_W-1:0] power_high3_r;

@@ -65,8 +65,10 @@ module chb_det_hand
   logic [MUL_P_W-1:0] mul_p_r;
   logic [MUL_M_W-1:0] mul_term;
   logic [MUL_M_W-1:0] mul_acc;
-  logic [MUL_HALF:0] mul_low, mul_high_0, mul_high_1;
-  logic [MUL_M_W:0] mul_add;
+  logic [ MUL_HALF:0] mul_low;
+  logic [ MUL_HALF:0] mul_high_0;
+  logic [ MUL_HALF:0] mul_high_1;
+  logic [  MUL_M_W:0] mul_add;
   assign mul_term = mul_p_r[0] ? mul_m_r : '0;
   assign mul_acc = mul_p_r[MUL_P_W-1:MUL_Q_W];
   assign mul_low = (MUL_HALF + 1)'(mul_acc[MUL_HALF-1:0]) + (MUL_HALF + 1)'(mul_term[MUL_HALF-1:0]);
@@ -243,7 +245,8 @@ module chb_det_hand
   end
 
   // DONE PULSES
-  logic peak_done_r, hand_done_r;
+  logic peak_done_r;
+  logic hand_done_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_kill) begin
       peak_done_r <= 1'b0;

@@ -56,7 +56,8 @@ module chb_det_peak
   // STAGE A
   cell_pos_t a_r;
   logic [CELL_W-1:0] a_cell_r;
-  peak_t peak_r, second_r;
+  peak_t peak_r;
+  peak_t second_r;
 
   always_ff @(posedge i_clk) begin
     a_r      <= i_pos;
@@ -67,8 +68,11 @@ module chb_det_peak
   // STAGE B
   cell_pos_t b_r;
   logic [CELL_W-1:0] b_cell_r;
-  cmp_t b_old_r, b_second_r, b_prev_r;
-  logic b_far_old_r, b_far_prev_r;
+  cmp_t b_old_r;
+  cmp_t b_second_r;
+  cmp_t b_prev_r;
+  logic b_far_old_r;
+  logic b_far_prev_r;
 
   always_ff @(posedge i_clk) begin
     b_r          <= a_r;
@@ -131,9 +135,10 @@ module chb_det_peak
   logic [SUM_LO_W-1:0] sum_low_r;
   logic [HIGH_W-1:0] sum_high_r;
   logic [TOP_W-1:0] sum_top_r;
-  logic carry_low_r, carry_high_r;
+  logic carry_low_r;
+  logic carry_high_r;
   logic [SUM_LO_W:0] low_next;
-  logic [  HIGH_W:0] high_next;
+  logic [HIGH_W:0] high_next;
 
   assign low_next = (SUM_LO_W + 1)'(sum_low_r) + (a_r.vld ? (SUM_LO_W + 1)'(a_cell_r[SUM_LO_W-1:0]) : '0);
   assign high_next = (HIGH_W + 1)'(sum_high_r) + (HIGH_W + 1)'(carry_low_r)

@@ -7,9 +7,11 @@ package chb_det_pkg;
   localparam int MAG_W = FFT_DW;  // magnitude of a transform component
   localparam int HALF_W = MAG_W / 2;  // square split into 9x9 products
   localparam int SQ_W = 2 * MAG_W;  // square of one component
-  localparam int POW_W = SQ_W + 1;  // power of one cell
-  localparam int SHIFT_W = 5;  // power shift 2 * s0 - 14, 0 to 16
+  localparam int SUM_SQ_W = SQ_W + 1;  // |z|^2 of one cell
+  localparam int POW_W = 41;  // power on the search scale, below 2^41 within the legal settings
+  localparam int SHIFT_W = 4;  // power shift |22 - 2 * s0|, 0 to 8
   localparam int EXP_MIN = 7;  // least s0 within the legal settings
+  localparam int EXP_UNIT = 11;  // s0 of a power shifted by 0
   localparam int BANK_AW = FFT_AW - 1;  // row bank address
   localparam int BANK_DEPTH = FFT_MAX / 2;
   localparam int SUM_LO_W = 24;  // split of the wide adds

@@ -66,14 +66,21 @@ module chb_det_power
   end
 
   // STAGE 1: BIN, MAGNITUDES AND SHIFT
-  cell_pos_t pos1_r;
-  logic [MAG_W-1:0] mag_i1_r, mag_q1_r;
-  logic [SHIFT_W-1:0] shift1_r;
-  logic [ FFT_AW-1:0] bin_r;
+  // The power is scaled by 2^(22 - 2 * s0), a left shift up to s0 = 11 and a right one above.
+  cell_pos_t               pos1_r;
+  logic      [  MAG_W-1:0] mag_i1_r;
+  logic      [  MAG_W-1:0] mag_q1_r;
+  logic                    left1_r;
+  logic      [SHIFT_W-1:0] shift1_r;
+  logic      [ FFT_AW-1:0] bin_r;
+  logic      [  EXP_W-1:0] exp_legal;
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [FFT_DW-1:0] value);
     return value[FFT_DW-1] ? MAG_W'(-value) : MAG_W'(value);
   endfunction
+
+  // Below the legal range of s0 the power is taken as for s0 = 7.
+  assign exp_legal = aligned.exp >= EXP_W'(EXP_MIN) ? aligned.exp : EXP_W'(EXP_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -89,21 +96,29 @@ module chb_det_power
     pos1_r.eop <= aligned.eop;
     pos1_r.bin <= aligned.sop ? '0 : bin_r;
     pos1_r.tag <= aligned.tag;
-    mag_i1_r   <= magnitude(aligned.re);
-    mag_q1_r   <= magnitude(aligned.im);
-    // Below the legal range of s0 the power is taken unshifted.
-    shift1_r   <= aligned.exp >= EXP_W'(EXP_MIN) ? SHIFT_W'({aligned.exp, 1'b0} - 5'd14) : '0;
+    mag_i1_r <= magnitude(aligned.re);
+    mag_q1_r <= magnitude(aligned.im);
+    left1_r <= exp_legal <= EXP_W'(EXP_UNIT);
+    shift1_r   <= exp_legal <= EXP_W'(EXP_UNIT) ? SHIFT_W'({EXP_W'(EXP_UNIT) - exp_legal, 1'b0})
+                                                : SHIFT_W'({exp_legal - EXP_W'(EXP_UNIT), 1'b0});
   end
 
   // STAGE 2: HALF PRODUCTS
   // |z|^2 = hi^2 * 2^18 + hi * lo * 2^10 + lo^2 with 9-bit halves.
   localparam int PP_W = 2 * HALF_W;
-  cell_pos_t pos2_r;
-  logic [SHIFT_W-1:0] shift2_r;
-  logic [PP_W-1:0] hh_i2_r, hl_i2_r, ll_i2_r, hh_q2_r, hl_q2_r, ll_q2_r;
+  cell_pos_t               pos2_r;
+  logic                    left2_r;
+  logic      [SHIFT_W-1:0] shift2_r;
+  logic      [   PP_W-1:0] hh_i2_r;
+  logic      [   PP_W-1:0] hl_i2_r;
+  logic      [   PP_W-1:0] ll_i2_r;
+  logic      [   PP_W-1:0] hh_q2_r;
+  logic      [   PP_W-1:0] hl_q2_r;
+  logic      [   PP_W-1:0] ll_q2_r;
 
   always_ff @(posedge i_clk) begin
     pos2_r   <= pos1_r;
+    left2_r  <= left1_r;
     shift2_r <= shift1_r;
     hh_i2_r  <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[MAG_W-1:HALF_W]);
     hl_i2_r  <= PP_W'(mag_i1_r[MAG_W-1:HALF_W]) * PP_W'(mag_i1_r[HALF_W-1:0]);
@@ -116,13 +131,17 @@ module chb_det_power
 
   // STAGE 3: LOWER SUMS
   localparam int LOW_W = PP_W + HALF_W + 2;
-  cell_pos_t pos3_r;
-  logic [SHIFT_W-1:0] shift3_r;
-  logic [PP_W-1:0] hh_i3_r, hh_q3_r;
-  logic [LOW_W-1:0] low_i3_r, low_q3_r;
+  cell_pos_t               pos3_r;
+  logic                    left3_r;
+  logic      [SHIFT_W-1:0] shift3_r;
+  logic      [   PP_W-1:0] hh_i3_r;
+  logic      [   PP_W-1:0] hh_q3_r;
+  logic      [  LOW_W-1:0] low_i3_r;
+  logic      [  LOW_W-1:0] low_q3_r;
 
   always_ff @(posedge i_clk) begin
     pos3_r   <= pos2_r;
+    left3_r  <= left2_r;
     shift3_r <= shift2_r;
     hh_i3_r  <= hh_i2_r;
     hh_q3_r  <= hh_q2_r;
@@ -132,35 +151,45 @@ module chb_det_power
   end
 
   // STAGE 4: SQUARES
-  cell_pos_t pos4_r;
-  logic [SHIFT_W-1:0] shift4_r;
-  logic [SQ_W-1:0] sq_i4_r, sq_q4_r;
+  cell_pos_t               pos4_r;
+  logic                    left4_r;
+  logic      [SHIFT_W-1:0] shift4_r;
+  logic      [   SQ_W-1:0] sq_i4_r;
+  logic      [   SQ_W-1:0] sq_q4_r;
 
   always_ff @(posedge i_clk) begin
     pos4_r   <= pos3_r;
+    left4_r  <= left3_r;
     shift4_r <= shift3_r;
     sq_i4_r  <= {hh_i3_r, MAG_W'(0)} + SQ_W'(low_i3_r);
     sq_q4_r  <= {hh_q3_r, MAG_W'(0)} + SQ_W'(low_q3_r);
     if (!i_rst_n || i_flush) pos4_r.vld <= 1'b0;
   end
 
-  // STAGE 5 AND 6: POWER, IN TWO HALVES
+  // STAGE 5 AND 6: SUM OF SQUARES, IN TWO HALVES
   localparam int SQ_HALF = SQ_W / 2;
-  cell_pos_t pos5_r, pos6_r;
-  logic [SHIFT_W-1:0] shift5_r, shift6_r;
-  logic [SQ_HALF:0] low5_r;
-  logic [SQ_HALF-1:0] high_i5_r, high_q5_r;
-  logic [POW_W-1:0] power6_r;
+  cell_pos_t                pos5_r;
+  cell_pos_t                pos6_r;
+  logic                     left5_r;
+  logic                     left6_r;
+  logic      [ SHIFT_W-1:0] shift5_r;
+  logic      [ SHIFT_W-1:0] shift6_r;
+  logic      [   SQ_HALF:0] low5_r;
+  logic      [ SQ_HALF-1:0] high_i5_r;
+  logic      [ SQ_HALF-1:0] high_q5_r;
+  logic      [SUM_SQ_W-1:0] sum_sq6_r;
 
   always_ff @(posedge i_clk) begin
     pos5_r <= pos4_r;
+    left5_r <= left4_r;
     shift5_r <= shift4_r;
     low5_r <= (SQ_HALF + 1)'(sq_i4_r[SQ_HALF-1:0]) + (SQ_HALF + 1)'(sq_q4_r[SQ_HALF-1:0]);
     high_i5_r <= sq_i4_r[SQ_W-1:SQ_HALF];
     high_q5_r <= sq_q4_r[SQ_W-1:SQ_HALF];
     pos6_r <= pos5_r;
+    left6_r <= left5_r;
     shift6_r <= shift5_r;
-    power6_r <= {
+    sum_sq6_r <= {
       (SQ_HALF + 1)'(high_i5_r) + (SQ_HALF + 1)'(high_q5_r) + (SQ_HALF + 1)'(low5_r[SQ_HALF]),
       low5_r[SQ_HALF-1:0]
     };
@@ -171,12 +200,16 @@ module chb_det_power
   end
 
   // STAGE 7: EXPONENT SHIFT
-  cell_pos_t pos7_r;
-  logic [POW_W-1:0] power7_r;
+  localparam int WIDE_POW_W = SUM_SQ_W + 8;
+  cell_pos_t                  pos7_r;
+  logic      [     POW_W-1:0] power7_r;
+  logic      [WIDE_POW_W-1:0] shifted;
+
+  assign shifted = left6_r ? WIDE_POW_W'(sum_sq6_r) << shift6_r : WIDE_POW_W'(sum_sq6_r >> shift6_r);
 
   always_ff @(posedge i_clk) begin
     pos7_r   <= pos6_r;
-    power7_r <= power6_r >> shift6_r;
+    power7_r <= POW_W'(shifted);
     if (!i_rst_n || i_flush) pos7_r.vld <= 1'b0;
   end
 
@@ -193,10 +226,16 @@ module chb_det_power
   // disable, which simulators sample differently around the pulse.
   frames_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_r.vld && !in_r.eop |=> in_r.vld || i_flush || $past(i_flush));
+      in_r.vld && !in_r.eop |=> in_r.vld || i_flush || $past(
+      i_flush
+  ));
 
   exponent_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_r.vld |-> in_r.exp >= EXP_W'(EXP_MIN));
+
+  power_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      pos6_r.vld |-> shifted[WIDE_POW_W-1:POW_W] == '0);
 
   no_single_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -49,7 +49,9 @@ module chb_det_thresh
   logic [CELL_W-1:0] peak_r;
   logic [THRESH_W-1:0] factor_r;  // shifted out with the threshold
   logic [THRESH_W-1:0] thresh_r;
-  csa_t left_r, right_r, diff_r;
+  csa_t left_r;
+  csa_t right_r;
+  csa_t diff_r;
 
   // CONTROL
   always_ff @(posedge i_clk) begin
@@ -73,8 +75,10 @@ module chb_det_thresh
   end
 
   // PRODUCTS
-  logic [PROD_W-1:0] left_part, right_part;
-  csa_t left_next, right_next;
+  logic [PROD_W-1:0] left_part;
+  logic [PROD_W-1:0] right_part;
+  csa_t left_next;
+  csa_t right_next;
 
   assign left_part  = factor_r[THRESH_W-1] ? PROD_W'(peak_r) : '0;
   assign right_part = thresh_r[THRESH_W-1] ? PROD_W'(mean_r) : '0;

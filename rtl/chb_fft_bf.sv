@@ -1,5 +1,6 @@
-// Radix-2 butterfly of one single-path delay feedback stage, with scaling and saturation.
+// Radix-2 butterfly of one single-path delay feedback stage.
 module chb_fft_bf
+  import chb_acq_pkg::*;
   import chb_fft_pkg::*;
 #(
     parameter int STAGE   = 0,
@@ -17,17 +18,16 @@ module chb_fft_bf
   localparam int POS_W = $clog2(2 * HALF);
   localparam int CLEAN_W = $clog2(HALF + 1);
   localparam int SUM_W = WIDE_W + 1;
+  localparam bit SCALED = FORWARD;  // every forward stage halves, the inverse never scales
 
   // POSITION IN THE FRAME
   logic [POS_W-1:0] count_r;
   logic [POS_W-1:0] pos;
   logic             active;
-  logic             scaled;
   logic             second;
 
   assign pos    = i_pt.sop ? '0 : count_r;
   assign active = stage_active(FORWARD, STAGE, i_pt.size);
-  assign scaled = stage_scaled(FORWARD, STAGE, i_pt.size);
   assign second = i_pt.vld && active && pos[POS_W-1];
 
   always_ff @(posedge i_clk) begin
@@ -87,10 +87,10 @@ module chb_fft_bf
   assign sum_im         = SUM_W'(held.im) + SUM_W'(i_pt.im);
   assign diff_re        = SUM_W'(held.re) - SUM_W'(i_pt.re);
   assign diff_im        = SUM_W'(held.im) - SUM_W'(i_pt.im);
-  assign scaled_sum_re  = scaled ? (sum_re + SUM_W'(1)) >>> 1 : sum_re;
-  assign scaled_sum_im  = scaled ? (sum_im + SUM_W'(1)) >>> 1 : sum_im;
-  assign scaled_diff_re = scaled ? (diff_re + SUM_W'(1)) >>> 1 : diff_re;
-  assign scaled_diff_im = scaled ? (diff_im + SUM_W'(1)) >>> 1 : diff_im;
+  assign scaled_sum_re  = SCALED ? (sum_re + SUM_W'(1)) >>> 1 : sum_re;
+  assign scaled_sum_im  = SCALED ? (sum_im + SUM_W'(1)) >>> 1 : sum_im;
+  assign scaled_diff_re = SCALED ? (diff_re + SUM_W'(1)) >>> 1 : diff_re;
+  assign scaled_diff_im = SCALED ? (diff_im + SUM_W'(1)) >>> 1 : diff_im;
 
   // The first half of a group waits in the line; the second half leaves the sum at once and puts
   // the difference in its place.
@@ -102,13 +102,13 @@ module chb_fft_bf
       out_nxt.vld = 1'b1;
       out_nxt.sop = held.sop;
       out_nxt.size = held.size;
-      out_nxt.re = sat_dw(SAT_IN_W'(scaled_sum_re));
-      out_nxt.im = sat_dw(SAT_IN_W'(scaled_sum_im));
+      out_nxt.re = FFT_DW'(scaled_sum_re);
+      out_nxt.im = FFT_DW'(scaled_sum_im);
       stored.vld = 1'b1;
       stored.sop = 1'b0;
       stored.size = i_pt.size;
-      stored.re = sat_dw(SAT_IN_W'(scaled_diff_re));
-      stored.im = sat_dw(SAT_IN_W'(scaled_diff_im));
+      stored.re = FFT_DW'(scaled_diff_re);
+      stored.im = FFT_DW'(scaled_diff_im);
     end else begin
       out_nxt = held;
       stored  = narrow(i_pt);
@@ -135,6 +135,17 @@ module chb_fft_bf
   partner_same_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       second |-> held.size == i_pt.size);
+
+  sums_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> fits_dw(
+      SAT_IN_W'(scaled_sum_re)
+  ) && fits_dw(
+      SAT_IN_W'(scaled_sum_im)
+  ) && fits_dw(
+      SAT_IN_W'(scaled_diff_re)
+  ) && fits_dw(
+      SAT_IN_W'(scaled_diff_im)
+  ));
 
   waiting_point_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

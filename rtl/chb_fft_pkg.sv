@@ -6,7 +6,7 @@ package chb_fft_pkg;
   localparam int FFT_STAGES = 12;  // stages of the 4,096-point pipeline
   localparam int WIDE_W = FFT_DW + 1;  // unsaturated product of the inverse rotator
   localparam int TWID_AW = 12;  // twiddle index of the 4,096-point circle
-  localparam int SAT_IN_W = 24;  // widest value taken by the saturation
+  localparam int SAT_IN_W = 24;  // widest value cut to FFT_DW bits
   localparam int FRAME_DEPTH = 8;  // frames in flight through one pipeline
 
   // POINTS BETWEEN STAGES
@@ -61,24 +61,14 @@ package chb_fft_pkg;
     return forward ? stage >= FFT_STAGES - frame_stages(size) : stage < frame_stages(size);
   endfunction
 
-  // The frame's own stage number is odd. FFT_STAGES is even, so the forward offset drops out.
-  function automatic logic stage_scaled(input bit forward, input int stage,
-                                        input logic [FFT_SIZE_W-1:0] size);
-    return forward ? 1'((stage + frame_stages(size)) & 1) : 1'(stage & 1);
-  endfunction
-
   function automatic logic [FFT_AW-1:0] frame_last(input logic [FFT_SIZE_W-1:0] size);
     return FFT_AW'((1 << frame_stages(size)) - 1);
   endfunction
 
-  function automatic logic signed [FFT_DW-1:0] sat_dw(input logic signed [SAT_IN_W-1:0] value);
-    if (value > SAT_IN_W'((1 << (FFT_DW - 1)) - 1)) begin
-      return FFT_DW'((1 << (FFT_DW - 1)) - 1);
-    end
-    if (value < -SAT_IN_W'(1 << (FFT_DW - 1))) begin
-      return FFT_DW'(-(1 << (FFT_DW - 1)));
-    end
-    return value[FFT_DW-1:0];
+  // Block floating point keeps every value within FFT_DW bits, so a stage output is only
+  // truncated to its width. The assertions check that nothing is lost.
+  function automatic logic fits_dw(input logic signed [SAT_IN_W-1:0] value);
+    return value == SAT_IN_W'($signed(value[FFT_DW-1:0]));
   endfunction
 
   function automatic fft_wide_t widen(input fft_beat_t beat);

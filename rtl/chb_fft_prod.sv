@@ -53,8 +53,8 @@ module chb_fft_prod
 
   always_ff @(posedge i_clk) begin
     out_r    <= point2_r;
-    out_r.re <= sat_dw(SAT_IN_W'(acc_re_r >>> PROD_SHIFT));
-    out_r.im <= sat_dw(SAT_IN_W'(acc_im_r >>> PROD_SHIFT));
+    out_r.re <= FFT_DW'(acc_re_r >>> PROD_SHIFT);
+    out_r.im <= FFT_DW'(acc_im_r >>> PROD_SHIFT);
     if (!i_rst_n || i_clear) begin
       out_r.vld <= 1'b0;
     end
@@ -63,6 +63,13 @@ module chb_fft_prod
   assign o_pt = out_r;
 
   // ASSERTIONS
+  product_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) point2_r.vld |-> fits_dw(
+      SAT_IN_W'(acc_re_r >>> PROD_SHIFT)
+  ) && fits_dw(
+      SAT_IN_W'(acc_im_r >>> PROD_SHIFT)
+  ));
+
   known_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pt.vld |-> !$isunknown(
       {i_pt.re, i_pt.im, i_code_re, i_code_im}

@@ -168,8 +168,8 @@ module chb_fft_rot
   end
 
   // STEP 4: ROUNDING
-  // The forward product is a stage output and saturates. The inverse one feeds a saturating sum
-  // and stays exact, one bit wider.
+  // The forward product is a stage output of FFT_DW bits. The inverse one keeps the wider type
+  // of the butterfly input.
   logic signed [ROUNDED_W-1:0] rounded_re;
   logic signed [ROUNDED_W-1:0] rounded_im;
   logic signed [   WIDE_W-1:0] exact_re;
@@ -186,12 +186,12 @@ module chb_fft_rot
     out_nxt = widen(point3_r);
     unique case (kind3_r)
       ROT_EXACT: begin
-        out_nxt.re = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(exact_re))) : exact_re;
-        out_nxt.im = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(exact_im))) : exact_im;
+        out_nxt.re = FORWARD ? WIDE_W'(FFT_DW'(exact_re)) : exact_re;
+        out_nxt.im = FORWARD ? WIDE_W'(FFT_DW'(exact_im)) : exact_im;
       end
       ROT_MULT: begin
-        out_nxt.re = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(rounded_re))) : WIDE_W'(rounded_re);
-        out_nxt.im = FORWARD ? WIDE_W'(sat_dw(SAT_IN_W'(rounded_im))) : WIDE_W'(rounded_im);
+        out_nxt.re = FORWARD ? WIDE_W'(FFT_DW'(rounded_re)) : WIDE_W'(rounded_re);
+        out_nxt.im = FORWARD ? WIDE_W'(FFT_DW'(rounded_im)) : WIDE_W'(rounded_im);
       end
       default: begin
       end
@@ -216,10 +216,22 @@ module chb_fft_rot
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) kind != ROT_MULT);
   end
 
-  inverse_product_fits :
+  product_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      point3_r.vld && kind3_r == ROT_MULT && !FORWARD
-      |-> rounded_re == ROUNDED_W'(WIDE_W'(rounded_re))
-      && rounded_im == ROUNDED_W'(WIDE_W'(rounded_im)));
+      point3_r.vld && kind3_r == ROT_MULT
+      |-> fits_dw(
+      SAT_IN_W'(rounded_re)
+  ) && fits_dw(
+      SAT_IN_W'(rounded_im)
+  ));
+
+  quarter_turn_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      point3_r.vld && kind3_r == ROT_EXACT
+      |-> fits_dw(
+      SAT_IN_W'(exact_re)
+  ) && fits_dw(
+      SAT_IN_W'(exact_im)
+  ));
 
 endmodule

@@ -100,6 +100,12 @@ module tb;
   logic         fe_running = 1'b1;
   logic         time_valid = 1'b1;
 
+  // The engine sees the writer this many words further on, so that a dwell's period index can
+  // pass 16 bits without writing 2^27 words.
+  widx_t        wr_offset = '0;
+  bit           period_jump = 1'b0;
+  int           period_ends = 0;
+
   chb_acq #(
       .NUM_STREAMS(2)
   ) dut (
@@ -110,7 +116,7 @@ module tb;
       .i_fe_running   (fe_running),
       .i_time_valid   (time_valid),
       .i_break        (1'b0),
-      .i_wr_word      (wr_word),
+      .i_wr_word      (wr_word + wr_offset),
       .i_ring_run     (ring_run),
       .o_ring_rd      (acq_rd),
       .i_ring_rd_ready(acq_rd_ready),
@@ -236,8 +242,8 @@ module tb;
   int exp_im[4096];
   int exp_s0;
 
-  // Largest s0 with mx * 2^s0 below the limit, 2^16 for a data row and 2^15 for the code row
-  task automatic normalize(input int nbins, input int limit);
+  // Largest s0 with mx * 2^s0 below 2^16 for a data row, or at most 2^15 for the code row
+  task automatic normalize(input int nbins, input bit code_row);
     int mx;
     mx = 0;
     for (int k = 0; k < nbins; k++) begin
@@ -247,7 +253,8 @@ module tb;
       if (-exp_im[k] > mx) mx = -exp_im[k];
     end
     exp_s0 = 15;
-    while (exp_s0 > 0 && mx * (1 << exp_s0) >= limit) exp_s0--;
+    while (exp_s0 > 0 && (code_row ? mx * (1 << exp_s0) > (1 << 15) : mx * (1 << exp_s0) >= (1 << 16)))
+      exp_s0--;
     for (int k = 0; k < nbins; k++) begin
       exp_re[k] = exp_re[k] * (1 << exp_s0);
       exp_im[k] = exp_im[k] * (1 << exp_s0);
@@ -281,7 +288,7 @@ module tb;
         end
       end
     end
-    normalize(nbins, 1 << 16);
+    normalize(nbins, 1'b0);
   endtask
 
   // Code row of a Gold or memory code
@@ -328,7 +335,7 @@ module tb;
         exp_re[k] += b ? -1 : 1;
       end
     end
-    normalize(nbins, 1 << 15);
+    normalize(nbins, 1'b1);
   endtask
 
   // STAND-INS FOR THE TRANSFORM AND THE DETECTOR
@@ -468,11 +475,12 @@ module tb;
       fork
         begin
           repeat (30) @(posedge i_clk);
+          if (period_jump) wr_offset = widx_t'(1) << 27;
           verdict.vld   <= 1'b1;
           verdict.dwell <= want_dwell && dwells_done == 0;
           verdict.dopp  <= 6'(dwell_dopp);
           verdict.phase <= 2'(dwell_phase);
-          verdict_w = wr_word;
+          verdict_w = wr_word + wr_offset;
           if (want_dwell && dwells_done == 0) begin
             dwells_done = 1;
             dwell_rows  = 0;
@@ -480,6 +488,15 @@ module tb;
             repeat (20) @(posedge i_clk);
             det_done <= 1'b1;
           end
+        end
+      join_none
+    end
+    if (i_rst_n && abort_evt.vld) begin
+      if (abort_evt.error == ACQ_ERR_PERIOD) period_ends++;
+      fork
+        begin
+          repeat (20) @(posedge i_clk);
+          det_done <= 1'b1;
         end
       join_none
     end
@@ -565,11 +582,22 @@ module tb;
       $display("ERROR %0d search rows, expected %0d", row_count, nd * np * ncoh);
       errors++;
     end
-    if (dwell_starts != (dwell ? 1 : 0)) begin
-      $display("ERROR %0d dwell starts, expected %0d", dwell_starts, dwell ? 1 : 0);
+    if (dwell_starts != (dwell && !period_jump ? 1 : 0)) begin
+      $display("ERROR %0d dwell starts, expected %0d", dwell_starts, dwell && !period_jump ? 1 : 0);
       errors++;
     end
-    if (dwell && dwell_rows != ncoh) begin
+    if (status[7:4] != (period_jump ? 4'(ACQ_ERR_PERIOD) : 4'd0)) begin
+      $display("ERROR end of search: status %08x", status);
+      errors++;
+    end
+    if (period_jump) begin
+      if (period_ends != 1) begin
+        $display("ERROR %0d period ends, expected one", period_ends);
+        errors++;
+      end
+      wr_offset = '0;
+      period_ends = 0;
+    end else if (dwell && dwell_rows != ncoh) begin
       $display("ERROR %0d dwell rows, expected %0d", dwell_rows, ncoh);
       errors++;
     end
@@ -649,6 +677,13 @@ module tb;
     check_refusal(8'h34, 32'h0001_B001, 3);  // C = 11
     check_refusal(8'h34, 32'h0014_1001, 2);  // K = 20 over the capture
     check_refusal(8'h10, 32'h0020_0000, 3);  // L = 32
+    check_refusal(8'h24, 32'h0000_0000, 3);  // DS = 0
+    check_refusal(8'h24, 32'h0000_0FFF, 7);  // DS below 2^12
+    check_refusal(8'h24, 32'h0000_0001, 7);
+    reg_write(8'h34, 32'h0014_1001);  // K = 20 over the capture as well
+    check_refusal(8'h24, 32'h0000_0FFF, 7);
+    check_refusal(8'h24, 32'h0000_1000, 2);
+    reg_write(8'h34, 32'h0001_1001);
     check_refusal(8'h08, 32'h0000_0000, 4);  // C0 far behind
     check_refusal(8'h0C, 32'h0000_0100, 5);  // C0 far ahead
     check_stream_refusal(1'b1, 1'b0, 32'h0000_1000);  // time base invalid, ND = 0
@@ -660,6 +695,11 @@ module tb;
     run_search(0, 2, 2, 2, 3, gold, 1, 1'b1, 4000, 4);
     run_search(1, 1, 1, 2, 2, mem, 0, 1'b0, 2000, 4);
     run_search(0, 1, 1, 64, 4, gold, 0, 1'b0, 3900, 16);
+
+    // A dwell whose period index would pass 65,535 ends the search before its capture
+    period_jump = 1'b1;
+    run_search(0, 1, 1, 2, 1, gold, 0, 1'b1, 4000, 1);
+    period_jump = 1'b0;
 
     reg_read(8'h50, value);
     $display("ACQ_CYCLES of the last search: %0d", value);

@@ -81,9 +81,15 @@ module tb;
     return d < num_bins - d ? d : num_bins - d;
   endfunction
 
+  // q = floor(|z|^2 * 2^(22 - 2 * s0)), s0 taken as 7 below the legal range
   function automatic cell_t power(input int re, input int im, input int exp);
     longint unsigned sq = longint'(re) * longint'(re) + longint'(im) * longint'(im);
-    return sq >> (2 * exp - 14);
+    int legal = exp < 7 ? 7 : exp;
+    return legal <= 11 ? sq << (22 - 2 * legal) : sq >> (2 * legal - 22);
+  endfunction
+
+  function automatic longint unsigned dwell_peak_field(input cell_t peak);
+    return peak > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : peak;
   endfunction
 
   function automatic void visit(input int dopp, input int phase, input int excl);
@@ -120,10 +126,19 @@ module tb;
   int abort_cell = -1;
   bit aborted = 1'b0;
 
+  // With one_scale, the cells of each frame are one correlation seen at the frame's own
+  // exponent, z = r * 2^(s0 - 11), so the powers of every frame land on the scale of r.
+  bit one_scale = 1'b0;
+  int saturated_dwells = 0;
+
+  function automatic int at_exponent(input int value, input int exp);
+    return exp >= 11 ? value <<< (exp - 11) : value >>> (11 - exp);
+  endfunction
+
   task automatic send_frame(input int dopp, input int phase, input int block, input int blocks,
                             input bit last, input bit dwell, input int peak_at,
                             input int peak_amp, input int noise);
-    int exp = 7 + pick(9);
+    int exp = one_scale ? 9 + pick(5) : 7 + pick(9);
     int gap = pick(4);
     fft_cell_t point = '0;
     if (gap > 0) begin
@@ -136,6 +151,10 @@ module tb;
       if (k == peak_at) begin
         re = peak_amp;
         im = -peak_amp / 2;
+      end
+      if (one_scale) begin
+        re = at_exponent(re, exp);
+        im = at_exponent(im, exp);
       end
       point.vld             = 1'b1;
       point.sop             = k == 0;
@@ -320,7 +339,7 @@ module tb;
             abort_cell = num_bins + pick(3);
           end
           send_frame(dopp, phase, block, blocks, dopp == dopp_cnt - 1 && phase == phases - 1,
-                     1'b0, here ? plan_bin : -1, peak_amp, 300);
+                     1'b0, here ? plan_bin : -1, peak_amp, one_scale ? 40 : 300);
           abort_cell = -1;
         end
         if (aborted) begin
@@ -333,6 +352,12 @@ module tb;
       if (error != 0) break;
     end
     idle_cells();
+
+    if (error == 0 && one_scale) begin
+      check("peak bin on one scale", longint'(peak_bin), longint'(plan_bin));
+      check("peak row on one scale", longint'({peak_dopp, peak_phase}),
+            longint'({plan_dopp, plan_phase}));
+    end
 
     if (error == 0) begin
       search_above = above(peak_value, factor, total, thresh);
@@ -366,7 +391,7 @@ module tb;
         for (int block = 0; block < blocks; block++) begin
           send_frame(peak_dopp, peak_phase, block, blocks, 1'b1, 1'b1,
                      offset == NO_PEAK ? -1 : (peak_bin + offset + num_bins) % num_bins, peak_amp,
-                     300);
+                     one_scale ? 40 : 300);
         end
         idle_cells();
         for (int k = 0; k < num_bins; k++) begin
@@ -378,8 +403,9 @@ module tb;
         end
         dwell_above = above(dwell_peak, 1, dwell_sum, thresh);
         pass = dwell_above && distance(dwell_bin, peak_bin) <= 1;
-        dwell_words.push_back({dwell_peak[31:0], 2'b00, pass, dwell_above, 12'(dwell_bin),
-                               16'(period)});
+        dwell_words.push_back({32'(dwell_peak_field(dwell_peak)), 2'b00, pass, dwell_above,
+                               12'(dwell_bin), 16'(period)});
+        if (dwell_peak > 64'hFFFF_FFFF) saturated_dwells++;
         dwells++;
         if (pass) passed++;
         else failed++;
@@ -488,6 +514,17 @@ module tb;
     run_search(1, 2, 2, 2, 2, 3, 4, 500, 3, 1'b1, 0, 30000, ABORT_DWELL + 1, '{-1, 0, 0});
     // Confirmed with every dwell passing, handoff disabled
     run_search(0, 4, 1, 1, 1, 3, 3, 1500, 0, 1'b0, 0, 7000, -1, '{0, 1, -1});
+    // Frames of one search at exponents 9 to 13: the peak and the threshold on one scale, with
+    // non-coherent blocks at different exponents, and dwells whose peak cell passes 32 bits
+    one_scale = 1'b1;
+    run_search(0, 4, 2, 1, 3, 2, 2, 3000, 2, 1'b0, 0, 2000, -1, '{0, 1});
+    run_search(2, 2, 2, 1, 2, 1, 1, 3000, 2, 1'b0, 0, 4000, -1, '{-1});
+    one_scale = 1'b0;
+    run_search(0, 1, 1, 1, 2, 2, 3, 500, 2, 1'b0, 0, 60000, -1, '{0, 0});
+    if (saturated_dwells == 0) begin
+      $display("ERROR: no dwell peak cell passed 32 bits");
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("PASS");

@@ -11,8 +11,9 @@ module tb;
   localparam int REST_CYCLES = 20000;  // long enough for the delay lines to stop
   localparam real PI = 3.141592653589793;
   localparam real TWIDDLE_ERROR = 0.7072 / 32768.0;  // largest |Wq - W|
-  localparam int DATA_AMPLITUDE = 4096;
-  localparam int CODE_AMPLITUDE = 8192;
+  localparam int DATA_LIMIT = 65535;  // largest data component after normalization
+  localparam int CODE_UNIT = 8192;  // one replica sample of a code row at exponent 13
+  localparam real PRODUCT_SCALE = 32768.0;  // 2^PROD_SHIFT
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -87,9 +88,9 @@ module tb;
     return 1024 << size;
   endfunction
 
-  // Scaled stages of a transform: the odd ones of 10 + size.
+  // Every forward stage halves and the inverse never scales.
   function automatic int scalings(input int size);
-    return (10 + size) / 2;
+    return 10 + size;
   endfunction
 
   // CACHE MODEL
@@ -280,6 +281,19 @@ module tb;
     return value > top ? top : value < -top - 1 ? -top - 1 : value;
   endfunction
 
+  // No transform value may leave FFT_DW bits, and the largest magnitude is kept for the report.
+  longint widest = 0;
+
+  function automatic longint in_range(input longint value, input string where);
+    longint top;
+    top = (longint'(1) << (FFT_DW - 1)) - 1;
+    if (value > top || value < -top - 1) begin
+      fail($sformatf("%s value %0d leaves %0d bits", where, value, FFT_DW));
+    end
+    widest = value > widest ? value : -value > widest ? -value : widest;
+    return value;
+  endfunction
+
   function automatic void make_twiddles();
     for (int size = 0; size < 3; size++) begin
       for (int index = 0; index < points(size) / 2; index++) begin
@@ -316,7 +330,7 @@ module tb;
   endfunction
 
   function automatic longint stage_sum(input longint u, input longint v, input bit scaled);
-    return saturate(scaled ? (u + v + 1) >>> 1 : u + v, FFT_DW);
+    return in_range(scaled ? (u + v + 1) >>> 1 : u + v, "stage");
   endfunction
 
   // Forward transform of exact_*, natural order in, bit-reversed order out
@@ -327,7 +341,7 @@ module tb;
       int half;
       bit scaled;
       half   = count >> (stage + 1);
-      scaled = stage % 2 == 1;
+      scaled = 1'b1;
       for (int group = 0; group < count; group += 2 * half) begin
         for (int offset = 0; offset < half; offset++) begin
           longint a_re, a_im, b_re, b_im, d_re, d_im;
@@ -340,8 +354,8 @@ module tb;
           d_re = stage_sum(a_re, -b_re, scaled);
           d_im = stage_sum(a_im, -b_im, scaled);
           rotate(size, 1'b0, offset << stage, d_re, d_im);
-          exact_re[group+offset+half] = saturate(d_re, FFT_DW);
-          exact_im[group+offset+half] = saturate(d_im, FFT_DW);
+          exact_re[group+offset+half] = in_range(d_re, "forward rotation");
+          exact_im[group+offset+half] = in_range(d_im, "forward rotation");
         end
       end
     end
@@ -355,7 +369,7 @@ module tb;
       int half;
       bit scaled;
       half   = 1 << stage;
-      scaled = stage % 2 == 1;
+      scaled = 1'b0;
       for (int group = 0; group < count; group += 2 * half) begin
         for (int offset = 0; offset < half; offset++) begin
           longint a_re, a_im, t_re, t_im;
@@ -364,6 +378,8 @@ module tb;
           t_re = exact_re[group+offset+half];
           t_im = exact_im[group+offset+half];
           rotate(size, 1'b1, offset * (count / (2 * half)), t_re, t_im);
+          t_re = in_range(t_re, "inverse rotation");
+          t_im = in_range(t_im, "inverse rotation");
           exact_re[group+offset] = stage_sum(a_re, t_re, scaled);
           exact_im[group+offset] = stage_sum(a_im, t_im, scaled);
           exact_re[group+offset+half] = stage_sum(a_re, -t_re, scaled);
@@ -396,8 +412,10 @@ module tb;
       longint product_re, product_im;
       product_re = exact_re[index] * spectrum_re[index] + exact_im[index] * spectrum_im[index];
       product_im = exact_im[index] * spectrum_re[index] - exact_re[index] * spectrum_im[index];
-      exact_re[index] = saturate((product_re + (longint'(1) << 18)) >>> 19, FFT_DW);
-      exact_im[index] = saturate((product_im + (longint'(1) << 18)) >>> 19, FFT_DW);
+      exact_re[index] = in_range((product_re + (longint'(1) << (PROD_SHIFT - 1))) >>> PROD_SHIFT,
+                                 "product");
+      exact_im[index] = in_range((product_im + (longint'(1) << (PROD_SHIFT - 1))) >>> PROD_SHIFT,
+                                 "product");
     end
     exact_inverse(size);
 
@@ -448,8 +466,8 @@ module tb;
 
   // L2 error bound of a transform of signal norm `norm`, with error `error` at its input. A
   // scaled sum rounds by up to 1/2 and a rotation by up to 1/2 on every component, and the
-  // twiddle is off by TWIDDLE_ERROR at most. Unscaled stages grow norms by sqrt(2), scaled
-  // ones shrink them by as much.
+  // twiddle is off by TWIDDLE_ERROR at most. Unscaled stages (the inverse) grow norms by
+  // sqrt(2), scaled ones (the forward) shrink them by as much.
   function automatic real stage_bound(input int size, input real norm, input real error,
                                       input bit inverse);
     int  stages;
@@ -459,7 +477,7 @@ module tb;
     for (int stage = 0; stage < stages; stage++) begin
       bit scaled;
       real gain;
-      scaled = stage % 2 == 1;
+      scaled = !inverse;
       gain   = scaled ? $sqrt(0.5) : $sqrt(2.0);
       if (inverse && stage > 0) begin
         error = error * (1.0 + TWIDDLE_ERROR) + rounding + TWIDDLE_ERROR * norm;
@@ -514,8 +532,8 @@ module tb;
     // Product with the conjugate, then the inverse
     y_norm = 0.0;
     for (int index = 0; index < count; index++) begin
-      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / 524288.0;
-      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / 524288.0;
+      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / PRODUCT_SCALE;
+      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / PRODUCT_SCALE;
       y_norm += work_re[index] ** 2 + work_im[index] ** 2;
     end
     transform(count, 1'b1);
@@ -523,7 +541,7 @@ module tb;
     // Tolerance
     fwd_x = stage_bound(size, $sqrt(x_norm), 0.0, 1'b0);
     fwd_s = stage_bound(size, $sqrt(c_norm), 0.0, 1'b0);
-    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / 524288.0 + 0.5 * $sqrt(2.0 * count);
+    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / PRODUCT_SCALE + 0.5 * $sqrt(2.0 * count);
     bound = stage_bound(size, $sqrt(y_norm) + y_error, y_error, 1'b1);
 
     error = 0.0;
@@ -531,8 +549,8 @@ module tb;
     peak_bin = 0;
     for (int index = 0; index < count; index++) begin
       real ideal_re, ideal_im, power;
-      ideal_re = work_re[index] / real'(1 << scale);
-      ideal_im = work_im[index] / real'(1 << scale);
+      ideal_re = work_re[index];
+      ideal_im = work_im[index];
       error += (got_re[index] - ideal_re) ** 2 + (got_im[index] - ideal_im) ** 2;
       if (ideal_re > 131071.0 || ideal_re < -131072.0 || ideal_im > 131071.0
           || ideal_im < -131072.0) begin
@@ -558,7 +576,7 @@ module tb;
            bound,
            $sqrt(
                y_norm * count
-           ) / real'(1 << scale)
+           )
            ));
     end
     if (bound > 0.0 && error / bound > worst_ratio) begin
@@ -678,31 +696,73 @@ module tb;
   endtask
 
   // STIMULUS
-  function automatic void make_code(input int size, input bit real_valued);
+  // A code row as the engine forms it: four replica samples of +-1 summed into each bin, with
+  // chips of `chip_bins` bins, at exponent 13 so that a bin of 4 is 2^15.
+  function automatic void make_code(input int size, input int chip_bins);
+    int chip;
     for (int index = 0; index < points(size); index++) begin
-      send_re[index] = pick(2) == 1 ? CODE_AMPLITUDE : -CODE_AMPLITUDE;
-      send_im[index] = real_valued ? 0 : (pick(2) == 1 ? CODE_AMPLITUDE : -CODE_AMPLITUDE);
+      int sum;
+      sum = 0;
+      for (int sample = 0; sample < 4; sample++) begin
+        if (chip_bins == 0 || (4 * index + sample) % (4 * chip_bins) == 0) begin
+          chip = pick(2) == 1 ? 1 : -1;
+        end
+        sum += chip;
+      end
+      send_re[index] = sum * CODE_UNIT;
+      send_im[index] = 0;
     end
   endfunction
 
+  // A constant code row, as from a memory code of equal chips: its spectrum is one bin of 2^15.
+  function automatic void make_flat_code(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = 4 * CODE_UNIT;
+      send_im[index] = 0;
+    end
+  endfunction
+
+  // Noise at the normalized scale, its largest component just under 2^16
   function automatic void make_random(input int size);
     for (int index = 0; index < points(size); index++) begin
-      send_re[index] = spread(DATA_AMPLITUDE);
-      send_im[index] = spread(DATA_AMPLITUDE);
+      send_re[index] = spread(DATA_LIMIT);
+      send_im[index] = spread(DATA_LIMIT);
     end
   endfunction
 
-  // The slot's code row delayed by `lag` bins, a sixteenth of its size, with some noise
+  // The slot's code row delayed by `lag` bins at 3/2 of its scale, with some noise: a
+  // noise-free satellite at its row's normalization
   function automatic void make_shifted(input int size, input int slot, input int lag);
     int count;
     count = points(size);
     for (int index = 0; index < count; index++) begin
       int source;
       source = (index - lag + count) % count;
-      send_re[index] = (slot_re[slot][source] >>> 4) + spread(64);
-      send_im[index] = (slot_im[slot][source] >>> 4) + spread(64);
+      send_re[index] = slot_re[slot][source] + (slot_re[slot][source] >>> 1) + spread(1024);
+      send_im[index] = spread(1024);
     end
     send_peak = lag;
+  endfunction
+
+  // A CW tone that fills the frame, on bin `tone` or between two bins
+  function automatic void make_tone(input int size, input int tone, input bit between);
+    int count;
+    count = points(size);
+    for (int index = 0; index < count; index++) begin
+      real angle;
+      angle = 2.0 * PI * (real'(tone) + (between ? 0.5 : 0.0)) * real'(index) / real'(count)
+          + 0.3;
+      send_re[index] = int'(round_away(real'(DATA_LIMIT) * $cos(angle)));
+      send_im[index] = int'(round_away(real'(DATA_LIMIT) * $sin(angle)));
+    end
+  endfunction
+
+  // The largest legal point in every bin, so that the whole row lands in bin 0
+  function automatic void make_constant(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = DATA_LIMIT;
+      send_im[index] = -DATA_LIMIT;
+    end
   endfunction
 
   function automatic void make_impulse(input int size, input int at);
@@ -722,11 +782,12 @@ module tb;
   // Frames of some kind at random for the slot's size
   function automatic void make_data(input int size, input int slot);
     case (pick(
-        5
+        7
     ))
       0: make_shifted(size, slot, pick(points(size)));
       1: make_impulse(size, pick(points(size)));
       2: make_zero(size);
+      3: make_tone(size, pick(points(size)), 1'(pick(2)));
       default: make_random(size);
     endcase
   endfunction
@@ -737,6 +798,7 @@ module tb;
     bit model_hit;
     int model_slot;
     @(negedge i_clk);
+    i_pt = '0;
     i_cache_req.vld = 1'b1;
     i_cache_req.code = code;
     i_cram_wr_vld = with_write;
@@ -821,18 +883,30 @@ module tb;
     discard = 1'b0;
   endtask
 
-  // A search's code: look it up and send its code row on a miss
-  task automatic open_code(input acq_code_t code, output int slot);
+  // A search's code: look it up and send its code row on a miss, with chips of `chip_bins`
+  // bins, random ones when negative, or a constant row when FLAT_CODE.
+  localparam int FLAT_CODE = -2;
+
+  task automatic open_code_row(input acq_code_t code, input int chip_bins, output int slot);
     bit hit;
     @(negedge i_clk);
     i_start = 1'b1;
+    i_pt = '0;
     @(negedge i_clk);
     i_start = 1'b0;
     lookup(code, 1'b0, 0, slot, hit);
     if (!hit) begin
-      make_code(int'(code.size), pick(2) == 1);
+      if (chip_bins == FLAT_CODE) begin
+        make_flat_code(int'(code.size));
+      end else begin
+        make_code(int'(code.size), chip_bins < 0 ? (pick(2) == 1 ? 0 : 1 + pick(64)) : chip_bins);
+      end
       send_frame(1'b1, slot, int'(code.size));
     end
+  endtask
+
+  task automatic open_code(input acq_code_t code, output int slot);
+    open_code_row(code, -1, slot);
   endtask
 
   // TEST SEQUENCE
@@ -866,6 +940,35 @@ module tb;
           idle(pick(6));
         end
       end
+      settle();
+    end
+
+    // Rows that clipped under fixed stage scaling: a satellite, tones and a constant row on the
+    // spectrum of a 64-chip memory code at 4,096 bins, where a chip spans 64 bins
+    code = random_code(2, 1'b1);
+    code.len = CODE_INT_W'(64);
+    open_code_row(code, 64, slot);
+    make_shifted(2, slot, 1234);
+    send_frame(1'b0, slot, 2);
+    make_tone(2, 0, 1'b0);
+    send_frame(1'b0, slot, 2);
+    make_tone(2, 3, 1'b1);
+    send_frame(1'b0, slot, 2);
+    make_constant(2);
+    send_frame(1'b0, slot, 2);
+    settle();
+
+    // The extreme of the range bound: a constant row on a constant code row, whose whole energy
+    // meets in bin 0 of both spectra, and a tone and noise on it
+    for (int size = 0; size < 3; size++) begin
+      code = random_code(size, 1'b1);
+      open_code_row(code, FLAT_CODE, slot);
+      make_constant(size);
+      send_frame(1'b0, slot, size);
+      make_tone(size, 0, 1'b0);
+      send_frame(1'b0, slot, size);
+      make_random(size);
+      send_frame(1'b0, slot, size);
       settle();
     end
 
@@ -915,7 +1018,7 @@ module tb;
     end
     cram_write(1);
     lookup(code, 1'b0, 0, slot, hit);
-    make_code(0, 1'b1);
+    make_code(0, 16);
     send_frame(1'b1, slot, 0);
     idle(300);
     cram_write(8191);
@@ -928,7 +1031,7 @@ module tb;
     if (hit) begin
       fail("lookup hit a slot written in the same cycle");
     end
-    make_code(0, 1'b0);
+    make_code(0, 0);
     send_frame(1'b1, slot, 0);
     make_data(0, slot);
     send_frame(1'b0, slot, 0);
@@ -947,7 +1050,7 @@ module tb;
     @(negedge i_clk);
     i_cache_flush = 1'b0;
     lookup(codes[0], 1'b0, 0, slot, hit);
-    make_code(int'(codes[0].size), 1'b0);
+    make_code(int'(codes[0].size), 0);
     send_frame(1'b1, slot, int'(codes[0].size));
     settle();
 
@@ -977,6 +1080,7 @@ module tb;
 
     check_twiddle_coverage();
     $display("%0d frames checked, worst error %0.3f of its bound", frames_checked, worst_ratio);
+    $display("largest transform magnitude %0d of %0d", widest, (1 << (FFT_DW - 1)) - 1);
     $display("exactly checked frames of 1024, 2048 and 4096 points: %0d %0d %0d", exact_frames[0],
              exact_frames[1], exact_frames[2]);
     if (errors == 0 && frames_checked > 0) begin
