@@ -1007,8 +1007,8 @@ A start is refused, with the reason in ``ACQ_STATUS.refusal``, no record and
    * - 3
      - ``range``
      - ``1 <= ND <= 64``, ``1 <= C <= 10``, ``K >= 1``, ``64 <= L <= B``,
-       ``ACQ_DEC_STEP`` nonzero, ``ACQ_QUANT`` nonzero, and with ``N > 0``
-       also ``1 <= M <= N``.
+       with ``boc_en`` also ``2L <= B``, ``ACQ_DEC_STEP`` nonzero,
+       ``ACQ_QUANT`` nonzero, and with ``N > 0`` also ``1 <= M <= N``.
    * - 7
      - ``step``
      - ``ACQ_DEC_STEP >= 2^12``.
@@ -1068,14 +1068,22 @@ row, the frame exponent ``s0`` is the largest ``s`` from 0 to 15 with
 ``mx * 2^s < 2^16`` (15 when ``mx = 0``), and the transform input is
 ``x[k] = b[k] * 2^s0``. Within the legal settings ``s0`` is at least 7.
 
+Product gain. With the row energy ``E = sum(k) (b_I[k]^2 + b_Q[k]^2)``, the
+gain ``g`` of a data row is the largest ``g`` from 0 to 3 with
+``E * 4^(s0 + g) < 2^(33 + N_B)``, that is, a mean power of ``x`` below
+``2^(33 - 2g)``. Since every ``|x|^2 < 2^33``, ``g = 0`` always qualifies. A
+code row has no gain.
+
 Transform
 ~~~~~~~~~
 
-The transform is block floating point with one data exponent per frame, the
-``s0`` of the normalization. Every other scaling is fixed, and chosen so that
-no value of any row the engine can form leaves the 18-bit range at any legal
-setting (the bound below). The forward transform halves every stage, the
-product drops 15 bits, and the inverse transform never scales.
+The transform is block floating point with two exponents per frame, both
+taken from the row before it enters: the ``s0`` of the normalization and the
+product gain ``g``. The forward transform halves every stage, the product
+drops ``15 - g`` bits, and the inverse transform never scales. The choice of
+``s0`` and ``g`` keeps every value of any row the engine can form within the
+18-bit range at any legal setting (the bound below), and ``g`` keeps the
+product of a row of noise well above its rounding.
 
 Both transforms have ``N_B`` radix-2 stages on 18-bit signed components.
 Twiddle ``t`` of size ``B`` is ``Wq[t] = (c, s)`` with
@@ -1096,16 +1104,17 @@ The output is ``X`` in bit-reversed order, ``X_out[u] = x[u]`` after the last
 stage, emitted for ``u = 0 .. B-1``. It equals ``DFT(x) / B`` up to rounding.
 
 Product. The code spectrum ``S_out`` is the forward output of the code row,
-kept in the same order. ``Y[u] = ((X_out[u] * conj(S_out[u])) + 2^14) >>> 15``
-on each component, with ``re = Xr * Sr + Xi * Si`` and
-``im = Xi * Sr - Xr * Si`` formed exactly.
+kept in the same order.
+``Y[u] = ((X_out[u] * conj(S_out[u])) + 2^(14 - g)) >>> (15 - g)`` on each
+component, with ``re = Xr * Sr + Xi * Si`` and ``im = Xi * Sr - Xr * Si``
+formed exactly.
 
 Inverse, decimation in time, bit-reversed input ``y[u] = Y[u]``. Stage
 ``st`` has ``h = 2^st``. For every ``g`` that is a multiple of ``2h`` and
 ``j = 0 .. h-1``, with ``a = y[g+j]`` and
 ``t = y[g+j+h] * conj(Wq[j * B / (2h)])``: ``y[g+j] = a + t`` and
 ``y[g+j+h] = a - t``, unscaled. The output ``z[k] = y[k]`` is in natural
-order. Up to rounding, ``z[k] = 2^(s0 + sc - 15) * r[k] / B``, where ``r[k]``
+order. Up to rounding, ``z[k] = 2^(s0 + g + sc - 15) * r[k] / B``, where ``r[k]``
 is the circular correlation ``sum(n) b[n + k] * c[n]`` of the data row ``b``
 with the code row ``c`` at a lag of ``k`` bins and ``sc`` is the code row's
 exponent.
@@ -1122,15 +1131,19 @@ the code exponent ``sc`` is the largest ``s`` from 0 to 15 with
 ``ACQ_MEM``, with the same encoding as the channel registers.
 
 Range. No value leaves the 18-bit range, so no saturation is specified. The
-bound follows from three facts: a scaled butterfly and a rotation never
-increase the largest magnitude by more than their rounding, the sum of
-``|X[u]| * |S[u]|`` is at most the product of the two spectra's energies'
-square roots (Cauchy-Schwarz), and every inverse value is a partial sum of
-``Y`` rotated by twiddles, so it is at most the sum of ``|Y[u]|``. Rounding
-adds at most 4 to a magnitude per forward stage (half an LSB per component
-in the butterfly and in the product, and the twiddle's gain of at most
-``1 + 2^-15.5``). Magnitudes are of complex values, so each component is
-within them.
+bound follows from three facts. A scaled butterfly and a rotation never
+increase the largest magnitude by more than their rounding. The sum of
+``|X[u]| * |S[u]|`` is at most the product of the two spectra's energies
+(square roots of the sums of ``|X[u]|^2`` and ``|S[u]|^2``, by
+Cauchy-Schwarz), and the gain rule bounds the energy of ``X`` by
+``2^(16.5 - g)``. Every inverse value is a partial sum of ``Y`` rotated by
+twiddles, so it is at most the sum of ``|Y[u]|``. Rounding adds at most 4 to
+a magnitude per forward stage (half an LSB per component in the butterfly
+and in the product, and the twiddle's gain of at most ``1 + 2^-15.5``), and
+at most ``4.85 * sqrt(B)`` to the energy of a forward output, because each
+later stage halves the energy of an earlier stage's rounding. Magnitudes are
+of complex values, so each component is within them. The figures are for
+``B = 4,096``, the worst size.
 
 .. list-table::
    :header-rows: 1
@@ -1145,22 +1158,23 @@ within them.
      - ``92,682 + 4 * (st + 1) <= 92,730``
    * - Forward stage ``st`` output, code row
      - ``32,768 + 4 * (st + 1) <= 32,816``
-   * - Energy ``sqrt(sum |X_out[u]|^2)``
-     - ``92,682 + 48 * sqrt(B) <= 95,754``
-   * - Energy ``sqrt(sum |S_out[u]|^2)``
-     - ``32,768 + 48 * sqrt(B) <= 35,840``
+   * - Energy of ``X_out``
+     - ``2^(16.5 - g) * (1 + 2^-11) + 4.85 * sqrt(B) <= 92,728 / 2^g + 310``
+   * - Energy of ``S_out``
+     - ``2^15 * (1 + 2^-11) + 4.85 * sqrt(B) <= 33,094``
    * - Product ``Y[u]``, and ``sum |Y[u]|``
-     - ``95,754 * 35,840 / 2^15 + 0.71 * B <= 107,626``
+     - ``(92,728 + 310 * 2^g) * 33,094 / 2^15 + 0.71 * B <= 99,051``
    * - Inverse stage ``st`` output
-     - ``107,626 * (1 + 2^-15.5)^(st + 1) + 0.71 * 2^(st + 1) <= 110,600``
+     - ``99,051 * (1 + 2^-15.5)^(st + 1) + 0.71 * 2^(st + 1) <= 102,000``
 
 Every bound is below ``2^17 - 1 = 131,071``. The table holds for every row
 of 1,024 to 4,096 bins, 1 to 10 coherent periods, any code of 64 chips up to
 ``B``, BOC on or off, including a noise-free satellite and a CW tone that
-fills the capture, because it depends only on the normalization. A row of
-noise stays well above the rounding: at 4,096 bins its forward output has a
-standard deviation of about 2^8 per component, its product of about 4 and
-its correlation of about 2^8.
+fills the capture, because it depends only on the normalization and the
+gain rule. A row of noise has ``g = 2`` in most cases and stays well above
+the rounding: at 4,096 bins its forward output has a standard deviation of
+about 2^8 per component, its product of about 12 and its correlation of
+about 800.
 
 Loss. The rounding of the transform and of the power adds noise. For
 searches of noise rows, with or without satellites, at any legal setting,
@@ -1168,20 +1182,21 @@ the peak-to-mean ratio ``peak * B * ND * NP / T`` of a search (`Detection`_)
 must be within 0.5 dB of the same ratio computed from the same rows ``b``
 and code row ``c`` in double precision, with cells
 ``sum(c = 0 .. K-1) |r[k]|^2``. For a row of noise, the power of
-``z[k] - 2^(s0 + sc - 15) * r[k] / B`` must be at most 2% of the power of
-``z[k]``. It is about 1% at 4,096 bins and below 0.2% at 1,024 bins, so the
+``z[k] - 2^(s0 + g + sc - 15) * r[k] / B`` must be at most 2% of the power of
+``z[k]``. It is about 0.1% at 4,096 bins and 0.01% at 1,024 bins, so the
 ratio stays within 0.1 dB.
 
 Detection
 ~~~~~~~~~
 
-Power. ``q[k] = floor((z_I[k]^2 + z_Q[k]^2) * 2^(22 - 2 * s0))``, with the
-frame's ``s0``: a left shift by ``22 - 2 * s0`` when ``s0 <= 11`` and a right
-shift by ``2 * s0 - 22`` otherwise. Up to rounding ``q[k]`` is
-``|r[k]|^2 * 2^(2 * sc - 8) / B^2``, so cells of rows with different ``s0``
-are on one scale within a search. With ``s0`` at least 7, ``q[k] < 2^41``
-(at ``s0 = 7`` a row has ``|z| <= 80,500``, and from ``s0 = 8`` the transform
-bound applies). Non-coherent sum. The cell of row ``(i, p)`` at bin ``k`` is
+Power. With the frame's exponent ``e = s0 + g`` (7 to 18),
+``q[k] = floor((z_I[k]^2 + z_Q[k]^2) * 2^(22 - 2 * e))``: a left shift by
+``22 - 2 * e`` when ``e <= 11`` and a right shift by ``2 * e - 22``
+otherwise. Up to rounding ``q[k]`` is ``|r[k]|^2 * 2^(2 * sc - 8) / B^2``, so
+cells of rows with different exponents are on one scale within a search.
+``q[k] < 2^41``: at ``e = 7`` a row has ``|z| <= 72,000`` by the same bound
+with ``|x| <= 2^7 * 360 * sqrt(2)``, and from ``e = 8`` the transform bound
+applies. Non-coherent sum. The cell of row ``(i, p)`` at bin ``k`` is
 ``Q[k] = sum(c = 0 .. K-1) q[k]``, below 2^46 since the capture allows
 ``K <= 19``, in 48 bits. The sum ``T`` of every cell of a search has at most
 ``256 * 20,479 < 2^22.4`` terms ``q``, so it stays below 2^64.
