@@ -74,11 +74,26 @@ module chb_acq_cap
   logic                capturing_r;
   logic                seek_done;
 
+  // The grid adds are split into halves, the upper one formed for both carries.
+  localparam int LOW_W = STATE_W / 2;
+  localparam int HIGH_W = STATE_W - LOW_W;
+
+  function automatic logic [STATE_W-1:0] split_add(input logic [STATE_W-1:0] a,
+                                                   input logic [STATE_W-1:0] b);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_0;
+    logic [HIGH_W-1:0] high_1;
+    low    = (LOW_W + 1)'(a[LOW_W-1:0]) + (LOW_W + 1)'(b[LOW_W-1:0]);
+    high_0 = a[STATE_W-1:LOW_W] + b[STATE_W-1:LOW_W];
+    high_1 = a[STATE_W-1:LOW_W] + b[STATE_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    end255_r  <= grid_r + ds255_r;
-    end15_r   <= grid_r + ds15_r;
-    skip256_r <= grid_r + ds256_r;
-    skip16_r  <= grid_r + ds16_r;
+    end255_r  <= split_add(grid_r, ds255_r);
+    end15_r   <= split_add(grid_r, ds15_r);
+    skip256_r <= split_add(grid_r, ds256_r);
+    skip16_r  <= split_add(grid_r, ds16_r);
   end
 
   assign seek_done = state_r == ST_SEEK_STEP && !end255_r[STATE_W-1] && !end15_r[STATE_W-1];

@@ -189,6 +189,57 @@ module chb_acq_fold
     end
   end
 
+  // ROW ENERGY AND GAIN
+  // The gain is taken a cycle after the exponent, once the last square is in the energy.
+  localparam int SQ_W = 2 * BIN_W - 1;  // b_I^2 + b_Q^2 of a bin, at most 2 * 360^2
+  localparam int ENERGY_W = SQ_W + FFT_AW;
+
+  logic [SQ_W-1:0]               sq_r;
+  logic [     1:0][ENERGY_W-1:0] energy_r;
+  logic                          gain_vld_r;
+  logic                          gain_buf_r;
+  logic [     1:0][  GAIN_W-1:0] gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_vld_r <= 1'b0;
+    end else begin
+      gain_vld_r <= mx_vld_r && mx_end_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sq_r       <= SQ_W'(SQ_W'(f3_r.re) * SQ_W'(f3_r.re) + SQ_W'(f3_r.im) * SQ_W'(f3_r.im));
+    gain_buf_r <= mx_buf_r;
+    for (int b = 0; b < 2; b++) begin
+      if (i_start && fill_ptr_r == 1'(b)) begin
+        energy_r[b] <= '0;
+      end else if (mx_vld_r && mx_buf_r == 1'(b)) begin
+        energy_r[b] <= energy_r[b] + ENERGY_W'(sq_r);
+      end
+    end
+    if (gain_vld_r) begin
+      gain_r[gain_buf_r] <= info_r[gain_buf_r].code_row ? '0 :
+          frame_gain(energy_r[gain_buf_r], exp_r[gain_buf_r], info_r[gain_buf_r].size);
+    end
+  end
+
+  // Largest g up to 3 with E * 4^(s0 + g) below 2^(33 + log2 B), from the bit length of E
+  function automatic logic [GAIN_W-1:0] frame_gain(input logic [ENERGY_W-1:0] energy,
+                                                   input logic [EXP_W-1:0] exp,
+                                                   input logic [FFT_SIZE_W-1:0] size);
+    int length;
+    int room;
+    length = 0;
+    for (int bit_index = 0; bit_index < ENERGY_W; bit_index++) begin
+      if (energy[bit_index]) begin
+        length = bit_index + 1;
+      end
+    end
+    room = ((33 + 10 + 32'(size) - length) >> 1) - 32'(exp);
+    return room >= 3 ? GAIN_W'(3) : room <= 0 ? '0 : GAIN_W'(room);
+  endfunction
+
   // Largest s up to 15 with max * 2^s below 2^16, or at most 2^15 for a code row
   function automatic logic [EXP_W-1:0] frame_exp(input logic [BIN_W-1:0] value,
                                                  input logic code_row);
@@ -294,6 +345,7 @@ module chb_acq_fold
     pt_r.size     <= o1_info_r.size;
     pt_r.tag      <= o1_info_r.tag;
     pt_r.exp      <= exp_r[o1_buf_r];
+    pt_r.gain     <= gain_r[o1_buf_r];
     pt_r.re       <= FFT_DW'(o1_re) <<< exp_r[o1_buf_r];
     pt_r.im       <= FFT_DW'(o1_im) <<< exp_r[o1_buf_r];
   end

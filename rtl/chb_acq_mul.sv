@@ -27,39 +27,24 @@ module chb_acq_mul #(
     ST_CARRY
   } state_e;
 
-  state_e                               state_r;
-  logic   [      STEP_W-1:0]            step_r;
-  logic   [ A_DIG*DIGIT-1:0]            a_r;
-  logic   [ B_DIG*DIGIT-1:0]            b_r;
-  logic   [        COLS-1:0][COL_W-1:0] col_r;
+  state_e                                state_r;
+  logic   [       STEP_W-1:0]            step_r;
+  logic   [  A_DIG*DIGIT-1:0]            a_r;
+  logic   [  B_DIG*DIGIT-1:0]            b_r;
+  logic   [         COLS-1:0][COL_W-1:0] col_r;
 
   // PARTIAL PRODUCT
-  // The product of step s lands in the columns one cycle later.
-  logic                                 pp_vld_r;
-  logic   [     2*DIGIT-1:0]            pp_r;
-  logic   [$clog2(COLS)-1:0]            pp_col_r;
-  logic   [       DIGIT-1:0]            a_digit;
-  logic   [       DIGIT-1:0]            b_digit;
-  logic   [$clog2(COLS)-1:0]            digit_col;
-
-  always_comb begin
-    a_digit   = '0;
-    b_digit   = '0;
-    digit_col = '0;
-    for (int i = 0; i < A_DIG; i++) begin
-      for (int j = 0; j < B_DIG; j++) begin
-        if (step_r == STEP_W'(j * A_DIG + i)) begin
-          a_digit   = a_r[i*DIGIT+:DIGIT];
-          b_digit   = b_r[j*DIGIT+:DIGIT];
-          digit_col = $clog2(COLS)'(i + j);
-        end
-      end
-    end
-  end
+  // The product of step s lands in the columns one cycle later. The operands rotate by a digit
+  // so that the multiplier always takes their lowest digits, with no select in front of it.
+  logic                                  pp_vld_r;
+  logic   [      2*DIGIT-1:0]            pp_r;
+  logic   [ $clog2(COLS)-1:0]            pp_col_r;
+  logic   [$clog2(A_DIG)-1:0]            a_pos_r;  // digit of a at the bottom of a_r
+  logic   [ $clog2(COLS)-1:0]            digit_col_r;  // a_pos_r plus the digit of b
 
   always_ff @(posedge i_clk) begin
-    pp_r     <= a_digit * b_digit;
-    pp_col_r <= digit_col;
+    pp_r     <= a_r[DIGIT-1:0] * b_r[DIGIT-1:0];
+    pp_col_r <= digit_col_r;
   end
 
   // CONTROL
@@ -101,8 +86,20 @@ module chb_acq_mul #(
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_go) begin
-      a_r <= (A_DIG * DIGIT)'(i_a);
-      b_r <= (B_DIG * DIGIT)'(i_b);
+      a_r         <= (A_DIG * DIGIT)'(i_a);
+      b_r         <= (B_DIG * DIGIT)'(i_b);
+      a_pos_r     <= '0;
+      digit_col_r <= '0;
+    end else if (state_r == ST_MULT) begin
+      a_r <= {a_r[DIGIT-1:0], a_r[A_DIG*DIGIT-1:DIGIT]};
+      if (a_pos_r == $clog2(A_DIG)'(A_DIG - 1)) begin
+        b_r         <= {b_r[DIGIT-1:0], b_r[B_DIG*DIGIT-1:DIGIT]};
+        a_pos_r     <= '0;
+        digit_col_r <= digit_col_r - $clog2(COLS)'(A_DIG - 2);
+      end else begin
+        a_pos_r     <= a_pos_r + 1'b1;
+        digit_col_r <= digit_col_r + 1'b1;
+      end
     end
   end
 

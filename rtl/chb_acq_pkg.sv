@@ -9,6 +9,7 @@ package chb_acq_pkg;
   localparam int FFT_DW = 18;  // transform data, each component
   localparam int BIN_W = 10;  // folded bin, each component
   localparam int EXP_W = 4;  // frame exponent s0, 0 to 15
+  localparam int GAIN_W = 2;  // product gain g, 0 to 3
   localparam int PROD_SHIFT = 15;  // rounding shift of the spectrum product
   localparam int TWID_W = 16;  // twiddle components, 2^15 is one
   localparam int CELL_W = 48;  // non-coherent cell
@@ -114,6 +115,7 @@ package chb_acq_pkg;
     logic [SLOT_W-1:0]        slot;      // cache slot written, or read for the product
     logic [FFT_SIZE_W-1:0]    size;
     logic [EXP_W-1:0]         exp;       // s0 of the frame
+    logic [GAIN_W-1:0]        gain;      // g of the frame
     row_tag_t                 tag;
     logic signed [FFT_DW-1:0] re;
     logic signed [FFT_DW-1:0] im;
@@ -138,6 +140,7 @@ package chb_acq_pkg;
     logic                     sop;
     logic                     eop;
     logic [EXP_W-1:0]         exp;
+    logic [GAIN_W-1:0]        gain;
     row_tag_t                 tag;
     logic signed [FFT_DW-1:0] re;
     logic signed [FFT_DW-1:0] im;

@@ -168,7 +168,9 @@ module chb_acq_regs
   assign range_ok   = req_r.dopp_cnt != '0 && req_r.dopp_cnt <= 7'd64 && req_r.coh != '0
                       && req_r.coh <= COH_W'(10) && req_r.ncoh != '0 && size_legal
                       && req_r.code.len >= CODE_INT_W'(CODE_LEN_MIN)
-                      && (CODE_INT_W + 1)'(req_r.code.len) <= bin_count && req_r.dec_step != '0
+                      && (CODE_INT_W + 1)'(req_r.code.len) <= bin_count
+                      && (!req_r.code.boc_en || (CODE_INT_W + 1)'({req_r.code.len, 1'b0}) <= bin_count)
+                      && req_r.dec_step != '0
                       && req_r.quant != '0 && conf_ok;
 
   always_ff @(posedge i_clk) begin

@@ -127,10 +127,19 @@ module chb_acq_seq
 
   // Operands of each state that multiplies
   logic [31:0] row_sample;  // m_start mod 2^32
-  logic [47:0] ns_diff;
+  logic [47:0] ns_diff_r;  // n_s - C0, a cycle after ns_word_r
+  logic        dwell_mul_armed_r;  // ns_diff_r holds the dwell's n_s
 
   assign row_sample = (32'(period_r) + 32'(blk_per_r)) << shift | 32'(phase_r);
-  assign ns_diff    = {ns_word_r, 4'h0} - req_r.cap_idx;
+
+  always_ff @(posedge i_clk) begin
+    ns_diff_r <= {ns_word_r, 4'h0} - req_r.cap_idx;
+    if (!i_rst_n) begin
+      dwell_mul_armed_r <= 1'b0;
+    end else begin
+      dwell_mul_armed_r <= state_r == ST_DWELL_MUL;
+    end
+  end
 
   always_comb begin
     mul_a = '0;
@@ -149,7 +158,7 @@ module chb_acq_seq
         mul_b = rate_r;
       end
       default: begin
-        mul_a = ns_diff;
+        mul_a = ns_diff_r;
         mul_b = req_r.dec_step;
       end
     endcase
@@ -157,7 +166,8 @@ module chb_acq_seq
 
   assign mul_go = !mul_busy && !mul_wait_r && !mul_done
                   && (state_r == ST_INIT_MUL || state_r == ST_ROW_RATE
-                      || state_r == ST_ROW_PHASE || (state_r == ST_DWELL_MUL && !ns_before_r));
+                      || state_r == ST_ROW_PHASE
+                      || (state_r == ST_DWELL_MUL && dwell_mul_armed_r && !ns_before_r));
 
   // ENDS OF A SEARCH
   logic       running;

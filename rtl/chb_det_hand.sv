@@ -144,6 +144,21 @@ module chb_det_hand
   end
 
   // DATAPATH
+  // The peak rate's add is split like the multiplier's, with the upper half formed for both
+  // carries.
+  localparam int RATE_HALF = CARR_W / 2;
+  logic [RATE_HALF:0] rate_low;
+  logic [RATE_HALF-1:0] rate_high_0;
+  logic [RATE_HALF-1:0] rate_high_1;
+  logic [CARR_W-1:0] rate_sum;
+
+  assign rate_low = (RATE_HALF + 1)'(req_r.dopp_start[RATE_HALF-1:0])
+      + (RATE_HALF + 1)'(mul_p_r[RATE_HALF-1:0]);
+  assign rate_high_0 = req_r.dopp_start[CARR_W-1:RATE_HALF] + mul_p_r[CARR_W-1:RATE_HALF];
+  assign rate_high_1 = req_r.dopp_start[CARR_W-1:RATE_HALF] + mul_p_r[CARR_W-1:RATE_HALF]
+      + RATE_HALF'(1);
+  assign rate_sum = {rate_low[RATE_HALF] ? rate_high_1 : rate_high_0, rate_low[RATE_HALF-1:0]};
+
   logic [OFFSET_W-1:0] offset;
   assign offset = {carr_rate_r[CARR_W-1], carr_rate_r} - {req_r.carr_center[CARR_W-1], req_r.carr_center};
 
@@ -160,7 +175,7 @@ module chb_det_hand
 
       // f_pk = start + i * step
       ST_RATE_ADD: begin
-        dopp_rate_r <= req_r.dopp_start + mul_p_r[CARR_W-1:0];
+        dopp_rate_r <= rate_sum;
         mul_m_r     <= MUL_M_W'(code_len);
         mul_p_r     <= MUL_P_W'(quarter);
       end

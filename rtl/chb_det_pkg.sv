@@ -9,9 +9,10 @@ package chb_det_pkg;
   localparam int SQ_W = 2 * MAG_W;  // square of one component
   localparam int SUM_SQ_W = SQ_W + 1;  // |z|^2 of one cell
   localparam int POW_W = 41;  // power on the search scale, below 2^41 within the legal settings
-  localparam int SHIFT_W = 4;  // power shift |22 - 2 * s0|, 0 to 8
+  localparam int FRAME_EXP_W = EXP_W + 1;  // s0 + g, 7 to 18
+  localparam int SHIFT_W = 4;  // power shift |22 - 2 * (s0 + g)|, 0 to 14
   localparam int EXP_MIN = 7;  // least s0 within the legal settings
-  localparam int EXP_UNIT = 11;  // s0 of a power shifted by 0
+  localparam int EXP_UNIT = 11;  // s0 + g of a power shifted by 0
   localparam int BANK_AW = FFT_AW - 1;  // row bank address
   localparam int BANK_DEPTH = FFT_MAX / 2;
   localparam int SUM_LO_W = 24;  // split of the wide adds

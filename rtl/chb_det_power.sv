@@ -67,20 +67,22 @@ module chb_det_power
 
   // STAGE 1: BIN, MAGNITUDES AND SHIFT
   // The power is scaled by 2^(22 - 2 * s0), a left shift up to s0 = 11 and a right one above.
-  cell_pos_t               pos1_r;
-  logic      [  MAG_W-1:0] mag_i1_r;
-  logic      [  MAG_W-1:0] mag_q1_r;
-  logic                    left1_r;
-  logic      [SHIFT_W-1:0] shift1_r;
-  logic      [ FFT_AW-1:0] bin_r;
-  logic      [  EXP_W-1:0] exp_legal;
+  cell_pos_t                   pos1_r;
+  logic      [      MAG_W-1:0] mag_i1_r;
+  logic      [      MAG_W-1:0] mag_q1_r;
+  logic                        left1_r;
+  logic      [    SHIFT_W-1:0] shift1_r;
+  logic      [     FFT_AW-1:0] bin_r;
+  logic      [FRAME_EXP_W-1:0] frame_exp;
+  logic      [FRAME_EXP_W-1:0] exp_legal;
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [FFT_DW-1:0] value);
     return value[FFT_DW-1] ? MAG_W'(-value) : MAG_W'(value);
   endfunction
 
-  // Below the legal range of s0 the power is taken as for s0 = 7.
-  assign exp_legal = aligned.exp >= EXP_W'(EXP_MIN) ? aligned.exp : EXP_W'(EXP_MIN);
+  // The frame's exponent is s0 + g. Below the legal range it is taken as 7.
+  assign frame_exp = FRAME_EXP_W'(aligned.exp) + FRAME_EXP_W'(aligned.gain);
+  assign exp_legal = frame_exp >= FRAME_EXP_W'(EXP_MIN) ? frame_exp : FRAME_EXP_W'(EXP_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -98,9 +100,10 @@ module chb_det_power
     pos1_r.tag <= aligned.tag;
     mag_i1_r <= magnitude(aligned.re);
     mag_q1_r <= magnitude(aligned.im);
-    left1_r <= exp_legal <= EXP_W'(EXP_UNIT);
-    shift1_r   <= exp_legal <= EXP_W'(EXP_UNIT) ? SHIFT_W'({EXP_W'(EXP_UNIT) - exp_legal, 1'b0})
-                                                : SHIFT_W'({exp_legal - EXP_W'(EXP_UNIT), 1'b0});
+    left1_r <= exp_legal <= FRAME_EXP_W'(EXP_UNIT);
+    shift1_r   <= exp_legal <= FRAME_EXP_W'(EXP_UNIT)
+        ? SHIFT_W'({FRAME_EXP_W'(EXP_UNIT) - exp_legal, 1'b0})
+        : SHIFT_W'({exp_legal - FRAME_EXP_W'(EXP_UNIT), 1'b0});
   end
 
   // STAGE 2: HALF PRODUCTS

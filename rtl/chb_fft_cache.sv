@@ -33,14 +33,21 @@ module chb_fft_cache
   // HOST WRITES INTO A MEMORY CODE
   logic      [ SLOTS-1:0] written;
 
+  // The region's end comes from the tag alone, so the write address only meets two compares.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_region
-    logic [CRAM_AW-1:0] offset;
     logic [WORDS_W-1:0] words;
+    logic [  CRAM_AW:0] region_end;
+    logic               wraps;
+    logic               from_base;
+    logic               before_end;
 
-    assign offset = i_cram_wr_addr - tag_r[slot].mem_base;
     assign words = WORDS_W'((tag_r[slot].len + CODE_INT_W'(31)) >> 5);
+    assign region_end = (CRAM_AW + 1)'(tag_r[slot].mem_base) + (CRAM_AW + 1)'(words);
+    assign wraps = region_end[CRAM_AW];
+    assign from_base = i_cram_wr_addr >= tag_r[slot].mem_base;
+    assign before_end = i_cram_wr_addr < region_end[CRAM_AW-1:0];
     assign written[slot] = i_cram_wr_vld && tag_r[slot].mode && (valid_r[slot] || filling_r[slot])
-        && offset < CRAM_AW'(words);
+        && (wraps ? from_base || before_end : from_base && before_end);
   end
 
   // LOOKUP
@@ -88,6 +95,22 @@ module chb_fft_cache
   end
 
   // RECENCY
+  // The chosen slot and its rank are formed one-hot from the matches, which keeps the write
+  // address compare off an encoder and decoder.
+  logic [ SLOTS-1:0] chosen_hot;
+  logic [SLOT_W-1:0] chosen_rank;
+
+  always_comb begin
+    chosen_rank = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      chosen_hot[slot] = hit ? match[slot] : at_lru[slot];
+      chosen_rank = chosen_rank | (match[slot] ? rank_r[slot] : '0);
+    end
+    if (!hit) begin
+      chosen_rank = LRU_RANK;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -95,9 +118,9 @@ module chb_fft_cache
       end
     end else if (i_req.vld) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (SLOT_W'(slot) == chosen) begin
+        if (chosen_hot[slot]) begin
           rank_r[slot] <= '0;
-        end else if (rank_r[slot] < rank_r[chosen]) begin
+        end else if (rank_r[slot] < chosen_rank) begin
           rank_r[slot] <= rank_r[slot] + 1'b1;
         end
       end
@@ -114,7 +137,7 @@ module chb_fft_cache
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      reserve[slot] = miss && chosen == SLOT_W'(slot);
+      reserve[slot] = miss && at_lru[slot];
       filled[slot] = i_fill_done && i_fill_slot == SLOT_W'(slot) && filling_r[slot] && !i_clear;
       valid_nxt[slot] = (valid_r[slot] || filled[slot]) && !written[slot] && !i_flush
           && !reserve[slot];

@@ -31,12 +31,14 @@ package chb_fft_pkg;
     logic              code_row;
     logic [SLOT_W-1:0] slot;
     logic [EXP_W-1:0]  exp;
+    logic [GAIN_W-1:0] gain;
     row_tag_t          tag;
   } fwd_frame_t;
 
   typedef struct packed {
-    logic [EXP_W-1:0] exp;
-    row_tag_t         tag;
+    logic [EXP_W-1:0]  exp;
+    logic [GAIN_W-1:0] gain;
+    row_tag_t          tag;
   } inv_frame_t;
 
   typedef enum logic [1:0] {

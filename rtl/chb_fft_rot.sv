@@ -112,13 +112,38 @@ module chb_fft_rot
     end
   end
 
-  // STEP 2: PRODUCTS
+  // STEP 2: HALF PRODUCTS
+  // Each product is split at the twiddle's low byte, and the halves are joined in the sums of
+  // step 3, so no register step holds a whole 18x16 multiplication.
+  localparam int LOW_W = TWID_W / 2;
+  localparam int HIGH_W = TWID_W - LOW_W;
+  localparam int PART_W = FFT_DW + LOW_W + 1;
+
   fft_beat_t                point2_r;
   rot_kind_e                kind2_r;
-  logic signed [PROD_W-1:0] re_cos_r;
-  logic signed [PROD_W-1:0] im_sin_r;
-  logic signed [PROD_W-1:0] re_sin_r;
-  logic signed [PROD_W-1:0] im_cos_r;
+  logic signed [PART_W-1:0] re_cos_high_r;
+  logic signed [PART_W-1:0] re_cos_low_r;
+  logic signed [PART_W-1:0] im_sin_high_r;
+  logic signed [PART_W-1:0] im_sin_low_r;
+  logic signed [PART_W-1:0] re_sin_high_r;
+  logic signed [PART_W-1:0] re_sin_low_r;
+  logic signed [PART_W-1:0] im_cos_high_r;
+  logic signed [PART_W-1:0] im_cos_low_r;
+
+  function automatic logic signed [PART_W-1:0] low_part(input logic signed [FFT_DW-1:0] point,
+                                                        input logic [LOW_W-1:0] twiddle_low);
+    return PART_W'(point) * $signed({1'b0, twiddle_low});
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] high_part(
+      input logic signed [FFT_DW-1:0] point, input logic signed [HIGH_W-1:0] twiddle_high);
+    return PART_W'(point) * PART_W'(twiddle_high);
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] join_parts(input logic signed [PART_W-1:0] high,
+                                                         input logic signed [PART_W-1:0] low);
+    return (ACC_W'(high) <<< LOW_W) + ACC_W'(low);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     point2_r <= point1_r;
@@ -130,18 +155,26 @@ module chb_fft_rot
 
   if (HAS_MULT) begin : g_mult
     always_ff @(posedge i_clk) begin
-      re_cos_r <= PROD_W'(point1_r.re) * PROD_W'(cos1_r);
-      im_sin_r <= PROD_W'(point1_r.im) * PROD_W'(sin1_r);
-      re_sin_r <= PROD_W'(point1_r.re) * PROD_W'(sin1_r);
-      im_cos_r <= PROD_W'(point1_r.im) * PROD_W'(cos1_r);
+      re_cos_high_r <= high_part(point1_r.re, cos1_r[TWID_W-1:LOW_W]);
+      re_cos_low_r  <= low_part(point1_r.re, cos1_r[LOW_W-1:0]);
+      im_sin_high_r <= high_part(point1_r.im, sin1_r[TWID_W-1:LOW_W]);
+      im_sin_low_r  <= low_part(point1_r.im, sin1_r[LOW_W-1:0]);
+      re_sin_high_r <= high_part(point1_r.re, sin1_r[TWID_W-1:LOW_W]);
+      re_sin_low_r  <= low_part(point1_r.re, sin1_r[LOW_W-1:0]);
+      im_cos_high_r <= high_part(point1_r.im, cos1_r[TWID_W-1:LOW_W]);
+      im_cos_low_r  <= low_part(point1_r.im, cos1_r[LOW_W-1:0]);
     end
   end else begin : g_no_mult
     logic unused_twiddle;
 
-    assign re_cos_r       = '0;
-    assign im_sin_r       = '0;
-    assign re_sin_r       = '0;
-    assign im_cos_r       = '0;
+    assign re_cos_high_r  = '0;
+    assign re_cos_low_r   = '0;
+    assign im_sin_high_r  = '0;
+    assign im_sin_low_r   = '0;
+    assign re_sin_high_r  = '0;
+    assign re_sin_low_r   = '0;
+    assign im_cos_high_r  = '0;
+    assign im_cos_low_r   = '0;
     assign unused_twiddle = ^{cos1_r, sin1_r};
   end
 
@@ -151,16 +184,25 @@ module chb_fft_rot
   rot_kind_e               kind3_r;
   logic signed [ACC_W-1:0] acc_re_r;
   logic signed [ACC_W-1:0] acc_im_r;
+  logic signed [ACC_W-1:0] re_cos;
+  logic signed [ACC_W-1:0] im_sin;
+  logic signed [ACC_W-1:0] re_sin;
+  logic signed [ACC_W-1:0] im_cos;
+
+  assign re_cos = join_parts(re_cos_high_r, re_cos_low_r);
+  assign im_sin = join_parts(im_sin_high_r, im_sin_low_r);
+  assign re_sin = join_parts(re_sin_high_r, re_sin_low_r);
+  assign im_cos = join_parts(im_cos_high_r, im_cos_low_r);
 
   always_ff @(posedge i_clk) begin
     point3_r <= point2_r;
     kind3_r  <= kind2_r;
     if (FORWARD) begin
-      acc_re_r <= ACC_W'(re_cos_r) - ACC_W'(im_sin_r) + HALF_LSB;
-      acc_im_r <= ACC_W'(re_sin_r) + ACC_W'(im_cos_r) + HALF_LSB;
+      acc_re_r <= re_cos - im_sin + HALF_LSB;
+      acc_im_r <= re_sin + im_cos + HALF_LSB;
     end else begin
-      acc_re_r <= ACC_W'(re_cos_r) + ACC_W'(im_sin_r) + HALF_LSB;
-      acc_im_r <= ACC_W'(im_cos_r) - ACC_W'(re_sin_r) + HALF_LSB;
+      acc_re_r <= re_cos + im_sin + HALF_LSB;
+      acc_im_r <= im_cos - re_sin + HALF_LSB;
     end
     if (!i_rst_n || i_clear) begin
       point3_r.vld <= 1'b0;

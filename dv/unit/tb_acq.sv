@@ -238,9 +238,11 @@ module tb;
     return int'(carr_sin(f));
   endfunction
 
+  int gains_seen[4];
   int exp_re[4096];
   int exp_im[4096];
   int exp_s0;
+  int exp_gain;
 
   // Largest s0 with mx * 2^s0 below 2^16 for a data row, or at most 2^15 for the code row
   task automatic normalize(input int nbins, input bit code_row);
@@ -255,6 +257,18 @@ module tb;
     exp_s0 = 15;
     while (exp_s0 > 0 && (code_row ? mx * (1 << exp_s0) > (1 << 15) : mx * (1 << exp_s0) >= (1 << 16)))
       exp_s0--;
+    // Gain: the largest g up to 3 with E * 4^(s0 + g) below 2^(33 + log2 B), none for a code row
+    exp_gain = 0;
+    if (!code_row) begin
+      longint energy;
+      energy = 0;
+      for (int k = 0; k < nbins; k++) begin
+        energy += longint'(exp_re[k]) * longint'(exp_re[k]) + longint'(exp_im[k]) * longint'(exp_im[k]);
+      end
+      while (exp_gain < 3 && (energy << (2 * (exp_s0 + exp_gain + 1))) < (longint'(nbins) << 33)) begin
+        exp_gain++;
+      end
+    end
     for (int k = 0; k < nbins; k++) begin
       exp_re[k] = exp_re[k] * (1 << exp_s0);
       exp_im[k] = exp_im[k] * (1 << exp_s0);
@@ -417,10 +431,12 @@ module tb;
           model_row(search_bins, search_coh, dwell_rows, dwell_phase,
                     dopp_start + 32'(dwell_dopp) * dopp_step, dwell_m_cap);
         end
-        if (pt.exp != 4'(exp_s0)) begin
-          $display("ERROR frame %0d: exponent %0d, expected %0d", frames, pt.exp, exp_s0);
+        if (pt.exp != 4'(exp_s0) || pt.gain != 2'(exp_gain)) begin
+          $display("ERROR frame %0d: exponent %0d gain %0d, expected %0d %0d", frames, pt.exp,
+                   pt.gain, exp_s0, exp_gain);
           errors++;
         end
+        gains_seen[exp_gain]++;
       end
       pt_re = pt.re;
       pt_im = pt.im;
@@ -677,6 +693,8 @@ module tb;
     check_refusal(8'h34, 32'h0001_B001, 3);  // C = 11
     check_refusal(8'h34, 32'h0014_1001, 2);  // K = 20 over the capture
     check_refusal(8'h10, 32'h0020_0000, 3);  // L = 32
+    check_refusal(8'h10, 32'h03FF_0002, 3);  // BOC with 2L over B
+    check_refusal(8'h10, 32'h0201_0002, 3);
     check_refusal(8'h24, 32'h0000_0000, 3);  // DS = 0
     check_refusal(8'h24, 32'h0000_0FFF, 7);  // DS below 2^12
     check_refusal(8'h24, 32'h0000_0001, 7);
@@ -703,6 +721,8 @@ module tb;
 
     reg_read(8'h50, value);
     $display("ACQ_CYCLES of the last search: %0d", value);
+    $display("frames by gain 0 to 3: %0d %0d %0d %0d", gains_seen[0], gains_seen[1], gains_seen[2],
+             gains_seen[3]);
 
     if (errors != 0) begin
       $fatal(1, "tb_acq: %0d errors", errors);

@@ -81,7 +81,7 @@ module tb;
     return d < num_bins - d ? d : num_bins - d;
   endfunction
 
-  // q = floor(|z|^2 * 2^(22 - 2 * s0)), s0 taken as 7 below the legal range
+  // q = floor(|z|^2 * 2^(22 - 2 * e)) with e = s0 + g, taken as 7 below the legal range
   function automatic cell_t power(input int re, input int im, input int exp);
     longint unsigned sq = longint'(re) * longint'(re) + longint'(im) * longint'(im);
     int legal = exp < 7 ? 7 : exp;
@@ -127,7 +127,7 @@ module tb;
   bit aborted = 1'b0;
 
   // With one_scale, the cells of each frame are one correlation seen at the frame's own
-  // exponent, z = r * 2^(s0 - 11), so the powers of every frame land on the scale of r.
+  // exponent, z = r * 2^(s0 + g - 11), so the powers of every frame land on the scale of r.
   bit one_scale = 1'b0;
   int saturated_dwells = 0;
 
@@ -139,6 +139,7 @@ module tb;
                             input bit last, input bit dwell, input int peak_at,
                             input int peak_amp, input int noise);
     int exp = one_scale ? 9 + pick(5) : 7 + pick(9);
+    int gain = pick(4);
     int gap = pick(4);
     fft_cell_t point = '0;
     if (gap > 0) begin
@@ -153,13 +154,14 @@ module tb;
         im = -peak_amp / 2;
       end
       if (one_scale) begin
-        re = at_exponent(re, exp);
-        im = at_exponent(im, exp);
+        re = at_exponent(re, exp + gain);
+        im = at_exponent(im, exp + gain);
       end
       point.vld             = 1'b1;
       point.sop             = k == 0;
       point.eop             = k == num_bins - 1;
       point.exp             = EXP_W'(exp);
+      point.gain            = GAIN_W'(gain);
       point.tag.dwell       = dwell;
       point.tag.dopp        = DOPP_W'(dopp);
       point.tag.phase       = PHASE_W'(phase);
@@ -169,7 +171,7 @@ module tb;
       point.re              = FFT_DW'(re);
       point.im              = FFT_DW'(im);
       i_cell <= point;
-      row_sum[k] = (block == 0 ? 0 : row_sum[k]) + power(re, im, exp);
+      row_sum[k] = (block == 0 ? 0 : row_sum[k]) + power(re, im, exp + gain);
       if (k == abort_cell) i_abort <= '{vld: 1'b1, error: ACQ_ERR_BREAK};
       @(posedge i_clk);
       if (k == abort_cell) begin

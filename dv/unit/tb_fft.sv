@@ -189,6 +189,7 @@ module tb;
   // EXPECTED FRAMES
   int ring_size[RING];
   int ring_exp[RING];
+  int ring_gain[RING];
   row_tag_t ring_tag[RING];
   int ring_peak[RING];  // lag of a shifted code copy, or -1
   int ring_x_re[RING][FFT_MAX];
@@ -270,6 +271,7 @@ module tb;
   int got_cell_re[FFT_MAX];
   int got_cell_im[FFT_MAX];
   int exact_frames[3];
+  int gain_count[4];
 
   function automatic longint round_away(input real value);
     return value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
@@ -410,12 +412,12 @@ module tb;
     // Product with the conjugate code spectrum
     for (int index = 0; index < count; index++) begin
       longint product_re, product_im;
+      int shift;
+      shift = PROD_SHIFT - ring_gain[slot_index];
       product_re = exact_re[index] * spectrum_re[index] + exact_im[index] * spectrum_im[index];
       product_im = exact_im[index] * spectrum_re[index] - exact_re[index] * spectrum_im[index];
-      exact_re[index] = in_range((product_re + (longint'(1) << (PROD_SHIFT - 1))) >>> PROD_SHIFT,
-                                 "product");
-      exact_im[index] = in_range((product_im + (longint'(1) << (PROD_SHIFT - 1))) >>> PROD_SHIFT,
-                                 "product");
+      exact_re[index] = in_range((product_re + (longint'(1) << (shift - 1))) >>> shift, "product");
+      exact_im[index] = in_range((product_im + (longint'(1) << (shift - 1))) >>> shift, "product");
     end
     exact_inverse(size);
 
@@ -442,6 +444,7 @@ module tb;
                      wrong));
     end
     exact_frames[size]++;
+    gain_count[ring_gain[slot_index]]++;
   endfunction
 
   // Every twiddle index of every size met a nonzero operand in both directions.
@@ -494,10 +497,12 @@ module tb;
   function automatic void check_frame(input int slot_index);
     int size, count, scale;
     real x_norm, c_norm, y_norm, x_max, s_max, fwd_x, fwd_s, y_error, bound, error, peak;
+    real product_scale;
     int peak_bin;
     size   = ring_size[slot_index];
     count  = points(size);
     scale  = scalings(size);
+    product_scale = PRODUCT_SCALE / real'(1 << ring_gain[slot_index]);
     x_norm = 0.0;
     c_norm = 0.0;
 
@@ -532,8 +537,8 @@ module tb;
     // Product with the conjugate, then the inverse
     y_norm = 0.0;
     for (int index = 0; index < count; index++) begin
-      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / PRODUCT_SCALE;
-      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / PRODUCT_SCALE;
+      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / product_scale;
+      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / product_scale;
       y_norm += work_re[index] ** 2 + work_im[index] ** 2;
     end
     transform(count, 1'b1);
@@ -541,7 +546,7 @@ module tb;
     // Tolerance
     fwd_x = stage_bound(size, $sqrt(x_norm), 0.0, 1'b0);
     fwd_s = stage_bound(size, $sqrt(c_norm), 0.0, 1'b0);
-    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / PRODUCT_SCALE + 0.5 * $sqrt(2.0 * count);
+    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / product_scale + 0.5 * $sqrt(2.0 * count);
     bound = stage_bound(size, $sqrt(y_norm) + y_error, y_error, 1'b1);
 
     error = 0.0;
@@ -607,13 +612,16 @@ module tb;
           if (o_cell.eop != (cell_pos == count - 1)) begin
             fail($sformatf("eop %0b at cell %0d of %0d", o_cell.eop, cell_pos, count));
           end
-          if (o_cell.exp != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]) begin
+          if (o_cell.exp != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]
+              || o_cell.gain != GAIN_W'(ring_gain[ring_head])) begin
             fail($sformatf(
-                 "cell %0d carries exponent %0d tag %h, expected %0d %h",
+                 "cell %0d carries exponent %0d gain %0d tag %h, expected %0d %0d %h",
                  cell_pos,
                  o_cell.exp,
+                 o_cell.gain,
                  o_cell.tag,
                  ring_exp[ring_head],
+                 ring_gain[ring_head],
                  ring_tag[ring_head]
                  ));
           end
@@ -649,12 +657,30 @@ module tb;
 
   // Sends send_* as one frame. A code row goes into the model's slot, a data frame into the ring
   // with the slot's present code row.
+  // Largest product gain of the frame in send_*: its power times 4^g stays below 2^(33 + log2 B).
+  function automatic int frame_gain(input int size);
+    longint energy;
+    int gain;
+    energy = 0;
+    for (int index = 0; index < points(size); index++) begin
+      energy += longint'(send_re[index]) * longint'(send_re[index])
+          + longint'(send_im[index]) * longint'(send_im[index]);
+    end
+    gain = 0;
+    while (gain < 3 && energy * (longint'(4) << (2 * gain)) < (longint'(1) << (33 + 10 + size))) begin
+      gain++;
+    end
+    return gain;
+  endfunction
+
   task automatic send_frame(input bit code_row, input int slot, input int size);
     int count;
     int exp;
+    int gain;
     row_tag_t tag;
     count = points(size);
     exp   = 7 + pick(9);
+    gain  = code_row ? 0 : frame_gain(size);
     tag   = random_tag();
     if (code_row) begin
       for (int index = 0; index < count; index++) begin
@@ -668,6 +694,7 @@ module tb;
       end
       ring_size[ring_tail] = size;
       ring_exp[ring_tail]  = exp;
+      ring_gain[ring_tail] = gain;
       ring_tag[ring_tail]  = tag;
       ring_peak[ring_tail] = send_peak;
       for (int index = 0; index < count; index++) begin
@@ -689,6 +716,7 @@ module tb;
       i_pt.slot = SLOT_W'(slot);
       i_pt.size = FFT_SIZE_W'(size);
       i_pt.exp = EXP_W'(exp);
+      i_pt.gain = GAIN_W'(gain);
       i_pt.tag = tag;
       i_pt.re = FFT_DW'(send_re[index]);
       i_pt.im = FFT_DW'(send_im[index]);
@@ -727,6 +755,19 @@ module tb;
     for (int index = 0; index < points(size); index++) begin
       send_re[index] = spread(DATA_LIMIT);
       send_im[index] = spread(DATA_LIMIT);
+    end
+  endfunction
+
+  // Noise shaped like a normalized row: a sum of eight draws, the largest component under 2^16
+  // and the power about 2^28, which earns a gain of 2
+  function automatic void make_noise(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = 0;
+      send_im[index] = 0;
+      for (int draw = 0; draw < 8; draw++) begin
+        send_re[index] += spread(DATA_LIMIT / 8);
+        send_im[index] += spread(DATA_LIMIT / 8);
+      end
     end
   endfunction
 
@@ -782,13 +823,14 @@ module tb;
   // Frames of some kind at random for the slot's size
   function automatic void make_data(input int size, input int slot);
     case (pick(
-        7
+        8
     ))
       0: make_shifted(size, slot, pick(points(size)));
       1: make_impulse(size, pick(points(size)));
       2: make_zero(size);
       3: make_tone(size, pick(points(size)), 1'(pick(2)));
-      default: make_random(size);
+      4: make_random(size);
+      default: make_noise(size);
     endcase
   endfunction
 
@@ -956,6 +998,8 @@ module tb;
     send_frame(1'b0, slot, 2);
     make_constant(2);
     send_frame(1'b0, slot, 2);
+    make_noise(2);
+    send_frame(1'b0, slot, 2);
     settle();
 
     // The extreme of the range bound: a constant row on a constant code row, whose whole energy
@@ -1081,6 +1125,8 @@ module tb;
     check_twiddle_coverage();
     $display("%0d frames checked, worst error %0.3f of its bound", frames_checked, worst_ratio);
     $display("largest transform magnitude %0d of %0d", widest, (1 << (FFT_DW - 1)) - 1);
+    $display("data frames by gain 0 to 3: %0d %0d %0d %0d", gain_count[0], gain_count[1],
+             gain_count[2], gain_count[3]);
     $display("exactly checked frames of 1024, 2048 and 4096 points: %0d %0d %0d", exact_frames[0],
              exact_frames[1], exact_frames[2]);
     if (errors == 0 && frames_checked > 0) begin
