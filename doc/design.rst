@@ -309,7 +309,8 @@ Three units form one pipeline with no backpressure past the bin buffer:
 * ``chb_acq`` owns the registers and the sequence of a search. It checks the
   request, reads the capture from the ring and decimates it into the capture
   RAM, generates the code row, and produces rows (wipe-off, compression,
-  coherent fold, normalization) into a double-buffered bin buffer. Rows leave
+  coherent fold, normalization and product gain) into a double-buffered bin
+  buffer. Rows leave
   it as frames of ``fft_pt_t``, one point per cycle within a frame.
 * ``chb_fft`` holds the forward and inverse pipelines, the product with the
   cached code spectrum, and the spectrum cache with its tags. A code-row
@@ -424,6 +425,15 @@ read out when the read-out's bin and the new row's first write fall into
 different parity banks, which holds every time for rows that follow each
 other directly, so with ``C = 1`` frames leave back to back.
 
+The last coherent period of a row also tracks the row's largest component and
+its energy, the sum of ``b_I^2 + b_Q^2`` in 31 bits. The exponent ``s0`` is
+taken in the cycle after the last bin's write, from that bin's magnitude and
+the maximum so far, and the gain ``g`` a cycle later, once the last square is
+in the energy. Both are written per buffer, before a new row can claim the
+buffer, and the gain is ready just as the read-out's first point is formed.
+The gain needs the bit length of the energy and two small adds, so it costs
+two 10-bit squarers, a 31-bit accumulator per buffer and no cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -439,6 +449,34 @@ other directly, so with ``C = 1`` frames leave back to back.
 Transform
 ~~~~~~~~~
 
+The transform is block floating point with both exponents chosen before a
+frame enters, from the row in the bin buffer. We considered per-stage block
+exponents, but a single-path delay feedback stage starts its butterflies
+after half a frame, long before the frame's largest value at that stage is
+known, so each stage would need a frame buffer (about 150 kbit per stage at
+4,096 points) or a second pass of any frame that overflowed, and a second
+pass does not fit the 310,000-cycle search. Instead we scale against the
+worst growth that the normalization allows:
+
+* The normalization ``s0`` bounds every input component below 2^16, so a
+  forward transform that halves every stage can never leave 18 bits.
+* The gain ``g`` comes from the row's energy. By Cauchy-Schwarz the sum of
+  the product's magnitudes is at most the product of the two spectra's
+  energies, so a row with a quarter of the worst energy can keep one more
+  bit of the product. Noise rows get ``g = 2``, which keeps the product about
+  12 LSB deep at 4,096 bins instead of 3, and the rounding noise of the
+  whole path near 0.1% of the row's noise.
+* The inverse never scales, because every inverse value is a partial sum of
+  the product and that sum is bounded.
+
+The specification's range table gives the bound stage by stage. The scheme
+costs no cycle and no memory. The saturation of every stage output (two per
+butterfly and rotator, 46 in all) is gone, each stage output only being cut
+to its width, with assertions that nothing is lost. The gain adds a 2-bit
+field to the frame queues, the variable shift of the product (four
+positions) and the power exponent ``s0 + g`` in ``chb_det``, whose power
+shift now runs both ways (left up to 8, right up to 14 bits) into 41 bits.
+
 ``chb_fft`` has two single-path delay feedback pipelines of twelve radix-2
 stages, sized for 4,096 points, one point a cycle. Stage ``p`` of either
 pipeline has the delay of the 4,096-point transform (``2^(11-p)`` forward,
@@ -450,16 +488,20 @@ which also pushes the last frame of a search out. The delay lines stop
 (no RAM access, no shift) 16,383 cycles after the last input point, when every
 entry holds an empty point, and restart with the next point. After a reset or
 an abort they run that long first to empty themselves. Every point carries its
-valid, start and size bits through the delay lines, and the tag and exponent
-wait in a queue of eight frames beside each pipeline.
+valid, start and size bits through the delay lines, and the tag, exponent
+and gain wait in a queue of eight frames beside each pipeline.
 
 Each stage is a butterfly with its delay line, followed (forward) or preceded
 (inverse) by a rotator. The rotator takes the twiddle from a generated table
 of the first octant (513 entries of the rounded, unsaturated values), folds it
-by symmetry and saturates it to 16 bits, then forms the four products, the two
-sums with the rounding constant, and the rounded and saturated result in
-separate register steps. The quarter turn and the zero index bypass the
-multipliers. Delay lines of 32 points and more use two banks of
+by symmetry and saturates it to 16 bits, then forms the products, the sums
+with the rounding constant, and the rounded result in separate register
+steps. Each 18x16 product is formed as two halves split at the twiddle's low
+byte, and the halves are joined inside the sums, so no register step holds a
+whole multiplication. The product with the code spectrum works the same way
+with halves of 9 bits: half products, whole products, then the sums, the
+rounding constant and the shift by ``15 - g``. The quarter turn and the zero
+index bypass the multipliers. Delay lines of 32 points and more use two banks of
 ``chb_ram_sp``: each cycle writes entry ``n`` in bank ``n[0]`` and reads entry
 ``n + 1`` from the other bank. After a reset or an abort, a stage ignores the
 valid bits of its delay line until every entry has been rewritten.
@@ -489,7 +531,8 @@ is taken one cycle later. The peak rule needs the outcome of the previous cell,
 so each cell is compared one cycle ahead with the peaks as they stood two cells
 earlier and with the cell before it, and the decision only selects among those
 results. The threshold products are formed over the 16 multiplier bits in
-carry-save form and added over 20-bit chunks. The peak rate, ``phi0`` and the
+carry-save form and added over 20-bit chunks. The power shift is taken from
+``s0 + g`` in the first of the seven power steps and applied in the last. The peak rate, ``phi0`` and the
 handoff start share one serial multiplier, and ``phi_h`` is reduced modulo
 ``L`` one bit a cycle. A search with a handoff spends about 300 cycles in
 these steps after its last cell.
