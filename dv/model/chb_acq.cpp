@@ -101,8 +101,8 @@ AcqRegs AcqRequest::encode() const {
 }
 
 const char* acq_refusal_name(uint32_t code) {
-  static const char* names[] = {"accepted", "busy", "size", "range", "old", "ahead", "stream"};
-  return code < 7 ? names[code] : "unknown";
+  static const char* names[] = {"accepted", "busy", "size", "range", "old", "ahead", "stream", "step"};
+  return code < 8 ? names[code] : "unknown";
 }
 
 static uint32_t judge_at(const AcqRequest& q, const AcqStartContext& ctx, uint64_t w) {
@@ -113,6 +113,7 @@ static uint32_t judge_at(const AcqRequest& q, const AcqStartContext& ctx, uint64
                q.code.size <= 2 && q.code.len >= 64 && q.code.len <= q.bins() && q.dec_step != 0 && q.quant != 0 &&
                (q.conf_n == 0 || (q.conf_m >= 1 && q.conf_m <= q.conf_n));
   if (!range) return kAcqRange;
+  if (q.dec_step < kAcqMinDecStep) return kAcqStep;
   if (q.capture_samples() > 81920) return kAcqSize;
   int64_t oldest = 16 * (int64_t(w) - 4096 + 72);
   if (int64_t(q.c0) < oldest) return kAcqOld;
@@ -233,21 +234,20 @@ std::vector<Cpx> code_row(const AcqCode& code, const std::vector<uint32_t>& code
   return b;
 }
 
-static uint32_t row_exponent(const std::vector<Cpx>& row, uint32_t limit_bits) {
+// Largest s from 0 to 15 with mx * 2^s below the limit (or at it, when inclusive)
+static uint32_t row_exponent(const std::vector<Cpx>& row, int64_t limit, bool inclusive) {
   int64_t mx = 0;
   for (const Cpx& v : row) mx = std::max({mx, v.re < 0 ? -v.re : v.re, v.im < 0 ? -v.im : v.im});
   if (mx == 0) return 15;
   uint32_t s = 0;
   for (uint32_t t = 0; t <= 15; ++t)
-    if ((mx << t) < (int64_t(1) << limit_bits)) s = t;
+    if ((mx << t) < limit || (inclusive && (mx << t) == limit)) s = t;
   return s;
 }
 
-uint32_t frame_exponent(const std::vector<Cpx>& row) { return row_exponent(row, 16); }
+uint32_t frame_exponent(const std::vector<Cpx>& row) { return row_exponent(row, int64_t(1) << 16, false); }
 
-// One bit less headroom than a data row, as a code row at 2,048 or 4,096 bins
-// otherwise saturates its forward transform
-uint32_t code_exponent(const std::vector<Cpx>& row) { return row_exponent(row, 15); }
+uint32_t code_exponent(const std::vector<Cpx>& row) { return row_exponent(row, int64_t(1) << 15, true); }
 
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0) {
   std::vector<Cpx> x(row.size());
@@ -265,12 +265,18 @@ Cpx twiddle(uint32_t t, uint32_t bins) {
   return Cpx{sat16(round_half_away(32768.0 * std::cos(a))), sat16(round_half_away(-32768.0 * std::sin(a)))};
 }
 
-static uint64_t saturated_count = 0;
-uint64_t saturations() { return saturated_count; }
+static thread_local uint64_t violation_count = 0;
+static thread_local int64_t violation_largest = 0;
+uint64_t range_violations() { return violation_count; }
+int64_t largest_magnitude() { return violation_largest; }
 
-int64_t sat18(int64_t v) {
-  if (v > kFftMax || v < kFftMin) ++saturated_count;
-  return std::min(kFftMax, std::max(kFftMin, v));
+static Cpx in_range(const Cpx& v) {
+  for (int64_t c : {v.re, v.im})
+    if (c > kFftMax || c < kFftMin) {
+      ++violation_count;
+      violation_largest = std::max(violation_largest, c < 0 ? -c : c);
+    }
+  return v;
 }
 
 Cpx multiply(const Cpx& a, uint32_t t, uint32_t bins, bool inverse) {
@@ -283,34 +289,43 @@ Cpx multiply(const Cpx& a, uint32_t t, uint32_t bins, bool inverse) {
   return Cpx{(re + (int64_t(1) << 14)) >> 15, (im + (int64_t(1) << 14)) >> 15};
 }
 
-static Cpx stage_sum(const Cpx& u, const Cpx& v, bool scaled, bool negate) {
-  int64_t re = negate ? u.re - v.re : u.re + v.re;
-  int64_t im = negate ? u.im - v.im : u.im + v.im;
-  if (scaled) {
-    re = (re + 1) >> 1;
-    im = (im + 1) >> 1;
-  }
-  return Cpx{sat18(re), sat18(im)};
-}
-
 static uint32_t log2u(size_t n) {
   uint32_t b = 0;
   while ((size_t(1) << b) < n) ++b;
   return b;
 }
 
+// Twiddles of one size, from their formula
+static const std::vector<Cpx>& twiddles(uint32_t bins) {
+  static thread_local std::vector<Cpx> table[3];
+  std::vector<Cpx>& t = table[(log2u(bins) - 10) % 3];
+  if (t.size() != bins)
+    for (uint32_t k = uint32_t(t.size()); k < bins; ++k) t.push_back(twiddle(k, bins));
+  return t;
+}
+
+static Cpx rotate(const Cpx& a, uint32_t t, uint32_t bins, bool inverse) {
+  if (t == 0) return a;
+  if (t == bins / 4) return inverse ? Cpx{-a.im, a.re} : Cpx{a.im, -a.re};
+  const Cpx& w = twiddles(bins)[t];
+  int64_t c = w.re, s = inverse ? -w.im : w.im;
+  int64_t re = a.re * c - a.im * s;
+  int64_t im = a.re * s + a.im * c;
+  return Cpx{(re + (int64_t(1) << 14)) >> 15, (im + (int64_t(1) << 14)) >> 15};
+}
+
+static Cpx half(int64_t re, int64_t im) { return Cpx{(re + 1) >> 1, (im + 1) >> 1}; }
+
 std::vector<Cpx> forward(std::vector<Cpx> x) {
   uint32_t bins = uint32_t(x.size());
   uint32_t nb = log2u(bins);
   for (uint32_t st = 0; st < nb; ++st) {
-    bool scaled = st & 1;
     uint32_t h = bins >> (st + 1);
     for (uint32_t g = 0; g < bins; g += 2 * h)
       for (uint32_t j = 0; j < h; ++j) {
         Cpx a = x[g + j], b = x[g + j + h];
-        x[g + j] = stage_sum(a, b, scaled, false);
-        Cpx d = multiply(stage_sum(a, b, scaled, true), j << st, bins, false);
-        x[g + j + h] = Cpx{sat18(d.re), sat18(d.im)};
+        x[g + j] = in_range(half(a.re + b.re, a.im + b.im));
+        x[g + j + h] = in_range(rotate(half(a.re - b.re, a.im - b.im), j << st, bins, false));
       }
   }
   return x;
@@ -320,14 +335,13 @@ std::vector<Cpx> inverse(std::vector<Cpx> y) {
   uint32_t bins = uint32_t(y.size());
   uint32_t nb = log2u(bins);
   for (uint32_t st = 0; st < nb; ++st) {
-    bool scaled = st & 1;
     uint32_t h = 1u << st;
     for (uint32_t g = 0; g < bins; g += 2 * h)
       for (uint32_t j = 0; j < h; ++j) {
         Cpx a = y[g + j];
-        Cpx t = multiply(y[g + j + h], j * (bins / (2 * h)), bins, true);
-        y[g + j] = stage_sum(a, t, scaled, false);
-        y[g + j + h] = stage_sum(a, t, scaled, true);
+        Cpx t = rotate(y[g + j + h], j * (bins / (2 * h)), bins, true);
+        y[g + j] = in_range(Cpx{a.re + t.re, a.im + t.im});
+        y[g + j + h] = in_range(Cpx{a.re - t.re, a.im - t.im});
       }
   }
   return y;
@@ -338,19 +352,26 @@ std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& s) {
   for (size_t u = 0; u < x.size(); ++u) {
     int64_t re = x[u].re * s[u].re + x[u].im * s[u].im;
     int64_t im = x[u].im * s[u].re - x[u].re * s[u].im;
-    y[u] = Cpx{sat18((re + (int64_t(1) << 18)) >> 19), sat18((im + (int64_t(1) << 18)) >> 19)};
+    y[u] = in_range(Cpx{(re + (int64_t(1) << 14)) >> 15, (im + (int64_t(1) << 14)) >> 15});
   }
   return y;
 }
 
+// floor(|z|^2 * 2^(22 - 2 s0))
 std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t s0) {
   std::vector<uint64_t> q(z.size());
-  int shift = 2 * int(s0) - 14;
+  int shift = 22 - 2 * int(s0);
   for (size_t k = 0; k < z.size(); ++k) {
-    uint64_t p = uint64_t(z[k].re * z[k].re) + uint64_t(z[k].im * z[k].im);
-    q[k] = shift >= 0 ? p >> shift : p << -shift;
+    u128 p = u128(z[k].re * z[k].re) + u128(z[k].im * z[k].im);
+    q[k] = uint64_t(shift >= 0 ? p << shift : p >> -shift);
   }
   return q;
+}
+
+std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* exponent) {
+  uint32_t s0 = frame_exponent(row);
+  if (exponent) *exponent = s0;
+  return power(inverse(product(forward(normalize(row, s0)), spectrum)), s0);
 }
 
 uint32_t bin_distance(uint32_t a, uint32_t b, uint32_t bins) {
@@ -438,7 +459,7 @@ std::vector<uint64_t> AcqResult::record(uint32_t ring_seq) const {
   for (size_t g = 0; g < dwells.size(); ++g) {
     const AcqDwell& d = dwells[g];
     w[10 + g] = (d.period & 0xFFFF) | (uint64_t(d.bin & 0xFFF) << 16) | (uint64_t(d.above) << 28) |
-                (uint64_t(d.passed) << 29) | (uint64_t(uint32_t(d.cell)) << 32);
+                (uint64_t(d.passed) << 29) | (std::min(d.cell, acq::kDwellCellMax) << 32);
   }
   return w;
 }
@@ -464,6 +485,7 @@ void AcqEngine::search_rows(const AcqRequest& req, const std::vector<AcqSample>&
         if (trace) {
           trace->rows.push_back(row);
           trace->row_exp.push_back(s0);
+          trace->z.push_back(z);
         }
       }
       for (uint32_t k = 0; k < bins; ++k) {
@@ -506,8 +528,7 @@ AcqDwell AcqEngine::dwell(const AcqRequest& req, const std::vector<AcqSample>& c
   std::vector<uint64_t> cells(bins, 0);
   for (uint32_t c = 0; c < req.ncoh; ++c) {
     std::vector<Cpx> row = acq::data_row(cap, m_cap, bins, req.coh, req.dopp_rate(dopp), phase, c);
-    uint32_t s0 = acq::frame_exponent(row);
-    std::vector<uint64_t> q = acq::power(acq::inverse(acq::product(acq::forward(acq::normalize(row, s0)), spectrum)), s0);
+    std::vector<uint64_t> q = acq::row_power(row, spectrum);
     for (uint32_t k = 0; k < bins; ++k) cells[k] += q[k];
   }
   AcqDwell d;
@@ -574,6 +595,10 @@ const std::vector<Cpx>& AcqEngine::spectrum_for(const AcqRequest& req, const std
 
 static bool fill_done(int slot_index, bool dirty, bool error) { return slot_index >= 0 && !dirty && !error; }
 
+uint64_t AcqEngine::period_floor(const AcqRequest& req, uint32_t prev, uint64_t wr_word) {
+  return std::max<uint64_t>(uint64_t(prev) + uint64_t(req.coh) * req.ncoh, acq_period_floor(req, wr_word));
+}
+
 bool AcqEngine::period_allowed(const AcqRequest& req, uint32_t prev, uint32_t period, uint64_t wr_min,
                                uint64_t wr_max) {
   uint64_t step = uint64_t(prev) + uint64_t(req.coh) * req.ncoh;
@@ -633,6 +658,12 @@ AcqResult AcqEngine::finish(const AcqRequest& req, const acq::SampleFn& sample, 
         break;
       }
       uint32_t period = uint32_t(w[10 + g - 1] & 0xFFFF);
+      if (period_floor(req, prev, seen.wr_word_min) > kAcqMaxPeriod) {
+        msg.str("");
+        msg << "dwell " << g << ": P_g passes " << kAcqMaxPeriod << " at every writer position, the design ran it";
+        problems.push_back(msg.str());
+        break;
+      }
       if (!period_allowed(req, prev, period, seen.wr_word_min, seen.wr_word_max)) {
         msg.str("");
         msg << "dwell " << g << ": P_g " << period << " outside [" << std::max<uint64_t>(prev + req.coh * req.ncoh,
@@ -657,6 +688,15 @@ AcqResult AcqEngine::finish(const AcqRequest& req, const acq::SampleFn& sample, 
         ++failed;
       prev = period;
     }
+    // The period end needs a next dwell whose P_g can pass 65,535
+    bool undecided = confirming && r.passed < req.conf_m && failed < req.conf_n - req.conf_m + 1;
+    if (r.error == kAcqErrPeriod && !(undecided && period_floor(req, prev, seen.wr_word_max) > kAcqMaxPeriod)) {
+      msg.str("");
+      msg << "period end after " << r.dwells.size() << " dwells, but the next P_g is at most "
+          << period_floor(req, prev, seen.wr_word_max) << (undecided ? "" : " and the decision was reached");
+      problems.push_back(msg.str());
+    }
+
     // A decision once reached stands, even if an error follows it
     bool decided = req.conf_n == 0 || !r.above || r.passed >= req.conf_m || failed >= req.conf_n - req.conf_m + 1;
     r.detected = decided && (req.conf_n == 0 ? r.above : r.passed >= req.conf_m);
@@ -701,18 +741,35 @@ AcqResult AcqEngine::run(const AcqRequest& req, const acq::SampleFn& sample, con
   // A record as the design would write it, with the dwell periods and S_h filled in
   Seen seen;
   seen.words.assign(10 + 15, 0);
-  seen.words[0] = record_header(kRecAcq, 25, 0, 1u << 6);
-  uint32_t prev = 0;
+  uint32_t prev = 0, specific = 1u << 6;
   for (uint32_t g = 1; g <= 15; ++g) {
     prev = dwell_period(g, prev + req.coh * req.ncoh);
+    if (prev > kAcqMaxPeriod) {
+      // The period end, after g - 1 dwells if the confirmation gets this far
+      specific |= kAcqErrPeriod << 8;
+      seen.words[2] = 1;
+      seen.words[3] = uint64_t(g - 1) << 44;
+      break;
+    }
     seen.words[10 + g - 1] = prev;
   }
+  seen.words[0] = record_header(kRecAcq, 25, 0, specific);
   seen.words[7] = 16 * (hand_wr_word + req.hand_lead);
   seen.wr_word_min = 0;
   seen.wr_word_max = uint64_t(1) << 40;
   begin(req);
   std::vector<std::string> problems;
-  AcqResult r = finish(req, sample, ~uint64_t(0), code_ram, seen, problems, trace);
+  AcqTrace first_trace;
+  AcqResult r = finish(req, sample, ~uint64_t(0), code_ram, seen, problems, trace ? &first_trace : nullptr);
+  if (r.error == kAcqErrPeriod && !problems.empty()) {
+    // The confirmation was decided before the dwell that would pass the limit
+    seen.words[0] = record_header(kRecAcq, 25, 0, 1u << 6);
+    seen.words[2] = seen.words[3] = 0;
+    first_trace = AcqTrace();
+    begin(req);
+    r = finish(req, sample, ~uint64_t(0), code_ram, seen, problems, trace ? &first_trace : nullptr);
+  }
+  if (trace) *trace = first_trace;
   r.hand_outcome = kAccepted;
   r.hand_armed = r.hand_tried;
   return r;

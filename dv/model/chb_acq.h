@@ -59,6 +59,7 @@ enum AcqRefusal : uint32_t {
   kAcqOld = 4,
   kAcqAhead = 5,
   kAcqStream = 6,
+  kAcqStep = 7,
 };
 
 enum AcqError : uint32_t {
@@ -66,7 +67,11 @@ enum AcqError : uint32_t {
   kAcqErrOverrun = 2,
   kAcqErrBreak = 3,
   kAcqErrAborted = 4,
+  kAcqErrPeriod = 5,
 };
+
+constexpr uint32_t kAcqMinDecStep = 1u << 12;
+constexpr uint32_t kAcqMaxPeriod = 65535;  // P_g of a dwell
 
 // Code settings of a search, also the spectrum cache tag
 struct AcqCode {
@@ -156,6 +161,7 @@ namespace acq {
 constexpr int kFftBits = 18;
 constexpr int64_t kFftMax = (int64_t(1) << 17) - 1;
 constexpr int64_t kFftMin = -(int64_t(1) << 17);
+constexpr uint64_t kDwellCellMax = 0xFFFFFFFFull;
 
 using SampleFn = std::function<uint8_t(uint64_t n)>;  // ring sample {q_Q, q_I} of the stream
 
@@ -177,19 +183,23 @@ int carrier_sin(uint32_t theta);
 std::vector<Cpx> data_row(const std::vector<AcqSample>& cap, uint64_t m_cap, uint32_t bins, uint32_t coh,
                           int32_t dopp_rate, uint32_t phase, uint32_t block);
 std::vector<Cpx> code_row(const AcqCode& code, const std::vector<uint32_t>& code_ram);
-// Frame exponent s0 of a data row, exponent of a code row, and the transform input b * 2^s0
+// Frame exponent s0 of a data row, exponent sc of a code row, and the transform input b * 2^s0
 uint32_t frame_exponent(const std::vector<Cpx>& row);
 uint32_t code_exponent(const std::vector<Cpx>& row);
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0);
 
 Cpx twiddle(uint32_t t, uint32_t bins);  // Wq[t]
-int64_t sat18(int64_t v);
-uint64_t saturations();  // values clipped by sat18 since the program began
+// Values outside the 18-bit range at a stage, product or inverse output, counted in this
+// thread since it began. The specification rules them out, so the model keeps them whole.
+uint64_t range_violations();
+int64_t largest_magnitude();  // of any component counted there
 Cpx multiply(const Cpx& a, uint32_t t, uint32_t bins, bool inverse);
 std::vector<Cpx> forward(std::vector<Cpx> x);  // natural in, bit-reversed out
 std::vector<Cpx> inverse(std::vector<Cpx> y);  // bit-reversed in, natural out
 std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& spectrum);
 std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t s0);
+// Cells of one row from the folded bins and the code spectrum
+std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* s0 = nullptr);
 uint32_t bin_distance(uint32_t a, uint32_t b, uint32_t bins);
 }  // namespace acq
 
@@ -236,6 +246,7 @@ struct AcqTrace {
   uint32_t code_exp = 0;
   std::vector<std::vector<Cpx>> rows;  // (i, p, c) in search order
   std::vector<uint32_t> row_exp;
+  std::vector<std::vector<Cpx>> z;         // inverse output of each row
   std::vector<std::vector<uint64_t>> cells;  // (i, p)
 };
 
@@ -292,6 +303,8 @@ class AcqEngine {
   bool filling() const { return fill_slot_ >= 0 || fill_unknown_; }
   void core_reset();
 
+  // Least P_g of the dwell after the one at prev, with the writer at wr_word
+  static uint64_t period_floor(const AcqRequest& req, uint32_t prev, uint64_t wr_word);
   // Cross-checks the design's P_g against the formula bounds
   static bool period_allowed(const AcqRequest& req, uint32_t prev, uint32_t period, uint64_t wr_min, uint64_t wr_max);
 

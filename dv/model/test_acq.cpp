@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
 #include <cmath>
@@ -22,7 +23,7 @@ int known = 0;
 
 // Failing checks listed as known issues in the README. They still run and print, and a pass
 // is reported so that the list can be cut.
-const std::set<std::string> kKnownIssues = {"code_spectrum_memory_1024_64_0"};
+const std::set<std::string> kKnownIssues = {};
 
 void check(bool ok, const std::string& name, const std::string& detail = "") {
   if (kKnownIssues.count(name)) {
@@ -58,15 +59,19 @@ constexpr double kFs = 65.4704e6;
 struct Sky {
   Model model;
   gen::SigGen gen;
-  explicit Sky(uint64_t seed) : gen([&] {
+  explicit Sky(uint64_t seed, const BuildConfig& build = BuildConfig()) : model(build), gen([&] {
     gen::GenConfig cfg;
     cfg.fs = kFs;
     cfg.noise_sigma = 8.0;
     cfg.seed = seed;
     return cfg;
   }()) {}
+  uint32_t dc_shift = 8;
   void run(uint64_t samples) {
     model.fe_start(false, 0);
+    FeSettings settings[2];
+    settings[0].dc_shift = settings[1].dc_shift = dc_shift;
+    model.fe_apply(settings, 0);
     std::vector<gen::Edge> edges = gen.generate(samples);
     for (const gen::Edge& e : edges) {
       int8_t i[2] = {e.i, e.q}, q[2] = {e.q, e.i};
@@ -122,7 +127,6 @@ void test_twiddles() {
   check(acq::multiply(Cpx{-131072, 5}, 256, 1024, false) == Cpx{5, 131072}, "twiddle_b4_unsaturated_product");
   Cpx m = acq::multiply(Cpx{16384, 0}, 128, 1024, false);
   check(m == Cpx{11585, -11585}, "twiddle_round", fmt("%lld %lld", (long long)m.re, (long long)m.im));
-  check(acq::sat18(200000) == 131071 && acq::sat18(-200000) == -131072, "sat18");
 }
 
 uint32_t bit_reverse(uint32_t v, uint32_t bits) {
@@ -131,41 +135,138 @@ uint32_t bit_reverse(uint32_t v, uint32_t bits) {
   return r;
 }
 
+// Double-precision DFT of a row, e^(-2 pi i u k / B)
+std::vector<std::complex<double>> dft(const std::vector<std::complex<double>>& x, bool inverse = false) {
+  size_t n = x.size();
+  uint32_t bits = 0;
+  while ((size_t(1) << bits) < n) ++bits;
+  std::vector<std::complex<double>> a(n);
+  for (size_t k = 0; k < n; ++k) a[bit_reverse(uint32_t(k), bits)] = x[k];
+  for (size_t len = 2; len <= n; len <<= 1) {
+    double angle = (inverse ? 2.0 : -2.0) * M_PI / double(len);
+    for (size_t g = 0; g < n; g += len)
+      for (size_t j = 0; j < len / 2; ++j) {
+        std::complex<double> w = std::polar(1.0, angle * double(j));
+        std::complex<double> u = a[g + j], v = a[g + j + len / 2] * w;
+        a[g + j] = u + v;
+        a[g + j + len / 2] = u - v;
+      }
+  }
+  return a;
+}
+
+std::vector<std::complex<double>> to_complex(const std::vector<Cpx>& row) {
+  std::vector<std::complex<double>> x(row.size());
+  for (size_t k = 0; k < row.size(); ++k) x[k] = {double(row[k].re), double(row[k].im)};
+  return x;
+}
+
+// r[k] = sum(n) b[n + k] c[n], circular, in double precision
+std::vector<std::complex<double>> correlate(const std::vector<Cpx>& row, const std::vector<Cpx>& code) {
+  std::vector<std::complex<double>> x = dft(to_complex(row)), c = dft(to_complex(code));
+  for (size_t u = 0; u < x.size(); ++u) x[u] *= std::conj(c[u]) / double(x.size());
+  return dft(x, true);
+}
+
 void test_transform_accuracy() {
   std::mt19937_64 rng(7);
   for (uint32_t nb : {10u, 11u, 12u}) {
     uint32_t bins = 1u << nb;
     std::vector<Cpx> x(bins);
-    std::vector<std::complex<double>> xd(bins);
-    for (uint32_t k = 0; k < bins; ++k) {
-      x[k] = Cpx{int64_t(rng() % 8192) - 4096, int64_t(rng() % 8192) - 4096};
-      xd[k] = {double(x[k].re), double(x[k].im)};
-    }
+    for (uint32_t k = 0; k < bins; ++k) x[k] = Cpx{int64_t(rng() % 8192) - 4096, int64_t(rng() % 8192) - 4096};
+    std::vector<std::complex<double>> xd = to_complex(x);
+    uint64_t before = acq::range_violations();
     std::vector<Cpx> X = acq::forward(x);
-    double scale = std::pow(2.0, -double(nb / 2));
+    std::vector<std::complex<double>> ref = dft(xd);
     double worst = 0, peak = 0;
     for (uint32_t u = 0; u < bins; ++u) {
-      uint32_t f = bit_reverse(u, nb);
-      std::complex<double> acc = 0;
-      for (uint32_t k = 0; k < bins; ++k) acc += xd[k] * std::polar(1.0, -2.0 * M_PI * double(f) * k / bins);
-      acc *= scale;
-      worst = std::max(worst, std::abs(acc - std::complex<double>(double(X[u].re), double(X[u].im))));
-      peak = std::max(peak, std::abs(acc));
+      std::complex<double> want = ref[bit_reverse(u, nb)] / double(bins);
+      worst = std::max(worst, std::abs(want - std::complex<double>(double(X[u].re), double(X[u].im))));
+      peak = std::max(peak, std::abs(want));
     }
-    check(worst < 0.003 * peak, "forward_vs_dft", fmt("B %u worst error %.2f of %.0f", bins, worst, peak));
+    // Each stage adds at most 0.71 of rounding in the halving and 0.71 in the rotation
+    check(worst < 1.42 * nb, "forward_vs_dft", fmt("B %u worst error %.2f of %.0f", bins, worst, peak));
 
+    // The halving rounds half up, so the forward output carries a bias of up to one LSB per
+    // component, which the unscaled inverse gathers near lag 0. The rest is about one LSB of
+    // rounding per forward value, summed over B values.
     std::vector<Cpx> back = acq::inverse(X);
-    double err = 0;
-    double gain = double(bins) * scale * scale;
+    double power = 0, bias = std::abs(std::complex<double>(double(back[0].re), double(back[0].im)) - xd[0]);
     for (uint32_t k = 0; k < bins; ++k)
-      err = std::max(err, std::abs(double(back[k].re) - gain * xd[k].real()) +
-                              std::abs(double(back[k].im) - gain * xd[k].imag()));
-    check(err < 0.025 * gain * 4096.0, "inverse_of_forward", fmt("B %u worst error %.2f", bins, err));
+      power += std::norm(std::complex<double>(double(back[k].re), double(back[k].im)) - xd[k]);
+    double rms = std::sqrt(power / bins);
+    check(rms < 2.0 * std::sqrt(double(bins)) && bias < 1.42 * bins, "inverse_of_forward",
+          fmt("B %u rms error %.1f, at lag 0 %.1f", bins, rms, bias));
+    check(acq::range_violations() == before, "transform_in_range", fmt("B %u", bins));
   }
-  // Saturation at every stage output
-  std::vector<Cpx> dc(1024, Cpx{65535, 65535});
+
+  // Full-scale DC: the lower halves are 0, the upper keep 65,535
+  std::vector<Cpx> dc(1024, Cpx{65535, -65536});
   std::vector<Cpx> X = acq::forward(dc);
-  check(X[0] == Cpx{131071, 131071}, "forward_saturates");
+  bool rest_zero = true;
+  for (size_t u = 1; u < X.size(); ++u) rest_zero = rest_zero && X[u] == Cpx{0, 0};
+  check(X[0] == Cpx{65535, -65536} && rest_zero, "forward_full_scale_dc");
+  // Halving rounds half up
+  std::vector<Cpx> pair(1024, Cpx{0, 0});
+  pair[0] = Cpx{1, -1};
+  X = acq::forward(pair);
+  check(X[0] == Cpx{1, 0}, "forward_halving_rounds_half_up", fmt("%lld %lld", (long long)X[0].re, (long long)X[0].im));
+  std::vector<Cpx> y(1024, Cpx{0, 0});
+  y[0] = Cpx{100000, -100000};
+  std::vector<Cpx> z = acq::inverse(y);
+  check(z[1023] == Cpx{100000, -100000} && z[5] == Cpx{100000, -100000}, "inverse_unscaled");
+  std::vector<Cpx> one{Cpx{92730, 0}}, spec{Cpx{32768, 0}};
+  check(acq::product(one, spec)[0] == Cpx{92730, 0}, "product_exact_unit");
+  check(acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{16384, 0}})[0] == Cpx{2, 0} &&
+            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{16384, 0}})[0] == Cpx{-1, 0},
+        "product_rounds_half_up");
+  check(acq::power(std::vector<Cpx>{Cpx{3, 4}}, 7)[0] == 25u * 256 && acq::power(std::vector<Cpx>{Cpx{3, 4}}, 11)[0] == 25 &&
+            acq::power(std::vector<Cpx>{Cpx{3, 4}}, 12)[0] == 6 && acq::power(std::vector<Cpx>{Cpx{3, 4}}, 15)[0] == 0 &&
+            acq::power(std::vector<Cpx>{Cpx{80500, 80500}}, 7)[0] == uint64_t(2) * 80500 * 80500 * 256,
+        "power_shifts");
+}
+
+// Rows of noise as the capture forms them, against the specification's 2% row error limit
+void test_noise_rows() {
+  std::mt19937_64 rng(0x401E);
+  std::vector<uint32_t> ram(8192, 0);
+  for (uint32_t size = 0; size <= 2; ++size) {
+    AcqCode code;
+    code.set_gps_ca(int(1 + size));
+    code.size = size;
+    std::vector<Cpx> code_bins = acq::code_row(code, ram);
+    std::vector<Cpx> spectrum = acq::forward(acq::normalize(code_bins, acq::code_exponent(code_bins)));
+    double scale = std::pow(2.0, double(acq::code_exponent(code_bins)) - 15.0) / code.bins();
+    double worst = 0, total = 0;
+    const int rows = 200;
+    for (int n = 0; n < rows; ++n) {
+      std::vector<Cpx> row(code.bins());
+      for (Cpx& b : row)
+        for (int j = 0; j < 4; ++j) {
+          int e_i = (rng() % 10 < 3 ? 3 : 1) * (rng() & 1 ? 1 : -1);
+          int e_q = (rng() % 10 < 3 ? 3 : 1) * (rng() & 1 ? 1 : -1);
+          uint32_t theta = uint32_t(rng());
+          int c = acq::carrier_cos(theta), si = acq::carrier_sin(theta);
+          b.re += e_i * c + e_q * si;
+          b.im += e_q * c - e_i * si;
+        }
+      uint32_t s0 = acq::frame_exponent(row);
+      std::vector<Cpx> z = acq::inverse(acq::product(acq::forward(acq::normalize(row, s0)), spectrum));
+      std::vector<std::complex<double>> r = correlate(row, code_bins);
+      double error = 0, power = 0, gain = scale * std::pow(2.0, double(s0));
+      for (size_t k = 0; k < z.size(); ++k) {
+        std::complex<double> zk(double(z[k].re), double(z[k].im));
+        error += std::norm(zk - gain * r[k]);
+        power += std::norm(zk);
+      }
+      worst = std::max(worst, error / power);
+      total += error / power;
+    }
+    check(worst <= 0.02, fmt("noise_row_error_%u", code.bins()),
+          fmt("worst %.2f%%, mean %.2f%%", 100.0 * worst, 100.0 * total / rows));
+    std::printf("noise rows at %u bins: row error mean %.2f%%, worst %.2f%% of %d (limit 2%%)\n", code.bins(),
+                100.0 * total / rows, 100.0 * worst, rows);
+  }
 }
 
 void test_capture_and_rows() {
@@ -196,8 +297,8 @@ void test_capture_and_rows() {
   check(acq::frame_exponent(std::vector<Cpx>{Cpx{4, 0}}) == 13 && acq::frame_exponent(std::vector<Cpx>{Cpx{360, 0}}) == 7 &&
             acq::frame_exponent(std::vector<Cpx>{Cpx{0, 0}}) == 15,
         "frame_exponent");
-  check(acq::code_exponent(std::vector<Cpx>{Cpx{4, 0}}) == 12 && acq::code_exponent(std::vector<Cpx>{Cpx{-4, 3}}) == 12 &&
-            acq::code_exponent(std::vector<Cpx>{Cpx{360, 0}}) == 6 &&
+  check(acq::code_exponent(std::vector<Cpx>{Cpx{4, 0}}) == 13 && acq::code_exponent(std::vector<Cpx>{Cpx{-4, 0}}) == 13 &&
+            acq::code_exponent(std::vector<Cpx>{Cpx{2, 0}}) == 14 && acq::code_exponent(std::vector<Cpx>{Cpx{360, 0}}) == 6 &&
             acq::code_exponent(std::vector<Cpx>{Cpx{0, 0}}) == 15,
         "code_exponent");
 
@@ -212,13 +313,13 @@ void test_capture_and_rows() {
   check(acq_code_rate(q, 50) == 1000 - 25, "handoff_code_rate");
 }
 
-// Code spectra stay clear of saturation at every size
+// Code spectra stay inside the 18-bit range at every size
 uint64_t code_spectrum_clips(const AcqCode& code, const std::vector<uint32_t>& ram, uint32_t* exponent) {
   std::vector<Cpx> row = acq::code_row(code, ram);
   *exponent = acq::code_exponent(row);
-  uint64_t before = acq::saturations();
+  uint64_t before = acq::range_violations();
   acq::forward(acq::normalize(row, *exponent));
-  return acq::saturations() - before;
+  return acq::range_violations() - before;
 }
 
 void test_code_spectra() {
@@ -232,7 +333,7 @@ void test_code_spectra() {
       code.size = size;
       uint32_t exponent = 0;
       uint64_t clips = code_spectrum_clips(code, ram, &exponent);
-      if (clips == 0 && exponent == 12)
+      if (clips == 0 && exponent == 13)
         ++clean;
       else
         detail += fmt(" PRN %d: %llu clipped, exponent %u;", prn, (unsigned long long)clips, exponent);
@@ -293,6 +394,20 @@ void test_judge() {
   q.conf_m = 6;
   check(acq_judge_start(q, ctx) == 1u << kAcqRange, "judge_m_over_n");
   q.conf_n = 0;
+  uint32_t ds = q.dec_step;
+  q.dec_step = kAcqMinDecStep - 1;
+  check(acq_judge_start(q, ctx) == 1u << kAcqStep, "judge_step");
+  q.dec_step = 0;
+  check(acq_judge_start(q, ctx) == 1u << kAcqRange, "judge_step_zero_is_range");
+  q.dec_step = kAcqMinDecStep - 1;
+  q.coh = 10;
+  q.ncoh = 2;
+  check(acq_judge_start(q, ctx) == 1u << kAcqStep, "judge_step_before_size");
+  q.dec_step = kAcqMinDecStep;
+  check(acq_judge_start(q, ctx) == 1u << kAcqSize, "judge_step_least");
+  q.dec_step = ds;
+  q.coh = 1;
+  q.ncoh = 1;
   q.c0 = 16 * (6000 - 4096 + 72) - 1;
   check(acq_judge_start(q, ctx) == 1u << kAcqOld, "judge_old");
   ctx.wr_word_max = 6001;
@@ -305,106 +420,219 @@ void test_judge() {
 
 // SEARCHES ON A GENERATED SKY
 
+void write_cpx(std::ofstream& out, const std::vector<Cpx>& row) {
+  for (const Cpx& c : row) {
+    int64_t v[2] = {c.re, c.im};
+    out.write(reinterpret_cast<const char*>(v), sizeof v);
+  }
+}
+
 void dump_trace(const std::string& dir, const std::string& name, const AcqRequest& q, const AcqTrace& t,
-                uint64_t clipped) {
+                uint64_t violations) {
   if (dir.empty()) return;
   std::ofstream meta(dir + "/" + name + ".meta");
-  meta << q.bins() << " " << q.dopp_count << " " << q.phases << " " << q.ncoh << " " << q.coh << " " << clipped << "\n";
+  meta << q.bins() << " " << q.dopp_count << " " << q.phases << " " << q.ncoh << " " << q.coh << " " << t.code_exp << " "
+       << violations << "\n";
   std::ofstream code(dir + "/" + name + ".code", std::ios::binary);
-  for (const Cpx& c : t.code_bins) {
-    int64_t v[2] = {c.re, c.im};
-    code.write(reinterpret_cast<const char*>(v), sizeof v);
-  }
+  write_cpx(code, t.code_bins);
   std::ofstream rows(dir + "/" + name + ".rows", std::ios::binary);
-  for (const auto& row : t.rows)
-    for (const Cpx& c : row) {
-      int64_t v[2] = {c.re, c.im};
-      rows.write(reinterpret_cast<const char*>(v), sizeof v);
-    }
+  for (const auto& row : t.rows) write_cpx(rows, row);
+  std::ofstream z(dir + "/" + name + ".z", std::ios::binary);
+  for (const auto& row : t.z) write_cpx(z, row);
+  std::ofstream exps(dir + "/" + name + ".exp", std::ios::binary);
+  for (uint32_t e : t.row_exp) {
+    int64_t v = e;
+    exps.write(reinterpret_cast<const char*>(&v), sizeof v);
+  }
   std::ofstream cells(dir + "/" + name + ".cells", std::ios::binary);
   for (const auto& row : t.cells) cells.write(reinterpret_cast<const char*>(row.data()), 8 * row.size());
 }
 
+// Peak-to-mean ratio peak * B * ND * NP / T of a search, from the model's cells and from the
+// same rows in double precision, and the worst row error power over the row's power
+struct Precision {
+  double fixed = 0, exact = 0;
+  double worst_row_error = 0;
+  double loss_db() const { return 10.0 * std::log10(exact / fixed); }
+};
+
+Precision precision(const AcqRequest& q, const AcqTrace& t) {
+  Precision p;
+  uint32_t bins = q.bins();
+  double scale_z = std::pow(2.0, double(t.code_exp) - 15.0) / bins;
+  double fixed_peak = 0, fixed_sum = 0, exact_peak = 0, exact_sum = 0;
+  size_t row = 0;
+  for (size_t cell_row = 0; cell_row < t.cells.size(); ++cell_row) {
+    std::vector<double> exact(bins, 0.0);
+    for (uint32_t c = 0; c < q.ncoh; ++c, ++row) {
+      std::vector<std::complex<double>> r = correlate(t.rows[row], t.code_bins);
+      double gain = scale_z * std::pow(2.0, double(t.row_exp[row])), error = 0, power = 0;
+      for (uint32_t k = 0; k < bins; ++k) {
+        exact[k] += std::norm(r[k]);
+        std::complex<double> z(double(t.z[row][k].re), double(t.z[row][k].im));
+        error += std::norm(z - gain * r[k]);
+        power += std::norm(z);
+      }
+      p.worst_row_error = std::max(p.worst_row_error, power > 0 ? error / power : 0.0);
+    }
+    for (uint32_t k = 0; k < bins; ++k) {
+      fixed_peak = std::max(fixed_peak, double(t.cells[cell_row][k]));
+      fixed_sum += double(t.cells[cell_row][k]);
+      exact_peak = std::max(exact_peak, exact[k]);
+      exact_sum += exact[k];
+    }
+  }
+  double cells = double(t.cells.size()) * bins;
+  p.fixed = fixed_sum > 0 ? fixed_peak * cells / fixed_sum : 0;
+  p.exact = exact_sum > 0 ? exact_peak * cells / exact_sum : 0;
+  return p;
+}
+
 struct Case {
   const char* name;
-  int prn;  // 0: random memory code of 2,000 chips
-  double cn0;
+  int prn;          // 0: random memory code of len chips
+  uint32_t len;
+  bool boc;
+  double cn0;       // below 0: no satellite
+  double tone;      // CW tone power in 8-bit LSB^2, 0 for none
   double doppler;
   double code_phase;
   uint32_t size;
   uint32_t nd, np, coh, ncoh;
-  bool detect;
+  int detect;       // 1 must, 0 must not, 2 peak in place, -1 either
+  bool balanced = false;
 };
+
+// Worst loss and row error per size over the searches of the self-test
+double worst_loss[3] = {0, 0, 0};
+double worst_row_error[3] = {0, 0, 0};
+
+void run_case(const Case& c, uint64_t seed, const std::string& dir) {
+  Sky sky(seed);
+  // The DC removal at its usual shift of 8 is a high-pass near 40 kHz, which takes most of a
+  // 64-chip code's power, so the short code runs with the slowest tracking
+  if (c.len && c.len < 128) sky.dc_shift = 15;
+  gen::Satellite sat;
+  sat.prn = c.prn;
+  uint32_t len = c.prn ? 1023 : c.len;
+  std::vector<uint32_t> ram(8192, 0);
+  if (!c.prn) {
+    sat.chips = gen::SigGen::random_code(len, 77 + len);
+    if (c.balanced) {
+      // As many ones as zeros, so the code row has no DC
+      std::mt19937_64 rng(len);
+      for (uint32_t x = 0; x < len; ++x) sat.chips[x] = x % 2;
+      std::shuffle(sat.chips.begin(), sat.chips.end(), rng);
+    }
+    sat.chip_hz = 1.023e6 * len / 1023.0;
+    for (uint32_t x = 0; x < len; ++x) ram[100 + x / 32] |= uint32_t(sat.chips[x]) << (x % 32);
+  }
+  sat.boc = c.boc;
+  sat.cn0_dbhz = c.cn0;
+  sat.doppler_hz = c.doppler;
+  sat.code_phase = c.code_phase;
+  sat.carr_phase = 0.3;
+  if (c.cn0 > 0) sky.gen.add(sat);
+  if (c.tone > 0) {
+    gen::Tone tone;
+    tone.freq_hz = c.doppler + 1700.0;
+    tone.power = c.tone;
+    tone.phase = 0.1;
+    sky.gen.add(tone);
+  }
+  uint64_t c0 = 5000;
+  AcqRequest q = gps_request(c.prn > 0 ? c.prn : 1, c.size, c0);
+  if (!c.prn) {
+    q.code.mode = 1;
+    q.code.len = len;
+    q.code.mem_base = 100;
+  }
+  q.code.boc_en = c.boc;
+  q.dopp_count = c.nd;
+  q.phases = c.np;
+  q.coh = c.coh;
+  q.ncoh = c.ncoh;
+  double bin_hz = 500.0 / c.coh;
+  int32_t step = dopp_word(bin_hz, q.dec_step);
+  q.dopp_step = step;
+  int want_bin = int(c.nd / 2);
+  // Doppler bin want_bin holds the truth rounded to the grid
+  q.dopp_start = int32_t(dopp_word(c.doppler, q.dec_step) - int64_t(want_bin) * step);
+  uint64_t need = acq::last_input(0, q.capture_samples(), c0, q.dec_step) + 16;
+  sky.run(need);
+  AcqEngine engine;
+  AcqTrace trace;
+  uint64_t before = acq::range_violations();
+  AcqResult r = engine.run(q, sky.stream(0), ram, [](uint32_t, uint32_t floor) { return floor; }, 0, &trace);
+  uint64_t violations = acq::range_violations() - before;
+  check(violations == 0, std::string("range_") + c.name,
+        fmt("%llu values outside 18 bits, largest %lld", (unsigned long long)violations,
+            (long long)acq::largest_magnitude()));
+  double chips_at_c0 = c.code_phase + (1.023e6 * len / 1023.0 * (1 + c.doppler / gen::kL1Hz)) * double(c0) / kFs;
+  uint32_t want = expected_offset(chips_at_c0, len, q.bins());
+  uint32_t seen = 4 * r.pk_bin + r.pk_phase;
+  double ratio = double(r.peak) * q.dopp_count * q.phases / double(r.mean ? r.mean : 1);
+  if (c.detect == 1) {
+    uint32_t slack = std::max(2u, 4 * q.bins() / len / 8);  // an eighth of a chip
+    check(r.above && circ(r.pk_dopp, want_bin, 1 << 20) <= 1u && circ(seen, want, 4 * q.bins()) <= slack,
+          std::string("search_") + c.name,
+          fmt("above %d dopp %u (want %d) offset %u (want %u) peak %llu mean %llu", r.above, r.pk_dopp, want_bin, seen,
+              want, (unsigned long long)r.peak, (unsigned long long)r.mean));
+  } else if (c.detect == 2) {
+    uint32_t slack = std::max(2u, 4 * q.bins() / len / 8);
+    check(r.pk_dopp == uint32_t(want_bin) && circ(seen, want, 4 * q.bins()) <= slack, std::string("search_") + c.name,
+          fmt("peak at Doppler bin %u (want %d) offset %u (want %u), peak-to-mean %.1f", r.pk_dopp, want_bin, seen, want,
+              ratio));
+  } else if (c.detect == 0) {
+    check(!r.above, std::string("search_") + c.name,
+          fmt("peak %llu mean %llu ratio %.2f", (unsigned long long)r.peak, (unsigned long long)r.mean, ratio));
+  }
+
+  Precision p = precision(q, trace);
+  worst_loss[c.size] = std::max(worst_loss[c.size], std::fabs(p.loss_db()));
+  worst_row_error[c.size] = std::max(worst_row_error[c.size], p.worst_row_error);
+  // The specification's limits on the rounding: 0.5 dB of peak-to-mean ratio, 2% of a row's power
+  check(std::fabs(p.loss_db()) <= 0.5, std::string("loss_") + c.name, fmt("%.3f dB", p.loss_db()));
+  check(p.worst_row_error <= 0.02, std::string("row_error_") + c.name, fmt("%.2f%%", 100.0 * p.worst_row_error));
+  std::printf("     %-14s B %4u: peak-to-mean %8.1f fixed, %8.1f double, loss %6.3f dB, row error %5.2f%%, exponents",
+              c.name, q.bins(), p.fixed, p.exact, p.loss_db(), 100.0 * p.worst_row_error);
+  uint32_t lo = 15, hi = 0;
+  for (uint32_t e : trace.row_exp) lo = std::min(lo, e), hi = std::max(hi, e);
+  std::printf(" %u to %u, code %u\n", lo, hi, trace.code_exp);
+  dump_trace(dir, c.name, q, trace, violations);
+}
 
 void test_searches(const std::string& dir) {
   const Case cases[] = {
-      {"gps_1024", 7, 50.0, 1250.0, 311.4, 0, 8, 4, 1, 1, true},
-      {"gps_2048_nc2", 12, 46.0, -2300.0, 800.9, 1, 8, 2, 1, 2, true},
-      {"gps_4096", 3, 52.0, 400.0, 17.2, 2, 4, 1, 1, 1, true},
-      {"gps_coh2", 21, 48.0, -150.0, 1000.0, 0, 6, 2, 2, 1, true},
-      {"noise", 9, -100.0, 0.0, 0.0, 0, 8, 4, 1, 1, false},
-      {"mem_2048", 0, 50.0, 900.0, 1234.5, 1, 6, 4, 1, 1, true},
+      {"gps_1024", 7, 0, false, 50.0, 0, 1250.0, 311.4, 0, 8, 4, 1, 1, 1},
+      {"gps_2048_nc2", 12, 0, false, 46.0, 0, -2300.0, 800.9, 1, 8, 2, 1, 2, 1},
+      {"gps_4096", 3, 0, false, 52.0, 0, 400.0, 17.2, 2, 4, 1, 1, 1, 1},
+      {"gps_coh2", 21, 0, false, 48.0, 0, -150.0, 1000.0, 0, 6, 2, 2, 1, 1},
+      {"noise_1024", 9, 0, false, -100.0, 0, 0.0, 0.0, 0, 8, 4, 1, 1, 0},
+      {"noise_2048", 9, 0, false, -100.0, 0, 0.0, 0.0, 1, 4, 2, 1, 2, 0},
+      {"noise_4096", 9, 0, false, -100.0, 0, 0.0, 0.0, 2, 4, 1, 1, 1, 0},
+      {"mem_2048", 0, 2000, false, 50.0, 0, 900.0, 1234.5, 1, 6, 4, 1, 1, 1},
+      {"strong_1024", 2, 0, false, 60.0, 0, -3100.0, 77.7, 0, 8, 4, 1, 1, 1},
+      {"strong_2048", 5, 0, false, 60.0, 0, 2600.0, 501.3, 1, 4, 2, 1, 2, 1},
+      {"strong_4096", 11, 0, false, 60.0, 0, 800.0, 900.1, 2, 4, 1, 1, 1, 1},
+      {"weak_1024", 14, 0, false, 44.0, 0, 1500.0, 222.2, 0, 8, 2, 1, 4, -1},
+      {"weak_2048", 15, 0, false, 44.0, 0, -1000.0, 333.3, 1, 4, 2, 1, 2, -1},
+      {"weak_4096", 16, 0, false, 44.0, 0, 300.0, 444.4, 2, 4, 1, 1, 1, -1},
+      {"mem64_4096", 0, 64, false, 55.0, 0, 700.0, 20.3, 2, 4, 1, 1, 1, 2},
+      {"mem64_balanced_4096", 0, 64, false, 55.0, 0, 700.0, 20.3, 2, 4, 1, 1, 1, 2, true},
+      {"cw_1024", 17, 0, false, 50.0, 400.0, -700.0, 600.6, 0, 8, 2, 1, 1, -1},
+      {"cw_2048", 18, 0, false, 50.0, 400.0, 1200.0, 100.1, 1, 8, 1, 1, 1, -1},
+      {"cw_4096", 19, 0, false, 50.0, 400.0, -200.0, 10.1, 2, 4, 1, 1, 1, -1},
+      {"coh10_1024", 20, 0, false, 40.0, 0, 250.0, 700.7, 0, 8, 1, 10, 1, 1},
+      {"boc_1024", 0, 511, true, 52.0, 0, -900.0, 100.4, 0, 8, 2, 1, 1, 1},
+      {"boc_4096", 0, 2000, true, 52.0, 0, 1100.0, 1500.2, 2, 4, 1, 1, 1, 1},
+      {"boc_full_1024", 0, 1023, true, 52.0, 0, 600.0, 3.3, 0, 4, 2, 1, 1, -1},
   };
   uint64_t seed = 11;
-  for (const Case& c : cases) {
-    Sky sky(seed++);
-    gen::Satellite sat;
-    sat.prn = c.prn;
-    uint32_t len = c.prn ? 1023 : 2000;
-    std::vector<uint32_t> ram(8192, 0);
-    if (!c.prn) {
-      sat.chips = gen::SigGen::random_code(len, 77);
-      sat.chip_hz = 1.023e6 * len / 1023.0;
-      for (uint32_t x = 0; x < len; ++x) ram[100 + x / 32] |= uint32_t(sat.chips[x]) << (x % 32);
-    }
-    sat.cn0_dbhz = c.cn0;
-    sat.doppler_hz = c.doppler;
-    sat.code_phase = c.code_phase;
-    sat.carr_phase = 0.3;
-    if (c.cn0 > 0) sky.gen.add(sat);
-    uint64_t c0 = 5000;
-    AcqRequest q = gps_request(c.prn ? c.prn : 1, c.size, c0);
-    if (!c.prn) {
-      q.code.mode = 1;
-      q.code.len = len;
-      q.code.mem_base = 100;
-    }
-    q.dopp_count = c.nd;
-    q.phases = c.np;
-    q.coh = c.coh;
-    q.ncoh = c.ncoh;
-    double bin_hz = 500.0 / c.coh;
-    int32_t step = dopp_word(bin_hz, q.dec_step);
-    q.dopp_step = step;
-    int want_bin = int(c.nd / 2);
-    // Doppler bin want_bin holds the truth rounded to the grid
-    q.dopp_start = int32_t(dopp_word(c.doppler, q.dec_step) - int64_t(want_bin) * step);
-    uint64_t need = acq::last_input(0, q.capture_samples(), c0, q.dec_step) + 16;
-    sky.run(need);
-    AcqEngine engine;
-    AcqTrace trace;
-    AcqResult r = engine.run(q, sky.stream(0), ram,
-                             [](uint32_t, uint32_t floor) { return floor; }, 0, &trace);
-    double chips_at_c0 = c.code_phase + (1.023e6 * len / 1023.0 * (1 + c.doppler / gen::kL1Hz)) * double(c0) / kFs;
-    uint32_t want = expected_offset(chips_at_c0, len, q.bins());
-    uint32_t seen = 4 * r.pk_bin + r.pk_phase;
-    if (c.detect) {
-      check(r.above && circ(r.pk_dopp, want_bin, 1 << 20) <= 1u && circ(seen, want, 4 * q.bins()) <= 2u, std::string("search_") + c.name,
-            fmt("above %d dopp %u (want %d) offset %u (want %u) peak %llu mean %llu", r.above, r.pk_dopp, want_bin, seen,
-                want, (unsigned long long)r.peak, (unsigned long long)r.mean));
-    } else {
-      check(!r.above, std::string("search_") + c.name,
-            fmt("peak %llu mean %llu ratio %.2f", (unsigned long long)r.peak, (unsigned long long)r.mean,
-                double(r.peak) * q.dopp_count * q.phases / double(r.mean ? r.mean : 1)));
-    }
-    if (std::getenv("VERBOSE"))
-      std::printf("     %s: peak/avg %.2f second %llu\n", c.name,
-                  double(r.peak) * q.dopp_count * q.phases / double(r.mean ? r.mean : 1), (unsigned long long)r.second);
-    // Clipped values of the code spectrum, counted again on their own
-    uint64_t before = acq::saturations();
-    acq::forward(acq::normalize(trace.code_bins, trace.code_exp));
-    dump_trace(dir, c.name, q, trace, acq::saturations() - before);
-  }
+  for (const Case& c : cases) run_case(c, seed++, dir);
+  for (uint32_t size = 0; size < 3; ++size)
+    std::printf("rounding at %u bins: worst loss %.3f dB (limit 0.5), worst row error %.2f%% (limit 2%%)\n",
+                1024u << size, worst_loss[size], 100.0 * worst_row_error[size]);
 }
 
 void test_confirmation_and_handoff() {
@@ -451,6 +679,29 @@ void test_confirmation_and_handoff() {
   check(rec.size() == 13 && record_type(rec[0]) == kRecAcq && record_length(rec[0]) == 13 && ((rec[0] >> 55) & 1) &&
             ((rec[0] >> 54) & 1) && ((rec[0] >> 48) & 63) == 5,
         "record_layout");
+
+  // A dwell whose P_g would pass 65,535 ends the search with the period error, unrun
+  AcqEngine engine3;
+  AcqResult e = engine3.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0),
+                            [](uint32_t g, uint32_t floor) { return g == 2 ? 65536u : floor; }, 4000);
+  std::vector<uint64_t> words = e.record(3);
+  check(e.error == kAcqErrPeriod && e.dwells.size() == 1 && !e.detected && !e.hand_armed && words.size() == 11 &&
+            ((words[0] >> 56) & 15) == kAcqErrPeriod && ((words[3] >> 44) & 15) == 1 && words[7] == 0,
+        "dwell_period_end", fmt("error %u dwells %zu detected %d", e.error, e.dwells.size(), e.detected));
+  AcqResult edge = engine3.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0),
+                               [](uint32_t g, uint32_t floor) { return g == 3 ? 65535u : floor; }, 4000);
+  // Dwell 3 at 65,535 runs on samples the sky does not hold and fails, so dwell 4 ends it
+  check(edge.error == kAcqErrPeriod && edge.dwells.size() == 3 && edge.dwells[2].period == 65535,
+        "dwell_period_65535_runs", fmt("error %u dwells %zu", edge.error, edge.dwells.size()));
+  AcqResult decided = engine3.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0),
+                                  [](uint32_t g, uint32_t floor) { return g == 4 ? 65536u : floor; }, 4000);
+  check(decided.error == kAcqErrNone && decided.detected && decided.dwells.size() == 3, "dwell_period_after_decision",
+        fmt("error %u dwells %zu", decided.error, decided.dwells.size()));
+  AcqDwell big;
+  big.cell = uint64_t(1) << 40;
+  AcqResult saturated = r;
+  saturated.dwells.assign(1, big);
+  check((saturated.record(0)[10] >> 32) == 0xFFFFFFFFull, "dwell_cell_saturates");
 
   // Failing confirmation: the dwells look at a stretch where the satellite is absent
   Sky quiet(5);
@@ -508,14 +759,177 @@ void test_cache() {
   check(e.cache_valid() == 0, "cache_write_wrapped_region");
 }
 
+
+// SENSITIVITY
+// Detection and false alarms over many seeds, against a non-coherent square-law detector.
+// The cell values are normalized to the noise power of one block, so a noise cell of K blocks
+// is a sum of K unit exponentials and a signal cell adds rho per block.
+
+constexpr uint64_t seed_sens_1ms_k1 = 0x5E45'0101'0000;
+constexpr uint64_t seed_sens_1ms_k10 = 0x5E45'010A'0000;
+constexpr uint64_t seed_sens_10ms_k1 = 0x5E45'0A01'0000;
+constexpr uint64_t seed_sens_noise = 0x0100'0000;  // added for the noise-only searches
+
+// Q(K, x) = P(Gamma(K, 1) > x)
+double gamma_tail(uint32_t k, double x) {
+  double term = std::exp(-x), sum = term;
+  for (uint32_t j = 1; j < k; ++j) {
+    term *= x / double(j);
+    sum += term;
+  }
+  return std::min(1.0, sum);
+}
+
+// Density of a noise-plus-signal cell: Poisson(K rho) mixture of Gamma(K + n, 1)
+double signal_density(uint32_t k, double rho, double x) {
+  double mean = double(k) * rho;
+  double term = std::exp(-mean + (double(k) - 1.0) * std::log(x) - x - std::lgamma(double(k)));
+  double total = term;
+  for (uint32_t n = 0; n < 2000; ++n) {
+    term *= mean * x / (double(n + 1) * double(k + n));
+    total += term;
+    if (double(n) > mean + 10.0 && term < 1e-12 * total) break;
+  }
+  return total;
+}
+
+double false_alarm_theory(uint32_t k, double gamma, double cells) {
+  double p = gamma_tail(k, gamma * k);
+  return -std::expm1(cells * std::log1p(-p));
+}
+
+// The signal cell is above gamma K and above every noise cell
+double detection_theory(uint32_t k, double rho, double gamma, double cells) {
+  double lo = gamma * k, hi = double(k) * (1 + rho) + 40.0 * std::sqrt(double(k) * (1 + 2 * rho)) + 40.0;
+  int steps = 4000;
+  double dx = (hi - lo) / steps, total = 0;
+  for (int s = 0; s < steps; ++s) {
+    double x = lo + (s + 0.5) * dx;
+    double below = std::exp((cells - 1) * std::log1p(-gamma_tail(k, x)));
+    total += signal_density(k, rho, x) * below * dx;
+  }
+  return total;
+}
+
+// Threshold factor whose search false-alarm probability is target
+double threshold_for(uint32_t k, double target, double cells) {
+  double lo = 1.0, hi = 100.0;
+  for (int it = 0; it < 100; ++it) {
+    double mid = 0.5 * (lo + hi);
+    (false_alarm_theory(k, mid, cells) > target ? lo : hi) = mid;
+  }
+  return hi;
+}
+
+struct SensitivityCase {
+  const char* name;
+  uint32_t coh, ncoh;
+  double cn0[2];
+  uint64_t seed;
+};
+
+struct Trial {
+  bool above = false;
+  bool found = false;
+  double cell = 0;  // truth cell over the mean cell
+};
+
+// One search of PRN 5 at a Doppler bin centre and a code offset on the bin grid, or of noise
+Trial sensitivity_trial(const SensitivityCase& c, double cn0, uint64_t seed, uint32_t thresh) {
+  std::mt19937_64 rng(seed);
+  const uint32_t bins_code = 0, nd = 8;
+  uint64_t c0 = 1000 + rng() % 4096;
+  AcqRequest q = gps_request(5, bins_code, c0);
+  q.phases = 1;
+  q.dopp_count = nd;
+  q.coh = c.coh;
+  q.ncoh = c.ncoh;
+  q.thresh = thresh;
+  double bin_hz = 1000.0 / c.coh;
+  q.dopp_step = dopp_word(bin_hz, q.dec_step);
+  uint32_t want_dopp = uint32_t(rng() % nd);
+  double doppler = double(int64_t(rng() % 9) - 4) * 1000.0 + 0.5 * bin_hz * double(rng() % 2);
+  q.dopp_start = int32_t(dopp_word(doppler, q.dec_step) - int64_t(want_dopp) * q.dopp_step);
+  double true_hz = double(q.dopp_rate(want_dopp)) / 4294967296.0 * kFs * q.dec_step / 4294967296.0;
+
+  uint32_t want_bin = uint32_t(rng() % q.bins());
+  double chip_hz = 1.023e6 * (1 + true_hz / gen::kL1Hz);
+  BuildConfig one_stream;
+  one_stream.num_streams = 1;
+  one_stream.has_itf = false;
+  one_stream.has_loop = false;
+  Sky sky(seed, one_stream);
+  gen::Satellite sat;
+  sat.prn = 5;
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = true_hz;
+  sat.carr_phase = double(rng() % 1000) / 1000.0;
+  sat.code_phase = std::fmod(1023.0 * (1.0 - double(want_bin) / q.bins()) - chip_hz * double(c0) / kFs + 1023.0 * 4096,
+                             1023.0);
+  if (cn0 > 0) sky.gen.add(sat);
+  sky.run(acq::last_input(0, q.capture_samples(), c0, q.dec_step) + 16);
+
+  AcqEngine engine;
+  AcqTrace trace;
+  AcqResult r = engine.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0), [](uint32_t, uint32_t floor) { return floor; },
+                           0, &trace);
+  Trial t;
+  t.above = r.above;
+  t.found = r.above && r.pk_dopp == want_dopp && circ(r.pk_bin, want_bin, q.bins()) <= 1;
+  double mean_cell = double(r.mean) / double(nd);
+  t.cell = mean_cell > 0 ? double(trace.cells[want_dopp][want_bin]) / mean_cell : 0;
+  return t;
+}
+
+int run_sensitivity(uint32_t trials) {
+  const SensitivityCase cases[] = {
+      {"1 ms, K = 1", 1, 1, {42.0, 44.0}, seed_sens_1ms_k1},
+      {"1 ms, K = 10", 1, 10, {36.0, 38.0}, seed_sens_1ms_k10},
+      {"10 ms, K = 1", 10, 1, {32.0, 34.0}, seed_sens_10ms_k1},
+  };
+  const double target = 0.05;
+  const double cells = 1024.0 * 8;
+  std::printf("%u searches per row, 1,024 bins, 8 Doppler bins of 1 / T, one phase, %.0f cells\n", trials, cells);
+  std::printf("%-14s %6s %7s %8s %8s %9s %9s %9s %9s\n", "case", "C/N0", "thresh", "rho", "loss dB", "Pd", "Pd th",
+              "Pfa", "Pfa th");
+  for (const SensitivityCase& c : cases) {
+    double gamma = threshold_for(c.ncoh, target, cells);
+    uint32_t thresh = uint32_t(std::lround(gamma * 256.0));
+    double gamma_reg = thresh / 256.0;
+    uint32_t alarms = 0;
+    for (uint32_t t = 0; t < trials; ++t) alarms += sensitivity_trial(c, -100.0, c.seed + seed_sens_noise + t, thresh).above;
+    double pfa = double(alarms) / trials;
+    double pfa_theory = false_alarm_theory(c.ncoh, gamma_reg, cells);
+    for (double cn0 : c.cn0) {
+      uint32_t found = 0;
+      double cell_sum = 0;
+      for (uint32_t t = 0; t < trials; ++t) {
+        Trial r = sensitivity_trial(c, cn0, c.seed + uint64_t(cn0 * 10) * 0x10000 + t, thresh);
+        found += r.found;
+        cell_sum += r.cell;
+      }
+      // Measured signal power per block over the noise power of a block
+      double rho = std::max(1e-9, cell_sum / trials - 1.0);
+      double ideal = std::pow(10.0, cn0 / 10.0) * 1e-3 * c.coh;
+      std::printf("%-14s %6.1f %7u %8.2f %8.2f %9.3f %9.3f %9.3f %9.3f\n", c.name, cn0, thresh, rho,
+                  10.0 * std::log10(ideal / rho), double(found) / trials, detection_theory(c.ncoh, rho, gamma_reg, cells),
+                  pfa, pfa_theory);
+      std::fflush(stdout);
+    }
+  }
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   std::string dir = argc > 1 ? argv[1] : "";
+  if (dir == "--sensitivity") return run_sensitivity(argc > 2 ? uint32_t(std::atoi(argv[2])) : 200);
   test_twiddles();
   test_transform_accuracy();
   test_capture_and_rows();
   test_code_spectra();
+  test_noise_rows();
   test_judge();
   test_cache();
   test_searches(dir);
