@@ -43,7 +43,8 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
 TOP_NAMES += time_mark_lost
 TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
-  acq_noncoherent2 acq_target
+  acq_noncoherent2 acq_target acq_weak_detect acq_strong_4096 acq_exponents_apart acq_start_step \
+  acq_handoff_wrap
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -84,7 +85,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10 loop-lowest-rate FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -223,6 +224,13 @@ loop-lowest-rate: build/tb/default/harness.status
 acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_coherent10
 	build/tb/default/tb_top --test acq_coherent10_confirm
+	build/tb/default/tb_top --test acq_threshold_wide
+
+# Detection and false-alarm rates of the model over fixed seeds, against the square-law
+# detector's theory. It takes about four minutes, so it runs outside CI.
+ACQ_SENSITIVITY_TRIALS ?= 200
+acq-sensitivity: build/model/test_acq
+	$< --sensitivity $(ACQ_SENSITIVITY_TRIALS)
 
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.

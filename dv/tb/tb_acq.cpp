@@ -165,7 +165,8 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   chb::Model& model = bench.model;
   chb::AcqResult r = engine.finish(
       req_, [&model, stream](uint64_t n) { return model.ring_sample(int(stream), n); }, model.inputs(), ram, seen,
-      problems);
+      problems, trace);
+  trace = nullptr;
   out.result = r;
   for (const std::string& p : problems) env.check(false, strf("%s: %s", w, p.c_str()));
   if (expect_error >= 0)

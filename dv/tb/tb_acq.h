@@ -26,6 +26,7 @@ class AcqDriver {
   Bench& bench;
   Env& env;
   chb::AcqEngine engine;
+  chb::AcqTrace* trace = nullptr;  // rows and exponents of the next checked search
 
   // A GPS C/A search over nd Doppler bins centred on centre_hz, bins of 500 / C Hz
   chb::AcqRequest gps(int prn, uint64_t c0, uint32_t size = 0, uint32_t nd = 8, double centre_hz = 0.0,

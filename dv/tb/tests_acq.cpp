@@ -1,3 +1,7 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
+
 #include "tb_acq.h"
 
 using namespace tb;
@@ -528,5 +532,208 @@ TB_TEST(acq_target, seed_acq_target, true)
   std::printf("target search warm: %u cycles by ACQ_CYCLES, %llu in the harness\n", warm.acq_cycles,
               (unsigned long long)warm.harness_cycles);
   env.note(strf("cold %u, warm %u cycles", cold.acq_cycles, warm.acq_cycles));
+  bench.finish();
+}
+
+// BLOCK FLOATING POINT
+
+constexpr uint64_t seed_acq_weak_detect = 0xAC02'0001;
+constexpr uint64_t seed_acq_strong_4096 = 0xAC02'0002;
+constexpr uint64_t seed_acq_exponents_apart = 0xAC02'0003;
+constexpr uint64_t seed_acq_start_step = 0xAC02'0004;
+constexpr uint64_t seed_acq_handoff_wrap = 0xAC02'0005;
+constexpr uint64_t seed_acq_threshold_wide = 0xAC02'0006;
+
+namespace {
+
+// Lowest and highest frame exponent of a traced search
+std::pair<uint32_t, uint32_t> exponent_range(const chb::AcqTrace& trace)
+{
+  uint32_t lo = 15, hi = 0;
+  for (uint32_t e : trace.row_exp) {
+    lo = std::min(lo, e);
+    hi = std::max(hi, e);
+  }
+  return {lo, hi};
+}
+
+}  // namespace
+
+// Four blocks of 1 ms summed find a satellite at 45 dB-Hz
+TB_TEST(acq_weak_detect, seed_acq_weak_detect, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(sky_sat(env, 27, 45.0, 1900.0));
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(27, acq.behind(3900), 0, 4, 1900.0);
+  q.ncoh = 4;
+  q.thresh = 6 * 256;
+  AcqOutcome out = acq.search(q, "45 dB-Hz, K = 4");
+  acq.expect_found(q, out, 0, "45 dB-Hz, K = 4");
+  env.note(strf("45 dB-Hz: peak %llu over mean sum %llu, %u cycles", (unsigned long long)out.result.peak,
+                (unsigned long long)out.result.mean, out.acq_cycles));
+  bench.finish();
+}
+
+// A 60 dB-Hz satellite at 4,096 bins, every field against the model
+TB_TEST(acq_strong_4096, seed_acq_strong_4096, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(sky_sat(env, 10, 60.0, -2700.0));
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(10, acq.behind(3900), 2, 4, -2700.0);
+  chb::AcqTrace trace;
+  acq.trace = &trace;
+  AcqOutcome out = acq.search(q, "60 dB-Hz at 4,096 bins");
+  acq.expect_found(q, out, 0, "60 dB-Hz at 4,096 bins");
+  auto range = exponent_range(trace);
+  env.note(strf("60 dB-Hz at 4,096 bins: exponents %u to %u, peak %llu, %u cycles", range.first, range.second,
+                (unsigned long long)out.result.peak, out.acq_cycles));
+  bench.finish();
+}
+
+// A strong CW tone on one Doppler bin of a 4-period search: its row adds the tone coherently
+// and takes a lower exponent than the rows where the tone turns between periods
+TB_TEST(acq_exponents_apart, seed_acq_exponents_apart, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(sky_sat(env, 12, 50.0, 600.0));
+  AcqDriver probe(bench);
+  uint32_t ds = probe.dec_step(1024);
+  chb::AcqRequest grid = probe.gps(12, 0, 0, 6, 600.0, 4);
+  double tone_hz = probe.dopp_hz(int32_t(uint32_t(grid.dopp_start) + 4u * uint32_t(grid.dopp_step)), ds);
+  chb::gen::Tone tone;
+  tone.freq_hz = tone_hz;
+  tone.power = 2000.0;
+  tone.phase = 0.2;
+  bench.gen.add(tone);
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  chb::AcqRequest q = acq.gps(12, acq.behind(3900), 0, 6, 600.0, 4);
+  q.phases = 1;
+  chb::AcqTrace trace;
+  acq.trace = &trace;
+  AcqOutcome out = acq.search(q, "CW tone on Doppler bin 4");
+  auto range = exponent_range(trace);
+  std::string exponents;
+  for (uint32_t e : trace.row_exp) exponents += strf(" %u", e);
+  env.check(range.second > range.first, strf("row exponents%s", exponents.c_str()));
+  env.note(strf("tone at %.1f Hz: row exponents%s, peak at Doppler bin %u, %u cycles", tone_hz, exponents.c_str(),
+                out.result.pk_dopp, out.acq_cycles));
+  bench.finish();
+}
+
+// The step refusal and its place in the order of the rules
+TB_TEST(acq_start_step, seed_acq_start_step, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(sky_sat(env, 2, 50.0, 0.0));
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+
+  auto refused = [&](chb::AcqRequest q, uint32_t want, const char* what) {
+    uint32_t refusal = acq.start(q, what);
+    uint32_t status = env.rd(reg::kStatus);
+    env.check(refusal == want && reg::status_refusal(status) == want && !(status & reg::kStatusBusy),
+              strf("%s: refusal %u (%s), ACQ_STATUS 0x%08x, expected %u (%s)", what, refusal,
+                   chb::acq_refusal_name(refusal), status, want, chb::acq_refusal_name(want)));
+    env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, strf("%s: no IRQ_STATUS.acq_error", what));
+    env.check(bench.acq_records().empty(), strf("%s: a refused start wrote a record", what));
+    if (refusal == chb::kAcqAccepted) {
+      acq.wait_done(4000000, what);
+      acq.check_result(what);
+    }
+  };
+  chb::AcqRequest q = acq.gps(2, acq.behind(3900), 0, 4, 0.0);
+  chb::AcqRequest bad = q;
+  bad.dec_step = chb::kAcqMinDecStep - 1;
+  refused(bad, chb::kAcqStep, "ACQ_DEC_STEP of 4,095");
+  bad.dec_step = 1;
+  refused(bad, chb::kAcqStep, "ACQ_DEC_STEP of 1");
+  bad.dec_step = 0;
+  refused(bad, chb::kAcqRange, "ACQ_DEC_STEP of 0");
+  bad.dec_step = chb::kAcqMinDecStep - 1;
+  bad.coh = 10;
+  bad.ncoh = 2;
+  refused(bad, chb::kAcqStep, "small step with an oversize capture");
+  bad.dopp_count = 0;
+  refused(bad, chb::kAcqRange, "small step with no Doppler bin");
+
+  // A search right after the refusals runs normally
+  q.c0 = acq.behind(3900);
+  AcqOutcome out = acq.search(q, "search after the refusals");
+  acq.expect_found(q, out, 0, "search after the refusals");
+  bench.finish();
+}
+
+// Peak on bin 0 at phase 0, where phi0 wraps to 0, and a handoff phase taken modulo L * 2^32
+TB_TEST(acq_handoff_wrap, seed_acq_handoff_wrap, true)
+{
+  Bench bench(env, gen_config(env));
+  chb::gen::Satellite sat = sky_sat(env, 23, 56.0, 1000.0);
+  bench.gen.add(sat);
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  bench.config_ca(9, 23);
+
+  // Code phase 0 of the satellite on the capture start: k_pk = 0, p_pk = 0, or the last bin
+  uint64_t c0 = acq.behind(3900);
+  double chips = bench.gen.code_phase(0, double(c0));
+  double per_sample = bench.gen.code_phase(0, double(c0) + 1.0) - chips;
+  c0 += uint64_t(std::llround((1023.0 - std::fmod(chips, 1023.0)) / per_sample));
+  chb::AcqRequest q = acq.gps(23, c0, 0, 4, 1000.0);
+  q.hand_en = true;
+  q.hand_chan = 9;
+  q.hand_int = 1;
+  q.hand_lead = 150;
+  AcqOutcome out = acq.search(q, "peak at bin 0");
+  acq.expect_found(q, out, 0, "peak at bin 0");
+  env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
+  env.note(strf("peak bin %u phase %u, phi0 0x%llx, phi_h 0x%llx", out.result.pk_bin, out.result.pk_phase,
+                (unsigned long long)out.result.phi0, (unsigned long long)out.result.phi_h));
+  bench.run_to(bench.now() + 16 * 4096 * 3);
+  env.check(bench.dumps_seen(9) >= 1, "no dump from the handed-off channel");
+  bench.finish();
+}
+
+// A DC tone at 45 degrees on an all-zero memory code: every wiped-off sample is (9, 3), the
+// largest, every cell of 256 identical rows is near the largest the power allows, and
+// thresh * (T >> N_B) reaches 2^63.1 (outside CI, 10 ms of coherent capture)
+TB_TEST(acq_threshold_wide, seed_acq_threshold_wide, false)
+{
+  Bench bench(env, gen_config(env));
+  chb::gen::Tone tone;
+  tone.freq_hz = 0.0;
+  tone.power = 4000.0;
+  tone.phase = 0.125;
+  bench.gen.add(tone);
+  bench.bring_up();
+  std::array<chb::FeSettings, 2> settings;
+  settings[0].dc_shift = settings[1].dc_shift = 0;  // keep the DC tone
+  bench.fe_apply(settings);
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  for (uint32_t a = 0; a < 32; a++) acq.write_code_ram(200 + a, 0);
+  chb::AcqRequest q = memory_request(acq, acq.behind(3900), 200, 1024, 0);
+  q.coh = 10;
+  q.dopp_count = 64;
+  q.phases = 4;
+  q.dopp_start = 0;
+  q.dopp_step = 0;
+  q.thresh = 0xFFFF;
+  chb::AcqTrace trace;
+  acq.trace = &trace;
+  AcqOutcome out = acq.search(q, "flat surface, widest threshold product", 8000000);
+  double rhs = std::log2(double(q.thresh) * double(out.result.mean));
+  env.check(rhs > 63.0 && exponent_range(trace).first == 7,
+            strf("thresh * mean sum only 2^%.2f, lowest exponent %u", rhs, exponent_range(trace).first));
+  env.note(strf("thresh * mean sum 2^%.2f, peak 2^%.2f", rhs, std::log2(double(out.result.peak))));
   bench.finish();
 }
