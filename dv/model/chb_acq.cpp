@@ -110,7 +110,8 @@ static uint32_t judge_at(const AcqRequest& q, const AcqStartContext& ctx, uint64
   if (!ctx.fe_running || !ctx.time_valid || q.stream >= uint32_t(ctx.num_streams)) return kAcqStream;
   // A size code of 3 names no transform, so it is taken as out of range
   bool range = q.dopp_count >= 1 && q.dopp_count <= 64 && q.coh >= 1 && q.coh <= 10 && q.ncoh >= 1 &&
-               q.code.size <= 2 && q.code.len >= 64 && q.code.len <= q.bins() && q.dec_step != 0 && q.quant != 0 &&
+               q.code.size <= 2 && q.code.len >= 64 && q.code.len <= q.bins() &&
+               (!q.code.boc_en || 2 * q.code.len <= q.bins()) && q.dec_step != 0 && q.quant != 0 &&
                (q.conf_n == 0 || (q.conf_m >= 1 && q.conf_m <= q.conf_n));
   if (!range) return kAcqRange;
   if (q.dec_step < kAcqMinDecStep) return kAcqStep;
@@ -249,6 +250,17 @@ uint32_t frame_exponent(const std::vector<Cpx>& row) { return row_exponent(row, 
 
 uint32_t code_exponent(const std::vector<Cpx>& row) { return row_exponent(row, int64_t(1) << 15, true); }
 
+uint32_t product_gain(const std::vector<Cpx>& row, uint32_t s0) {
+  u128 energy = 0;
+  for (const Cpx& v : row) energy += u128(v.re * v.re) + u128(v.im * v.im);
+  uint32_t nb = 0;
+  while ((size_t(1) << nb) < row.size()) ++nb;
+  uint32_t g = 0;
+  for (uint32_t t = 0; t <= 3; ++t)
+    if ((energy << (2 * (s0 + t))) < (u128(1) << (33 + nb))) g = t;
+  return g;
+}
+
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0) {
   std::vector<Cpx> x(row.size());
   for (size_t k = 0; k < row.size(); ++k) x[k] = Cpx{row[k].re * (int64_t(1) << s0), row[k].im * (int64_t(1) << s0)};
@@ -347,20 +359,21 @@ std::vector<Cpx> inverse(std::vector<Cpx> y) {
   return y;
 }
 
-std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& s) {
+std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& s, uint32_t gain) {
   std::vector<Cpx> y(x.size());
+  int shift = 15 - int(gain);
   for (size_t u = 0; u < x.size(); ++u) {
     int64_t re = x[u].re * s[u].re + x[u].im * s[u].im;
     int64_t im = x[u].im * s[u].re - x[u].re * s[u].im;
-    y[u] = in_range(Cpx{(re + (int64_t(1) << 14)) >> 15, (im + (int64_t(1) << 14)) >> 15});
+    y[u] = in_range(Cpx{(re + (int64_t(1) << (shift - 1))) >> shift, (im + (int64_t(1) << (shift - 1))) >> shift});
   }
   return y;
 }
 
-// floor(|z|^2 * 2^(22 - 2 s0))
-std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t s0) {
+// floor(|z|^2 * 2^(22 - 2 e)) with e = s0 + g
+std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t exponent) {
   std::vector<uint64_t> q(z.size());
-  int shift = 22 - 2 * int(s0);
+  int shift = 22 - 2 * int(exponent);
   for (size_t k = 0; k < z.size(); ++k) {
     u128 p = u128(z[k].re * z[k].re) + u128(z[k].im * z[k].im);
     q[k] = uint64_t(shift >= 0 ? p << shift : p >> -shift);
@@ -368,10 +381,16 @@ std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t s0) {
   return q;
 }
 
-std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* exponent) {
-  uint32_t s0 = frame_exponent(row);
-  if (exponent) *exponent = s0;
-  return power(inverse(product(forward(normalize(row, s0)), spectrum)), s0);
+std::vector<Cpx> correlate(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* s0, uint32_t* gain) {
+  *s0 = frame_exponent(row);
+  *gain = product_gain(row, *s0);
+  return inverse(product(forward(normalize(row, *s0)), spectrum, *gain));
+}
+
+std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum) {
+  uint32_t s0 = 0, gain = 0;
+  std::vector<Cpx> z = correlate(row, spectrum, &s0, &gain);
+  return power(z, s0 + gain);
 }
 
 uint32_t bin_distance(uint32_t a, uint32_t b, uint32_t bins) {
@@ -478,13 +497,14 @@ void AcqEngine::search_rows(const AcqRequest& req, const std::vector<AcqSample>&
       std::vector<uint64_t> cells(bins, 0);
       for (uint32_t c = 0; c < req.ncoh; ++c) {
         std::vector<Cpx> row = acq::data_row(cap, 0, bins, req.coh, rate, p, c);
-        uint32_t s0 = acq::frame_exponent(row);
-        std::vector<Cpx> z = acq::inverse(acq::product(acq::forward(acq::normalize(row, s0)), spectrum));
-        std::vector<uint64_t> q = acq::power(z, s0);
+        uint32_t s0 = 0, gain = 0;
+        std::vector<Cpx> z = acq::correlate(row, spectrum, &s0, &gain);
+        std::vector<uint64_t> q = acq::power(z, s0 + gain);
         for (uint32_t k = 0; k < bins; ++k) cells[k] += q[k];
         if (trace) {
           trace->rows.push_back(row);
           trace->row_exp.push_back(s0);
+          trace->row_gain.push_back(gain);
           trace->z.push_back(z);
         }
       }

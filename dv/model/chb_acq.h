@@ -187,6 +187,8 @@ std::vector<Cpx> code_row(const AcqCode& code, const std::vector<uint32_t>& code
 uint32_t frame_exponent(const std::vector<Cpx>& row);
 uint32_t code_exponent(const std::vector<Cpx>& row);
 std::vector<Cpx> normalize(const std::vector<Cpx>& row, uint32_t s0);
+// Product gain g of a data row: largest g from 0 to 3 with E * 4^(s0 + g) < 2^(33 + N_B)
+uint32_t product_gain(const std::vector<Cpx>& row, uint32_t s0);
 
 Cpx twiddle(uint32_t t, uint32_t bins);  // Wq[t]
 // Values outside the 18-bit range at a stage, product or inverse output, counted in this
@@ -196,10 +198,11 @@ int64_t largest_magnitude();  // of any component counted there
 Cpx multiply(const Cpx& a, uint32_t t, uint32_t bins, bool inverse);
 std::vector<Cpx> forward(std::vector<Cpx> x);  // natural in, bit-reversed out
 std::vector<Cpx> inverse(std::vector<Cpx> y);  // bit-reversed in, natural out
-std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& spectrum);
-std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t s0);
-// Cells of one row from the folded bins and the code spectrum
-std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* s0 = nullptr);
+std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& spectrum, uint32_t gain);
+std::vector<uint64_t> power(const std::vector<Cpx>& z, uint32_t exponent);  // exponent s0 + g
+// Inverse output z of one row from its folded bins and the code spectrum, with its s0 and g
+std::vector<Cpx> correlate(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum, uint32_t* s0, uint32_t* gain);
+std::vector<uint64_t> row_power(const std::vector<Cpx>& row, const std::vector<Cpx>& spectrum);
 uint32_t bin_distance(uint32_t a, uint32_t b, uint32_t bins);
 }  // namespace acq
 
@@ -245,7 +248,8 @@ struct AcqTrace {
   std::vector<Cpx> code_bins;
   uint32_t code_exp = 0;
   std::vector<std::vector<Cpx>> rows;  // (i, p, c) in search order
-  std::vector<uint32_t> row_exp;
+  std::vector<uint32_t> row_exp;           // s0
+  std::vector<uint32_t> row_gain;          // g
   std::vector<std::vector<Cpx>> z;         // inverse output of each row
   std::vector<std::vector<uint64_t>> cells;  // (i, p)
 };

@@ -6,8 +6,9 @@ code row are correlated again in floating point. Each case must meet the
 limits of the interface specification (Transform, Range and Loss):
 
 * every inverse output ``z`` within 18 bits, and the power of
-  ``z - 2^(s0 + sc - 15) * r / B`` at most 2% of the power of ``z`` per row;
-* the cells equal to ``floor(|z|^2 * 2^(22 - 2 s0))`` summed over the blocks,
+  ``z - 2^(e + sc - 15) * r / B`` at most 2% of the power of ``z`` per row,
+  with the row's exponent ``e = s0 + g``;
+* the cells equal to ``floor(|z|^2 * 2^(22 - 2 e))`` summed over the blocks,
   computed here again from ``z``;
 * the peak-to-mean ratio ``peak * cells / T`` within 0.5 dB of the same ratio
   from the double-precision cells ``sum |r|^2``;
@@ -27,7 +28,7 @@ LOSS_DB = 0.5
 RANGE = 1 << 17
 
 # Cases listed as known issues in the README, with the reason there
-KNOWN_ISSUES = {"boc_4096"}
+KNOWN_ISSUES = set()
 
 
 def load(folder, name):

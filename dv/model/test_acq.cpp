@@ -22,12 +22,10 @@ int passed = 0;
 int failed = 0;
 int known = 0;
 
-// Failing checks listed as known issues in the README, faults of the specification's arithmetic
-// found in review (design review rows B1 to B4). They still run and print, and a pass is
+// Failing checks listed as known issues in the README, a fault of the search found in review
+// (design review row B4). They still run and print, and a pass is
 // reported so that the list can be cut.
-const std::set<std::string> kKnownIssues = {"noise_row_error_4096", "loss_boc_4096",         "row_error_boc_4096",
-                                            "search_boc_4096",      "boc_code_row_nonzero_1024_1024",
-                                            "search_mem64_4096"};
+const std::set<std::string> kKnownIssues = {"search_mem64_4096"};
 
 void check(bool ok, const std::string& name, const std::string& detail = "") {
   if (kKnownIssues.count(name)) {
@@ -220,10 +218,24 @@ void test_transform_accuracy() {
   std::vector<Cpx> z = acq::inverse(y);
   check(z[1023] == Cpx{100000, -100000} && z[5] == Cpx{100000, -100000}, "inverse_unscaled");
   std::vector<Cpx> one{Cpx{92730, 0}}, spec{Cpx{32768, 0}};
-  check(acq::product(one, spec)[0] == Cpx{92730, 0}, "product_exact_unit");
-  check(acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{16384, 0}})[0] == Cpx{2, 0} &&
-            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{16384, 0}})[0] == Cpx{-1, 0},
+  check(acq::product(one, spec, 0)[0] == Cpx{92730, 0} && acq::product(one, spec, 3)[0] == Cpx{8 * 92730, 0},
+        "product_exact_unit");
+  check(acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{16384, 0}}, 0)[0] == Cpx{2, 0} &&
+            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{16384, 0}}, 0)[0] == Cpx{-1, 0} &&
+            acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{2048, 0}}, 3)[0] == Cpx{2, 0} &&
+            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{2048, 0}}, 3)[0] == Cpx{-1, 0},
         "product_rounds_half_up");
+  // Gain: E * 4^(s0 + g) < 2^(33 + N_B), here with B = 1,024
+  std::vector<Cpx> flat(1024, Cpx{255, 0});
+  check(acq::product_gain(flat, 8) == 0, "product_gain_full", fmt("%u", acq::product_gain(flat, 8)));
+  std::vector<Cpx> quarter(1024, Cpx{0, 0});
+  for (size_t k = 0; k < 1024; k += 16) quarter[k] = Cpx{255, 0};
+  check(acq::product_gain(quarter, 8) == 2, "product_gain_sixteenth", fmt("%u", acq::product_gain(quarter, 8)));
+  std::vector<Cpx> edge(1024, Cpx{0, 0});
+  for (size_t k = 0; k < 1024; k += 2) edge[k] = Cpx{256, 0};  // E * 4^(8 + 1) exactly 2^43
+  check(acq::product_gain(edge, 8) == 0 && acq::product_gain(edge, 7) == 1, "product_gain_strict",
+        fmt("%u %u", acq::product_gain(edge, 8), acq::product_gain(edge, 7)));
+  check(acq::product_gain(std::vector<Cpx>(1024, Cpx{0, 0}), 15) == 3, "product_gain_empty");
   check(acq::power(std::vector<Cpx>{Cpx{3, 4}}, 7)[0] == 25u * 256 && acq::power(std::vector<Cpx>{Cpx{3, 4}}, 11)[0] == 25 &&
             acq::power(std::vector<Cpx>{Cpx{3, 4}}, 12)[0] == 6 && acq::power(std::vector<Cpx>{Cpx{3, 4}}, 15)[0] == 0 &&
             acq::power(std::vector<Cpx>{Cpx{80500, 80500}}, 7)[0] == uint64_t(2) * 80500 * 80500 * 256,
@@ -241,6 +253,7 @@ void test_noise_rows() {
     std::vector<Cpx> code_bins = acq::code_row(code, ram);
     std::vector<Cpx> spectrum = acq::forward(acq::normalize(code_bins, acq::code_exponent(code_bins)));
     double scale = std::pow(2.0, double(acq::code_exponent(code_bins)) - 15.0) / code.bins();
+    uint32_t gains[4] = {0, 0, 0, 0};
     double worst = 0, total = 0;
     const int rows = 200;
     for (int n = 0; n < rows; ++n) {
@@ -254,10 +267,11 @@ void test_noise_rows() {
           b.re += e_i * c + e_q * si;
           b.im += e_q * c - e_i * si;
         }
-      uint32_t s0 = acq::frame_exponent(row);
-      std::vector<Cpx> z = acq::inverse(acq::product(acq::forward(acq::normalize(row, s0)), spectrum));
+      uint32_t s0 = 0, g = 0;
+      std::vector<Cpx> z = acq::correlate(row, spectrum, &s0, &g);
+      ++gains[g];
       std::vector<std::complex<double>> r = correlate(row, code_bins);
-      double error = 0, power = 0, gain = scale * std::pow(2.0, double(s0));
+      double error = 0, power = 0, gain = scale * std::pow(2.0, double(s0 + g));
       for (size_t k = 0; k < z.size(); ++k) {
         std::complex<double> zk(double(z[k].re), double(z[k].im));
         error += std::norm(zk - gain * r[k]);
@@ -268,8 +282,8 @@ void test_noise_rows() {
     }
     check(worst <= 0.02, fmt("noise_row_error_%u", code.bins()),
           fmt("worst %.2f%%, mean %.2f%%", 100.0 * worst, 100.0 * total / rows));
-    std::printf("noise rows at %u bins: row error mean %.2f%%, worst %.2f%% of %d (limit 2%%)\n", code.bins(),
-                100.0 * total / rows, 100.0 * worst, rows);
+    std::printf("noise rows at %u bins: row error mean %.3f%%, worst %.3f%% of %d (limit 2%%), gains 0 to 3: %u %u %u %u\n",
+                code.bins(), 100.0 * total / rows, 100.0 * worst, rows, gains[0], gains[1], gains[2], gains[3]);
   }
 }
 
@@ -297,31 +311,19 @@ void test_largest_rows() {
         rows[2][k] = Cpx{k % 2 ? 254 : -254, 254};
       }
       for (const std::vector<Cpx>& row : rows) {
-        uint32_t s0 = acq::frame_exponent(row);
-        std::vector<Cpx> z = acq::inverse(acq::product(acq::forward(acq::normalize(row, s0)), spectrum));
+        uint32_t s0 = 0, g = 0;
+        std::vector<Cpx> z = acq::correlate(row, spectrum, &s0, &g);
         for (const Cpx& v : z) largest = std::max({largest, v.re < 0 ? -v.re : v.re, v.im < 0 ? -v.im : v.im});
       }
     }
-    check(acq::range_violations() == before && largest <= 110600, fmt("range_largest_rows_%u", bins),
+    check(acq::range_violations() == before && largest <= 102000, fmt("range_largest_rows_%u", bins),
           fmt("largest inverse component %lld", (long long)largest));
     std::printf("largest rows at %u bins: largest inverse component %lld (18-bit limit 131,071)\n", bins,
                 (long long)largest);
   }
 
-  // BOC with 2L > B: every code bin sums two opposite half-chips
-  AcqCode boc;
-  boc.mode = 1;
-  boc.boc_en = true;
-  boc.len = 1024;
-  std::vector<Cpx> code_bins = acq::code_row(boc, zero_ram);
-  int64_t energy = 0;
-  for (const Cpx& c : code_bins) energy += c.re * c.re;
-  check(energy > 0, "boc_code_row_nonzero_1024_1024", fmt("code row energy %lld, exponent %u", (long long)energy,
-                                                        acq::code_exponent(code_bins)));
 }
 
-// A DC tone at 45 degrees on an all-zero memory code at 10 coherent periods: every wiped-off
-// sample is (9, 3), the largest, so every cell of 256 identical rows is too
 void test_threshold_width() {
   Sky sky(0x7157);
   sky.dc_shift = 0;
@@ -475,6 +477,12 @@ void test_judge() {
   q.coh = 1;
   q.code.len = 1025;
   check(acq_judge_start(q, ctx) == 1u << kAcqRange, "judge_length");
+  q.code.len = 513;
+  q.code.boc_en = true;
+  check(acq_judge_start(q, ctx) == 1u << kAcqRange, "judge_boc_over_half");
+  q.code.len = 512;
+  check(acq_judge_start(q, ctx) == 1u, "judge_boc_half");
+  q.code.boc_en = false;
   q.code.len = 1023;
   q.conf_n = 5;
   q.conf_m = 6;
@@ -526,8 +534,8 @@ void dump_trace(const std::string& dir, const std::string& name, const AcqReques
   std::ofstream z(dir + "/" + name + ".z", std::ios::binary);
   for (const auto& row : t.z) write_cpx(z, row);
   std::ofstream exps(dir + "/" + name + ".exp", std::ios::binary);
-  for (uint32_t e : t.row_exp) {
-    int64_t v = e;
+  for (size_t row = 0; row < t.row_exp.size(); ++row) {
+    int64_t v = t.row_exp[row] + t.row_gain[row];
     exps.write(reinterpret_cast<const char*>(&v), sizeof v);
   }
   std::ofstream cells(dir + "/" + name + ".cells", std::ios::binary);
@@ -552,7 +560,7 @@ Precision precision(const AcqRequest& q, const AcqTrace& t) {
     std::vector<double> exact(bins, 0.0);
     for (uint32_t c = 0; c < q.ncoh; ++c, ++row) {
       std::vector<std::complex<double>> r = correlate(t.rows[row], t.code_bins);
-      double gain = scale_z * std::pow(2.0, double(t.row_exp[row])), error = 0, power = 0;
+      double gain = scale_z * std::pow(2.0, double(t.row_exp[row] + t.row_gain[row])), error = 0, power = 0;
       for (uint32_t k = 0; k < bins; ++k) {
         exact[k] += std::norm(r[k]);
         std::complex<double> z(double(t.z[row][k].re), double(t.z[row][k].im));
@@ -680,10 +688,13 @@ void run_case(const Case& c, uint64_t seed, const std::string& dir) {
   // The specification's limits on the rounding: 0.5 dB of peak-to-mean ratio, 2% of a row's power
   check(std::fabs(p.loss_db()) <= 0.5, std::string("loss_") + c.name, fmt("%.3f dB", p.loss_db()));
   check(p.worst_row_error <= 0.02, std::string("row_error_") + c.name, fmt("%.2f%%", 100.0 * p.worst_row_error));
-  std::printf("     %-14s B %4u: peak-to-mean %8.1f fixed, %8.1f double, loss %6.3f dB, row error %5.2f%%, exponents",
+  std::printf("     %-19s B %4u: peak-to-mean %7.1f fixed, %7.1f double, loss %6.3f dB, row error %6.3f%%, s0 + g",
               c.name, q.bins(), p.fixed, p.exact, p.loss_db(), 100.0 * p.worst_row_error);
-  uint32_t lo = 15, hi = 0;
-  for (uint32_t e : trace.row_exp) lo = std::min(lo, e), hi = std::max(hi, e);
+  uint32_t lo = 99, hi = 0;
+  for (size_t row = 0; row < trace.row_exp.size(); ++row) {
+    lo = std::min(lo, trace.row_exp[row] + trace.row_gain[row]);
+    hi = std::max(hi, trace.row_exp[row] + trace.row_gain[row]);
+  }
   std::printf(" %u to %u, code %u\n", lo, hi, trace.code_exp);
   dump_trace(dir, c.name, q, trace, violations);
 }
@@ -712,7 +723,7 @@ void test_searches(const std::string& dir) {
       {"coh10_1024", 20, 0, false, 40.0, 0, 250.0, 700.7, 0, 8, 1, 10, 1, 1},
       {"boc_1024", 0, 511, true, 52.0, 0, -900.0, 100.4, 0, 8, 2, 1, 1, 1},
       {"boc_4096", 0, 2000, true, 52.0, 0, 1100.0, 1500.2, 2, 4, 1, 1, 1, 1},
-      {"boc_full_1024", 0, 1023, true, 52.0, 0, 600.0, 3.3, 0, 4, 2, 1, 1, -1},
+      {"boc_half_1024", 0, 512, true, 52.0, 0, 600.0, 3.3, 0, 4, 2, 1, 1, 1},
   };
   uint64_t seed = 11;
   for (const Case& c : cases) run_case(c, seed++, dir);

@@ -628,7 +628,7 @@ TB_TEST(acq_exponents_apart, seed_acq_exponents_apart, true)
   bench.finish();
 }
 
-// The step refusal and its place in the order of the rules
+// The step refusal and its place in the order of the rules, and the BOC length limit
 TB_TEST(acq_start_step, seed_acq_start_step, true)
 {
   Bench bench(env, gen_config(env));
@@ -664,6 +664,13 @@ TB_TEST(acq_start_step, seed_acq_start_step, true)
   refused(bad, chb::kAcqStep, "small step with an oversize capture");
   bad.dopp_count = 0;
   refused(bad, chb::kAcqRange, "small step with no Doppler bin");
+  bad = q;
+  bad.code.boc_en = true;
+  refused(bad, chb::kAcqRange, "BOC code of 1,023 chips at 1,024 bins");
+  bad.code.size = 1;
+  bad.dec_step = acq.dec_step(bad.bins());
+  bad.c0 = acq.behind(3900);
+  refused(bad, chb::kAcqAccepted, "BOC code of 1,023 chips at 2,048 bins");
 
   // A search right after the refusals runs normally
   q.c0 = acq.behind(3900);
