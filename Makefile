@@ -227,7 +227,7 @@ acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_threshold_wide
 
 # Detection and false-alarm rates of the model over fixed seeds, against the square-law
-# detector's theory. It takes about four minutes, so it runs outside CI.
+# detector's theory. It takes about five minutes, so it runs outside CI.
 ACQ_SENSITIVITY_TRIALS ?= 200
 acq-sensitivity: build/model/test_acq
 	$< --sensitivity $(ACQ_SENSITIVITY_TRIALS)

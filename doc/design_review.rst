@@ -184,3 +184,69 @@ and the test or run that covers it.
      - A cancel command removes a pending start or stop not yet in a chosen
        run.
      - ``tb_sched`` (cancel)
+
+The block floating-point transform of the acquisition engine was reviewed in
+the same way from the interface specification and the reference model alone,
+by working its normalization, transform, product, power, threshold and
+handoff through concrete cases. Rows B1 to B4 are the faults found. B1 to B3
+were fixed in the specification by a product gain taken from the row's
+energy and by a limit on BOC codes. The largest legal rows, a CW tone filling
+the capture, rows of one search with different exponents, a handoff from the
+last bin and a threshold product above 2^63 showed none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Rows of noise at 4,096 bins with the product shifted by a fixed 15
+       bits. Its rounding adds 1/12 per component to every one of the B
+       values, while ``|Y|`` falls with ``B``. A row whose largest bin lies
+       just above a power of two had a row error of 2.26%, over the
+       specification's 2% limit (mean 0.86% over 200 rows).
+     - low
+     - A product gain ``g`` of 0 to 3 per data row from its energy, so that
+       the product keeps the row's mean power near full scale. The worst of
+       the 200 rows is now 0.17%.
+     - Model self-test ``noise_row_error_4096``
+   * - B2
+     - A BOC memory code of 2,000 chips at 4,096 bins, 52 dB-Hz. Most
+       4-sample code bins straddle a half-chip edge and sum to 0 or 2, while
+       ``sc`` follows the few bins of 4, so the code spectrum holds about 3/8
+       of the energy the bound assumes. The peak-to-mean ratio lost 0.83 dB
+       against double precision, over the 0.5 dB limit, with a row error of
+       2.9%, and the search fell below a threshold that the double-precision
+       surface passed.
+     - medium
+     - The product gain of B1. The loss is now 0.04 dB and the row error
+       0.2%.
+     - Model self-test ``loss_boc_4096`` and ``row_error_boc_4096``;
+       ``make acq-numpy`` case ``boc_4096``
+   * - B3
+     - BOC with ``L = B``: every code bin summed two opposite half-chips, the
+       code row was zero, every cell 0, and no satellite could be found. Any
+       ``2L > B`` cancelled most bins (1,023 chips at 1,024 bins: peak-to-mean
+       ratio 8.5 at 52 dB-Hz).
+     - low
+     - A start with ``boc_en`` and ``2L > B`` is refused as ``range``.
+     - Model self-test ``judge_boc_over_half``; top-level
+       ``acq_start_step``
+   * - B4
+     - A random 64-chip memory code with 20 zeros and 44 ones at 4,096 bins,
+       55 dB-Hz at 700 Hz. The decimated sums carry a positive DC (ties
+       rounded up, ``v = 0`` requantized to +1), which stays at ``X[0]`` in
+       the rows near 0 Hz, and ``S[0]`` of this code is 24 times the rms of
+       its spectrum. ``Y[0]`` lays a flat pedestal on every lag, and the peak
+       falls in the Doppler bin at 200 Hz with a peak-to-mean ratio of 2.6
+       (10.9 and the right bin for a balanced code).
+     - medium
+     - None yet. The double-precision surface has the same pedestal, so the
+       arithmetic is not at fault. Clearing the product at ``u = 0`` would
+       remove it at the cost of the code's own DC.
+     - Model self-test ``search_mem64_4096`` (known issue);
+       ``make acq-numpy`` cases ``mem64_4096`` and ``mem64_balanced_4096``

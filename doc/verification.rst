@@ -23,21 +23,82 @@ assertions on. The testbenches of the interference unit, ``chb_acq`` and
 testbench, and the transform testbench against a double-precision transform.
 
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
-transforms, detection, confirmation, handoff and spectrum cache of the
-interface note in fixed point. The design's record gives it two values that
-depend on the writer's position, each dwell's ``P_g`` and the handoff sample
+block floating-point transforms, detection, confirmation, handoff and spectrum
+cache of the interface note in integer arithmetic. It keeps every transform
+value whole and counts those that leave the 18-bit range, which the
+specification rules out. The design's record gives it two values that depend
+on the writer's position, each dwell's ``P_g`` and the handoff sample
 ``S_h``, and the model checks both against the bounds their formulas allow for
-the writer positions read before the start and after the record. Its
-self-test writes the correlation surfaces of a few searches, and
-dv/model/check_acq_numpy.py correlates the same folded rows again with
-NumPy's floating-point FFT. The two surfaces, each normalized to its largest
-cell, must share the peak cell and agree within 0.05 of the peak at every
-size. The self-test also transforms the code rows of GPS C/A PRNs 1 to 32 at
-1,024, 2,048 and 4,096 bins and of a few random memory codes, and no
-component of their spectra may saturate. The acquisition tests (``acq_*``) compare every result record word by word and
-every dump of a handed-off channel with the model. ``make acq-coherent10``
-runs the 10-period coherent searches, which read 10 ms of samples per
-capture, outside CI.
+the writer positions read before the start and after the record. A
+``period`` end is accepted only when the next dwell's ``P_g`` can pass 65,535
+within those bounds and the confirmation is still open.
+
+The model's self-test (``make run-acq-model``) runs searches on generated
+skies at 1,024, 2,048 and 4,096 bins: GPS C/A satellites from 44 to 60 dB-Hz,
+noise alone, a 2,000-chip and two 64-chip memory codes (one with as many ones
+as zeros), a strong CW tone beside a satellite, 10 coherent periods, and BOC
+codes of 511, 512 and 2,000 chips. The 64-chip codes run with the DC
+removal at its slowest shift, because at the usual shift of 8 it is a
+high-pass near 40 kHz that takes most of their power. For each search the
+self-test correlates the same folded rows and code row again in double
+precision and measures the rounding against the specification's two limits:
+the loss in peak-to-mean ratio, at most 0.5 dB, and the row error, the power
+of ``z - 2^(s0 + sc - 15) * r / B`` over that of ``z``, at most 2%. It also
+draws 200 rows of noise per size for the row error, runs full-scale rows
+through every size for the range, transforms the code rows of GPS PRNs 1 to
+32 and of random memory codes, and builds the widest threshold product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Worst loss, searches (dB)
+     - Worst row error, searches
+     - Row error of noise rows, mean and worst of 200
+   * - 1,024
+     - 0.02
+     - 0.02%
+     - 0.013%, 0.016%
+   * - 2,048
+     - 0.03
+     - 0.02%
+     - 0.043%, 0.050%
+   * - 4,096
+     - 0.08
+     - 0.20%
+     - 0.15%, 0.17%
+
+The worst row at 4,096 bins is that of the BOC code of 2,000 chips, whose code
+bins mostly straddle a half-chip edge. The largest inverse component of a full-scale row is
+65,024 at every size, and a DC tone at 45 degrees on an all-zero memory code
+at 10 coherent periods, 64 Doppler bins of step 0 and four phases brings
+``thresh * (T >> N_B)`` to 2^63.14 with ``ACQ_THRESH.thresh`` at its largest,
+so the comparison needs at least 64 unsigned bits.
+
+``make acq-numpy`` repeats the check of every surface with NumPy's FFT
+(dv/model/check_acq_numpy.py). For each case it recomputes the cells from the
+model's inverse output by the power rule, with the row's ``s0 + g``, and
+requires them exactly. It
+requires a row error of at most 2% on every row and a peak-to-mean ratio
+within 0.5 dB of the double-precision cells, and the model's peak must lie on
+the double-precision peak cell or on a cell within four standard deviations
+of the rounding noise that the 2% limit allows. These tolerances are the
+specification's own limits, because the rounding of the product and the
+inverse transform is set by the specification and a floating-point reference
+can only bound it. Every case passes.
+
+The acquisition tests (``acq_*``) compare every result record word by word
+and every dump of a handed-off channel with the model. The block
+floating-point tests find a satellite at 45 dB-Hz with four blocks summed,
+find one at 60 dB-Hz at 4,096 bins, put a strong CW tone on one Doppler bin
+of a 4-period search so that its row takes a lower exponent than the rest,
+refuse starts with a small ``ACQ_DEC_STEP`` in the order of the rules, and
+hand off a satellite whose code phase puts the peak on bin 0. ``make
+acq-coherent10`` runs the 10-period coherent searches, which read 10 ms of
+samples per capture, outside CI, and with them the widest threshold product
+at the top level. The ``period`` end needs a dwell more than 65,535 code
+periods, at least 2.7e8 samples, after the capture start, so it is checked in
+the model only.
 
 The transform testbench (tb_fft) checks each data frame against a
 double-precision circular correlation of the row with its code row, scaled by
@@ -61,6 +122,114 @@ path and four more in each of ``chb_acq``, ``chb_fft``, ``chb_det``,
 ``chb_itf`` and ``chb_loop``. Each is applied to a copy of the tree and run
 against the test named in its row, which is the unit's testbench, or for the
 loop engine the random case of the loop harness.
+
+Acquisition sensitivity
+-----------------------
+
+``make acq-sensitivity`` runs the model on generated skies over fixed seeds
+and compares the detection and false-alarm rates with those of a
+non-coherent square-law detector. It takes about five minutes, so it runs
+outside CI. Each search has 1,024 bins, 8 Doppler bins spaced ``1 / T``
+apart (1 kHz at 1 ms, 100 Hz at 10 ms) and one phase, 8,192 cells in all, so
+that the cells hold nearly independent noise. The satellite (GPS PRN 5) sits
+on a Doppler bin centre and on a bin edge of its code, so that its power
+falls in one cell. The threshold factor ``thresh / 256`` is the one whose
+false-alarm probability is 5% by the theory below. Each row of the table is
+200 searches with signal and 200 of noise alone, on seeds counted up from
+the named constants ``seed_sens_*`` in dv/model/test_acq.cpp.
+
+The theory takes a cell in units of the noise power of one block. A noise
+cell of ``K`` blocks is then a sum of ``K`` unit exponentials, ``Gamma(K,
+1)``, and a cell with signal is a Poisson(``K rho``) mixture of ``Gamma(K +
+n, 1)`` (non-central chi-square with ``2K`` degrees of freedom), where
+``rho`` is the signal power of one block over its noise power. A search is
+above threshold when its peak exceeds ``gamma`` times the mean cell, which
+is ``K`` to within 1/8,192. With ``N`` cells and ``Q`` the regularized upper
+incomplete gamma function:
+
+* false alarm, a search of noise alone above threshold:
+  ``P_fa = 1 - (1 - Q(K, gamma K))^N``;
+* detection, the signal cell above ``gamma K`` and above every noise cell:
+  ``P_d`` is the integral over ``x > gamma K`` of the signal cell's density
+  times ``(1 - Q(K, x))^(N - 1)``.
+
+``rho`` is measured from the same searches, as the mean of the signal cell
+over the mean cell, less one. Its shortfall against ``C/N0 * T`` is the loss
+of the whole path, about 6 dB: the 4-bit front end at its default gain (a
+noise of half an LSB), the 2-bit requantization, the 3-bit carrier table and
+1,023 chips spread over 1,024 bins. A detection counts only with the peak in
+the satellite's Doppler bin and within one bin of its code offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Coherent, blocks
+     - C/N0 (dB-Hz)
+     - ``thresh``
+     - ``rho``
+     - Loss (dB)
+     - ``P_d`` measured
+     - ``P_d`` theory
+     - ``P_fa`` measured
+     - ``P_fa`` theory
+   * - 1 ms, K = 1
+     - 45.0
+     - 3,067
+     - 7.88
+     - 6.04
+     - 0.215
+     - 0.206
+     - 0.050
+     - 0.050
+   * - 1 ms, K = 1
+     - 47.0
+     - 3,067
+     - 12.11
+     - 6.17
+     - 0.560
+     - 0.548
+     - 0.050
+     - 0.050
+   * - 1 ms, K = 10
+     - 37.5
+     - 773
+     - 1.34
+     - 6.23
+     - 0.155
+     - 0.132
+     - 0.045
+     - 0.049
+   * - 1 ms, K = 10
+     - 39.5
+     - 773
+     - 2.09
+     - 6.30
+     - 0.460
+     - 0.509
+     - 0.045
+     - 0.049
+   * - 10 ms, K = 1
+     - 35.0
+     - 3,067
+     - 7.65
+     - 6.17
+     - 0.185
+     - 0.190
+     - 0.055
+     - 0.050
+   * - 10 ms, K = 1
+     - 37.0
+     - 3,067
+     - 12.79
+     - 5.93
+     - 0.600
+     - 0.600
+     - 0.055
+     - 0.050
+
+With 200 searches a rate has a standard deviation of at most 0.035, and every
+measured rate lies within 1.5 of them of its theory. The false-alarm rates
+come from the same noise-alone searches for both C/N0 values of a row pair.
 
 Loop engine
 -----------
