@@ -433,9 +433,9 @@ void test_code_spectra() {
     uint32_t size, len;
     bool boc;
   };
-  const Memory memories[] = {{0, 64, false},   {0, 1000, false}, {0, 1024, false}, {0, 1023, true},
-                             {1, 1500, false}, {1, 2048, false}, {1, 2046, true},  {2, 3000, false},
-                             {2, 4096, false}, {2, 4092, true},  {2, 511, false}};
+  const Memory memories[] = {{0, 64, false},   {0, 1000, false}, {0, 1024, false}, {0, 512, true},
+                             {1, 1500, false}, {1, 2048, false}, {1, 1023, true},  {2, 3000, false},
+                             {2, 4096, false}, {2, 2048, true},  {2, 511, false}};
   uint64_t seed = 300;
   for (const Memory& m : memories) {
     for (int draw = 0; draw < 3; ++draw) {
@@ -453,6 +453,35 @@ void test_code_spectra() {
       check(clips == 0, fmt("code_spectrum_memory_%u_%u%s_%d", 1024u << m.size, m.len, m.boc ? "_boc" : "", draw),
             fmt("%llu clipped, exponent %u", (unsigned long long)clips, exponent));
     }
+  }
+}
+
+// Every legal code length at every size, one random memory code each, with and without BOC
+void test_code_lengths() {
+  std::vector<uint32_t> ram(8192, 0);
+  for (uint32_t size = 0; size <= 2; ++size) {
+    uint32_t bins = 1024u << size, bad = 0, lengths = 0;
+    std::string detail;
+    for (uint32_t len = 64; len <= bins; ++len)
+      for (bool boc : {false, true}) {
+        if (boc && 2 * len > bins) continue;
+        std::vector<uint8_t> chips = gen::SigGen::random_code(len, 0xC0DE + len);
+        std::fill(ram.begin(), ram.end(), 0);
+        for (uint32_t x = 0; x < len; ++x) ram[x / 32] |= uint32_t(chips[x]) << (x % 32);
+        AcqCode code;
+        code.mode = 1;
+        code.len = len;
+        code.size = size;
+        code.boc_en = boc;
+        uint32_t exponent = 0;
+        uint64_t clips = code_spectrum_clips(code, ram, &exponent);
+        ++lengths;
+        if (clips || exponent != 13) {
+          if (bad++ < 4) detail += fmt(" L %u%s: %llu out of range, exponent %u;", len, boc ? " BOC" : "",
+                                       (unsigned long long)clips, exponent);
+        }
+      }
+    check(bad == 0, fmt("code_spectrum_every_length_%u", bins), fmt("%u of %u codes%s", bad, lengths, detail.c_str()));
   }
 }
 
@@ -1038,6 +1067,7 @@ int main(int argc, char** argv) {
   test_transform_accuracy();
   test_capture_and_rows();
   test_code_spectra();
+  test_code_lengths();
   test_noise_rows();
   test_largest_rows();
   test_threshold_width();
