@@ -46,7 +46,8 @@ the loss in peak-to-mean ratio, at most 0.5 dB, and the row error, the power
 of ``z - 2^(s0 + sc - 15) * r / B`` over that of ``z``, at most 2%. It also
 draws 200 rows of noise per size for the row error, runs full-scale rows
 through every size for the range, transforms the code rows of GPS PRNs 1 to
-32 and of random memory codes, and builds the widest threshold product.
+32 and of a random memory code of every legal length at every size, with and
+without BOC, and builds the widest threshold product.
 
 .. list-table::
    :header-rows: 1
