@@ -621,9 +621,10 @@ TB_TEST(acq_exponents_apart, seed_acq_exponents_apart, true)
   AcqOutcome out = acq.search(q, "CW tone on Doppler bin 4");
   auto range = exponent_range(trace);
   std::string exponents;
-  for (uint32_t e : trace.row_exp) exponents += strf(" %u", e);
+  for (size_t row = 0; row < trace.row_exp.size(); row++)
+    exponents += strf(" %u+%u", trace.row_exp[row], trace.row_gain[row]);
   env.check(range.second > range.first, strf("row exponents%s", exponents.c_str()));
-  env.note(strf("tone at %.1f Hz: row exponents%s, peak at Doppler bin %u, %u cycles", tone_hz, exponents.c_str(),
+  env.note(strf("tone at %.1f Hz: row exponents s0+g%s, peak at Doppler bin %u, %u cycles", tone_hz, exponents.c_str(),
                 out.result.pk_dopp, out.acq_cycles));
   bench.finish();
 }
