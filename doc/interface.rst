@@ -1096,9 +1096,9 @@ followed by ``(v + 2^14) >>> 15`` on each component, except for ``t = 0``
 inverse), which are exact.
 
 Forward, decimation in frequency, natural-order input. Stage ``st`` has
-``h = B / 2^(st+1)``. For every ``g`` that is a multiple of ``2h`` and
-``j = 0 .. h-1``, with ``a = x[g+j]`` and ``b = x[g+j+h]``:
-``x[g+j] = H(a + b)`` and ``x[g+j+h] = H(a - b) * Wq[j * 2^st]``, where
+``h = B / 2^(st+1)``. For every group start ``grp`` that is a multiple of
+``2h`` and ``j = 0 .. h-1``, with ``a = x[grp+j]`` and ``b = x[grp+j+h]``:
+``x[grp+j] = H(a + b)`` and ``x[grp+j+h] = H(a - b) * Wq[j * 2^st]``, where
 ``H(v) = (v + 1) >>> 1`` on each component. Every stage is scaled this way.
 The output is ``X`` in bit-reversed order, ``X_out[u] = x[u]`` after the last
 stage, emitted for ``u = 0 .. B-1``. It equals ``DFT(x) / B`` up to rounding.
@@ -1107,17 +1107,20 @@ Product. The code spectrum ``S_out`` is the forward output of the code row,
 kept in the same order.
 ``Y[u] = ((X_out[u] * conj(S_out[u])) + 2^(14 - g)) >>> (15 - g)`` on each
 component, with ``re = Xr * Sr + Xi * Si`` and ``im = Xi * Sr - Xr * Si``
-formed exactly.
+formed exactly, except that ``Y[0] = 0``. Point ``u = 0`` is the DC bin of
+both spectra, and dropping it keeps the DC of a row, which the capture's
+rounding gives every row near 0 Hz, and the DC of an unbalanced memory code
+from putting a pedestal under every lag.
 
 Inverse, decimation in time, bit-reversed input ``y[u] = Y[u]``. Stage
-``st`` has ``h = 2^st``. For every ``g`` that is a multiple of ``2h`` and
-``j = 0 .. h-1``, with ``a = y[g+j]`` and
-``t = y[g+j+h] * conj(Wq[j * B / (2h)])``: ``y[g+j] = a + t`` and
-``y[g+j+h] = a - t``, unscaled. The output ``z[k] = y[k]`` is in natural
-order. Up to rounding, ``z[k] = 2^(s0 + g + sc - 15) * r[k] / B``, where ``r[k]``
-is the circular correlation ``sum(n) b[n + k] * c[n]`` of the data row ``b``
-with the code row ``c`` at a lag of ``k`` bins and ``sc`` is the code row's
-exponent.
+``st`` has ``h = 2^st``. For every group start ``grp`` that is a multiple of
+``2h`` and ``j = 0 .. h-1``, with ``a = y[grp+j]`` and
+``t = y[grp+j+h] * conj(Wq[j * B / (2h)])``: ``y[grp+j] = a + t`` and
+``y[grp+j+h] = a - t``, unscaled. The output ``z[k] = y[k]`` is in natural
+order. Up to rounding, ``z[k] = 2^(s0 + g + sc - 15) * r[k] / B``, where
+``sc`` is the code row's exponent and ``r[k]`` is the circular correlation
+of the data row ``b`` with the code row ``c`` at a lag of ``k`` bins, less
+its mean: ``r[k] = sum(n) b[n + k] * c[n] - (sum(n) b[n]) * (sum(n) c[n]) / B``.
 
 Code row. Replica sample ``u`` (0 to ``4B - 1``) uses chip
 ``floor(u * L / 4B)`` of the primary code (`Codes`_, code phase 0 at
@@ -1163,9 +1166,9 @@ of complex values, so each component is within them. The figures are for
    * - Energy of ``S_out``
      - ``2^15 * (1 + 2^-11) + 4.85 * sqrt(B) <= 33,094``
    * - Product ``Y[u]``, and ``sum |Y[u]|``
-     - ``(92,728 + 310 * 2^g) * 33,094 / 2^15 + 0.71 * B <= 99,051``
+     - ``(92,728 + 310 * 2^g) * 33,094 / 2^15 + 0.71 * B <= 99,063``
    * - Inverse stage ``st`` output
-     - ``99,051 * (1 + 2^-15.5)^(st + 1) + 0.71 * 2^(st + 1) <= 102,000``
+     - ``99,063 * (1 + 2^-15.5)^(st + 1) + 0.71 * 2^(st + 1) <= 102,000``
 
 Every bound is below ``2^17 - 1 = 131,071``. The table holds for every row
 of 1,024 to 4,096 bins, 1 to 10 coherent periods, any code of 64 chips up to
