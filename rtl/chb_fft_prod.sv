@@ -85,7 +85,8 @@ module chb_fft_prod
   end
 
   // STEP 3: SUMS AND ROUNDING
-  // The frame's gain g takes 15 - g bits off, with the rounding constant to match.
+  // The frame's gain g takes 15 - g bits off, with the rounding constant to match. The first
+  // point of a frame is the DC bin of both spectra and is dropped.
   fft_beat_t               out_r;
   logic        [      4:0] shift;
   logic signed [ACC_W-1:0] half_lsb;
@@ -103,8 +104,8 @@ module chb_fft_prod
 
   always_ff @(posedge i_clk) begin
     out_r    <= point2_r;
-    out_r.re <= FFT_DW'(rounded_re);
-    out_r.im <= FFT_DW'(rounded_im);
+    out_r.re <= point2_r.sop ? '0 : FFT_DW'(rounded_re);
+    out_r.im <= point2_r.sop ? '0 : FFT_DW'(rounded_im);
     if (!i_rst_n || i_clear) begin
       out_r.vld <= 1'b0;
     end

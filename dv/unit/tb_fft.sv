@@ -418,6 +418,10 @@ module tb;
       product_im = exact_im[index] * spectrum_re[index] - exact_re[index] * spectrum_im[index];
       exact_re[index] = in_range((product_re + (longint'(1) << (shift - 1))) >>> shift, "product");
       exact_im[index] = in_range((product_im + (longint'(1) << (shift - 1))) >>> shift, "product");
+      if (index == 0) begin
+        exact_re[index] = 0;
+        exact_im[index] = 0;
+      end
     end
     exact_inverse(size);
 
@@ -539,6 +543,10 @@ module tb;
     for (int index = 0; index < count; index++) begin
       work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / product_scale;
       work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / product_scale;
+      if (index == 0) begin
+        work_re[index] = 0.0;
+        work_im[index] = 0.0;
+      end
       y_norm += work_re[index] ** 2 + work_im[index] ** 2;
     end
     transform(count, 1'b1);
@@ -742,10 +750,11 @@ module tb;
     end
   endfunction
 
-  // A constant code row, as from a memory code of equal chips: its spectrum is one bin of 2^15.
-  function automatic void make_flat_code(input int size);
+  // A code of two chips over the whole row, as from a memory code of equal halves: most of its
+  // energy lies in the first bins beside DC.
+  function automatic void make_square_code(input int size);
     for (int index = 0; index < points(size); index++) begin
-      send_re[index] = 4 * CODE_UNIT;
+      send_re[index] = index < points(size) / 2 ? 4 * CODE_UNIT : -4 * CODE_UNIT;
       send_im[index] = 0;
     end
   endfunction
@@ -926,8 +935,8 @@ module tb;
   endtask
 
   // A search's code: look it up and send its code row on a miss, with chips of `chip_bins`
-  // bins, random ones when negative, or a constant row when FLAT_CODE.
-  localparam int FLAT_CODE = -2;
+  // bins, random ones when negative, or two chips over the row when SQUARE_CODE.
+  localparam int SQUARE_CODE = -2;
 
   task automatic open_code_row(input acq_code_t code, input int chip_bins, output int slot);
     bit hit;
@@ -938,8 +947,8 @@ module tb;
     i_start = 1'b0;
     lookup(code, 1'b0, 0, slot, hit);
     if (!hit) begin
-      if (chip_bins == FLAT_CODE) begin
-        make_flat_code(int'(code.size));
+      if (chip_bins == SQUARE_CODE) begin
+        make_square_code(int'(code.size));
       end else begin
         make_code(int'(code.size), chip_bins < 0 ? (pick(2) == 1 ? 0 : 1 + pick(64)) : chip_bins);
       end
@@ -1002,14 +1011,15 @@ module tb;
     send_frame(1'b0, slot, 2);
     settle();
 
-    // The extreme of the range bound: a constant row on a constant code row, whose whole energy
-    // meets in bin 0 of both spectra, and a tone and noise on it
+    // Near the extreme of the range bound: a full-scale tone on the first bin beside DC, where a
+    // code of two chips has its largest spectrum bin, then a constant row, whose product is all
+    // in the dropped DC bin, and noise
     for (int size = 0; size < 3; size++) begin
       code = random_code(size, 1'b1);
-      open_code_row(code, FLAT_CODE, slot);
-      make_constant(size);
+      open_code_row(code, SQUARE_CODE, slot);
+      make_tone(size, 1, 1'b0);
       send_frame(1'b0, slot, size);
-      make_tone(size, 0, 1'b0);
+      make_constant(size);
       send_frame(1'b0, slot, size);
       make_random(size);
       send_frame(1'b0, slot, size);
