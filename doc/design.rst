@@ -524,6 +524,23 @@ cycle after its last bin is written.
    * - ``cache_req`` to ``cache_rsp``
      - 1
 
+Timing at 400 MHz shaped these choices in the acquisition units:
+
+* Product with the code spectrum: three register steps as before (half
+  products of 18x9 bits, whole products, sums with rounding), so no latency
+  was added.
+* Rotators: the 18x16 products are split in the same step, and the halves
+  are joined inside the sums of the next one. No latency was added.
+* Cache lookup: the region of a memory-code slot is compared against its end
+  address, formed from the tag, and the recency update works on one-hot
+  matches, so the code RAM write address meets two compares and no encoder.
+* Capture seek and peak rate: the wide adds (66 and 32 bits) form their upper
+  half for both carries.
+* Sequencer: the serial multiplier rotates its operands by a digit, so the
+  16x16 product has no select in front of it, and a dwell's ``n_s - C0`` is
+  registered before it enters the multiplier, which adds one cycle to each
+  dwell.
+
 In ``chb_det`` the read and the write of a row cell are five cycles apart, so
 they fall into different banks within a frame. Across frames this holds only
 after an even gap, and a frame that follows its predecessor after an odd gap
