@@ -344,8 +344,7 @@ module chb_acq_fold
     pt_r.slot     <= o1_info_r.slot;
     pt_r.size     <= o1_info_r.size;
     pt_r.tag      <= o1_info_r.tag;
-    pt_r.exp      <= exp_r[o1_buf_r];
-    pt_r.gain     <= gain_r[o1_buf_r];
+    pt_r.exp      <= '{s0: exp_r[o1_buf_r], gain: gain_r[o1_buf_r]};
     pt_r.re       <= FFT_DW'(o1_re) <<< exp_r[o1_buf_r];
     pt_r.im       <= FFT_DW'(o1_im) <<< exp_r[o1_buf_r];
   end

@@ -96,6 +96,12 @@ package chb_acq_pkg;
     logic [LEAD_W-1:0]        hand_lead;    // ring words
   } acq_req_t;
 
+  // EXPONENTS OF A FRAME
+  typedef struct packed {
+    logic [EXP_W-1:0]  s0;    // normalization
+    logic [GAIN_W-1:0] gain;  // product gain g
+  } frame_exp_t;
+
   // ROW STREAM, CHB_ACQ TO CHB_FFT
   // A frame is one row of the search, one dwell block or one code row, in bin order.
   typedef struct packed {
@@ -114,8 +120,7 @@ package chb_acq_pkg;
     logic                     code_row;  // forward output goes into the cache slot
     logic [SLOT_W-1:0]        slot;      // cache slot written, or read for the product
     logic [FFT_SIZE_W-1:0]    size;
-    logic [EXP_W-1:0]         exp;       // s0 of the frame
-    logic [GAIN_W-1:0]        gain;      // g of the frame
+    frame_exp_t               exp;
     row_tag_t                 tag;
     logic signed [FFT_DW-1:0] re;
     logic signed [FFT_DW-1:0] im;
@@ -139,8 +144,7 @@ package chb_acq_pkg;
     logic                     vld;
     logic                     sop;
     logic                     eop;
-    logic [EXP_W-1:0]         exp;
-    logic [GAIN_W-1:0]        gain;
+    frame_exp_t               exp;
     row_tag_t                 tag;
     logic signed [FFT_DW-1:0] re;
     logic signed [FFT_DW-1:0] im;

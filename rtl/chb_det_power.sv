@@ -81,7 +81,7 @@ module chb_det_power
   endfunction
 
   // The frame's exponent is s0 + g. Below the legal range it is taken as 7.
-  assign frame_exp = FRAME_EXP_W'(aligned.exp) + FRAME_EXP_W'(aligned.gain);
+  assign frame_exp = FRAME_EXP_W'(aligned.exp.s0) + FRAME_EXP_W'(aligned.exp.gain);
   assign exp_legal = frame_exp >= FRAME_EXP_W'(EXP_MIN) ? frame_exp : FRAME_EXP_W'(EXP_MIN);
 
   always_ff @(posedge i_clk) begin
@@ -234,7 +234,7 @@ module chb_det_power
   ));
 
   exponent_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_r.vld |-> in_r.exp >= EXP_W'(EXP_MIN));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_r.vld |-> in_r.exp.s0 >= EXP_W'(EXP_MIN));
 
   power_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

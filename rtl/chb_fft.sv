@@ -94,7 +94,6 @@ module chb_fft
   assign fwd_push_frame.code_row = in_r.code_row;
   assign fwd_push_frame.slot     = in_r.slot;
   assign fwd_push_frame.exp      = in_r.exp;
-  assign fwd_push_frame.gain     = in_r.gain;
   assign fwd_push_frame.tag      = in_r.tag;
 
   chb_fifo #(
@@ -160,13 +159,12 @@ module chb_fft
   access_t access_r;
 
   always_ff @(posedge i_clk) begin
-    access_r.point      <= fwd_out;
-    access_r.code_row   <= fwd_frame.code_row;
-    access_r.slot       <= fwd_frame.slot;
-    access_r.pos        <= fwd_pos;
-    access_r.frame.exp  <= fwd_frame.exp;
-    access_r.frame.gain <= fwd_frame.gain;
-    access_r.frame.tag  <= fwd_frame.tag;
+    access_r.point     <= fwd_out;
+    access_r.code_row  <= fwd_frame.code_row;
+    access_r.slot      <= fwd_frame.slot;
+    access_r.pos       <= fwd_pos;
+    access_r.frame.exp <= fwd_frame.exp;
+    access_r.frame.tag <= fwd_frame.tag;
     if (!i_rst_n || clear) begin
       access_r.point.vld <= 1'b0;
     end
@@ -216,7 +214,7 @@ module chb_fft
     read_point_r     <= access_r.point;
     read_point_r.vld <= access_r.point.vld && !access_r.code_row;
     product_in_r     <= read_point_r;
-    read_gain_r      <= access_r.frame.gain;
+    read_gain_r      <= access_r.frame.exp.gain;
     product_gain_r   <= read_gain_r;
     code_re_r        <= code_bin[2*FFT_DW-1:FFT_DW];
     code_im_r        <= code_bin[FFT_DW-1:0];
@@ -302,14 +300,13 @@ module chb_fft
   end
 
   always_ff @(posedge i_clk) begin
-    cell_r.vld  <= inv_out.vld;
-    cell_r.sop  <= inv_out.sop;
-    cell_r.eop  <= inv_out.vld && cell_pos == frame_last(inv_out.size);
-    cell_r.exp  <= inv_frame.exp;
-    cell_r.gain <= inv_frame.gain;
-    cell_r.tag  <= inv_frame.tag;
-    cell_r.re   <= inv_out.re;
-    cell_r.im   <= inv_out.im;
+    cell_r.vld <= inv_out.vld;
+    cell_r.sop <= inv_out.sop;
+    cell_r.eop <= inv_out.vld && cell_pos == frame_last(inv_out.size);
+    cell_r.exp <= inv_frame.exp;
+    cell_r.tag <= inv_frame.tag;
+    cell_r.re  <= inv_out.re;
+    cell_r.im  <= inv_out.im;
     if (!i_rst_n || clear) begin
       cell_r.vld <= 1'b0;
     end

@@ -30,15 +30,13 @@ package chb_fft_pkg;
   typedef struct packed {
     logic              code_row;
     logic [SLOT_W-1:0] slot;
-    logic [EXP_W-1:0]  exp;
-    logic [GAIN_W-1:0] gain;
+    frame_exp_t        exp;
     row_tag_t          tag;
   } fwd_frame_t;
 
   typedef struct packed {
-    logic [EXP_W-1:0]  exp;
-    logic [GAIN_W-1:0] gain;
-    row_tag_t          tag;
+    frame_exp_t exp;
+    row_tag_t   tag;
   } inv_frame_t;
 
   typedef enum logic [1:0] {

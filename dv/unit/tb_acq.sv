@@ -431,9 +431,9 @@ module tb;
           model_row(search_bins, search_coh, dwell_rows, dwell_phase,
                     dopp_start + 32'(dwell_dopp) * dopp_step, dwell_m_cap);
         end
-        if (pt.exp != 4'(exp_s0) || pt.gain != 2'(exp_gain)) begin
-          $display("ERROR frame %0d: exponent %0d gain %0d, expected %0d %0d", frames, pt.exp,
-                   pt.gain, exp_s0, exp_gain);
+        if (pt.exp.s0 != 4'(exp_s0) || pt.exp.gain != 2'(exp_gain)) begin
+          $display("ERROR frame %0d: exponent %0d gain %0d, expected %0d %0d", frames, pt.exp.s0,
+                   pt.exp.gain, exp_s0, exp_gain);
           errors++;
         end
         gains_seen[exp_gain]++;

@@ -620,13 +620,13 @@ module tb;
           if (o_cell.eop != (cell_pos == count - 1)) begin
             fail($sformatf("eop %0b at cell %0d of %0d", o_cell.eop, cell_pos, count));
           end
-          if (o_cell.exp != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]
-              || o_cell.gain != GAIN_W'(ring_gain[ring_head])) begin
+          if (o_cell.exp.s0 != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]
+              || o_cell.exp.gain != GAIN_W'(ring_gain[ring_head])) begin
             fail($sformatf(
                  "cell %0d carries exponent %0d gain %0d tag %h, expected %0d %0d %h",
                  cell_pos,
-                 o_cell.exp,
-                 o_cell.gain,
+                 o_cell.exp.s0,
+                 o_cell.exp.gain,
                  o_cell.tag,
                  ring_exp[ring_head],
                  ring_gain[ring_head],
@@ -723,8 +723,8 @@ module tb;
       i_pt.code_row = code_row;
       i_pt.slot = SLOT_W'(slot);
       i_pt.size = FFT_SIZE_W'(size);
-      i_pt.exp = EXP_W'(exp);
-      i_pt.gain = GAIN_W'(gain);
+      i_pt.exp.s0 = EXP_W'(exp);
+      i_pt.exp.gain = GAIN_W'(gain);
       i_pt.tag = tag;
       i_pt.re = FFT_DW'(send_re[index]);
       i_pt.im = FFT_DW'(send_im[index]);
