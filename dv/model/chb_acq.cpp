@@ -367,6 +367,8 @@ std::vector<Cpx> product(const std::vector<Cpx>& x, const std::vector<Cpx>& s, u
     int64_t im = x[u].im * s[u].re - x[u].re * s[u].im;
     y[u] = in_range(Cpx{(re + (int64_t(1) << (shift - 1))) >> shift, (im + (int64_t(1) << (shift - 1))) >> shift});
   }
+  // The DC bin of both spectra is dropped
+  if (!y.empty()) y[0] = Cpx{0, 0};
   return y;
 }
 

@@ -57,6 +57,7 @@ def check(folder, name):
     # Double-precision correlation r[k] = sum(n) b[n + k] c[n]
     data = rows[0] + 1j * rows[1]
     spectrum = np.conj(np.fft.fft(code[0] + 1j * code[1]))
+    spectrum[..., 0] = 0  # the product's DC bin is dropped, so r is less its mean
     r = np.fft.ifft(np.fft.fft(data, axis=1) * spectrum, axis=1)
 
     # Range and row error

@@ -22,10 +22,9 @@ int passed = 0;
 int failed = 0;
 int known = 0;
 
-// Failing checks listed as known issues in the README, a fault of the search found in review
-// (design review row B4). They still run and print, and a pass is
+// Failing checks listed as known issues in the README. They still run and print, and a pass is
 // reported so that the list can be cut.
-const std::set<std::string> kKnownIssues = {"search_mem64_4096"};
+const std::set<std::string> kKnownIssues = {};
 
 void check(bool ok, const std::string& name, const std::string& detail = "") {
   if (kKnownIssues.count(name)) {
@@ -163,10 +162,11 @@ std::vector<std::complex<double>> to_complex(const std::vector<Cpx>& row) {
   return x;
 }
 
-// r[k] = sum(n) b[n + k] c[n], circular, in double precision
+// r[k] = sum(n) b[n + k] c[n] less its mean, circular, in double precision
 std::vector<std::complex<double>> correlate(const std::vector<Cpx>& row, const std::vector<Cpx>& code) {
   std::vector<std::complex<double>> x = dft(to_complex(row)), c = dft(to_complex(code));
   for (size_t u = 0; u < x.size(); ++u) x[u] *= std::conj(c[u]) / double(x.size());
+  x[0] = 0;
   return dft(x, true);
 }
 
@@ -218,12 +218,15 @@ void test_transform_accuracy() {
   std::vector<Cpx> z = acq::inverse(y);
   check(z[1023] == Cpx{100000, -100000} && z[5] == Cpx{100000, -100000}, "inverse_unscaled");
   std::vector<Cpx> one{Cpx{92730, 0}}, spec{Cpx{32768, 0}};
-  check(acq::product(one, spec, 0)[0] == Cpx{92730, 0} && acq::product(one, spec, 3)[0] == Cpx{8 * 92730, 0},
-        "product_exact_unit");
-  check(acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{16384, 0}}, 0)[0] == Cpx{2, 0} &&
-            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{16384, 0}}, 0)[0] == Cpx{-1, 0} &&
-            acq::product(std::vector<Cpx>{Cpx{3, 0}}, std::vector<Cpx>{Cpx{2048, 0}}, 3)[0] == Cpx{2, 0} &&
-            acq::product(std::vector<Cpx>{Cpx{-3, 0}}, std::vector<Cpx>{Cpx{2048, 0}}, 3)[0] == Cpx{-1, 0},
+  // Point 0 is the DC bin and is dropped, so the checks use point 1
+  auto at_one = [](Cpx x, Cpx s, uint32_t gain) {
+    return acq::product(std::vector<Cpx>{Cpx{5, 5}, x}, std::vector<Cpx>{Cpx{32767, 0}, s}, gain);
+  };
+  check(at_one(one[0], spec[0], 0)[1] == Cpx{92730, 0} && at_one(one[0], spec[0], 3)[1] == Cpx{8 * 92730, 0} &&
+            at_one(one[0], spec[0], 0)[0] == Cpx{0, 0},
+        "product_exact_unit_dc_dropped");
+  check(at_one(Cpx{3, 0}, Cpx{16384, 0}, 0)[1] == Cpx{2, 0} && at_one(Cpx{-3, 0}, Cpx{16384, 0}, 0)[1] == Cpx{-1, 0} &&
+            at_one(Cpx{3, 0}, Cpx{2048, 0}, 3)[1] == Cpx{2, 0} && at_one(Cpx{-3, 0}, Cpx{2048, 0}, 3)[1] == Cpx{-1, 0},
         "product_rounds_half_up");
   // Gain: E * 4^(s0 + g) < 2^(33 + N_B), here with B = 1,024
   std::vector<Cpx> flat(1024, Cpx{255, 0});
@@ -321,12 +324,13 @@ void test_largest_rows() {
     std::printf("largest rows at %u bins: largest inverse component %lld (18-bit limit 131,071)\n", bins,
                 (long long)largest);
   }
-
 }
 
-void test_threshold_width() {
+// A code of alternating chips at L = B has all its spectrum on the Nyquist bin, and a CW tone
+// an eighth of the decimated rate above the wipe-off folds onto that bin too: every cell of
+// 256 identical rows at 10 coherent periods is near the largest the power allows
+double widest_threshold_product(double phase, AcqResult* out, uint32_t* lowest) {
   Sky sky(0x7157);
-  sky.dc_shift = 0;
   AcqRequest q = gps_request(1, 0, 5000);
   q.code.mode = 1;
   q.code.len = 1024;
@@ -337,24 +341,32 @@ void test_threshold_width() {
   q.dopp_start = 0;
   q.dopp_step = 0;
   q.thresh = 0xFFFF;
+  std::vector<uint32_t> ram(8192, 0);
+  for (uint32_t a = 0; a < 32; ++a) ram[200 + a] = 0xAAAAAAAAu;
   gen::Tone tone;
-  tone.freq_hz = 0.0;
+  tone.freq_hz = kFs * q.dec_step / 4294967296.0 / 8.0;
   tone.power = 4000.0;
-  tone.phase = 0.125;
+  tone.phase = phase;
   sky.gen.add(tone);
   sky.run(acq::last_input(0, q.capture_samples(), q.c0, q.dec_step) + 16);
   AcqEngine engine;
   AcqTrace trace;
-  AcqResult r = engine.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0), [](uint32_t, uint32_t floor) { return floor; },
-                           0, &trace);
-  double rhs = std::log2(double(q.thresh) * double(r.mean));
-  double lhs = std::log2(double(r.peak) * q.dopp_count * q.phases * 256.0);
-  uint32_t lo = 15;
-  for (uint32_t e : trace.row_exp) lo = std::min(lo, e);
-  check(rhs > 63.0 && !r.above && lo == 7, "threshold_product_wide",
-        fmt("thresh * mean sum 2^%.2f, peak side 2^%.2f, exponent %u", rhs, lhs, lo));
-  std::printf("widest threshold product: thresh * (T >> N_B) = 2^%.2f, peak * ND * NP * 256 = 2^%.2f, s0 %u\n", rhs,
-              lhs, lo);
+  *out = engine.run(q, sky.stream(0), ram, [](uint32_t, uint32_t floor) { return floor; }, 0, &trace);
+  *lowest = 99;
+  for (size_t row = 0; row < trace.row_exp.size(); ++row)
+    *lowest = std::min(*lowest, trace.row_exp[row] + trace.row_gain[row]);
+  return std::log2(double(q.thresh) * double(out->mean));
+}
+
+void test_threshold_width() {
+  AcqResult r;
+  uint32_t lowest = 0;
+  double rhs = widest_threshold_product(0.125, &r, &lowest);
+  double lhs = std::log2(double(r.peak) * 64 * 4 * 256.0);
+  check(rhs > 61.5 && !r.above, "threshold_product_wide",
+        fmt("thresh * mean sum 2^%.2f, peak side 2^%.2f, s0 + g %u", rhs, lhs, lowest));
+  std::printf("widest threshold product: thresh * (T >> N_B) = 2^%.2f, peak * ND * NP * 256 = 2^%.2f, s0 + g %u\n",
+              rhs, lhs, lowest);
 }
 
 void test_capture_and_rows() {
