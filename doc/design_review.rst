@@ -188,11 +188,11 @@ and the test or run that covers it.
 The block floating-point transform of the acquisition engine was reviewed in
 the same way from the interface specification and the reference model alone,
 by working its normalization, transform, product, power, threshold and
-handoff through concrete cases. Rows B1 to B4 are the faults found. B1 to B3
-were fixed in the specification by a product gain taken from the row's
-energy and by a limit on BOC codes. The largest legal rows, a CW tone filling
-the capture, rows of one search with different exponents, a handoff from the
-last bin and a threshold product above 2^63 showed none.
+handoff through concrete cases. Rows B1 to B4 are the faults found, each
+fixed in the specification: a product gain taken from the row's energy, a
+limit on BOC codes, and a product without its DC bin. The largest legal rows,
+a CW tone filling the capture, rows of one search with different exponents, a
+handoff from the last bin and the widest threshold product showed none.
 
 .. list-table::
    :header-rows: 1
@@ -241,12 +241,11 @@ last bin and a threshold product above 2^63 showed none.
        55 dB-Hz at 700 Hz. The decimated sums carry a positive DC (ties
        rounded up, ``v = 0`` requantized to +1), which stays at ``X[0]`` in
        the rows near 0 Hz, and ``S[0]`` of this code is 24 times the rms of
-       its spectrum. ``Y[0]`` lays a flat pedestal on every lag, and the peak
-       falls in the Doppler bin at 200 Hz with a peak-to-mean ratio of 2.6
+       its spectrum. ``Y[0]`` laid a flat pedestal on every lag, and the peak
+       fell in the Doppler bin at 200 Hz with a peak-to-mean ratio of 2.6
        (10.9 and the right bin for a balanced code).
      - medium
-     - None yet. The double-precision surface has the same pedestal, so the
-       arithmetic is not at fault. Clearing the product at ``u = 0`` would
-       remove it at the cost of the code's own DC.
-     - Model self-test ``search_mem64_4096`` (known issue);
-       ``make acq-numpy`` cases ``mem64_4096`` and ``mem64_balanced_4096``
+     - The product's DC bin is set to 0, so each lag is the correlation less
+       its mean. The peak is now in the right bin with a ratio of 6.9.
+     - Model self-test ``search_mem64_4096``; ``make acq-numpy`` cases
+       ``mem64_4096`` and ``mem64_balanced_4096``

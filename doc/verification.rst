@@ -70,11 +70,15 @@ without BOC, and builds the widest threshold product.
      - 0.15%, 0.17%
 
 The worst row at 4,096 bins is that of the BOC code of 2,000 chips, whose code
-bins mostly straddle a half-chip edge. The largest inverse component of a full-scale row is
-65,024 at every size, and a DC tone at 45 degrees on an all-zero memory code
-at 10 coherent periods, 64 Doppler bins of step 0 and four phases brings
-``thresh * (T >> N_B)`` to 2^63.14 with ``ACQ_THRESH.thresh`` at its largest,
-so the comparison needs at least 64 unsigned bits.
+bins mostly straddle a half-chip edge. The largest inverse component of a
+full-scale row is 65,024 at every size. The widest threshold product found
+puts a tone an eighth of the decimated rate above the wipe-off on a code of
+alternating chips at ``L = B``, whose spectrum lies all on the Nyquist bin,
+at 10 coherent periods, 64 Doppler bins of step 0 and four phases. It brings
+``thresh * (T >> N_B)`` to 2^61.72 with ``ACQ_THRESH.thresh`` at its
+largest, so the comparison needs at least 62 unsigned bits. The product's DC
+bin is dropped, so the flat surface of a DC tone on an all-zero code, which
+reached 2^63.14 before, is now zero.
 
 ``make acq-numpy`` repeats the check of every surface with NumPy's FFT
 (dv/model/check_acq_numpy.py). For each case it recomputes the cells from the
