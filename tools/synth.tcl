@@ -1,5 +1,5 @@
 # ARGUMENTS
-lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use
+lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use aim
 
 foreach lib $libraries {
   read_liberty $lib
@@ -30,6 +30,11 @@ read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
+
+# An aim below one builds for that share of the period and leaves the rest to layout.
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+}
 
 synthesize
 
