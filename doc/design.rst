@@ -657,6 +657,12 @@ Budgets
      - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
        the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
        spare on the notch 1 step from its output to its frequency estimate.
+   * - Acquisition units at 2.5 ns
+     - Each unit synthesized alone at the slow corner, aiming at 0.9 of the
+       period: ``chb_fft`` 159,112 cells, 255 ps to spare; ``chb_acq``
+       17,794 cells, 259 ps; ``chb_det`` 19,784 cells, 256 ps. Aimed at the
+       whole period, synthesis recovers area until each path just meets the
+       clock, and the same units showed 11, 55 and 76 ps.
    * - Timing at 2.5 ns
      - The one-cycle recurrences are a 64-bit carrier add, a 46-bit code add
        with a parallel modulo subtract, the window shift and the four-step
