@@ -470,9 +470,9 @@ worst growth that the normalization allows:
   the product and that sum is bounded.
 
 The specification's range table gives the bound stage by stage. The scheme
-costs no cycle and no memory. The saturation of every stage output (two per
-butterfly and rotator, 46 in all) is gone, each stage output only being cut
-to its width, with assertions that nothing is lost. The gain adds a 2-bit
+costs no cycle and no memory. The saturation of the butterflies, the
+rotators and the product is gone, each output only being cut to its width,
+with assertions that nothing is lost. The gain adds a 2-bit
 field to the frame queues, the variable shift of the product (four
 positions) and the power exponent ``s0 + g`` in ``chb_det``, whose power
 shift now runs both ways (left up to 8, right up to 14 bits) into 41 bits.
