@@ -640,11 +640,14 @@ TB_TEST(acq_start_step, seed_acq_start_step, true)
   auto refused = [&](chb::AcqRequest q, uint32_t want, const char* what) {
     uint32_t refusal = acq.start(q, what);
     uint32_t status = env.rd(reg::kStatus);
-    env.check(refusal == want && reg::status_refusal(status) == want && !(status & reg::kStatusBusy),
+    bool busy = want == chb::kAcqAccepted;
+    env.check(refusal == want && reg::status_refusal(status) == want && bool(status & reg::kStatusBusy) == busy,
               strf("%s: refusal %u (%s), ACQ_STATUS 0x%08x, expected %u (%s)", what, refusal,
                    chb::acq_refusal_name(refusal), status, want, chb::acq_refusal_name(want)));
-    env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, strf("%s: no IRQ_STATUS.acq_error", what));
-    env.check(bench.acq_records().empty(), strf("%s: a refused start wrote a record", what));
+    if (!busy) {
+      env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_ACQ_ERROR, strf("%s: no IRQ_STATUS.acq_error", what));
+      env.check(bench.acq_records().empty(), strf("%s: a refused start wrote a record", what));
+    }
     if (refusal == chb::kAcqAccepted) {
       acq.wait_done(4000000, what);
       acq.check_result(what);
