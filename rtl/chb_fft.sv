@@ -205,6 +205,8 @@ module chb_fft
   // The spectrum word comes through the row select of the macros, so it is registered before
   // it meets the multipliers.
   fft_beat_t                read_point_r;
+  logic        [GAIN_W-1:0] read_gain_r;
+  logic        [GAIN_W-1:0] product_gain_r;
   logic signed [FFT_DW-1:0] code_re_r;
   logic signed [FFT_DW-1:0] code_im_r;
 
@@ -212,6 +214,8 @@ module chb_fft
     read_point_r     <= access_r.point;
     read_point_r.vld <= access_r.point.vld && !access_r.code_row;
     product_in_r     <= read_point_r;
+    read_gain_r      <= access_r.frame.exp.gain;
+    product_gain_r   <= read_gain_r;
     code_re_r        <= code_bin[2*FFT_DW-1:FFT_DW];
     code_im_r        <= code_bin[FFT_DW-1:0];
     if (!i_rst_n || clear) begin
@@ -228,6 +232,7 @@ module chb_fft
       .i_rst_n  (i_rst_n),
       .i_clear  (clear),
       .i_pt     (product_in_r),
+      .i_gain   (product_gain_r),
       .i_code_re(code_re),
       .i_code_im(code_im),
       .o_pt     (product_out)

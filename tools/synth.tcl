@@ -1,5 +1,5 @@
 # ARGUMENTS
-lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use
+lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use aim
 
 foreach lib $libraries {
   read_liberty $lib
