@@ -13,6 +13,11 @@ SEED ?= 1
 TIMESCALE := 1ns/1ps
 VERILATOR_JOBS ?= 2
 
+# Every Verilator build of the tests counts line, branch and cover points, so make test also
+# writes the data of make coverage. The cover points are bound in from dv/cover.
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVER_POINTS := dv/cover/chb_cover.sv
+
 # SELF-CHECKING TESTS
 # A unit test is dv/unit/<name>.sv (module tb) with its file list dv/unit/<name>.f. It runs
 # under Verilator and again in the simulator, and passes on exit 0 with a line PASS.
@@ -91,23 +96,29 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
 all: lint elab test
 
 # CI
-# Lint, elab, test and the mutants form one graph, so the quick steps and the unit testbenches
-# run while the two harnesses compile. Every step runs to its end even after a failure, and the
-# reports follow in that order.
-ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $$(MUTANT_OUTCOMES_CI) \
-  $$(MUTANT_PROOFS)
-	@status=0; summary=""; \
+# Lint, elab, test, coverage, formal and the mutants form one graph, so the quick steps, the unit
+# testbenches, the proofs and the mutants run while the two harnesses compile. The coverage
+# report reads the data of the test runs, so nothing is built twice. Every step runs to its end
+# even after a failure, the reports follow in that order, and the last line counts the steps.
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $(FORMAL_RESULTS) \
+  build/formal/sim.result $$(MUTANT_OUTCOMES_CI) $$(MUTANT_PROOFS)
+	@passed=0; failed=0; summary=""; \
 	for step in lint elab; do \
 	  cat build/ci/$$step.log; \
-	  if [ "$$(cat build/ci/$$step.status)" = ok ]; then summary="$$summary $$step:ok"; \
-	  else summary="$$summary $$step:FAILED"; status=1; fi; \
+	  if [ "$$(cat build/ci/$$step.status)" = ok ]; then summary="$$summary $$step:ok"; passed=$$((passed + 1)); \
+	  else summary="$$summary $$step:FAILED"; failed=$$((failed + 1)); fi; \
 	done; \
-	if $(test_report); then summary="$$summary test:ok"; \
-	else summary="$$summary test:FAILED"; status=1; fi; \
-	if $(mutants_ci_report); then summary="$$summary mutants-ci:ok"; \
-	else summary="$$summary mutants-ci:FAILED"; status=1; fi; \
+	if $(test_report); then summary="$$summary test:ok"; passed=$$((passed + 1)); \
+	else summary="$$summary test:FAILED"; failed=$$((failed + 1)); fi; \
+	if $(coverage_report); then summary="$$summary coverage:ok"; passed=$$((passed + 1)); \
+	else summary="$$summary coverage:FAILED"; failed=$$((failed + 1)); fi; \
+	if $(formal_report); then summary="$$summary formal:ok"; passed=$$((passed + 1)); \
+	else summary="$$summary formal:FAILED"; failed=$$((failed + 1)); fi; \
+	if $(mutants_ci_report); then summary="$$summary mutants-ci:ok"; passed=$$((passed + 1)); \
+	else summary="$$summary mutants-ci:FAILED"; failed=$$((failed + 1)); fi; \
 	echo "ci:$$summary"; \
-	exit $$status
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 build/ci/%.status: FORCE
 	@mkdir -p $(@D)
@@ -161,10 +172,11 @@ build-%: build/%/tb ;
 # Verilator writes its C++ into gen, and only the files that changed are copied into obj. A
 # mutant's copy of the tree starts from this obj, so it compiles only what the mutant changed.
 # Under a parallel make the compile takes its jobs from that make.
-build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f)
+build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) $(COVER_POINTS)
 	@mkdir -p $(@D)/obj
 	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
-	    --x-assign unique --x-initial unique --top-module tb -f $< --Mdir $(@D)/gen -o ../tb \
+	    --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb -f $< $(COVER_POINTS) \
+	    --Mdir $(@D)/gen -o ../tb \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
 	  done \
@@ -177,7 +189,9 @@ build/%/build.status: FORCE
 	  then echo ok > $@; else echo failed > $@; fi
 
 run-%: build/%/tb FORCE
-	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) > build/$*/run.log 2>&1 \
+	@rm -f build/$*/verilator.dat
+	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+build/$*/verilator.dat \
+	  > build/$*/run.log 2>&1 \
 	  && grep -qx PASS build/$*/run.log \
 	  || { tail -20 build/$*/run.log; echo "$*: FAIL (build/$*/run.log)"; exit 1; }
 	@echo "$*: PASS"
@@ -203,10 +217,11 @@ build/tb/%/harness.status: FORCE
 
 build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	@mkdir -p $(@D)
+	@rm -f build/top/$*.dat
 	@harness=build/tb/$(call top_build,$*); \
 	if [ "$$(cat $$harness/harness.status)" = ok ] \
 	  && $$harness/tb_top $(or $(TOP_ARGS_$(call top_test,$*)),--test $(call top_test,$*)) \
-	  > build/top/$*.log 2>&1; \
+	  --coverage-file build/top/$*.dat > build/top/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # The throughput target's full 20 ms of 64 channels takes minutes, so it runs outside CI.
@@ -232,7 +247,7 @@ LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cp
 build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
 	@mkdir -p $(@D)
 	@$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-	  --x-initial unique --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
+	  --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
 	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/obj \
 	  -o $(CURDIR)/$@ $(addprefix $(CURDIR)/,$(LOOP_SRCS)) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
@@ -246,7 +261,7 @@ build/loop/harness.status: FORCE
 build-loop: build/loop/tb_loop ;
 
 run-loop: build/loop/tb_loop FORCE
-	@build/loop/tb_loop --case random > build/loop/run.log 2>&1 \
+	@build/loop/tb_loop --case random +verilator+coverage+file+build/loop/run.dat > build/loop/run.log 2>&1 \
 	  || { tail -20 build/loop/run.log; echo "loop: FAIL (build/loop/run.log)"; exit 1; }
 	@echo "loop: PASS"
 
@@ -254,8 +269,9 @@ build/loop/build.status: FORCE | build/loop/harness.status
 	@cp build/loop/harness.status $@
 
 build/loop/%.result: FORCE | build/loop/harness.status
+	@rm -f build/loop/$*.dat
 	@if [ "$$(cat build/loop/harness.status)" = ok ] \
-	  && build/loop/tb_loop --case $* > build/loop/$*.log 2>&1; \
+	  && build/loop/tb_loop --case $* +verilator+coverage+file+build/loop/$*.dat > build/loop/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # MODEL SELF-TEST
@@ -373,61 +389,38 @@ build/formal/%.result: dv/formal/%.sby FORCE
 	  then result=PASS; else result=FAIL; fi; \
 	echo "$$result $$(( $$(date +%s) - start )) s" > $@
 
+formal_report = ( failed=0; \
+  for result in $(FORMAL_RESULTS) build/formal/sim.result; do \
+    echo "$$(cat $$result 2>/dev/null || echo 'FAIL no result') $${result%.result}"; \
+    grep -qs '^PASS' $$result || failed=$$((failed + 1)); \
+  done; \
+  [ $$failed -eq 0 ] || echo "formal: $$failed failed (logs in build/formal)"; \
+  [ $$failed -eq 0 ] )
+
 formal: $(FORMAL_RESULTS) build/formal/sim.result
-	@failed=0; \
-	for result in $(FORMAL_RESULTS) build/formal/sim.result; do \
-	  echo "$$(cat $$result) $${result%.result}"; \
-	  grep -q '^PASS' $$result || failed=$$((failed + 1)); \
-	done; \
-	if [ $$failed -ne 0 ]; then echo "formal: $$failed failed (logs in build/formal)"; exit 1; fi
+	@$(formal_report)
 
 # NOT BUILT YET
 pnr:
 	@echo "$@: not built yet"; exit 1
 
 # COVERAGE
-# Line and branch coverage of the RTL from Verilator's line points over the runs of make test,
-# with the exclusions of dv/coverage/exclusions.tsv. Use make -j3 coverage. The two harness
-# builds come first, one after the other, with three compile jobs each.
-COVERAGE_DIR := build/coverage
-COVERAGE_JOBS ?= 3
-COVERAGE_UNITS := $(foreach test,$(UNIT_TESTS),$(COVERAGE_DIR)/unit/$(test).dat)
-coverage_tops = $(foreach name,$(TOP_NAMES) $(TOP_NAMES_$(1)),$(COVERAGE_DIR)/top/$(1).$(name).dat)
+# Line and branch coverage of the RTL and the cover points of dv/cover, read from the data that
+# the runs of make test write, with the exclusions of dv/coverage/exclusions.tsv. A top-level
+# run counts for its own build, a unit or loop harness run for both.
+COVERAGE_UNIT_DATA := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.dat) \
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).dat)
+coverage_tops = $(foreach test,$(filter $(1).%,$(TOP_TESTS)),build/top/$(test).dat)
+COVERAGE_RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
+  $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result)
 
-.PHONY: coverage-harness
-.PRECIOUS: $(COVERAGE_DIR)/unit/%/tb
+coverage_report = python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.tsv \
+  --cover $(COVER_POINTS) --out build/coverage --units $(COVERAGE_UNIT_DATA) \
+  $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
 
-coverage: $(COVERAGE_UNITS) $(foreach build,$(BUILDS),$(call coverage_tops,$(build)))
-	@python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.tsv --out $(COVERAGE_DIR) \
-	  --units $(COVERAGE_UNITS) $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
-
-$(COVERAGE_DIR)/unit/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) | coverage-harness
-	@mkdir -p $(@D)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
-	  --x-assign unique --x-initial unique --top-module tb -f $< --coverage-line \
-	  --Mdir $(@D)/obj --build-jobs 1 -o $(CURDIR)/$@ \
-	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
-
-$(COVERAGE_DIR)/unit/%.dat: $(COVERAGE_DIR)/unit/%/tb FORCE
-	@rm -f $@
-	@if $< +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$@ \
-	  > $(basename $@).log 2>&1 && grep -qx PASS $(basename $@).log; \
-	  then echo PASS; else echo FAIL; fi > $(basename $@).result
-	@echo "$*: $$(cat $(basename $@).result)"
-
-coverage-harness:
-	@for build in $(BUILDS); do \
-	  $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$$build TB_DIR=$(COVERAGE_DIR)/$$build/tb \
-	    TB_VERILATOR_FLAGS="--coverage-line -j $(COVERAGE_JOBS)" build || exit 1; \
-	done
-
-$(COVERAGE_DIR)/top/%.dat: FORCE | coverage-harness
-	@mkdir -p $(@D)
-	@rm -f $@
-	@if $(COVERAGE_DIR)/$(call top_build,$*)/tb/tb_top \
-	  $(or $(TOP_ARGS_$(call top_test,$*)),--test $(call top_test,$*)) --coverage-file $@ \
-	  > $(basename $@).log 2>&1; then echo PASS; else echo FAIL; fi > $(basename $@).result
-	@echo "$*: $$(cat $(basename $@).result)"
+coverage: $(HARNESSES) $(COVERAGE_RESULTS)
+	@$(coverage_report)
 
 FORCE:
 

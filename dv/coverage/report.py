@@ -8,7 +8,9 @@ import sys
 
 GOAL = 90.0
 KINDS = ("line", "branch")
+USER = "user"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 
 class Failure(Exception):
@@ -27,8 +29,8 @@ def read_points(path):
         for item in match.group(1).split("\001")[1:]:
             name, _, value = item.partition("\002")
             fields[name] = value
-        if not {"f", "l", "t"} <= fields.keys() or fields["t"] not in KINDS:
-            raise Failure(f"{path}:{number}: not a line or branch point")
+        if not {"f", "l", "t"} <= fields.keys() or fields["t"] not in KINDS + (USER,):
+            raise Failure(f"{path}:{number}: not a line, branch or cover point")
         points.append((fields, int(match.group(2))))
     return points
 
@@ -87,13 +89,13 @@ def report(build, top_runs, unit_runs, exclusions, out):
                    check=True)
 
     # The build's own points, with hits from every run
-    own = {key_of(fields) for path in top_runs for fields, _ in read_points(path)}
+    own = {key_of(fields) for path in top_runs for fields, _ in read_points(path) if fields["t"] != USER}
     totals = collections.defaultdict(int)
     kept = {}
     dropped = collections.defaultdict(set)
     for fields, count in read_points(merged):
         key = key_of(fields)
-        if not fields["f"].startswith("rtl/"):
+        if fields["t"] == USER or not fields["f"].startswith("rtl/"):
             continue
         if key not in own or excluded(exclusions, fields):
             dropped["excluded" if key in own else "outside"].add(key)
@@ -149,6 +151,30 @@ def report(build, top_runs, unit_runs, exclusions, out):
     return [100.0 * line_sum[0] / line_sum[1], 100.0 * branch_sum[0] / branch_sum[1]]
 
 
+# Cover points of the bound checker, by label, summed over the build's runs and the unit runs.
+# Unit builds bind only the checkers whose unit they hold.
+def cover_points(build, runs, source, labels):
+    hits = dict.fromkeys(labels, 0)
+    seen = set()
+    for path in runs:
+        for fields, count in read_points(path):
+            if fields["t"] != USER or pathlib.Path(fields["f"]).name != source.name:
+                continue
+            label = fields.get("o", "")
+            if label not in hits:
+                raise Failure(f"{path}: cover point {label!r} is not in {source}")
+            seen.add(label)
+            hits[label] += count
+    print(f"{build}: cover points")
+    missed = []
+    for label in labels:
+        state = f"{hits[label]} hits" if label in seen else "not in the data"
+        print(f"  {label:40} {state}")
+        if not hits[label]:
+            missed.append(f"{build} {label}")
+    return missed
+
+
 def key_of(fields):
     return (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
 
@@ -162,11 +188,16 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--out", type=pathlib.Path, required=True)
     parser.add_argument("--units", type=pathlib.Path, nargs="+", required=True)
+    parser.add_argument("--cover", type=pathlib.Path, required=True, help="source of the cover points")
     parser.add_argument("--build", nargs="+", action="append", required=True, metavar="NAME DAT")
     args = parser.parse_args()
 
     try:
         exclusions = read_exclusions(args.exclusions)
+        labels = LABEL.findall(args.cover.read_text())
+        if not labels:
+            raise Failure(f"{args.cover}: no cover points")
+        missed = []
         builds = {build[0]: [pathlib.Path(path) for path in build[1:]] for build in args.build}
         problems = check_runs(args.units + [path for runs in builds.values() for path in runs])
         for problem in problems:
@@ -177,6 +208,7 @@ def main():
         for build, runs in builds.items():
             present = [path for path in runs if path.is_file()]
             line, branch = report(build, present, units, exclusions, args.out)
+            missed += cover_points(build, present + units, args.cover, labels)
             for kind, value in (("lines", line), ("branches", branch)):
                 if value < GOAL:
                     below.append(f"{build} {kind} {value:.1f}%")
@@ -190,7 +222,9 @@ def main():
             print(problems[-1])
     if below:
         print(f"coverage: below {GOAL:.0f}%: {', '.join(below)}")
-    if problems or below:
+    if missed:
+        print(f"coverage: cover points not hit: {', '.join(missed)}")
+    if problems or below or missed:
         print("coverage: FAIL")
         return 1
     print("coverage: PASS")

@@ -17,6 +17,9 @@
 #ifndef LOOP_MODEL_ONLY
 #include "Vtb_loop.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #endif
 
 using namespace loopsky;
@@ -179,7 +182,13 @@ class RtlEngine : public Engine {
     top_->i_rst_n = 1;
     tick();
   }
-  ~RtlEngine() override { top_->final(); }
+  ~RtlEngine() override
+  {
+    top_->final();
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write(Verilated::threadContextp()->coverageFilename());
+#endif
+  }
 
   void write(uint32_t addr, uint32_t value) override { access(true, addr, value); }
   void set_delay(uint32_t samples) override { top_->i_loop_delay = samples; }

@@ -2,6 +2,7 @@ TB_BUILD ?= default
 TB_DIR ?= build/tb/$(TB_BUILD)
 TB_RTL_F ?= rtl/chb_$(TB_BUILD).f
 TB_VERILATOR_FLAGS ?=
+TB_COVERAGE ?= --coverage-line --coverage-user dv/cover/chb_cover.sv
 VERILATOR ?= verilator
 ROOT := $(abspath .)
 
@@ -35,11 +36,11 @@ $(TB_SIM_F): $(TB_RTL_F) dv/tb/tb.mk
 	sed -e 's#^rtl/common/chb_sync_bit.sv$$#$(TB_SYNC_MODEL)#' $(TB_RTL_F) > $@
 	@grep -qx '$(TB_SYNC_MODEL)' $@ || { echo "$(TB_RTL_F) has no rtl/common/chb_sync_bit.sv to replace"; exit 1; }
 
-$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(TB_SYNC_MODEL) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
+$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(TB_SYNC_MODEL) $(filter %.sv,$(TB_COVERAGE)) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
 	@mkdir -p $(TB_DIR)
 	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
 	  --output-split 5000 --output-split-cfuncs 5000 \
-	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) \
+	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
 	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 

@@ -1,0 +1,150 @@
+// Cover points of the test plan, bound into the top level and its units.
+
+// RESETS UNDER TRAFFIC
+module chb_cover_top (
+    input logic i_core_clk,
+    input logic i_core_rst_n,
+    input logic i_smp_clk,
+    input logic i_smp_rst_n,
+    input logic o_smp_run,
+    input logic i_axil_awvalid,
+    input logic i_axil_arvalid,
+    input logic i_axil_wvalid,
+    input logic o_axil_bvalid,
+    input logic o_axil_rvalid,
+    input logic o_axi_awvalid,
+    input logic o_axi_wvalid,
+    input logic i_axi_bvalid
+);
+  logic core_traffic;
+  logic access;
+  logic core_rst_q = 1'b0;
+  logic core_alone = 1'b0;
+  logic smp_rst_q = 1'b0;
+  logic smp_alone = 1'b0;
+  logic [2:0] smp_rst_core = '0;  // sample reset seen in the core domain
+  logic smp_alone_core = 1'b0;
+
+  assign core_traffic = o_smp_run || i_axil_awvalid || i_axil_arvalid || i_axil_wvalid
+      || o_axil_bvalid || o_axil_rvalid || o_axi_awvalid || o_axi_wvalid || i_axi_bvalid;
+  assign access = i_axil_awvalid || i_axil_arvalid;
+
+  // Core reset alone
+  always_ff @(posedge i_core_clk) begin
+    core_rst_q <= i_core_rst_n;
+    if (core_rst_q && !i_core_rst_n) core_alone <= core_traffic && i_smp_rst_n;
+    else if (!i_core_rst_n && !i_smp_rst_n) core_alone <= 1'b0;
+  end
+
+  // Sample reset alone
+  always_ff @(posedge i_smp_clk) begin
+    smp_rst_q <= i_smp_rst_n;
+    if (smp_rst_q && !i_smp_rst_n) smp_alone <= o_smp_run && i_core_rst_n;
+    else if (!i_core_rst_n) smp_alone <= 1'b0;
+  end
+
+  // The sample reset is asynchronous to the core clock, so it is taken through two flops before
+  // the core side judges its end.
+  always_ff @(posedge i_core_clk) begin
+    smp_rst_core   <= {smp_rst_core[1:0], i_smp_rst_n};
+    smp_alone_core <= smp_alone;
+  end
+
+  core_reset_mid_traffic :
+  cover property (@(posedge i_core_clk) !core_rst_q && i_core_rst_n && core_alone && access);
+  smp_reset_mid_traffic :
+  cover property (@(posedge i_core_clk)
+    !smp_rst_core[2] && smp_rst_core[1] && i_core_rst_n && smp_alone_core && access);
+endmodule
+
+// BLOCK EDGES AND CARRIER WRAP
+module chb_cover_nco
+  import chb_pkg::*;
+(
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_rate_vld,
+    input logic  [      1:0] i_rate_upd_vld,
+    input lane_t [      1:0] i_rate_upd_lane,
+    input logic              o_epoch_vld,
+    input lane_t             o_epoch_lane,
+    input logic              i_phase_vld,
+    input logic              fresh,
+    input logic  [CYC_W-1:0] cycles_fresh,
+    input logic  [CYC_W-1:0] carr_cycles_r,
+    input logic  [CYC_W-1:0] cycles_next,
+    input logic  [CYC_W-1:0] ofs_cycles
+);
+  localparam lane_t LAST_LANE = lane_t'(LANES - 1);
+
+  logic rate_last;
+  logic [CYC_W-1:0] cycles_base;
+
+  assign rate_last = i_rate_vld && (i_rate_upd_vld[0] && i_rate_upd_lane[0] == LAST_LANE
+      || i_rate_upd_vld[1] && i_rate_upd_lane[1] == LAST_LANE);
+  assign cycles_base = fresh ? cycles_fresh : carr_cycles_r;
+
+  rate_update_last_sample :
+  cover property (@(posedge i_clk) i_rst_n && rate_last);
+  code_epoch_last_sample :
+  cover property (@(posedge i_clk) i_rst_n && o_epoch_vld && o_epoch_lane == LAST_LANE);
+
+  // Negative Doppler takes the cycle count from 0 or above to below 0 within one block.
+  negative_doppler_wrap :
+  cover property (@(posedge i_clk)
+    i_rst_n && i_phase_vld && ofs_cycles[CYC_W-1] && !cycles_base[CYC_W-1]
+      && cycles_next[CYC_W-1]);
+endmodule
+
+// MEASUREMENT EPOCH DURING HANDOFF
+module chb_cover_sched (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_hand_vld,
+    input logic [1:0] i_epoch_open
+);
+  epoch_during_handoff :
+  cover property (@(posedge i_clk) i_rst_n && i_hand_vld && i_epoch_open != '0);
+endmodule
+
+// ACQUISITION READER OVERRUN
+module chb_cover_buf
+  import chb_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input ring_rsp_t o_corr_rsp,
+    input ring_rsp_t o_acq_rsp
+);
+  logic corr_lost = 1'b0;  // a correlator read was flagged since reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) corr_lost <= 1'b0;
+    else if (o_corr_rsp.vld && !o_corr_rsp.ok) corr_lost <= 1'b1;
+  end
+
+  acq_overrun_tracking_kept_up :
+  cover property (@(posedge i_clk)
+    i_rst_n && o_acq_rsp.vld && !o_acq_rsp.ok && !corr_lost && !(o_corr_rsp.vld && !o_corr_rsp.ok));
+endmodule
+
+// DATA-BIT EDGE INSIDE AN INTEGRATION
+// The data bit belongs to the stimulus and is not seen by the RTL, so the point counts the dumps
+// of integrations over several periods that such an edge can fall inside.
+module chb_cover_corr
+  import chb_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  o_dump_vld,
+    input dump_t o_dump
+);
+  multi_period_dump :
+  cover property (@(posedge i_clk) i_rst_n && o_dump_vld && o_dump.head.int_len > INT_LEN_W'(1));
+endmodule
+
+bind chb_top chb_cover_top u_cover_top (.*);
+bind chb_corr_nco chb_cover_nco u_cover_nco (.*);
+bind chb_sched chb_cover_sched u_cover_sched (.*);
+bind chb_buf chb_cover_buf u_cover_buf (.*);
+bind chb_corr chb_cover_corr u_cover_corr (.*);
