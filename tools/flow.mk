@@ -91,7 +91,7 @@ synth-loop: check-top-default
 
 # TOP-LEVEL HARNESS IN THE SIMULATOR
 # The harness of dv/tb/tb.mk, built by poppy's Verilator front end with that file's options,
-# sources and flags. poppy verilate refuses --two-state, so the random two-state start comes from
+# sources and flags, without coverage, which poppy does not count. poppy verilate refuses --two-state, so the random two-state start comes from
 # the harness, which passes +verilator+rand+reset+2 and a seed drawn from the test's seed.
 SIM_TOP_NAMES := ca_one_channel refused_reasons smp_reset_mid_traffic pps_edges
 SIM_TOP_RUNS := $(foreach build,$(BUILDS),$(foreach test,$(SIM_TOP_NAMES),build/tb/sim-$(build)/$(test)))
@@ -102,7 +102,7 @@ SIM_TOP_JOBS ?= $(shell nproc)
 build/tb/sim-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* TB_DIR=$(@D) \
-	  VERILATOR='$(POPPY) verilate' build > $(@D)/harness.out 2>&1; \
+	  VERILATOR='$(POPPY) verilate' TB_COVERAGE= build > $(@D)/harness.out 2>&1; \
 	  then echo ok > $@; else echo failed > $@; fi
 
 build/tb/sim-%.result: FORCE | build/tb/sim-$$(firstword $$(subst /, ,$$*))/build.status
