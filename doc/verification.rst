@@ -182,9 +182,11 @@ compares each arm, record and ``LOOP_STATUS`` with the model.
 Formal proofs
 -------------
 
-``make formal`` checks four wrappers of rtl/common and the ring writer with
-SymbiYosys, each through a formal wrapper in dv/formal that counts what goes
-in and out and follows one freely chosen word or record.
+``make formal`` checks four wrappers of rtl/common, the ring writer and the
+spectrum cache with SymbiYosys, each through a formal wrapper in dv/formal
+that counts what goes in and out, follows one freely chosen word or record,
+or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
+ends undecided fails.
 
 .. list-table::
    :header-rows: 1
@@ -218,12 +220,22 @@ in and out and follows one freely chosen word or record.
      - Proved
    * - ``chb_host_master``
      - 2 records and 8 bursts in flight, records of 1 to 4 words, one 4 KiB
+       ring, checked once on the tracking ring and once on the measurement
        ring
      - Records are published in order and once each, only after every word
        is written and every burst answered, only if every answer or the
        lost-record marker's answer was OKAY, and at the offset after their own
-       length. A ring freezes only after a failed marker.
+       length. A ring freezes only after a failed marker, and the other ring
+       publishes nothing.
      - Bounded, 20 cycles
+   * - ``chb_fft_cache``
+     - 8 slots, four codes (two Gold, two memory codes, one of them wrapping
+       at the end of the code RAM), any code RAM write address
+     - Every lookup answers hit or miss and the slot as a model of the
+       interface note's tags, recency order and invalidation does, the valid
+       slots equal the model's, and a slot being filled is never valid and
+       never hit
+     - Bounded, 22 cycles
 
 The four proofs are unbounded, by IC3 (the abc pdr engine). k-induction does
 not converge on these wrappers, which see the units only at their ports. The
@@ -239,8 +251,24 @@ not converged after several minutes and each further cycle roughly doubles the
 time. Its memory slave answers bursts in order, each only after its address
 and last beat, with any response code and any handshake delays. Covers in the
 same file show that a record published over its marker, a frozen ring and a
-second published record are reached within the depth (at cycles 15, 15 and
-17).
+second published record are reached within the depth on each ring.
+
+The spectrum cache is checked with its memory replaced by one that reads
+zero, because the memory holds no control state. One search runs at a time,
+so the wrapper offers a lookup only while no fill is pending and never in
+reset. A row end names the slot being filled, or any slot once the fill was
+cancelled, and aborts, flushes and code RAM writes come at any time. IC3 had
+not converged after five minutes, so the check is bounded (abc bmc3). A slot
+can be reserved a second time only after every slot has been, which takes 19
+cycles from reset, so the depth is 22. A planted fault that leaves a
+reserved slot valid was found at 21 cycles. Covers show an invalidation by a
+code RAM write, a hit and a slot reserved a second time at cycles 5, 6 and 19.
+
+The scheduler's update queue and control slot, the sample ring's readers and
+the acquisition pipeline's frame queues have no proof yet. The ring depth is a
+package constant of 4,096 words and the writer starts at word 0 after every
+break, so an overwrite lies 4,096 writes deep, and a proof of the readers
+needs a smaller ring.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked
@@ -251,14 +279,67 @@ assertions in the simulator, on the wrappers under random clocks and stimulus
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches and both harnesses again with
-Verilator's line coverage, runs the tests of ``make test`` with the same seeds
-and arguments, and merges the results over the files in rtl/ for each build.
-A line counts as covered when every coverage point attached to it was
-reached, as in the annotation summary of verilator_coverage. Branches are the
-points that Verilator's line coverage marks as branch, the two arms of every
-if and of every ?: operator. Later arms of an else-if chain and case items
-are line points in Verilator, so they count in the line figure only. Every
-exclusion is listed with its reason in dv/coverage/exclusions.tsv, and the
-annotated sources are written to build/coverage/annotated.
+Every Verilator build of ``make test`` counts line and branch coverage
+(``--coverage-line``) and cover points (``--coverage-user``), so the unit
+testbenches, both top-level harnesses and the loop harness are built once
+and each run writes its own coverage data beside its result.
+``make coverage`` reads those files and merges them over the files in rtl/
+for each build. A top-level run counts for its own build, and a unit or loop
+harness run counts for both, on the points that the build's harness holds. A
+line counts as covered when every coverage point attached to it was reached,
+as in the annotation summary of verilator_coverage. Branches are the points
+that Verilator's line coverage marks as branch, the two arms of every if and
+of every ?: operator. Later arms of an else-if chain and case items are line
+points in Verilator, so they count in the line figure only. Each build must
+reach 90% of its lines and of its branches. Every exclusion is listed with
+its reason in dv/coverage/exclusions.tsv, an exclusion that matches no point
+fails, and the annotated sources are written to build/coverage/annotated.
 
+The cover points of the test plan are SVA cover properties in checker
+modules bound into ``chb_top`` and its units (dv/cover/chb_cover.sv). The
+RTL files are not touched. ``make coverage`` fails if a point is not hit in a
+build, and names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound into
+     - Hit when
+   * - ``rate_update_last_sample``
+     - ``chb_corr_nco``
+     - a rate update takes effect at lane 15, the last sample of a block
+   * - ``code_epoch_last_sample``
+     - ``chb_corr_nco``
+     - a code epoch falls on lane 15
+   * - ``epoch_during_handoff``
+     - ``chb_sched``
+     - an acquisition handoff is offered to the scheduler while a
+       measurement epoch is open
+   * - ``acq_overrun_tracking_kept_up``
+     - ``chb_buf``
+     - an acquisition read is flagged as overwritten while no correlator
+       read has been flagged since reset
+   * - ``multi_period_dump``
+     - ``chb_corr``
+     - a dump closes an integration of more than one code period
+   * - ``negative_doppler_wrap``
+     - ``chb_corr_nco``
+     - a negative carrier rate takes the carrier cycle count from zero or
+       above to below zero within a block
+   * - ``core_reset_mid_traffic``
+     - ``chb_top``
+     - the core reset falls alone while samples run or an AXI transfer is
+       offered, and an AXI4-Lite request is offered in the first core cycle
+       after it ends
+   * - ``smp_reset_mid_traffic``
+     - ``chb_top``
+     - the sample reset falls alone while samples run, and an AXI4-Lite
+       request is offered in the first core cycle after its end is seen
+       through two core flops
+
+A data bit belongs to the stimulus and is not visible in the RTL, so
+``multi_period_dump`` only shows that integrations over several periods,
+which such an edge can fall inside, were closed. The tests
+``data_bit_edge`` and ``loop_data_bit_edge`` place the edges and check the
+dumps against the model.

@@ -1,7 +1,8 @@
-// Formal wrapper of the record master on one ring, with a record source and a memory slave.
+// Formal wrapper of the record master on one of its rings, with a record source and a memory slave.
 module chb_host_master_fv
   import chb_pkg::*;
 #(
+    parameter int RING      = 0,  // 0 tracking, 1 measurement
     parameter int TABLE     = 2,
     parameter int TAG_DEPTH = 8,
     parameter int MAX_LEN   = 4
@@ -59,18 +60,18 @@ module chb_host_master_fv
   logic                      src_last;
 
   assign len_pick = i_len >= REC_LEN_W'(1) && i_len <= REC_LEN_W'(MAX_LEN) ? i_len : REC_LEN_W'(1);
-  assign src_take = rec[0].vld && rec_ready[0];
+  assign src_take = rec[RING].vld && rec_ready[RING];
   assign src_last = src_word_r == src_len_r - 1'b1;
 
   always_comb begin
-    rec                       = '0;
-    rec[0].vld                = src_busy_r;
-    rec[0].sop                = src_word_r == '0;
-    rec[0].eop                = src_last;
-    rec[0].data               = '0;
-    rec[0].data[7:0]          = REC_DUMP;
-    rec[0].data[19:8]         = src_len_r;
-    rec[0].data[32+:SERIAL_W] = src_serial_r;
+    rec                          = '0;
+    rec[RING].vld                = src_busy_r;
+    rec[RING].sop                = src_word_r == '0;
+    rec[RING].eop                = src_last;
+    rec[RING].data               = '0;
+    rec[RING].data[7:0]          = RING == 0 ? REC_DUMP : REC_EPOCH;
+    rec[RING].data[19:8]         = src_len_r;
+    rec[RING].data[32+:SERIAL_W] = src_serial_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -96,7 +97,8 @@ module chb_host_master_fv
 
   // UNIT
   // One enabled 4 KiB ring that has room for every record and is not frozen after a failed
-  // marker, so every record is accepted. The other ring is disabled and offers nothing.
+  // marker, so every record is accepted. The other ring is disabled and offers nothing, and its
+  // settings equal those of the enabled one.
   logic                awvalid;
   logic [ AXI_IDW-1:0] awid;
   logic [  AXI_AW-1:0] awaddr;
@@ -150,15 +152,15 @@ module chb_host_master_fv
       .i_axi_bresp   (i_axi_bresp),
       .i_rec         (rec),
       .o_rec_ready   (rec_ready),
-      .i_enable      (2'b01),
+      .i_enable      (2'(1 << RING)),
       .i_gen         (2'b00),
       .i_frozen      (2'b00),
-      .i_mask        ({24'h0, MASK}),
-      .i_limit       ({25'h0, 25'(MASK) - 25'd7}),
-      .i_base        ({40'h0, 28'h1, base_low_r, 3'b000}),
-      .i_wr_issue    ({24'h0, wr_issue_r}),
+      .i_mask        ({2{MASK}}),
+      .i_limit       ({2{25'(MASK) - 25'd7}}),
+      .i_base        ({2{28'h1, base_low_r, 3'b000}}),
+      .i_wr_issue    ({2{wr_issue_r}}),
       .i_used_issue  ('0),
-      .i_seq         ({16'h0, 16'(src_serial_r)}),
+      .i_seq         ({2{16'(src_serial_r)}}),
       .o_take        (take),
       .o_drop        (drop),
       .o_accept      (accept),
@@ -199,15 +201,15 @@ module chb_host_master_fv
       .i_axi_bresp   (i_axi_bresp),
       .i_rec         (rec),
       .o_rec_ready   (rec_ready),
-      .i_enable      (2'b01),
+      .i_enable      (2'(1 << RING)),
       .i_gen         (2'b00),
       .i_frozen      (2'b00),
-      .i_mask        ({24'h0, MASK}),
-      .i_limit       ({25'h0, 25'(MASK) - 25'd7}),
-      .i_base        ({40'h0, 28'h1, base_low_r, 3'b000}),
-      .i_wr_issue    ({24'h0, wr_issue_r}),
+      .i_mask        ({2{MASK}}),
+      .i_limit       ({2{25'(MASK) - 25'd7}}),
+      .i_base        ({2{28'h1, base_low_r, 3'b000}}),
+      .i_wr_issue    ({2{wr_issue_r}}),
       .i_used_issue  ('0),
-      .i_seq         ({16'h0, 16'(src_serial_r)}),
+      .i_seq         ({2{16'(src_serial_r)}}),
       .o_take        (take),
       .o_drop        (drop),
       .o_accept      (accept),
@@ -228,7 +230,7 @@ module chb_host_master_fv
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       wr_issue_r <= start_ofs_r;
-    end else if (accept[0]) begin
+    end else if (accept[RING]) begin
       wr_issue_r <= (wr_issue_r + 24'(accept_bytes)) & MASK;
     end
   end
@@ -328,7 +330,7 @@ module chb_host_master_fv
           mark_ok_r[slot]  <= 1'b0;
           mark_err_r[slot] <= 1'b0;
         end
-        if (accept[0] && acc_slot == SLOT_W'(slot)) begin
+        if (accept[RING] && acc_slot == SLOT_W'(slot)) begin
           ofs_r[slot] <= wr_issue_r;
         end
         if (w_done && !w_owner.marker && w_owner.slot == SLOT_W'(slot)) begin
@@ -350,8 +352,8 @@ module chb_host_master_fv
           end
         end
       end
-      acc_serial_r <= acc_serial_r + SERIAL_W'(accept[0]);
-      pub_serial_r <= pub_serial_r + SERIAL_W'(publish[0] || freeze[0]);
+      acc_serial_r <= acc_serial_r + SERIAL_W'(accept[RING]);
+      pub_serial_r <= pub_serial_r + SERIAL_W'(publish[RING] || freeze[RING]);
     end
   end
 
@@ -364,35 +366,35 @@ module chb_host_master_fv
   assign record_end = (ofs_r[pub_slot] + {9'h0, len_r[pub_slot], 3'b000}) & MASK;
 
   publish_after_accept :
-  assert property (@(posedge i_clk) !(rst_n && (publish[0] || freeze[0]))
+  assert property (@(posedge i_clk) !(rst_n && (publish[RING] || freeze[RING]))
       || pub_serial_r != acc_serial_r);
 
   publish_whole_record :
-  assert property (@(posedge i_clk) !(rst_n && publish[0]) || record_answered);
+  assert property (@(posedge i_clk) !(rst_n && publish[RING]) || record_answered);
 
   publish_okay :
   assert property (@(posedge i_clk)
-      !(rst_n && publish[0]) || !err_r[pub_slot] || mark_ok_r[pub_slot]);
+      !(rst_n && publish[RING]) || !err_r[pub_slot] || mark_ok_r[pub_slot]);
 
   publish_offset :
-  assert property (@(posedge i_clk) !(rst_n && publish[0]) || publish_wr == record_end);
+  assert property (@(posedge i_clk) !(rst_n && publish[RING]) || publish_wr == record_end);
 
   freeze_after_failed_marker :
-  assert property (@(posedge i_clk) !(rst_n && freeze[0])
+  assert property (@(posedge i_clk) !(rst_n && freeze[RING])
       || record_answered && err_r[pub_slot] && mark_err_r[pub_slot]);
 
-  ring_one_only :
-  assert property (@(posedge i_clk) !rst_n || (publish[1] == 1'b0 && freeze[1] == 1'b0));
+  other_ring_quiet :
+  assert property (@(posedge i_clk) !rst_n || (publish[1-RING] == 1'b0 && freeze[1-RING] == 1'b0));
 
   // COVER
   // The bounded check means something only if these are reached within its depth.
   marker_published :
-  cover property (@(posedge i_clk) rst_n && publish[0] && err_r[pub_slot]);
+  cover property (@(posedge i_clk) rst_n && publish[RING] && err_r[pub_slot]);
 
   ring_frozen :
-  cover property (@(posedge i_clk) rst_n && freeze[0]);
+  cover property (@(posedge i_clk) rst_n && freeze[RING]);
 
   second_record_published :
-  cover property (@(posedge i_clk) rst_n && publish[0] && pub_serial_r == SERIAL_W'(1));
+  cover property (@(posedge i_clk) rst_n && publish[RING] && pub_serial_r == SERIAL_W'(1));
 
 endmodule

@@ -1,6 +1,8 @@
 [tasks]
-bmc
-cover
+tracking_bmc tracking bmc
+tracking_cover tracking cover
+measurement_bmc measurement bmc
+measurement_cover measurement cover
 
 [options]
 bmc: mode bmc
@@ -13,7 +15,8 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top chb_host_master -GTABLE=2 -GTAG_DEPTH=8 chb_pkg.sv chb_fifo.sv chb_host_master.sv
-read_slang -DCHB_FV_ELABORATED --top chb_host_master_fv chb_pkg.sv chb_host_master_fv.sv
+tracking: read_slang -DCHB_FV_ELABORATED --top chb_host_master_fv -GRING=0 chb_pkg.sv chb_host_master_fv.sv
+measurement: read_slang -DCHB_FV_ELABORATED --top chb_host_master_fv -GRING=1 chb_pkg.sv chb_host_master_fv.sv
 prep -top chb_host_master_fv
 
 [files]

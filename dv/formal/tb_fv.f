@@ -1,13 +1,17 @@
 rtl/chb_pkg.sv
+rtl/chb_acq_pkg.sv
+rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_fifo.sv
 rtl/common/chb_sync_pulse.sv
 rtl/common/chb_sync_data.sv
 rtl/chb_host_master.sv
+rtl/chb_fft_cache.sv
 dv/formal/chb_async_fifo_fv.sv
 dv/formal/chb_fifo_fv.sv
 dv/formal/chb_sync_pulse_fv.sv
 dv/formal/chb_sync_data_fv.sv
 dv/formal/chb_host_master_fv.sv
+dv/formal/chb_fft_cache_fv.sv
 dv/formal/tb_fv.sv

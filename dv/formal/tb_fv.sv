@@ -1,8 +1,10 @@
 // Random stimulus that runs the formal wrappers and their assertions in the simulator.
 module tb;
+  import chb_pkg::*;
+  import chb_acq_pkg::*;
 
   localparam int RUN_NS = 200_000;
-  localparam int NUM_CLOCKS = 9;
+  localparam int NUM_CLOCKS = 11;
 
   // CLOCKS
   // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
@@ -36,27 +38,45 @@ module tb;
   logic [11:0] rec_len;
   logic [ 2:0] axi_ready;
   logic [ 1:0] axi_bresp;
+  logic        cache_rst_n;
+  logic        cache_req;
+  logic [ 1:0] cache_code;
+  logic        cache_clear;
+  logic        cache_flush;
+  logic        cram_wr;
+  logic [ 2:0] cram_sel;
+  logic        fill;
+  logic [ 2:0] fill_slot;
 
   initial begin
     #0.5;
     forever begin
-      wr_valid   = 2'($urandom);
-      wr_data    = 4'($urandom);
-      rd_ready   = 2'($urandom);
-      pick       = {$urandom_range(199) == 0, $urandom_range(29) == 0};
-      fifo_rst_n = $urandom_range(499) != 0;
-      fifo_valid = 2'($urandom);
-      fifo_data  = 4'($urandom);
-      fifo_ready = 2'($urandom);
-      fifo_pick  = {$urandom_range(9) == 0, $urandom_range(9) == 0};
-      pulse      = $urandom_range(3) == 0;
-      data_valid = $urandom_range(3) == 0;
-      data       = 2'($urandom);
-      data_pick  = $urandom_range(19) == 0;
-      rec_start  = $urandom_range(3) == 0;
-      rec_len    = 12'($urandom_range(5));
-      axi_ready  = 3'($urandom);
-      axi_bresp  = $urandom_range(7) == 0 ? 2'($urandom_range(3, 2)) : 2'b00;
+      wr_valid    = 2'($urandom);
+      wr_data     = 4'($urandom);
+      rd_ready    = 2'($urandom);
+      pick        = {$urandom_range(199) == 0, $urandom_range(29) == 0};
+      fifo_rst_n  = $urandom_range(499) != 0;
+      fifo_valid  = 2'($urandom);
+      fifo_data   = 4'($urandom);
+      fifo_ready  = 2'($urandom);
+      fifo_pick   = {$urandom_range(9) == 0, $urandom_range(9) == 0};
+      pulse       = $urandom_range(3) == 0;
+      data_valid  = $urandom_range(3) == 0;
+      data        = 2'($urandom);
+      data_pick   = $urandom_range(19) == 0;
+      rec_start   = $urandom_range(3) == 0;
+      rec_len     = 12'($urandom_range(5));
+      axi_ready   = 3'($urandom);
+      axi_bresp   = $urandom_range(7) == 0 ? 2'($urandom_range(3, 2)) : 2'b00;
+      cache_rst_n = $urandom_range(999) != 0;
+      cache_req   = $urandom_range(3) == 0;
+      cache_code  = 2'($urandom);
+      cache_clear = $urandom_range(49) == 0;
+      cache_flush = $urandom_range(199) == 0;
+      cram_wr     = $urandom_range(29) == 0;
+      cram_sel    = 3'($urandom);
+      fill        = $urandom_range(7) == 0;
+      fill_slot   = 3'($urandom);
       #1;
     end
   end
@@ -121,7 +141,9 @@ module tb;
   logic [23:3] start_ofs = 21'($urandom);
   logic [11:3] base_low = 9'($urandom);
 
-  chb_host_master_fv u_host_master (
+  chb_host_master_fv #(
+      .RING(0)
+  ) u_host_master (
       .i_clk        (clk[8]),
       .i_start      (rec_start),
       .i_len        (rec_len),
@@ -133,12 +155,42 @@ module tb;
       .i_axi_bresp  (axi_bresp)
   );
 
+  chb_host_master_fv #(
+      .RING(1)
+  ) u_host_master_meas (
+      .i_clk        (clk[10]),
+      .i_start      (rec_start),
+      .i_len        (rec_len),
+      .i_start_ofs  (start_ofs),
+      .i_base_low   (base_low),
+      .i_axi_awready(axi_ready[0]),
+      .i_axi_wready (axi_ready[1]),
+      .i_axi_bvalid (axi_ready[2]),
+      .i_axi_bresp  (axi_bresp)
+  );
+
+  chb_fft_cache_fv u_cache (
+      .i_clk        (clk[9]),
+      .i_rst_n      (cache_rst_n),
+      .i_req_try    (cache_req),
+      .i_code_sel   (cache_code),
+      .i_clear      (cache_clear),
+      .i_flush      (cache_flush),
+      .i_cram_wr_vld(cram_wr),
+      .i_cram_wr_sel(cram_sel),
+      .i_fill_try   (fill),
+      .i_fill_slot  (fill_slot)
+  );
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
   int pulses_out = 0;
   int records_published = 0;
   int markers_published = 0;
+  int meas_published = 0;
+  int cache_hits = 0;
+  int cache_fills = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -155,6 +207,21 @@ module tb;
     end
   end
 
+  always @(posedge clk[10]) begin
+    if (u_host_master_meas.rst_n && u_host_master_meas.publish[1]) begin
+      meas_published++;
+    end
+  end
+
+  always @(posedge clk[9]) begin
+    if (u_cache.rst_n && u_cache.rsp.vld && u_cache.rsp.hit) begin
+      cache_hits++;
+    end
+    if (u_cache.rst_n && u_cache.filled != '0) begin
+      cache_fills++;
+    end
+  end
+
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
@@ -164,9 +231,15 @@ module tb;
       $error("no pulse crossed");
     end else if (markers_published == 0) begin
       $error("no record was published over a lost-record marker");
+    end else if (meas_published == 0) begin
+      $error("no measurement record was published");
+    end else if (cache_hits == 0 || cache_fills == 0) begin
+      $error("the spectrum cache had no fill or no hit");
     end else begin
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
+      $display("%0d measurement records published", meas_published);
+      $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
       $display("PASS");
     end
     $finish;

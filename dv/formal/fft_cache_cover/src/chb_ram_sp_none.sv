@@ -1,0 +1,13 @@
+module chb_ram_sp #(
+    parameter int DEPTH = 2,
+    parameter int WIDTH = 1
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+  assign o_rdata = '0;
+endmodule
