@@ -90,6 +90,7 @@ module chb_acq_seq
   logic        [        47:0] m_ns_r;
   logic        [        31:0] frac_ns_r;
   logic        [PERIOD_W-1:0] period_next_r;
+  logic                       period_over_r;  // the dwell's P_g would pass the record field
 
   // SIZES OF THE REQUEST
   logic        [         3:0] shift;  // log2(4B)
@@ -126,10 +127,19 @@ module chb_acq_seq
 
   // Operands of each state that multiplies
   logic [31:0] row_sample;  // m_start mod 2^32
-  logic [47:0] ns_diff;
+  logic [47:0] ns_diff_r;  // n_s - C0, a cycle after ns_word_r
+  logic        dwell_mul_armed_r;  // ns_diff_r holds the dwell's n_s
 
   assign row_sample = (32'(period_r) + 32'(blk_per_r)) << shift | 32'(phase_r);
-  assign ns_diff    = {ns_word_r, 4'h0} - req_r.cap_idx;
+
+  always_ff @(posedge i_clk) begin
+    ns_diff_r <= {ns_word_r, 4'h0} - req_r.cap_idx;
+    if (!i_rst_n) begin
+      dwell_mul_armed_r <= 1'b0;
+    end else begin
+      dwell_mul_armed_r <= state_r == ST_DWELL_MUL;
+    end
+  end
 
   always_comb begin
     mul_a = '0;
@@ -148,7 +158,7 @@ module chb_acq_seq
         mul_b = rate_r;
       end
       default: begin
-        mul_a = ns_diff;
+        mul_a = ns_diff_r;
         mul_b = req_r.dec_step;
       end
     endcase
@@ -156,7 +166,8 @@ module chb_acq_seq
 
   assign mul_go = !mul_busy && !mul_wait_r && !mul_done
                   && (state_r == ST_INIT_MUL || state_r == ST_ROW_RATE
-                      || state_r == ST_ROW_PHASE || (state_r == ST_DWELL_MUL && !ns_before_r));
+                      || state_r == ST_ROW_PHASE
+                      || (state_r == ST_DWELL_MUL && dwell_mul_armed_r && !ns_before_r));
 
   // ENDS OF A SEARCH
   logic       running;
@@ -173,13 +184,16 @@ module chb_acq_seq
       end_code = ACQ_ERR_OVERRUN;
     end else if (i_abort) begin
       end_code = ACQ_ERR_ABORT;
+    end else if (state_r == ST_DWELL_GO && period_over_r) begin
+      end_code = ACQ_ERR_PERIOD;
     end
   end
 
   assign end_now = running && !start_r && !i_det_done && end_code != ACQ_ERR_NONE;
 
   // DWELL PERIOD
-  // P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1), saturated to the record field.
+  // P_g = max(P_(g-1) + C * K, floor(m(n_s) / 4B) + 1). A value past the record field ends the
+  // search before the dwell starts.
   logic        [        47:0] grid_period;
   logic        [  PERIOD_W:0] cand_period;
   logic        [  PERIOD_W:0] cont_period;
@@ -188,7 +202,8 @@ module chb_acq_seq
   logic signed [   REL_W-1:0] dwell_rel;
 
   assign grid_period = m_ns_r >> shift;
-  assign cand_period  = grid_period >= 48'(1 << PERIOD_W) - 1 ? '1 : (PERIOD_W + 1)'(grid_period) + 1'b1;
+  assign cand_period  = grid_period >= 48'(1 << PERIOD_W) - 1 ? (PERIOD_W + 1)'(1 << PERIOD_W)
+                                                                 : (PERIOD_W + 1)'(grid_period) + 1'b1;
   assign cont_period = (PERIOD_W + 1)'(period_r) + (PERIOD_W + 1)'(ck_r);
   assign dwell_period = period_next_r;
   assign dwell_start_m = 32'(period_next_r) << shift;
@@ -297,10 +312,12 @@ module chb_acq_seq
           state_r <= ST_DWELL_GO;
         end
         ST_DWELL_GO: begin
-          o_cap_go          <= 1'b1;
-          cap_done_r        <= 1'b0;
-          o_dwell_start.vld <= 1'b1;
-          state_r           <= ST_CAPTURE;
+          if (!period_over_r) begin
+            o_cap_go          <= 1'b1;
+            cap_done_r        <= 1'b0;
+            o_dwell_start.vld <= 1'b1;
+            state_r           <= ST_CAPTURE;
+          end
         end
         ST_FINISH: ;
         ST_ABORTED: ;
@@ -379,8 +396,8 @@ module chb_acq_seq
       end
     end
     if (state_r == ST_DWELL_PERIOD) begin
-      period_next_r <= cand_period > cont_period ? PERIOD_W'(cand_period)
-                     : cont_period[PERIOD_W] ? '1 : PERIOD_W'(cont_period);
+      period_next_r <= cand_period > cont_period ? PERIOD_W'(cand_period) : PERIOD_W'(cont_period);
+      period_over_r <= cand_period[PERIOD_W] || cont_period[PERIOD_W];
     end
     if (state_r == ST_DWELL_GO) begin
       period_r <= period_next_r;

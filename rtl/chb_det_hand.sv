@@ -65,8 +65,10 @@ module chb_det_hand
   logic [MUL_P_W-1:0] mul_p_r;
   logic [MUL_M_W-1:0] mul_term;
   logic [MUL_M_W-1:0] mul_acc;
-  logic [MUL_HALF:0] mul_low, mul_high_0, mul_high_1;
-  logic [MUL_M_W:0] mul_add;
+  logic [ MUL_HALF:0] mul_low;
+  logic [ MUL_HALF:0] mul_high_0;
+  logic [ MUL_HALF:0] mul_high_1;
+  logic [  MUL_M_W:0] mul_add;
   assign mul_term = mul_p_r[0] ? mul_m_r : '0;
   assign mul_acc = mul_p_r[MUL_P_W-1:MUL_Q_W];
   assign mul_low = (MUL_HALF + 1)'(mul_acc[MUL_HALF-1:0]) + (MUL_HALF + 1)'(mul_term[MUL_HALF-1:0]);
@@ -142,6 +144,21 @@ module chb_det_hand
   end
 
   // DATAPATH
+  // The peak rate's add is split like the multiplier's, with the upper half formed for both
+  // carries.
+  localparam int RATE_HALF = CARR_W / 2;
+  logic [RATE_HALF:0] rate_low;
+  logic [RATE_HALF-1:0] rate_high_0;
+  logic [RATE_HALF-1:0] rate_high_1;
+  logic [CARR_W-1:0] rate_sum;
+
+  assign rate_low = (RATE_HALF + 1)'(req_r.dopp_start[RATE_HALF-1:0])
+      + (RATE_HALF + 1)'(mul_p_r[RATE_HALF-1:0]);
+  assign rate_high_0 = req_r.dopp_start[CARR_W-1:RATE_HALF] + mul_p_r[CARR_W-1:RATE_HALF];
+  assign rate_high_1 = req_r.dopp_start[CARR_W-1:RATE_HALF] + mul_p_r[CARR_W-1:RATE_HALF]
+      + RATE_HALF'(1);
+  assign rate_sum = {rate_low[RATE_HALF] ? rate_high_1 : rate_high_0, rate_low[RATE_HALF-1:0]};
+
   logic [OFFSET_W-1:0] offset;
   assign offset = {carr_rate_r[CARR_W-1], carr_rate_r} - {req_r.carr_center[CARR_W-1], req_r.carr_center};
 
@@ -158,7 +175,7 @@ module chb_det_hand
 
       // f_pk = start + i * step
       ST_RATE_ADD: begin
-        dopp_rate_r <= req_r.dopp_start + mul_p_r[CARR_W-1:0];
+        dopp_rate_r <= rate_sum;
         mul_m_r     <= MUL_M_W'(code_len);
         mul_p_r     <= MUL_P_W'(quarter);
       end
@@ -243,7 +260,8 @@ module chb_det_hand
   end
 
   // DONE PULSES
-  logic peak_done_r, hand_done_r;
+  logic peak_done_r;
+  logic hand_done_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_kill) begin
       peak_done_r <= 1'b0;

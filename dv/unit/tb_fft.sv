@@ -11,8 +11,9 @@ module tb;
   localparam int REST_CYCLES = 20000;  // long enough for the delay lines to stop
   localparam real PI = 3.141592653589793;
   localparam real TWIDDLE_ERROR = 0.7072 / 32768.0;  // largest |Wq - W|
-  localparam int DATA_AMPLITUDE = 4096;
-  localparam int CODE_AMPLITUDE = 8192;
+  localparam int DATA_LIMIT = 65535;  // largest data component after normalization
+  localparam int CODE_UNIT = 8192;  // one replica sample of a code row at exponent 13
+  localparam real PRODUCT_SCALE = 32768.0;  // 2^PROD_SHIFT
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -87,9 +88,9 @@ module tb;
     return 1024 << size;
   endfunction
 
-  // Scaled stages of a transform: the odd ones of 10 + size.
+  // Every forward stage halves and the inverse never scales.
   function automatic int scalings(input int size);
-    return (10 + size) / 2;
+    return 10 + size;
   endfunction
 
   // CACHE MODEL
@@ -188,6 +189,7 @@ module tb;
   // EXPECTED FRAMES
   int ring_size[RING];
   int ring_exp[RING];
+  int ring_gain[RING];
   row_tag_t ring_tag[RING];
   int ring_peak[RING];  // lag of a shifted code copy, or -1
   int ring_x_re[RING][FFT_MAX];
@@ -269,6 +271,7 @@ module tb;
   int got_cell_re[FFT_MAX];
   int got_cell_im[FFT_MAX];
   int exact_frames[3];
+  int gain_count[4];
 
   function automatic longint round_away(input real value);
     return value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
@@ -278,6 +281,19 @@ module tb;
     longint top;
     top = (longint'(1) << (width - 1)) - 1;
     return value > top ? top : value < -top - 1 ? -top - 1 : value;
+  endfunction
+
+  // No transform value may leave FFT_DW bits, and the largest magnitude is kept for the report.
+  longint widest = 0;
+
+  function automatic longint in_range(input longint value, input string where);
+    longint top;
+    top = (longint'(1) << (FFT_DW - 1)) - 1;
+    if (value > top || value < -top - 1) begin
+      fail($sformatf("%s value %0d leaves %0d bits", where, value, FFT_DW));
+    end
+    widest = value > widest ? value : -value > widest ? -value : widest;
+    return value;
   endfunction
 
   function automatic void make_twiddles();
@@ -316,7 +332,7 @@ module tb;
   endfunction
 
   function automatic longint stage_sum(input longint u, input longint v, input bit scaled);
-    return saturate(scaled ? (u + v + 1) >>> 1 : u + v, FFT_DW);
+    return in_range(scaled ? (u + v + 1) >>> 1 : u + v, "stage");
   endfunction
 
   // Forward transform of exact_*, natural order in, bit-reversed order out
@@ -327,7 +343,7 @@ module tb;
       int half;
       bit scaled;
       half   = count >> (stage + 1);
-      scaled = stage % 2 == 1;
+      scaled = 1'b1;
       for (int group = 0; group < count; group += 2 * half) begin
         for (int offset = 0; offset < half; offset++) begin
           longint a_re, a_im, b_re, b_im, d_re, d_im;
@@ -340,8 +356,8 @@ module tb;
           d_re = stage_sum(a_re, -b_re, scaled);
           d_im = stage_sum(a_im, -b_im, scaled);
           rotate(size, 1'b0, offset << stage, d_re, d_im);
-          exact_re[group+offset+half] = saturate(d_re, FFT_DW);
-          exact_im[group+offset+half] = saturate(d_im, FFT_DW);
+          exact_re[group+offset+half] = in_range(d_re, "forward rotation");
+          exact_im[group+offset+half] = in_range(d_im, "forward rotation");
         end
       end
     end
@@ -355,7 +371,7 @@ module tb;
       int half;
       bit scaled;
       half   = 1 << stage;
-      scaled = stage % 2 == 1;
+      scaled = 1'b0;
       for (int group = 0; group < count; group += 2 * half) begin
         for (int offset = 0; offset < half; offset++) begin
           longint a_re, a_im, t_re, t_im;
@@ -364,6 +380,8 @@ module tb;
           t_re = exact_re[group+offset+half];
           t_im = exact_im[group+offset+half];
           rotate(size, 1'b1, offset * (count / (2 * half)), t_re, t_im);
+          t_re = in_range(t_re, "inverse rotation");
+          t_im = in_range(t_im, "inverse rotation");
           exact_re[group+offset] = stage_sum(a_re, t_re, scaled);
           exact_im[group+offset] = stage_sum(a_im, t_im, scaled);
           exact_re[group+offset+half] = stage_sum(a_re, -t_re, scaled);
@@ -394,10 +412,16 @@ module tb;
     // Product with the conjugate code spectrum
     for (int index = 0; index < count; index++) begin
       longint product_re, product_im;
+      int shift;
+      shift = PROD_SHIFT - ring_gain[slot_index];
       product_re = exact_re[index] * spectrum_re[index] + exact_im[index] * spectrum_im[index];
       product_im = exact_im[index] * spectrum_re[index] - exact_re[index] * spectrum_im[index];
-      exact_re[index] = saturate((product_re + (longint'(1) << 18)) >>> 19, FFT_DW);
-      exact_im[index] = saturate((product_im + (longint'(1) << 18)) >>> 19, FFT_DW);
+      exact_re[index] = in_range((product_re + (longint'(1) << (shift - 1))) >>> shift, "product");
+      exact_im[index] = in_range((product_im + (longint'(1) << (shift - 1))) >>> shift, "product");
+      if (index == 0) begin
+        exact_re[index] = 0;
+        exact_im[index] = 0;
+      end
     end
     exact_inverse(size);
 
@@ -424,6 +448,7 @@ module tb;
                      wrong));
     end
     exact_frames[size]++;
+    gain_count[ring_gain[slot_index]]++;
   endfunction
 
   // Every twiddle index of every size met a nonzero operand in both directions.
@@ -448,8 +473,8 @@ module tb;
 
   // L2 error bound of a transform of signal norm `norm`, with error `error` at its input. A
   // scaled sum rounds by up to 1/2 and a rotation by up to 1/2 on every component, and the
-  // twiddle is off by TWIDDLE_ERROR at most. Unscaled stages grow norms by sqrt(2), scaled
-  // ones shrink them by as much.
+  // twiddle is off by TWIDDLE_ERROR at most. Unscaled stages (the inverse) grow norms by
+  // sqrt(2), scaled ones (the forward) shrink them by as much.
   function automatic real stage_bound(input int size, input real norm, input real error,
                                       input bit inverse);
     int  stages;
@@ -459,7 +484,7 @@ module tb;
     for (int stage = 0; stage < stages; stage++) begin
       bit scaled;
       real gain;
-      scaled = stage % 2 == 1;
+      scaled = !inverse;
       gain   = scaled ? $sqrt(0.5) : $sqrt(2.0);
       if (inverse && stage > 0) begin
         error = error * (1.0 + TWIDDLE_ERROR) + rounding + TWIDDLE_ERROR * norm;
@@ -476,10 +501,12 @@ module tb;
   function automatic void check_frame(input int slot_index);
     int size, count, scale;
     real x_norm, c_norm, y_norm, x_max, s_max, fwd_x, fwd_s, y_error, bound, error, peak;
+    real product_scale;
     int peak_bin;
     size   = ring_size[slot_index];
     count  = points(size);
     scale  = scalings(size);
+    product_scale = PRODUCT_SCALE / real'(1 << ring_gain[slot_index]);
     x_norm = 0.0;
     c_norm = 0.0;
 
@@ -514,8 +541,12 @@ module tb;
     // Product with the conjugate, then the inverse
     y_norm = 0.0;
     for (int index = 0; index < count; index++) begin
-      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / 524288.0;
-      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / 524288.0;
+      work_re[index] = (x_re[index] * s_re[index] + x_im[index] * s_im[index]) / product_scale;
+      work_im[index] = (x_im[index] * s_re[index] - x_re[index] * s_im[index]) / product_scale;
+      if (index == 0) begin
+        work_re[index] = 0.0;
+        work_im[index] = 0.0;
+      end
       y_norm += work_re[index] ** 2 + work_im[index] ** 2;
     end
     transform(count, 1'b1);
@@ -523,7 +554,7 @@ module tb;
     // Tolerance
     fwd_x = stage_bound(size, $sqrt(x_norm), 0.0, 1'b0);
     fwd_s = stage_bound(size, $sqrt(c_norm), 0.0, 1'b0);
-    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / 524288.0 + 0.5 * $sqrt(2.0 * count);
+    y_error = (fwd_x * (s_max + fwd_s) + x_max * fwd_s) / product_scale + 0.5 * $sqrt(2.0 * count);
     bound = stage_bound(size, $sqrt(y_norm) + y_error, y_error, 1'b1);
 
     error = 0.0;
@@ -531,8 +562,8 @@ module tb;
     peak_bin = 0;
     for (int index = 0; index < count; index++) begin
       real ideal_re, ideal_im, power;
-      ideal_re = work_re[index] / real'(1 << scale);
-      ideal_im = work_im[index] / real'(1 << scale);
+      ideal_re = work_re[index];
+      ideal_im = work_im[index];
       error += (got_re[index] - ideal_re) ** 2 + (got_im[index] - ideal_im) ** 2;
       if (ideal_re > 131071.0 || ideal_re < -131072.0 || ideal_im > 131071.0
           || ideal_im < -131072.0) begin
@@ -558,7 +589,7 @@ module tb;
            bound,
            $sqrt(
                y_norm * count
-           ) / real'(1 << scale)
+           )
            ));
     end
     if (bound > 0.0 && error / bound > worst_ratio) begin
@@ -589,13 +620,16 @@ module tb;
           if (o_cell.eop != (cell_pos == count - 1)) begin
             fail($sformatf("eop %0b at cell %0d of %0d", o_cell.eop, cell_pos, count));
           end
-          if (o_cell.exp != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]) begin
+          if (o_cell.exp.s0 != EXP_W'(ring_exp[ring_head]) || o_cell.tag != ring_tag[ring_head]
+              || o_cell.exp.gain != GAIN_W'(ring_gain[ring_head])) begin
             fail($sformatf(
-                 "cell %0d carries exponent %0d tag %h, expected %0d %h",
+                 "cell %0d carries exponent %0d gain %0d tag %h, expected %0d %0d %h",
                  cell_pos,
-                 o_cell.exp,
+                 o_cell.exp.s0,
+                 o_cell.exp.gain,
                  o_cell.tag,
                  ring_exp[ring_head],
+                 ring_gain[ring_head],
                  ring_tag[ring_head]
                  ));
           end
@@ -631,12 +665,30 @@ module tb;
 
   // Sends send_* as one frame. A code row goes into the model's slot, a data frame into the ring
   // with the slot's present code row.
+  // Largest product gain of the frame in send_*: its power times 4^g stays below 2^(33 + log2 B).
+  function automatic int frame_gain(input int size);
+    longint energy;
+    int gain;
+    energy = 0;
+    for (int index = 0; index < points(size); index++) begin
+      energy += longint'(send_re[index]) * longint'(send_re[index])
+          + longint'(send_im[index]) * longint'(send_im[index]);
+    end
+    gain = 0;
+    while (gain < 3 && energy * (longint'(4) << (2 * gain)) < (longint'(1) << (33 + 10 + size))) begin
+      gain++;
+    end
+    return gain;
+  endfunction
+
   task automatic send_frame(input bit code_row, input int slot, input int size);
     int count;
     int exp;
+    int gain;
     row_tag_t tag;
     count = points(size);
     exp   = 7 + pick(9);
+    gain  = code_row ? 0 : frame_gain(size);
     tag   = random_tag();
     if (code_row) begin
       for (int index = 0; index < count; index++) begin
@@ -650,6 +702,7 @@ module tb;
       end
       ring_size[ring_tail] = size;
       ring_exp[ring_tail]  = exp;
+      ring_gain[ring_tail] = gain;
       ring_tag[ring_tail]  = tag;
       ring_peak[ring_tail] = send_peak;
       for (int index = 0; index < count; index++) begin
@@ -670,7 +723,8 @@ module tb;
       i_pt.code_row = code_row;
       i_pt.slot = SLOT_W'(slot);
       i_pt.size = FFT_SIZE_W'(size);
-      i_pt.exp = EXP_W'(exp);
+      i_pt.exp.s0 = EXP_W'(exp);
+      i_pt.exp.gain = GAIN_W'(gain);
       i_pt.tag = tag;
       i_pt.re = FFT_DW'(send_re[index]);
       i_pt.im = FFT_DW'(send_im[index]);
@@ -678,31 +732,87 @@ module tb;
   endtask
 
   // STIMULUS
-  function automatic void make_code(input int size, input bit real_valued);
+  // A code row as the engine forms it: four replica samples of +-1 summed into each bin, with
+  // chips of `chip_bins` bins, at exponent 13 so that a bin of 4 is 2^15.
+  function automatic void make_code(input int size, input int chip_bins);
+    int chip;
     for (int index = 0; index < points(size); index++) begin
-      send_re[index] = pick(2) == 1 ? CODE_AMPLITUDE : -CODE_AMPLITUDE;
-      send_im[index] = real_valued ? 0 : (pick(2) == 1 ? CODE_AMPLITUDE : -CODE_AMPLITUDE);
+      int sum;
+      sum = 0;
+      for (int sample = 0; sample < 4; sample++) begin
+        if (chip_bins == 0 || (4 * index + sample) % (4 * chip_bins) == 0) begin
+          chip = pick(2) == 1 ? 1 : -1;
+        end
+        sum += chip;
+      end
+      send_re[index] = sum * CODE_UNIT;
+      send_im[index] = 0;
     end
   endfunction
 
+  // A code of two chips over the whole row, as from a memory code of equal halves: most of its
+  // energy lies in the first bins beside DC.
+  function automatic void make_square_code(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = index < points(size) / 2 ? 4 * CODE_UNIT : -4 * CODE_UNIT;
+      send_im[index] = 0;
+    end
+  endfunction
+
+  // Noise at the normalized scale, its largest component just under 2^16
   function automatic void make_random(input int size);
     for (int index = 0; index < points(size); index++) begin
-      send_re[index] = spread(DATA_AMPLITUDE);
-      send_im[index] = spread(DATA_AMPLITUDE);
+      send_re[index] = spread(DATA_LIMIT);
+      send_im[index] = spread(DATA_LIMIT);
     end
   endfunction
 
-  // The slot's code row delayed by `lag` bins, a sixteenth of its size, with some noise
+  // Noise shaped like a normalized row: a sum of eight draws, the largest component under 2^16
+  // and the power about 2^28, which earns a gain of 2
+  function automatic void make_noise(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = 0;
+      send_im[index] = 0;
+      for (int draw = 0; draw < 8; draw++) begin
+        send_re[index] += spread(DATA_LIMIT / 8);
+        send_im[index] += spread(DATA_LIMIT / 8);
+      end
+    end
+  endfunction
+
+  // The slot's code row delayed by `lag` bins at 3/2 of its scale, with some noise: a
+  // noise-free satellite at its row's normalization
   function automatic void make_shifted(input int size, input int slot, input int lag);
     int count;
     count = points(size);
     for (int index = 0; index < count; index++) begin
       int source;
       source = (index - lag + count) % count;
-      send_re[index] = (slot_re[slot][source] >>> 4) + spread(64);
-      send_im[index] = (slot_im[slot][source] >>> 4) + spread(64);
+      send_re[index] = slot_re[slot][source] + (slot_re[slot][source] >>> 1) + spread(1024);
+      send_im[index] = spread(1024);
     end
     send_peak = lag;
+  endfunction
+
+  // A CW tone that fills the frame, on bin `tone` or between two bins
+  function automatic void make_tone(input int size, input int tone, input bit between);
+    int count;
+    count = points(size);
+    for (int index = 0; index < count; index++) begin
+      real angle;
+      angle = 2.0 * PI * (real'(tone) + (between ? 0.5 : 0.0)) * real'(index) / real'(count)
+          + 0.3;
+      send_re[index] = int'(round_away(real'(DATA_LIMIT) * $cos(angle)));
+      send_im[index] = int'(round_away(real'(DATA_LIMIT) * $sin(angle)));
+    end
+  endfunction
+
+  // The largest legal point in every bin, so that the whole row lands in bin 0
+  function automatic void make_constant(input int size);
+    for (int index = 0; index < points(size); index++) begin
+      send_re[index] = DATA_LIMIT;
+      send_im[index] = -DATA_LIMIT;
+    end
   endfunction
 
   function automatic void make_impulse(input int size, input int at);
@@ -722,12 +832,14 @@ module tb;
   // Frames of some kind at random for the slot's size
   function automatic void make_data(input int size, input int slot);
     case (pick(
-        5
+        8
     ))
       0: make_shifted(size, slot, pick(points(size)));
       1: make_impulse(size, pick(points(size)));
       2: make_zero(size);
-      default: make_random(size);
+      3: make_tone(size, pick(points(size)), 1'(pick(2)));
+      4: make_random(size);
+      default: make_noise(size);
     endcase
   endfunction
 
@@ -737,6 +849,7 @@ module tb;
     bit model_hit;
     int model_slot;
     @(negedge i_clk);
+    i_pt = '0;
     i_cache_req.vld = 1'b1;
     i_cache_req.code = code;
     i_cram_wr_vld = with_write;
@@ -821,18 +934,30 @@ module tb;
     discard = 1'b0;
   endtask
 
-  // A search's code: look it up and send its code row on a miss
-  task automatic open_code(input acq_code_t code, output int slot);
+  // A search's code: look it up and send its code row on a miss, with chips of `chip_bins`
+  // bins, random ones when negative, or two chips over the row when SQUARE_CODE.
+  localparam int SQUARE_CODE = -2;
+
+  task automatic open_code_row(input acq_code_t code, input int chip_bins, output int slot);
     bit hit;
     @(negedge i_clk);
     i_start = 1'b1;
+    i_pt = '0;
     @(negedge i_clk);
     i_start = 1'b0;
     lookup(code, 1'b0, 0, slot, hit);
     if (!hit) begin
-      make_code(int'(code.size), pick(2) == 1);
+      if (chip_bins == SQUARE_CODE) begin
+        make_square_code(int'(code.size));
+      end else begin
+        make_code(int'(code.size), chip_bins < 0 ? (pick(2) == 1 ? 0 : 1 + pick(64)) : chip_bins);
+      end
       send_frame(1'b1, slot, int'(code.size));
     end
+  endtask
+
+  task automatic open_code(input acq_code_t code, output int slot);
+    open_code_row(code, -1, slot);
   endtask
 
   // TEST SEQUENCE
@@ -866,6 +991,38 @@ module tb;
           idle(pick(6));
         end
       end
+      settle();
+    end
+
+    // Rows that clipped under fixed stage scaling: a satellite, tones and a constant row on the
+    // spectrum of a 64-chip memory code at 4,096 bins, where a chip spans 64 bins
+    code = random_code(2, 1'b1);
+    code.len = CODE_INT_W'(64);
+    open_code_row(code, 64, slot);
+    make_shifted(2, slot, 1234);
+    send_frame(1'b0, slot, 2);
+    make_tone(2, 0, 1'b0);
+    send_frame(1'b0, slot, 2);
+    make_tone(2, 3, 1'b1);
+    send_frame(1'b0, slot, 2);
+    make_constant(2);
+    send_frame(1'b0, slot, 2);
+    make_noise(2);
+    send_frame(1'b0, slot, 2);
+    settle();
+
+    // Near the extreme of the range bound: a full-scale tone on the first bin beside DC, where a
+    // code of two chips has its largest spectrum bin, then a constant row, whose product is all
+    // in the dropped DC bin, and noise
+    for (int size = 0; size < 3; size++) begin
+      code = random_code(size, 1'b1);
+      open_code_row(code, SQUARE_CODE, slot);
+      make_tone(size, 1, 1'b0);
+      send_frame(1'b0, slot, size);
+      make_constant(size);
+      send_frame(1'b0, slot, size);
+      make_random(size);
+      send_frame(1'b0, slot, size);
       settle();
     end
 
@@ -915,7 +1072,7 @@ module tb;
     end
     cram_write(1);
     lookup(code, 1'b0, 0, slot, hit);
-    make_code(0, 1'b1);
+    make_code(0, 16);
     send_frame(1'b1, slot, 0);
     idle(300);
     cram_write(8191);
@@ -928,7 +1085,7 @@ module tb;
     if (hit) begin
       fail("lookup hit a slot written in the same cycle");
     end
-    make_code(0, 1'b0);
+    make_code(0, 0);
     send_frame(1'b1, slot, 0);
     make_data(0, slot);
     send_frame(1'b0, slot, 0);
@@ -947,7 +1104,7 @@ module tb;
     @(negedge i_clk);
     i_cache_flush = 1'b0;
     lookup(codes[0], 1'b0, 0, slot, hit);
-    make_code(int'(codes[0].size), 1'b0);
+    make_code(int'(codes[0].size), 0);
     send_frame(1'b1, slot, int'(codes[0].size));
     settle();
 
@@ -977,6 +1134,9 @@ module tb;
 
     check_twiddle_coverage();
     $display("%0d frames checked, worst error %0.3f of its bound", frames_checked, worst_ratio);
+    $display("largest transform magnitude %0d of %0d", widest, (1 << (FFT_DW - 1)) - 1);
+    $display("data frames by gain 0 to 3: %0d %0d %0d %0d", gain_count[0], gain_count[1],
+             gain_count[2], gain_count[3]);
     $display("exactly checked frames of 1024, 2048 and 4096 points: %0d %0d %0d", exact_frames[0],
              exact_frames[1], exact_frames[2]);
     if (errors == 0 && frames_checked > 0) begin
