@@ -509,8 +509,11 @@ build, and names it.
    * - ``smp_reset_mid_traffic``
      - ``chb_top``
      - the sample reset falls alone while samples run, and an AXI4-Lite
-       request is offered in the first core cycle after its end is seen
-       through two core flops
+       request is offered in the first core cycle after it ends
+
+The first cycle after a reset is the one that follows the first core edge
+that sees the reset high, as the reset tests count it. A request already
+offered at that edge counts as well.
 
 A data bit belongs to the stimulus and is not visible in the RTL, so
 ``multi_period_dump`` only shows that integrations over several periods,

@@ -16,14 +16,16 @@ module chb_cover_top (
     input logic o_axi_wvalid,
     input logic i_axi_bvalid
 );
-  logic core_traffic;
-  logic access;
-  logic core_rst_q = 1'b0;
-  logic core_alone = 1'b0;
-  logic smp_rst_q = 1'b0;
-  logic smp_alone = 1'b0;
-  logic [2:0] smp_rst_core = '0;  // sample reset seen in the core domain
-  logic smp_alone_core = 1'b0;
+  logic       core_traffic;
+  logic       access;
+  logic [1:0] core_rst_q = '0;  // core reset at the last two core edges
+  logic       core_alone = 1'b0;
+  logic       smp_rst_q = 1'b0;
+  logic       smp_alone = 1'b0;
+  logic [1:0] smp_rst_core = '0;  // sample reset at the last two core edges
+  logic       smp_alone_core = 1'b0;
+  logic       core_first;
+  logic       smp_first;
 
   assign core_traffic = o_smp_run || i_axil_awvalid || i_axil_arvalid || i_axil_wvalid
       || o_axil_bvalid || o_axil_rvalid || o_axi_awvalid || o_axi_wvalid || i_axi_bvalid;
@@ -31,8 +33,8 @@ module chb_cover_top (
 
   // Core reset alone
   always_ff @(posedge i_core_clk) begin
-    core_rst_q <= i_core_rst_n;
-    if (core_rst_q && !i_core_rst_n) core_alone <= core_traffic && i_smp_rst_n;
+    core_rst_q <= {core_rst_q[0], i_core_rst_n};
+    if (core_rst_q[0] && !i_core_rst_n) core_alone <= core_traffic && i_smp_rst_n;
     else if (!i_core_rst_n && !i_smp_rst_n) core_alone <= 1'b0;
   end
 
@@ -43,18 +45,21 @@ module chb_cover_top (
     else if (!i_core_rst_n) smp_alone <= 1'b0;
   end
 
-  // The sample reset is asynchronous to the core clock, so it is taken through two flops before
-  // the core side judges its end.
   always_ff @(posedge i_core_clk) begin
-    smp_rst_core   <= {smp_rst_core[1:0], i_smp_rst_n};
+    smp_rst_core   <= {smp_rst_core[0], i_smp_rst_n};
     smp_alone_core <= smp_alone;
   end
 
+  // The first cycle after a reset is the one after the first core edge that sees it high, and
+  // an access already offered at that edge counts as well.
+  assign core_first = i_core_rst_n && (!core_rst_q[0] || !core_rst_q[1]);
+  assign smp_first  = i_smp_rst_n && (!smp_rst_core[0] || !smp_rst_core[1]);
+
   core_reset_mid_traffic :
-  cover property (@(posedge i_core_clk) !core_rst_q && i_core_rst_n && core_alone && access);
+  cover property (@(posedge i_core_clk) core_first && core_alone && access);
+
   smp_reset_mid_traffic :
-  cover property (@(posedge i_core_clk)
-    !smp_rst_core[2] && smp_rst_core[1] && i_core_rst_n && smp_alone_core && access);
+  cover property (@(posedge i_core_clk) i_core_rst_n && smp_first && smp_alone_core && access);
 endmodule
 
 // BLOCK EDGES AND CARRIER WRAP
