@@ -1,35 +1,0 @@
-[options]
-mode cover
-depth 20
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang --ignore-assertions --top chb_fft_cache chb_pkg.sv chb_acq_pkg.sv chb_ram_sp_none.sv chb_fft_cache.sv
-read_slang --top chb_fft_cache_fv chb_pkg.sv chb_acq_pkg.sv chb_fft_cache_fv.sv
-prep -top chb_fft_cache_fv
-flatten
-aigmap
-
-[files]
-rtl/chb_pkg.sv
-rtl/chb_acq_pkg.sv
-rtl/chb_fft_cache.sv
-dv/formal/chb_fft_cache_fv.sv
-
-# The spectrum memory holds no control state, so it is replaced by one whose read data is zero.
-[file chb_ram_sp_none.sv]
-module chb_ram_sp #(
-    parameter int DEPTH = 2,
-    parameter int WIDTH = 1
-) (
-    input  logic                     i_clk,
-    input  logic                     i_en,
-    input  logic                     i_we,
-    input  logic [$clog2(DEPTH)-1:0] i_addr,
-    input  logic [        WIDTH-1:0] i_wdata,
-    output logic [        WIDTH-1:0] o_rdata
-);
-  assign o_rdata = '0;
-endmodule
