@@ -165,6 +165,8 @@ enable). On a break the core:
 * stops every channel (state idle) and sets ``CH_STATUS.break`` on each
   channel that was armed or active, with no dump for the open integration;
 * aborts an acquisition in progress with the stream-break error;
+* drops the loop updates of dumps already taken by the loop engine (see
+  `Updates, records and refusals`_);
 * marks the time base invalid (``STATUS.time_valid`` = 0, ``TIME_NOW`` reads
   0), closes open measurement epochs without a record and clears
   ``TIME_CTRL.pps_en``, so the host arms the PPS again;
@@ -728,6 +730,13 @@ never runs a loop-owned channel past ``X + D - 1`` before that update is
 armed, and it limits each run of a loop-owned channel to ``D / 16`` blocks,
 so the update is never late.
 
+``D`` is fixed while the engine tracks. A write to ``LOOP_DELAY`` is ignored
+while any channel with ``CH_CFG.owner`` = 1 is armed or active
+(``CH_STATUS.state`` 1 or 2), and it sets ``LOOP_DELAY.ignored``. A write
+taken clears ``ignored``. The hold, the update sample and the ``range``
+check therefore always use the same ``D``. To change it, the host stops the
+loop-owned channels, writes ``LOOP_DELAY`` and starts them again.
+
 
 Loop engine
 ~~~~~~~~~~~
@@ -902,7 +911,7 @@ when it becomes 0.
 
 Lock loss. A dump whose code lock flag goes from 1 to 0 while the channel
 is not in freewheel is a lock loss: it
-sets ``LOOP_STATUS.lock_lost``, raises ``IRQ_STATUS.loop`` and puts the
+sets ``LOOP_STATUS.lock_lost``, raises ``IRQ_STATUS.lock_lost`` and puts the
 channel in freewheel until its next dump with ``first`` set. In freewheel,
 from the losing dump on, the filters and ``Rc0`` hold their values and every
 update carries the dump's own rates ``Rc`` and ``Rp``, which are the rates of
@@ -930,24 +939,45 @@ Once the flag is set the histogram and ``ph`` stop, and the offset ``best``
 is held: data-bit edges fall at the start of every dump whose number
 ``n - 1`` is ``best`` modulo ``P``.
 
-Sign history. Each channel keeps the signs of its last 64 dumps in a word
-``Hs`` (bit 0 the newest) with a count ``hc`` (at most 64) and the secondary
-index of its newest dump. A dump with ``first`` set restarts both with its
-own sign.
+Sign history. Each channel keeps the signs of its last 1,024 dumps, a count
+``hc`` of the signs kept (at most 1,024) and the secondary index of its newest
+dump. ``Hs[i]`` is the sign of the ``i``-th dump before the newest one
+(``Hs[0]`` the newest). A dump with ``first`` set restarts the history with
+its own sign and ``hc = 1``, so signs of an earlier generation are never
+used.
 
 Secondary-code sync runs on request, for one channel at a time. Writing
-``LOOP_SS_CTRL`` with ``start`` set while no search runs takes a snapshot
-of the channel's sign history within a few cycles and correlates it
-against the code in ``LOOP_SS_CODE`` (bit ``j`` is chip ``j``, 1 for -1) of
-length ``SL = LOOP_SS_CTRL.len + 1`` at every offset, 64 bits a cycle:
+``LOOP_SS_CTRL`` with ``start`` set while no search runs starts a search of
+the named channel for a code of length ``SL = LOOP_SS_CTRL.len + 1`` (1 to
+1,024). The code is the channel's own secondary code in the code RAM: chip
+``j`` is bit ``j mod 32`` of word ``CH_SEC.base + floor(j / 32)`` (word
+addresses wrap at 8,192), as in `Codes`_, 1 standing for -1. ``SL`` should
+equal the secondary length of the channel's start. The search takes a
+snapshot of the history (``Hs``, ``hc`` and the secondary index) at a dump
+boundary, reads the code, and then correlates the newest
+``W = min(hc, SL)`` signs against every offset of the code, one offset per
+cycle:
 
-``M(k) = sum over i = 0 .. SL-1 of (Hs[i] = code[(k - i) mod SL] ? +1 : -1)``
+``M(k) = sum over i = 0 .. W-1 of (Hs[i] = code[(k - i) mod SL] ? +1 : -1)``
 for ``k = 0 .. SL - 1``.
 
 The result is the ``k`` with the largest ``|M(k)|`` (the lowest ``k`` on a
 tie), which is the secondary chip of the newest dump's code period, and
-``M(k)``, whose sign is the data polarity. It is valid if ``hc >= SL``.
-The search assumes one code period per dump.
+``M(k)``, whose sign is the data polarity. The result is ambiguous when
+another offset reaches the same ``|M(k)|``, and ``LOOP_SS_STATUS.tie`` is
+then set. It is valid (``LOOP_SS_STATUS.valid``) when ``hc >= SL`` and it is
+not ambiguous. A search started while ``hc < SL`` still runs over the
+``W = hc`` signs kept and reports its result, with ``valid`` 0. The search
+assumes one code period per dump.
+
+Once a search starts, its result depends only on the snapshot and the code
+words, so the channel's later dumps do not change it. The snapshot is taken
+within 20 cycles of the start write, and the search is done at most
+``SL + 128`` cycles after the start write when the code RAM is not held by
+correlator refills and host accesses (1,152 cycles for a 1,024-chip code).
+The code must not be written while a search reads it. Dumps of the searched
+channel wait in the engine's queue while the history is read (at most 70
+cycles), which the queue and the dump credit absorb.
 
 Updates, records and refusals
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -958,16 +988,46 @@ scheduler holds the channel until it arrives: op update, sample
 ``set_int`` and ``restart`` 0, and the dump's generation. The update is
 judged like any other (a stale one is refused). Its loop record follows the
 dump's own record directly in the tracking ring, with the outcome. A refused
-loop update sets ``LOOP_STATUS.refused`` and ``IRQ_STATUS.loop``, besides
-the usual ``CH_STATUS.refused`` bit. Updates that were computed from dumps
-of a stopped generation are refused as ``state`` or ``stale``, so a restart
-can raise the interrupt.
+loop update sets ``LOOP_STATUS.refused`` and ``IRQ_STATUS.loop_refused``,
+besides the usual ``CH_STATUS.refused`` bit and ``IRQ_STATUS.cmd_refused``.
+Updates that were computed from dumps of a generation the host has stopped
+are refused as ``state`` or ``stale``, so a host stop followed by a restart
+can raise ``loop_refused``.
 
 A dump with ``first`` set clears the channel's history (prompt mean, lock
 counters and flags, freewheel, C/N0 averages, FLL prompt, bit sync and sign
 history) and loads the integrators from its rates, so nothing carries over
 from the previous generation. ``LOOP_CFG`` and the coefficients are read
 when a dump is processed and should be written while the channel is idle.
+
+Stream breaks and overrun stops. A stream break stops every channel, and an
+overrun stop stops one (see `Commands`_). Neither produces a dump for the
+open integration. Dumps of the stopped channels that left the correlator
+before the event, or in the same cycle, are still in the engine, and they
+are treated as follows:
+
+* Each is processed as usual. It steps the loop state (filters, detectors,
+  C/N0, bit sync, sign history), updates the fields of ``LOOP_STATUS`` and
+  can raise a lock loss.
+* Its update is dropped unless the judge has already ruled on it. An update
+  the judge has not yet taken is not armed. An update the judge has taken
+  but not yet ruled on keeps an ``accepted`` outcome, and a refusal of it is
+  reported as dropped. A dropped update sets neither ``LOOP_STATUS.refused``
+  nor ``IRQ_STATUS.loop_refused``. (The judge's refusal of an update that the
+  break or stop met still sets ``CH_STATUS.refused`` and
+  ``IRQ_STATUS.cmd_refused``, as any refusal does.)
+* Its loop record is written as usual, with header bit 63 ``dropped`` set,
+  bit 60 ``update refused`` clear and the rates it computed.
+
+The loop state of the channel stays as the last of these dumps left it until
+the channel's next dump with ``first`` set. A restart of the channel right
+after the event is judged as for an idle channel. Its dumps are taken after
+the event, so they are never dropped, and its first dump clears the history,
+so the new generation sees neither the old updates nor the old loop state.
+Its first update is judged against the new generation only, and the
+scheduler's hold of the new generation is released by its own updates alone.
+A host stop is not such an event, and updates of a host-stopped generation
+are judged and refused as above.
 
 Acquisition
 -----------
@@ -1259,7 +1319,7 @@ can still be armed, so an epoch never completes ahead of the samples. A complete
 measurement record in the measurement ring, in epoch order. An epoch that
 cannot open because both slots are busy when the ring writer reaches it is
 lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
-``IRQ_STATUS.meas_overrun`` is set. Epochs that are already behind the ring
+``IRQ_STATUS.epoch_lost`` is set. Epochs that are already behind the ring
 writer when ``epoch_en`` is set, or after a restart, are skipped without an
 overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of
 the last completed epoch, and ``TIME_STATUS.no_epoch`` is set while no epoch
@@ -1300,7 +1360,7 @@ sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
 header bit 48 set. Up to eight time-mark records wait for the ring. A mark
 that finds eight waiting has no record: ``TMARK_LOST`` increments (saturating
 at 0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
-``IRQ_STATUS.meas_overrun`` is set. Its stamp still goes to the registers and
+``IRQ_STATUS.tmark_lost`` is set. Its stamp still goes to the registers and
 sets ``IRQ_STATUS.time_mark``.
 
 ``PPS_NEXT``, ``TMARK_IDX`` and ``TIME_EPOCH_DONE`` are read lower word first.
@@ -1572,7 +1632,8 @@ are zero. The sequence number is filled in by the ring writer, so word 0 of
 
 Loop record (type 0x05, 4 words), written directly after the dump record it
 was computed from: header bits 53:48 channel, 57:54 generation, 58 phase
-lock, 59 code lock, 60 update refused, 61 freewheel, 62 first. Word 1: the
+lock, 59 code lock, 60 update refused, 61 freewheel, 62 first, 63 update
+dropped (see `Updates, records and refusals`_). Word 1: the
 dump sample ``X`` (47:0), ``eF`` (63:48). Word 2: new carrier rate (31:0),
 new code rate (63:32). Word 3: C/N0 in 2^-8 dB-Hz (15:0), bit-sync offset
 (20:16), bit sync valid (21), clipped (22), ``ePh`` (47:32), ``eC``
@@ -1626,8 +1687,8 @@ leaves its bit set.
      - ``ring_fatal``
      - A ring froze
    * - 7
-     - ``meas_overrun``
-     - A measurement epoch or a time-mark record was lost
+     - ``epoch_lost``
+     - A measurement epoch was lost
    * - 8
      - ``stream_break``
      - A stream break
@@ -1650,8 +1711,17 @@ leaves its bit set.
      - ``acq_error``
      - An acquisition was refused or aborted
    * - 15
-     - ``loop``
-     - A loop-owned channel lost lock, or a loop update was refused
+     - ``lock_lost``
+     - A loop-owned channel lost lock
+   * - 16
+     - ``tmark_lost``
+     - A time-mark record was lost
+   * - 17
+     - ``loop_refused``
+     - A loop update was refused (not counting dropped updates)
+
+Bits 31:18 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` read 0 and ignore writes.
+Without the loop engine, bits 15 and 17 are never set.
 
 
 Shared resources
@@ -1664,10 +1734,15 @@ Shared resources
      - Requests that meet
      - Outcome
    * - Code RAM
-     - correlator refill, acquisition replica, host access
+     - correlator refill, secondary-code search, code prime, acquisition
+       replica, host access
      - Fixed priority in that order, except that a host access waiting 32
-       cycles goes first; a host read or write is answered 2 cycles after
-       its grant
+       cycles goes ahead of all but the refill; a host read or write is
+       answered 2 cycles after its grant
+   * - Code RAM word
+     - host write to a secondary code a search is reading
+     - The search reads the old or the new word; write codes before the
+       search starts
    * - Code RAM word
      - host write to a code a running channel uses
      - Takes effect whenever the channel next reads that word; the outcome is
@@ -1678,6 +1753,17 @@ Shared resources
    * - Channel update queue
      - host and loop engine
      - Only the owner is accepted; the other is refused as ``owner``
+   * - Loop update
+     - stream break or overrun stop of its channel before it is judged
+     - Dropped, not reported as refused (see `Updates, records and
+       refusals`_)
+   * - Sign history of a channel
+     - secondary-code search and a dump of that channel
+     - The search takes its snapshot between two dumps, and the dump waits
+       until the history is read
+   * - ``LOOP_DELAY``
+     - write while a loop-owned channel is armed or active
+     - Ignored, ``LOOP_DELAY.ignored``
    * - Control slot
      - host and acquisition handoff in one cycle
      - Judged one after the other in a free order; the second finds the slot
@@ -2066,7 +2152,8 @@ Scheduler statistics (0x0500)
    * - 0x540
      - ``LOOP_DELAY``
      - RW
-     - 15:0 samples, reset 1024 (loop engine)
+     - 15:0 samples, reset 1024 (loop engine); 16 ``ignored`` (RO, the last
+       write was ignored because a loop-owned channel was armed or active)
 
 Commands (0x0600)
 ~~~~~~~~~~~~~~~~~
@@ -2304,24 +2391,18 @@ Engine (0x0C00):
    * - 0xC20
      - ``LOOP_SS_CTRL``
      - RW
-     - 5:0 channel, 13:8 ``len`` (``SL`` minus 1), 31 ``start`` (WO, reads
+     - 5:0 channel, 17:8 ``len`` (``SL`` minus 1), 31 ``start`` (WO, reads
        0)
-   * - 0xC24
-     - ``LOOP_SS_CODE_LO``
-     - RW
-     - chips 31:0
-   * - 0xC28
-     - ``LOOP_SS_CODE_HI``
-     - RW
-     - chips 63:32
    * - 0xC2C
      - ``LOOP_SS_STATUS``
      - RO
-     - 0 busy, 1 done, 2 valid, 13:8 offset ``k``, 23:16 ``M(k)`` (signed)
+     - 0 busy, 1 done, 2 valid, 3 ``tie``, 17:8 offset ``k``, 31:20
+       ``M(k)`` (signed)
    * - 0xC30
      - ``LOOP_SS_INFO``
      - RO
-     - 9:0 secondary index of the newest dump, 22:16 ``hc`` (of the search)
+     - 9:0 secondary index of the newest dump, 26:16 ``hc`` (both of the
+       snapshot)
 
 Coefficients at 0x1000 + 0x20 * ``ch`` + 4 * ``k``, ``LOOP_K`` (RW, held in a
 RAM that a reset does not clear, so firmware writes every word of a channel
@@ -2332,9 +2413,10 @@ rate), 3 ``F0`` (FLL into frequency), 4 ``F1`` (FLL into frequency rate), 5
 ``D0`` (code proportional), 6 ``D1`` (code integral), 7 ``A`` (carrier
 aiding).
 
-A search start clears ``done`` and sets ``busy``, which clears with ``done``
-set when the result is in ``LOOP_SS_STATUS`` and ``LOOP_SS_INFO``. A start
-while ``busy`` is ignored.
+A search start clears ``done``, ``valid`` and ``tie`` and sets ``busy``,
+which clears with ``done`` set when the result is in ``LOOP_SS_STATUS`` and
+``LOOP_SS_INFO``. A start while ``busy`` is ignored. 0xC24 and 0xC28 are
+reserved and read 0.
 
 Channels (0x2000)
 ~~~~~~~~~~~~~~~~~

@@ -41,7 +41,7 @@
 #define CHB_IRQ_RING_DROP           (1u << 4)
 #define CHB_IRQ_AXI_ERROR           (1u << 5)
 #define CHB_IRQ_RING_FATAL          (1u << 6)
-#define CHB_IRQ_MEAS_OVERRUN        (1u << 7)
+#define CHB_IRQ_EPOCH_LOST          (1u << 7)
 #define CHB_IRQ_STREAM_BREAK        (1u << 8)
 #define CHB_IRQ_FE_APPLIED          (1u << 9)
 #define CHB_IRQ_HIST                (1u << 10)
@@ -49,7 +49,10 @@
 #define CHB_IRQ_PPS                 (1u << 12)
 #define CHB_IRQ_ACQ_DONE            (1u << 13)
 #define CHB_IRQ_ACQ_ERROR           (1u << 14)
-#define CHB_IRQ_LOOP                (1u << 15)
+#define CHB_IRQ_LOCK_LOST           (1u << 15)
+#define CHB_IRQ_TMARK_LOST          (1u << 16)
+#define CHB_IRQ_LOOP_REFUSED        (1u << 17)
+#define CHB_IRQ_ALL                 0x3FFFFu
 
 /* FRONT END */
 #define CHB_FE_CTRL                 0x0100u
@@ -209,6 +212,7 @@ static inline uint32_t chb_itf_status(unsigned stream, uint32_t reg)
 #define CHB_LOOP_DELAY              0x0540u
 #define CHB_LOOP_DELAY_MASK         0xFFFFu
 #define CHB_LOOP_DELAY_RESET        1024u
+#define CHB_LOOP_DELAY_IGNORED      (1u << 16)
 
 static inline uint32_t chb_stat_run_hist(unsigned bin) { return CHB_STAT_RUN_HIST + 4u * bin; }
 
@@ -378,11 +382,24 @@ static inline uint32_t chb_acq_result(unsigned word, unsigned half)
 #define CHB_LOOP_LOST_LO            0x0C10u
 #define CHB_LOOP_LOST_HI            0x0C14u
 #define CHB_LOOP_SS_CTRL            0x0C20u
+#define CHB_LOOP_SS_CTRL_CHAN_MASK  0x3Fu
+#define CHB_LOOP_SS_CTRL_LEN_SHIFT  8
+#define CHB_LOOP_SS_CTRL_LEN_MASK   0x3FFu
 #define CHB_LOOP_SS_CTRL_START      (1u << 31)
-#define CHB_LOOP_SS_CODE_LO         0x0C24u
-#define CHB_LOOP_SS_CODE_HI         0x0C28u
 #define CHB_LOOP_SS_STATUS          0x0C2Cu
+#define CHB_LOOP_SS_STATUS_BUSY     (1u << 0)
+#define CHB_LOOP_SS_STATUS_DONE     (1u << 1)
+#define CHB_LOOP_SS_STATUS_VALID    (1u << 2)
+#define CHB_LOOP_SS_STATUS_TIE      (1u << 3)
+#define CHB_LOOP_SS_STATUS_OFFSET_SHIFT 8
+#define CHB_LOOP_SS_STATUS_OFFSET_MASK  0x3FFu
+#define CHB_LOOP_SS_STATUS_METRIC_SHIFT 20
+#define CHB_LOOP_SS_STATUS_METRIC_MASK  0xFFFu
 #define CHB_LOOP_SS_INFO            0x0C30u
+#define CHB_LOOP_SS_INFO_SEC_MASK   0x3FFu
+#define CHB_LOOP_SS_INFO_HC_SHIFT   16
+#define CHB_LOOP_SS_INFO_HC_MASK    0x7FFu
+#define CHB_LOOP_HIST_LEN           1024u
 
 /* Coefficients: 15:0 signed mantissa, 21:16 shift */
 #define CHB_LOOP_K_BASE             0x1000u
