@@ -39,7 +39,8 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   generation_restart stop_discards_updates start_limits sched_through_limits watermark_irq irq_w1c \
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
-  itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m
+  itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m itf_notch_clamp \
+  itf_blank_index itf_latency
 TOP_NAMES += time_mark_lost
 TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
@@ -81,10 +82,11 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
-  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
+  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
+  build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10 loop-lowest-rate FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -209,6 +211,14 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	  > build/top/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
+# The default build with its interference unit in pass-through and the minimal build, which has
+# none, must write the same records for the same sky.
+build/top/itf_latency_builds.result: build/top/default.itf_latency.result build/top/minimal.itf_latency.result
+	@first=$$(grep -o 'records digest [0-9a-f]*' build/top/default.itf_latency.log); \
+	second=$$(grep -o 'records digest [0-9a-f]*' build/top/minimal.itf_latency.log); \
+	if [ -n "$$first" ] && [ "$$first" = "$$second" ]; then echo PASS > $@; \
+	else echo "FAIL default '$$first', minimal '$$second'" > $@; fi
+
 # The throughput target's full 20 ms of 64 channels takes minutes, so it runs outside CI.
 throughput-full: build/tb/default/harness.status
 	build/tb/default/tb_top --test throughput --length-ms 20
@@ -223,6 +233,22 @@ loop-lowest-rate: build/tb/default/harness.status
 acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_coherent10
 	build/tb/default/tb_top --test acq_coherent10_confirm
+
+# The blank count of the interference unit saturates after 2^32 blanked samples, about ten
+# minutes at the unit alone, so this run stays outside CI too.
+ITF_SATURATE_RTL = $(filter-out dv/unit/tb_itf.sv,$(call unit_sources,dv/unit/tb_itf.f))
+
+build/tb_itf_saturate/tb: dv/unit/tb_itf_saturate.sv dv/unit/tb_itf_saturate.cpp $$(ITF_SATURATE_RTL)
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build -O3 -Wno-fatal -Wno-lint -Wno-style --top-module tb_itf_saturate \
+	  $(ITF_SATURATE_RTL) dv/unit/tb_itf_saturate.sv --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  $(CURDIR)/dv/unit/tb_itf_saturate.cpp $(if $(filter -j%,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "tb_itf_saturate: build failed"; exit 1; }
+
+itf-blank-saturation: build/tb_itf_saturate/tb
+	@build/tb_itf_saturate/tb > build/tb_itf_saturate/run.log 2>&1 && grep -qx PASS build/tb_itf_saturate/run.log \
+	  || { tail -20 build/tb_itf_saturate/run.log; echo "tb_itf_saturate: FAIL"; exit 1; }
+	@tail -2 build/tb_itf_saturate/run.log
 
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.

@@ -179,6 +179,45 @@ seconds. A ninth run of the same harness draws every register field, sums
 up to full scale, first dumps, refusals and lock losses at random, and
 compares each arm, record and ``LOOP_STATUS`` with the model.
 
+Interference unit
+-----------------
+
+The model applies the blanker and both notches of doc/interface.rst to the
+DC-free samples of each stream, and the top-level harness compares the
+histograms, snapshots and every dump with it. Three tests aim at the unit's
+limits and at its place in the sample path, each on an input the test writes
+sample by sample:
+
+* ``itf_notch_clamp`` builds the state of notch 0 under a constant input at
+  pole shift 10 and then applies pole shift 2, which drives ``y`` into its
+  17-bit clamp for about ten samples, at each sign. With a gain of 64 the
+  clamped values requantize to magnitude 4 and anything wider to 8, so the
+  histogram of that window must show magnitude 4 and no 7.
+* ``itf_blank_index`` places pulses on the last and first samples of
+  snapshot windows, with and without a hold, at and one LSB over the
+  threshold, and at threshold 0. Every snapshot's ``ITF_BLANKED`` must equal
+  the count that the blanker rules give for those pulses, so a blanked sample
+  off by one index moves a count from one window to the next.
+* ``itf_latency`` runs the same sky twice from sample 0, once with the
+  blanker enabled at a threshold no sample reaches and once with every
+  function disabled, and compares all dump, epoch and time-mark records of
+  the two runs bit for bit. A time mark's fraction is excluded, because the
+  core clock meets the sample clock at another phase in each run, and is
+  checked against the two-core-cycle bound instead. The test prints a digest
+  of the records, which must be equal in the default and minimal builds.
+
+The state clamp ``sat_28`` cannot be reached from the pins, so no test drives
+it. The notch input is clamped to 17 bits, so ``|v| <= 2^16 sqrt(2)``, and
+the largest ``|z|`` of the factor tables is 1.0001, so the state stays below
+``|v| / (1 - (1 - 2^-10) |z|)``, about 1.05 x 10^8, under the clamp at
+2^27 for every pole shift and every input.
+
+The blank count saturates after 2^32 blanked samples, which no top-level
+test reaches. ``make itf-blank-saturation`` runs ``chb_itf`` alone under
+Verilator, clocked from C++, with every sample blanked from sample 0, and
+checks the count of every window up to two windows past saturation. It takes
+about ten minutes and runs outside CI.
+
 Formal proofs
 -------------
 

@@ -15,6 +15,9 @@ constexpr uint64_t seed_itf_pulses = 0x17F0'0705;
 constexpr uint64_t seed_itf_time_pps = 0x17F0'0706;
 constexpr uint64_t seed_itf_apply_traffic = 0x17F0'0707;
 constexpr uint64_t seed_itf_restart = 0x17F0'0708;
+constexpr uint64_t seed_itf_notch_clamp = 0x17F0'0709;
+constexpr uint64_t seed_itf_blank_index = 0x17F0'070A;
+constexpr uint64_t seed_itf_latency = 0x17F0'070B;
 
 constexpr bool HAS_ITF = NUM_STREAMS == 2;
 
@@ -691,4 +694,360 @@ TB_TEST(itf_restart, seed_itf_restart, true)
   uint32_t mu_reset = HAS_ITF ? CHB_ITF_NOTCH_MU_RESET : 0;
   env.check(env.rd(CHB_ITF_CTRL) == 0 && env.rd(CHB_ITF_BLANK) == 0 && env.rd(CHB_ITF_NOTCH_MU) == mu_reset,
             "interference shadows not at their reset values after a core reset");
+}
+
+// NOTCH OUTPUT CLAMP
+// A notch at pole shift 10 under a constant input builds its state to 1,024
+// times the input. Applying pole shift 2 then makes q a quarter of that state,
+// far past the 17-bit range of y, until the state decays. A gain of 64 maps
+// the clamped output to magnitude 4 and anything wider to 8.
+namespace {
+
+constexpr int kClampLevel = 40;
+
+struct ClampPlan {
+  uint64_t rise = 6000;    // input goes to +level
+  uint64_t fall = 46000;   // input goes to -level
+  uint64_t end = 86000;
+};
+
+// Reads the histogram window that holds sample n, just after it closes
+std::array<uint32_t, 8> hist_after(Bench& bench, uint64_t n, uint32_t log2_window, const char* what)
+{
+  uint64_t size = uint64_t(1) << log2_window;
+  uint64_t last = (n / size + 1) * size - 1;
+  bench.run_to(last + 200);
+  check_hist(bench, what);
+  std::array<uint32_t, 8> counts{};
+  for (unsigned b = 0; b < 8; b++) counts[b] = bench.env.rd(chb_fe_hist(0, b));
+  return counts;
+}
+
+}  // namespace
+
+TB_TEST(itf_notch_clamp, seed_itf_notch_clamp, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 5));  // truth for the channel starts only
+  ClampPlan plan;
+  env.samples().set_source([plan](uint64_t n) {
+    PinSample sample;
+    int8_t level = n < plan.rise ? 0 : (n < plan.fall ? kClampLevel : -kClampLevel);
+    for (int s = 0; s < NUM_STREAMS; s++) {
+      sample.i[s] = level;
+      sample.q[s] = level;
+    }
+    return sample;
+  });
+  bench.bring_up();
+  bench.run_to(1000);
+
+  // The DC estimate stays at zero: the input is zero until the hold applies
+  std::array<chb::FeSettings, 2> st;
+  for (auto& f : st) {
+    f.gain = 64;
+    f.dc_shift = 0;
+    f.hist_log2 = 12;
+    f.itf_ctrl = CHB_ITF_CTRL_NOTCH0_EN;
+    f.itf_mu = mu_value(0, 0, 10, 10);
+  }
+  bench.fe_apply(st);
+  env.check(env.rd48(CHB_FE_APPLIED_IDX_LO, CHB_FE_APPLIED_IDX_HI) < plan.rise, "harness: first apply too late");
+  start_short(bench, 0, 2, plan.rise - 2000);
+
+  for (int pass = 0; pass < 2; pass++) {
+    uint64_t settle = pass ? plan.fall : plan.rise;
+    const char* what = pass ? "clamp at +65535" : "clamp at -65536";
+    bench.run_to(settle + 36000);
+    for (auto& f : st) f.itf_mu = mu_value(0, 0, 2, 10);
+    bench.fe_apply(st);
+    uint64_t applied = env.rd48(CHB_FE_APPLIED_IDX_LO, CHB_FE_APPLIED_IDX_HI);
+    std::array<uint32_t, 8> counts = hist_after(bench, applied, 12, what);
+    if (HAS_ITF) {
+      env.check(counts[4] >= 2 && counts[7] == 0,
+                strf("%s: window of sample %llu has %u components at magnitude 4 and %u at 7 or more", what,
+                     (unsigned long long)applied, counts[4], counts[7]));
+      env.note(strf("%s: %u clamped components after the apply at %llu", what, counts[4],
+                    (unsigned long long)applied));
+    }
+    check_itf(bench, what);
+
+    // Back to pole shift 10 before the input changes sign
+    if (pass == 0) {
+      bench.run_to(plan.fall - 3000);
+      for (auto& f : st) f.itf_mu = mu_value(0, 0, 10, 10);
+      bench.fe_apply(st);
+    }
+  }
+  run_checking(bench, plan.end, 4096, "after the clamps");
+  bench.finish();
+  check_itf(bench, "end");
+  report(env, bench);
+}
+
+// BLANKING AT A KNOWN SAMPLE
+// The input is zero apart from pulses placed on window boundaries, so the
+// blank count of each snapshot tells on which side of the boundary every
+// blanked sample fell.
+namespace {
+
+struct PulseAt {
+  uint64_t index;
+  int8_t i, q;
+};
+
+struct BlankPhase {
+  uint64_t from;  // first window boundary of the phase
+  uint32_t threshold, hold;
+};
+
+}  // namespace
+
+TB_TEST(itf_blank_index, seed_itf_blank_index, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 5));  // truth for the channel starts only
+  auto edge = [](uint64_t q) { return 4096 * q; };  // first sample of window q + 1
+  std::vector<PulseAt> pulses = {
+      {edge(3) - 1, 100, -90}, {edge(4), 100, -90},   {edge(5) - 1, -70, 80}, {edge(5), -70, 80},
+      {edge(6) - 1, 50, 50},   {edge(6), 50, 51},     {edge(7) - 2, 120, 0},  {edge(8) - 4, 0, -120},
+      {edge(9) - 1, 90, 90},   {edge(9) + 1, 90, 90}, {edge(10) - 1, 1, 0},   {edge(10), 0, -1},
+      {edge(11) - 1, 0, 0},    {edge(11), -1, -1},
+  };
+  // Threshold 100 (12800 in d) with no hold, then a hold of 3, then
+  // threshold 0; every apply lands between two pulse groups
+  const BlankPhase phases[3] = {{0, 100, 0}, {edge(6) + 2000, 100, 3}, {edge(9) + 2000, 0, 0}};
+  env.samples().set_source([pulses](uint64_t n) {
+    PinSample sample;
+    for (const PulseAt& p : pulses) {
+      if (p.index != n) continue;
+      for (int s = 0; s < NUM_STREAMS; s++) {
+        sample.i[s] = p.i;
+        sample.q[s] = p.q;
+      }
+    }
+    return sample;
+  });
+  bench.bring_up();
+  bench.run_to(1000);
+  start_short(bench, 0, 2, 6000);
+
+  std::vector<uint64_t> applied;
+  auto apply_phase = [&](size_t k) {
+    std::array<chb::FeSettings, 2> st;
+    for (auto& f : st) {
+      f.dc_shift = 0;
+      f.hist_log2 = 12;
+      f.itf_ctrl = CHB_ITF_CTRL_BLANK_EN;
+      f.itf_blank = blank_value(phases[k].threshold, phases[k].hold);
+    }
+    bench.fe_apply(st);
+    applied.push_back(env.rd48(CHB_FE_APPLIED_IDX_LO, CHB_FE_APPLIED_IDX_HI));
+  };
+
+  // The blanker of the interface specification on this sparse input
+  std::vector<uint64_t> blanked;
+  auto blank_through = [&](uint64_t end) {
+    blanked.clear();
+    uint32_t hold = 0;
+    size_t phase = 0;
+    for (uint64_t n = applied[0]; n < end; n++) {
+      while (phase + 1 < applied.size() && n >= applied[phase + 1]) phase++;
+      int magnitude = 0;
+      for (const PulseAt& p : pulses)
+        if (p.index == n) magnitude = 128 * (std::abs(int(p.i)) + std::abs(int(p.q)));
+      if (magnitude > int(128 * phases[phase].threshold)) {
+        blanked.push_back(n);
+        hold = phases[phase].hold;
+      } else if (hold > 0) {
+        blanked.push_back(n);
+        hold--;
+      }
+    }
+  };
+
+  apply_phase(0);
+  size_t next = 1;
+  for (uint32_t q = 3; q < 12; q++) {
+    bench.run_to(edge(q) + 300);
+    ItfRead r = check_itf(bench, "pulse windows");
+    blank_through(edge(q));
+    if (HAS_ITF) {
+      env.check(r.seq == q, strf("ITF_SEQ %u read after window %u", r.seq, q));
+      for (int s = 0; s < 2; s++)
+        env.check(r.status[s][2] == blanked.size(), strf("window %u stream %d: ITF_BLANKED %u, the pulses give %zu",
+                                                         q, s, r.status[s][2], blanked.size()));
+    }
+    if (next < 3 && phases[next].from < edge(q + 1)) {
+      bench.run_to(phases[next].from);
+      apply_phase(next++);
+    }
+  }
+  env.check(applied.size() == 3 && applied[0] < edge(3) - 100 && applied[1] < edge(7) - 100 &&
+                applied[2] < edge(10) - 100,
+            "harness: an apply landed after the pulses it was meant for");
+  bench.finish();
+  env.note(strf("%zu samples blanked at known indices", blanked.size()));
+  report(env, bench);
+}
+
+// FIXED LATENCY
+// The same sky from sample 0 in two runs, with the unit enabled in a setting
+// that leaves every sample unchanged and with every function disabled. The
+// records of both runs must be equal bit for bit. The digest line lets the
+// default build be compared with the minimal build, which has no unit.
+namespace {
+
+uint64_t digest(const std::vector<std::vector<uint64_t>>& records)
+{
+  uint64_t h = 1469598103934665603ull;
+  for (const auto& record : records)
+    for (uint64_t word : record)
+      for (int b = 0; b < 8; b++) h = (h ^ ((word >> (8 * b)) & 0xFF)) * 1099511628211ull;
+  return h;
+}
+
+}  // namespace
+
+TB_TEST(itf_latency, seed_itf_latency, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  for (int k = 0; k < 3; k++) bench.gen.add(satellite(env, 4 + 7 * k, 47.0));
+  const uint64_t length = 90000;
+  std::vector<chb::gen::Edge> sky = bench.gen.generate(length);
+  for (auto& e : sky) {
+    e.i = int8_t(std::max(-60, std::min(60, int(e.i))));
+    e.q = int8_t(std::max(-60, std::min(60, int(e.q))));
+  }
+  env.samples().set_source([&sky](uint64_t n) {
+    const chb::gen::Edge& e = sky[std::min<uint64_t>(n, sky.size() - 1)];
+    PinSample sample;
+    for (int s = 0; s < NUM_STREAMS; s++) {
+      sample.i[s] = s ? e.q : e.i;
+      sample.q[s] = s ? e.i : e.q;
+    }
+    return sample;
+  });
+
+  // Every record of both rings, per run
+  std::array<std::vector<std::vector<uint64_t>>, 2> logs;
+  int pass = 0;
+  auto trk = env.trk().on_record;
+  auto meas = env.meas().on_record;
+  env.trk().on_record = [&](const Record& record) {
+    logs[pass].push_back(record.data);
+    trk(record);
+  };
+  // A time mark is stamped within two core cycles, and the core clock meets
+  // the sample clock at another phase in each run, so its fraction is
+  // checked against that bound and left out of the comparison
+  std::vector<uint32_t> fractions;
+  env.meas().on_record = [&](const Record& record) {
+    std::vector<uint64_t> data = record.data;
+    if (record.type == CHB_REC_TMARK && data.size() > 1) {
+      fractions.push_back(uint32_t(data[1] >> 48));
+      data[1] &= chb::kIndexMask;
+    }
+    logs[pass].push_back(data);
+    meas(record);
+  };
+
+  // Channels on 64-chip codes dump every 256 samples; they stop at a fixed
+  // sample, and the epochs end between two epoch samples
+  const ClockConfig& clocks = env.sim().clocks();
+  const int channels = 6;
+  std::array<uint64_t, channels> starts{}, phases{};
+  for (int k = 0; k < channels; k++) {
+    starts[k] = 5000 + env.rand(3000);
+    phases[k] = uint64_t(env.rand(64)) << 32;
+  }
+  const uint64_t mark = 31000 + env.rand(1000);
+  const uint64_t stop = 80000;
+  chb::EpochConfig epochs;
+  epochs.first = 9100;
+  epochs.per_int = 3000;
+  epochs.num = 0;
+  epochs.den = 1;
+  for (pass = 0; pass < 2; pass++) {
+    if (pass == 0) {
+      bench.bring_up();
+    } else {
+      env.fe_stop();
+      env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+      bench.run_cycles(5000);
+      env.top().i_core_rst_n = 0;
+      env.axil().abandon();
+      env.mem().reset();
+      env.sim().cycles(10);
+      env.release_core_reset();
+      bench.note_core_reset();
+      env.setup_rings(16, 16);
+      env.fe_start(0);
+    }
+    env.wr(CHB_TIME_SUB_STEP, uint32_t(std::llround(std::ldexp(double(clocks.core_ps) / double(clocks.smp_ps), 32))));
+    bench.run_to(1500);
+    std::array<chb::FeSettings, 2> st;
+    for (auto& f : st) {
+      f.itf_ctrl = pass == 0 ? CHB_ITF_CTRL_BLANK_EN : 0;
+      f.itf_blank = blank_value(255, 65535);
+    }
+    bench.fe_apply(st);
+    env.check(env.rd48(CHB_FE_APPLIED_IDX_LO, CHB_FE_APPLIED_IDX_HI) < 4000, "harness: apply after the first start");
+    bench.set_epochs(epochs, true);
+    bench.hold(5000);
+    for (int k = 0; k < channels; k++) {
+      bench.config_ca(20 + k, 4 + 7 * (k % 3));
+      chb::Command cmd = bench.start_for(20 + k, size_t(k % 3), starts[k], 1 + k % 2);
+      cmd.code_len = 64;
+      cmd.code_rate = 1u << 30;
+      cmd.code_phase = phases[k];
+      expect_outcome(env, bench.command(cmd), chb::kAccepted, "start");
+    }
+    bench.release(5000);
+
+    bench.run_to(mark - 300);
+    uint64_t at = uint64_t(env.samples().instant_ps(double(mark) + 0.5));
+    env.sim().at(at, [&] { env.top().i_time_mark = 1; });
+    env.sim().at(at + 6 * clocks.core_ps, [&] { env.top().i_time_mark = 0; });
+    bench.run_to(70000);
+    for (int k = 0; k < channels; k++)
+      expect_outcome(env, issue(bench, Bench::stop_at(20 + k, stop)), chb::kAccepted, "stop");
+    bench.run_to(82600);
+    env.wr(CHB_TIME_CTRL, 0);
+    bench.finish(500);
+    bench.run_cycles(20000);
+    ItfRead r = check_itf(bench, pass == 0 ? "pass-through" : "bypassed");
+    if (HAS_ITF) env.check(r.status[0][2] == 0 && r.status[1][2] == 0, "a pass-through setting blanked samples");
+  }
+
+  for (auto& log : logs) std::sort(log.begin(), log.end());
+  env.check(logs[0].size() == logs[1].size(),
+            strf("%zu records with the unit in pass-through, %zu bypassed", logs[0].size(), logs[1].size()));
+  unsigned differ = 0;
+  for (size_t k = 0; k < std::min(logs[0].size(), logs[1].size()); k++) {
+    if (logs[0][k] == logs[1][k]) continue;
+    for (size_t w = 0; w < logs[0][k].size() && w < logs[1][k].size(); w++) {
+      if (logs[0][k][w] == logs[1][k][w] || differ++ >= 4) continue;
+      env.check(false, strf("record type 0x%02x, word %zu: 0x%016llx in pass-through, 0x%016llx bypassed",
+                            unsigned(logs[0][k][0] & 0xFF), w, (unsigned long long)logs[0][k][w],
+                            (unsigned long long)logs[1][k][w]));
+    }
+  }
+  unsigned dumps = 0, epoch_records = 0, marks = 0;
+  for (const auto& record : logs[0]) {
+    unsigned type = unsigned(record[0] & 0xFF);
+    dumps += type == CHB_REC_DUMP;
+    epoch_records += type == CHB_REC_EPOCH;
+    marks += type == CHB_REC_TMARK;
+  }
+  env.check(dumps > 1000 && epoch_records > 20 && marks == 1,
+            strf("%u dumps, %u epoch records and %u time marks per run", dumps, epoch_records, marks));
+  for (uint32_t fraction : fractions) {
+    double error_ps = (double(fraction) / 65536.0 - 0.5) * double(clocks.smp_ps);
+    env.check(std::fabs(error_ps) <= 2.0 * double(clocks.core_ps),
+              strf("time mark stamped %.0f ps from its instant", error_ps));
+  }
+  env.note(strf("records digest %016llx (%u dumps, %u epochs, %u time marks)", (unsigned long long)digest(logs[0]),
+                dumps, epoch_records, marks));
 }
