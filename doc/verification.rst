@@ -71,7 +71,20 @@ each update for ``X + LOOP_DELAY`` and predicts the loop record, which the
 top-level harness compares word by word with the record in memory. The
 scheduler holds a loop-owned channel until its update is armed, so the model
 judges the update from the channel's own commands: an update at or after the
-channel's stop is refused, and any other is accepted.
+channel's host stop is refused, and any other is accepted. A stream break or
+an overrun stop drops the updates the judge has not ruled on yet, which
+depends on timing, so the harness takes a record with the ``dropped`` bit in
+place of the model's, with ``refused`` clear and every other field equal. The
+tests check that drops fall only on the last dumps before the event and
+never set ``LOOP_STATUS.refused`` or ``IRQ_STATUS.loop_refused``.
+
+The model keeps every prompt sign and secondary index since a channel's
+dump with ``first`` set, so a secondary-code search can be replayed at any
+dump boundary. The harness finds the snapshot of a search from
+``LOOP_SS_INFO``: it is the one dump, between the dumps seen before the start
+write and those seen a few dumps after ``done``, whose count and secondary
+index match. The code is read from the model's image of the code RAM at the
+channel's ``CH_SEC.base``.
 
 The top-level tests of loop-owned channels run in the default build only.
 They cover phase lock of a GPS C/A channel through a Doppler rate, data-bit
@@ -82,7 +95,37 @@ Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
 and under data bits, a lock loss, eight channels that differ in every loop
 setting, and 64 channels on 64-chip codes at the shortest ``LOOP_DELAY``
 (128). Each also checks that a loop record directly follows its dump, and
-compares ``LOOP_STATUS`` with the model after the closing stops. A loop
+compares ``LOOP_STATUS`` with the model after the closing stops.
+
+Three more tests follow the loop engine through its special cases:
+
+* ``loop_secondary_sync`` runs three channels at once with secondary codes of
+  1,024 random chips, the 25-chip Galileo E1-C code and the 20-chip
+  Neumann-Hoffman code, data bits that flip inside every search window, and
+  zero loop coefficients, so that every update keeps the start's rates. It
+  searches each channel while its history is shorter than the code, again
+  when it is longer, and after the stop. Each result is compared with the
+  model at its snapshot and with the same search over the generator's
+  noise-free signs, and a full-length result without a tie must name the
+  newest dump's chip.
+* ``loop_break_overrun`` runs four loop-owned channels through a stream
+  break and then an overrun stop (dumps held on the memory port), and starts
+  the same channels again right after each. Every dump and loop record is
+  compared with the model, and the first record after each restart must have
+  ``first`` set and no drop.
+* ``loop_delay_fixed`` writes ``LOOP_DELAY`` while a loop-owned channel is
+  armed and then 30 times under traffic. Each write must read back the old
+  delay with ``ignored``, and the records must keep matching the model at
+  the old delay. A write with host-owned channels alone, and one after the
+  loop-owned channels stopped, are taken, and the next run uses the new
+  delay.
+
+Every interrupt cause has its own bit. ``meas_overrun`` checks
+``epoch_lost`` without ``tmark_lost``, ``time_mark_lost`` the reverse,
+``loop_lock_loss`` checks ``lock_lost`` without ``loop_refused``,
+``loop_phase_lock`` checks ``loop_refused`` against the refused records of
+its closing stop, and ``irq_w1c`` checks that bits 31:18 read 0 and, in the
+minimal build, that ``lock_lost`` and ``loop_refused`` stay clear. A loop
 register written while a channel runs is handed to the model at a sample
 between two of its dumps.
 

@@ -587,9 +587,11 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       uint32_t status = 0;
       for (int k = 0; k < 200 && !(status & 2); k++) status = engine.read(0x0C2C);
       uint32_t info = engine.read(0x0C30);
-      chb::SecondarySearch want = model.search(ch, len, code);
-      uint32_t want_status = 2u | (uint32_t(want.valid) << 2) | (want.offset << 8) | ((uint32_t(want.score) & 0xFF) << 16);
-      uint32_t want_info = (want.newest_sec & 0x3FF) | ((want.count & 0x7F) << 16);
+      std::vector<uint8_t> chips(len + 1);
+      for (uint32_t j = 0; j <= len; j++) chips[j] = uint8_t((code >> j) & 1);
+      chb::SecondarySearch want = model.search(ch, chips);
+      uint32_t want_status = want.status();
+      uint32_t want_info = want.info();
       searches++;
       if ((status != want_status || info != want_info) && errors++ < 8)
         std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x\n", ch,

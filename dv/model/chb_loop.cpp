@@ -34,7 +34,7 @@ int64_t wrap64(__int128 v) { return static_cast<int64_t>(static_cast<uint64_t>(s
 std::vector<uint64_t> loop_record(const LoopRecord& r, uint32_t ring_seq) {
   uint32_t specific = (r.channel & 0x3F) | ((r.generation & 0xF) << 6) | (uint32_t(r.phase_lock) << 10) |
                       (uint32_t(r.code_lock) << 11) | (uint32_t(r.refused) << 12) | (uint32_t(r.freewheel) << 13) |
-                      (uint32_t(r.first) << 14);
+                      (uint32_t(r.first) << 14) | (uint32_t(r.dropped) << 15);
   std::vector<uint64_t> w(4);
   w[0] = record_header(kRecLoop, 4, ring_seq, specific);
   w[1] = (r.dump_sample & kIndexMask) | (uint64_t(static_cast<uint16_t>(r.e_freq)) << 48);
@@ -55,6 +55,7 @@ bool decode_loop_record(const std::vector<uint64_t>& w, LoopRecord& r) {
   r.refused = (specific >> 12) & 1;
   r.freewheel = (specific >> 13) & 1;
   r.first = (specific >> 14) & 1;
+  r.dropped = (specific >> 15) & 1;
   r.dump_sample = w[1] & kIndexMask;
   r.e_freq = static_cast<int16_t>(w[1] >> 48);
   r.carr_rate = static_cast<int32_t>(static_cast<uint32_t>(w[2]));
@@ -372,13 +373,11 @@ LoopRecord LoopEngine::process(const Dump& d) {
 
   // sign history
   if (d.first) {
-    st.signs = uint64_t(sign);
-    st.sign_count = 1;
-  } else {
-    st.signs = (st.signs << 1) | uint64_t(sign);
-    st.sign_count = std::min(st.sign_count + 1, 64u);
+    st.signs.clear();
+    st.secs.clear();
   }
-  st.newest_sec = d.sec_index;
+  st.signs.push_back(uint8_t(sign));
+  st.secs.push_back(d.sec_index);
 
   rec.phase_lock = st.phase_lock;
   rec.code_lock = st.code_lock;
@@ -393,28 +392,43 @@ LoopRecord LoopEngine::process(const Dump& d) {
   return rec;
 }
 
-SecondarySearch LoopEngine::search(int ch, uint32_t len_m1, uint64_t code) const {
+SecondarySearch LoopEngine::search(int ch, const std::vector<uint8_t>& code, uint32_t dumps) const {
   const LoopState& st = state_[ch & 63];
-  uint32_t sl = (len_m1 & 0x3F) + 1;
+  uint32_t total = uint32_t(st.signs.size());
+  if (dumps == 0 || dumps > total) dumps = total;
+  uint32_t sl = std::max<uint32_t>(1, uint32_t(code.size()));
   SecondarySearch r;
-  r.newest_sec = st.newest_sec;
-  r.count = st.sign_count;
-  r.valid = st.sign_count >= sl;
+  r.count = std::min(dumps, kSignHistory);
+  r.newest_sec = dumps ? st.secs[dumps - 1] : 0;
+  uint32_t width = std::min(r.count, sl);
+
+  // Hs[i] is the sign of the i-th dump before the newest
   int best = -1;
   for (uint32_t k = 0; k < sl; ++k) {
     int m = 0;
-    for (uint32_t i = 0; i < sl; ++i) {
-      uint32_t chip = (code >> ((k + sl - i % sl) % sl)) & 1;
-      m += ((st.signs >> i) & 1) == chip ? 1 : -1;
+    for (uint32_t i = 0; i < width; ++i) {
+      uint32_t chip = code[(k + sl - i % sl) % sl] & 1;
+      m += st.signs[dumps - 1 - i] == chip ? 1 : -1;
     }
     if (std::abs(m) > best) {
       best = std::abs(m);
       r.offset = k;
       r.score = m;
+      r.tie = false;
+    } else if (std::abs(m) == best) {
+      r.tie = true;
     }
   }
+  r.valid = r.count >= sl && !r.tie;
   return r;
 }
+
+uint32_t SecondarySearch::status() const {
+  return 2u | (uint32_t(valid) << 2) | (uint32_t(tie) << 3) | ((offset & 0x3FF) << 8) |
+         ((uint32_t(score) & 0xFFF) << 20);
+}
+
+uint32_t SecondarySearch::info() const { return (newest_sec & 0x3FF) | ((count & 0x7FF) << 16); }
 
 }  // namespace chb
 
@@ -422,14 +436,18 @@ namespace chb {
 
 // The scheduler holds a loop-owned channel before X + D until the update is
 // armed, so the outcome is fixed by the session alone: an update at or after
-// the session's stop is refused, as is one the range rule refuses.
+// the session's host stop is refused, as is one the range rule refuses. A
+// stream break or an overrun stop drops the updates the judge has not ruled
+// on, which depends on timing, so the model gives the ruling the update
+// would get without the event and the harness takes a dropped record in its
+// place.
 void Model::loop_dump(Session& s, const Dump& d) {
   LoopRecord rec = loop_->process(d);
   uint64_t at = rec.update_sample;
   uint32_t int_len = s.start.int_len;
   for (const auto& kv : s.updates)
     if (kv.first <= at && kv.second.set_int) int_len = kv.second.int_len;
-  bool refused = s.forced || s.cancelled || (s.stop != kNever && at >= s.stop);
+  bool refused = s.cancelled || (!s.forced && s.stop != kNever && at >= s.stop);
   for (const auto& kv : s.updates)
     if (kv.first >= at) refused = true;
   if (static_cast<uint64_t>(int_len) * (static_cast<uint64_t>(s.start.code_len) << 32) <=
@@ -451,6 +469,16 @@ void Model::loop_dump(Session& s, const Dump& d) {
     s.updates[at] = cmd;
   }
   loop_->records.push_back(rec);
+}
+
+// Reads the code RAM here rather than through memory_code, so that the loop
+// harness links this file without the rest of the model
+SecondarySearch Model::loop_search(int ch, uint32_t len_m1, uint32_t dumps) const {
+  uint32_t sl = (len_m1 & 0x3FF) + 1;
+  uint32_t base = cfg_[ch & 63].sec_base;
+  std::vector<uint8_t> code(sl);
+  for (uint32_t j = 0; j < sl; ++j) code[j] = uint8_t((code_ram_[(base + j / 32) % kCodeRamWords] >> (j % 32)) & 1);
+  return loop_->search(ch, code, dumps);
 }
 
 }  // namespace chb

@@ -33,6 +33,7 @@ struct LoopRecord {
   bool code_lock = false;
   bool refused = false;
   bool freewheel = false;
+  bool dropped = false;     // update dropped by a stream break or an overrun stop
   uint64_t dump_sample = 0; // X
   uint64_t update_sample = 0; // X + LOOP_DELAY modulo 2^48
   int32_t carr_rate = 0;
@@ -50,12 +51,18 @@ struct LoopRecord {
 std::vector<uint64_t> loop_record(const LoopRecord& rec, uint32_t ring_seq);
 bool decode_loop_record(const std::vector<uint64_t>& words, LoopRecord& rec);
 
+constexpr uint32_t kSignHistory = 1024;
+
 struct SecondarySearch {
   bool valid = false;
+  bool tie = false;
   uint32_t offset = 0; // k
   int32_t score = 0;   // M(k)
   uint32_t newest_sec = 0;
   uint32_t count = 0;  // hc
+
+  uint32_t status() const;  // LOOP_SS_STATUS with done set
+  uint32_t info() const;    // LOOP_SS_INFO
 };
 
 // Per-channel state of the engine, cleared by a dump with first set
@@ -74,9 +81,10 @@ struct LoopState {
   uint32_t ph = 0, best = 0, bcnt = 0, second = 0;
   bool bit_valid = false;
   int prev_sign = 0;
-  uint64_t signs = 0;
-  uint32_t sign_count = 0;
-  uint32_t newest_sec = 0;
+  // Every sign and secondary index since the dump with first set, oldest
+  // first, so that a search can be replayed at any dump boundary
+  std::vector<uint8_t> signs;
+  std::vector<uint32_t> secs;
   // LOOP_STATUS
   uint32_t cn0 = 0;
   bool lock_lost = false;
@@ -103,7 +111,10 @@ class LoopEngine {
   void note_refused(int ch) { state_[ch & 63].refused = true; }
   const LoopState& state(int ch) const { return state_[ch & 63]; }
   uint32_t status(int ch) const;
-  SecondarySearch search(int ch, uint32_t len_m1, uint64_t code) const;
+  // Search over the snapshot taken after the channel's dumps-th dump since
+  // its first (0: the newest), against the secondary chips code[0..SL-1]
+  SecondarySearch search(int ch, const std::vector<uint8_t>& code, uint32_t dumps = 0) const;
+  uint32_t dumps_since_first(int ch) const { return uint32_t(state_[ch & 63].signs.size()); }
 
   // Records in production order (the model fills it as it closes dumps)
   std::deque<LoopRecord> records;

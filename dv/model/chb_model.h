@@ -418,6 +418,7 @@ struct ChannelView {
 
 class ChannelModel; // per-channel recurrences, private to the model
 class LoopEngine;   // loop engine of the default build (chb_loop.h)
+struct SecondarySearch;
 struct Session;
 
 class Model {
@@ -496,6 +497,8 @@ class Model {
   // Loop engine: takes the dumps of loop-owned channels as the model closes
   // them, arms their updates and keeps their records
   LoopEngine& loop() { return *loop_; }
+  // Secondary-code search of a channel over the code at its CH_SEC.base
+  SecondarySearch loop_search(int ch, uint32_t len_m1, uint32_t dumps = 0) const;
 
  private:
   friend class ChannelModel;

@@ -372,14 +372,16 @@ TB_TEST(meas_overrun, seed_meas_overrun, true)
   bench.run_to(start + 10000);
 
   // Dumps held on the memory port stop the correlator, so epochs cannot complete
-  env.wr(CHB_IRQ_STATUS, CHB_IRQ_MEAS_OVERRUN);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_EPOCH_LOST | CHB_IRQ_TMARK_LOST);
   env.mem().set_hold(true);
   bench.run_cycles(60000);
   env.mem().set_hold(false);
   bench.run_to(bench.now() + 20000);
   uint32_t overruns = env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK;
   env.check(overruns > 0, "TIME_STATUS.meas_overruns still zero");
-  env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_MEAS_OVERRUN, "IRQ_STATUS.meas_overrun not set");
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  env.check(irq & CHB_IRQ_EPOCH_LOST, "IRQ_STATUS.epoch_lost not set");
+  env.check(!(irq & CHB_IRQ_TMARK_LOST), "IRQ_STATUS.tmark_lost set by a lost epoch");
   env.wr(CHB_TIME_CTRL, 0);
   bench.finish();
   env.note(strf("%u epochs lost, %llu epoch records checked", overruns, (unsigned long long)bench.epochs_checked()));

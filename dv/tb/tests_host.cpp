@@ -144,8 +144,15 @@ TB_TEST(irq_w1c, seed_irq_w1c, true)
 
   env.wr(CHB_IRQ_STATUS, 0);
   env.check((env.rd(CHB_IRQ_STATUS) & sticky) == sticky, "writing 0 to IRQ_STATUS cleared a bit");
+  // Bits 31:18 of both registers read 0 and ignore writes
+  env.wr(CHB_IRQ_ENABLE, 0xFFFFFFFFu);
+  env.check(env.rd(CHB_IRQ_ENABLE) == CHB_IRQ_ALL, strf("IRQ_ENABLE 0x%08x after writing all ones", env.rd(CHB_IRQ_ENABLE)));
+  env.check(!(env.rd(CHB_IRQ_STATUS) & ~CHB_IRQ_ALL), strf("IRQ_STATUS 0x%08x above bit 17", env.rd(CHB_IRQ_STATUS)));
+  if (NUM_STREAMS == 1)
+    env.check(!(env.rd(CHB_IRQ_STATUS) & (CHB_IRQ_LOCK_LOST | CHB_IRQ_LOOP_REFUSED)),
+              "IRQ_STATUS.lock_lost or loop_refused set without the loop engine");
   for (int k = 0; k < 24; k++) {
-    uint32_t enable = uint32_t(env.rand(1u << 16));
+    uint32_t enable = uint32_t(env.rand(CHB_IRQ_ALL + 1));
     env.wr(CHB_IRQ_ENABLE, enable);
     env.sim().cycles(2);
     uint32_t now = env.rd(CHB_IRQ_STATUS);

@@ -18,6 +18,8 @@ constexpr uint64_t seed_loop_coherent_rule = 0x100C'0009;
 constexpr uint64_t seed_loop_lock_loss = 0x100C'000A;
 constexpr uint64_t seed_loop_configs = 0x100C'000B;
 constexpr uint64_t seed_loop_min_delay_all64 = 0x100C'000C;
+constexpr uint64_t seed_loop_break_overrun = 0x100C'000D;
+constexpr uint64_t seed_loop_delay_fixed = 0x100C'000E;
 
 // LOOP SETTINGS
 
@@ -185,6 +187,17 @@ TB_TEST(loop_phase_lock, seed_loop_phase_lock, true)
                                         (unsigned long long)loops[k].dump_sample));
   }
   env.check(!loops.empty() && loops.back().phase_lock, "phase lock flag not set in the last loop record");
+
+  // An update after the closing stop is refused: loop_refused with cmd_refused, and no lock_lost
+  bool refused = false;
+  for (const chb::LoopRecord& loop : loops) refused = refused || loop.refused;
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  env.check(bool(irq & CHB_IRQ_LOOP_REFUSED) == refused && (!refused || (irq & CHB_IRQ_CMD_REFUSED)) &&
+                !(irq & CHB_IRQ_LOCK_LOST),
+            strf("IRQ_STATUS 0x%08x, refused loop record %d", irq, refused));
+  env.note(strf("%s refused loop update after the closing stop", refused ? "a" : "no"));
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_LOOP_REFUSED);
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused not cleared by writing 1");
   report(env, bench);
 }
 
@@ -282,50 +295,199 @@ TB_TEST(loop_bit_sync, seed_loop_bit_sync, true)
   report(env, bench);
 }
 
-// SECONDARY-CODE SYNC ON A MEMORY CODE
+// SECONDARY-CODE SYNC
+// Each channel tracks its primary code alone with zero loop coefficients, so
+// every update keeps the start's rates and the prompt signs carry the data
+// and the secondary chips.
+struct SyncChannel {
+  int ch = 0;
+  size_t sat = 0;
+  uint32_t sl = 0;
+  int64_t first_period = 0;  // generator code period of the first dump
+  std::vector<uint8_t> code;
+  chb::gen::Satellite signal;
+};
+
+struct SyncSearch {
+  size_t channel = 0;  // index into the list of SyncChannel
+  uint32_t status = 0, info = 0;
+  uint32_t lowest = 0, highest = 0;  // bounds on the snapshot's dump count
+};
+
+// Galileo E1-C secondary code and the 20-chip Neumann-Hoffman code
+const char* const kCs25 = "0011100000001010110110010";
+const char* const kNh20 = "00000100110101001110";
+
+std::vector<uint8_t> code_bits(const char* text)
+{
+  std::vector<uint8_t> code;
+  for (const char* c = text; *c; c++) code.push_back(uint8_t(*c - '0'));
+  return code;
+}
+
+uint32_t dumps_since_first(Bench& bench, int ch)
+{
+  auto& loops = bench.design_loops(ch);
+  uint32_t count = 0;
+  for (size_t k = loops.size(); k-- > 0;) {
+    count++;
+    if (loops[k].first) break;
+  }
+  return count;
+}
+
+SyncSearch start_search(Bench& bench, const std::vector<SyncChannel>& channels, size_t index)
+{
+  Env& env = bench.env;
+  const SyncChannel& sc = channels[index];
+  SyncSearch search;
+  search.channel = index;
+  bench.sync();
+  search.lowest = dumps_since_first(bench, sc.ch);
+  env.wr(CHB_LOOP_SS_CTRL, uint32_t(sc.ch) | ((sc.sl - 1) << CHB_LOOP_SS_CTRL_LEN_SHIFT) | CHB_LOOP_SS_CTRL_START);
+  env.sim().wait_until([&] { return (env.rd(CHB_LOOP_SS_STATUS) & CHB_LOOP_SS_STATUS_DONE) != 0; }, 40000,
+                       "LOOP_SS_STATUS.done");
+  search.status = env.rd(CHB_LOOP_SS_STATUS);
+  search.info = env.rd(CHB_LOOP_SS_INFO);
+  bench.sync();
+  search.highest = dumps_since_first(bench, sc.ch) + 4;
+  return search;
+}
+
+// The snapshot is the dump whose count and secondary index the result names.
+// Against the model at that dump, and against a search over the generator's
+// noise-free signs.
+void check_search(Bench& bench, const std::vector<SyncChannel>& channels, const SyncSearch& search)
+{
+  Env& env = bench.env;
+  const SyncChannel& sc = channels[search.channel];
+  uint32_t hc = CHB_FIELD_GET(search.info, CHB_LOOP_SS_INFO_HC_SHIFT, CHB_LOOP_SS_INFO_HC_MASK);
+  uint32_t sec = search.info & CHB_LOOP_SS_INFO_SEC_MASK;
+  const chb::LoopState& state = bench.model.loop().state(sc.ch);
+  uint32_t found = 0, candidates = 0;
+  for (uint32_t n = std::max(1u, search.lowest); n <= search.highest && n <= state.secs.size(); n++) {
+    if (std::min(n, chb::kSignHistory) != hc || state.secs[n - 1] != sec) continue;
+    found = n;
+    candidates++;
+  }
+  env.check(candidates == 1, strf("channel %d: %u model dumps between %u and %u match LOOP_SS_INFO 0x%08x", sc.ch,
+                                  candidates, search.lowest, search.highest, search.info));
+  if (candidates != 1) return;
+  chb::SecondarySearch want = bench.model.loop_search(sc.ch, sc.sl - 1, found);
+  env.check(search.status == want.status() && search.info == want.info(),
+            strf("channel %d, SL %u, dump %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x", sc.ch, sc.sl,
+                 found, search.status, search.info, want.status(), want.info()));
+
+  // Dump n ends generator code period first_period + n - 1
+  const chb::gen::Satellite& sat = sc.signal;
+  uint32_t width = std::min(hc, sc.sl);
+  std::vector<int> truth(width);
+  for (uint32_t i = 0; i < width; i++) {
+    int64_t period = sc.first_period + int64_t(found) - 1 - int64_t(i);
+    int64_t bit = (period + sat.data_offset) / int64_t(sat.bit_periods);
+    uint8_t data = sat.data[size_t(bit % int64_t(sat.data.size()))];
+    truth[i] = data ^ sat.secondary[size_t(period % int64_t(sat.secondary.size()))];
+  }
+  int best = -1, score = 0;
+  uint32_t offset = 0;
+  bool tie = false;
+  for (uint32_t k = 0; k < sc.sl; k++) {
+    int m = 0;
+    for (uint32_t i = 0; i < width; i++) m += truth[i] == sc.code[(k + sc.sl - i % sc.sl) % sc.sl] ? 1 : -1;
+    if (std::abs(m) > best) {
+      best = std::abs(m);
+      offset = k;
+      score = m;
+      tie = false;
+    } else if (std::abs(m) == best) {
+      tie = true;
+    }
+  }
+  // The carrier replica decides which sign stands for a chip of 1
+  env.check(want.offset == offset && std::abs(want.score) == std::abs(score) && want.tie == tie,
+            strf("channel %d, SL %u, W %u: offset %u M %d tie %d, the generator's signs give %u %d %d", sc.ch, sc.sl,
+                 width, want.offset, want.score, want.tie, offset, score, tie));
+  uint32_t chip = uint32_t((sc.first_period + int64_t(found) - 1) % int64_t(sc.sl));
+  if (!tie && width == sc.sl)
+    env.check(offset == chip, strf("channel %d: search offset %u, the newest dump's chip is %u", sc.ch, offset, chip));
+}
+
 TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
 {
-  Bench bench(env, gen_config(env));
-  const uint32_t length = 128, sl = 20;
-  chb::gen::Satellite sat = memory_sat(env, length, 50.0);
-  uint64_t code = 0;
-  for (uint32_t j = 0; j < sl; j++) {
-    sat.secondary.push_back(uint8_t(env.rand(2)));
-    code |= uint64_t(sat.secondary.back()) << j;
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  const uint32_t length = 64;
+  std::vector<SyncChannel> channels(3);
+  const uint32_t lengths[3] = {1024, 25, 20};
+  for (size_t k = 0; k < channels.size(); k++) {
+    SyncChannel& sc = channels[k];
+    sc.ch = 10 + int(k);
+    sc.sat = k;
+    sc.sl = lengths[k];
+    if (sc.sl == 25) sc.code = code_bits(kCs25);
+    else if (sc.sl == 20) sc.code = code_bits(kNh20);
+    else
+      for (uint32_t j = 0; j < sc.sl; j++) sc.code.push_back(uint8_t(env.rand(2)));
+    chb::gen::Satellite sat = memory_sat(env, length, 50.0);
+    sat.chip_hz = cfg.fs / 5.0;  // a dump every 320 samples
+    sat.amplitude = 12.0;
+    sat.doppler_hz = k == 0 ? 0.0 : (k == 1 ? 1500.0 : -2500.0);
+    sat.doppler_rate = 0.0;
+    sat.secondary = sc.code;
+    // Data bits that flip inside every search window, mostly of one polarity
+    sat.data = {0, 0, 0, 1};
+    sat.bit_periods = sc.sl == 1024 ? 96 : 3;
+    sat.data_offset = int64_t(env.rand(sat.bit_periods));
+    sc.signal = sat;
+    bench.gen.add(sat);
   }
-  bench.gen.add(sat);
-  loop_bring_up(bench);
-  int ch = 33;
-  // The channel tracks the primary code alone, so the secondary chips stay in the prompt signs
-  config_loop_mem(bench, ch, sat.chips, 0x400);
-  LoopSetup ls;
-  ls.code_period_s = length / 1.023e6;
-  ls.pll_hz = 40.0;
-  setup_loop(bench, ch, ls);
+  loop_bring_up(bench, 192);
+  for (SyncChannel& sc : channels) {
+    config_loop_mem(bench, sc.ch, sc.signal.chips, 0x100 + 0x10 * uint32_t(sc.ch));
+    chb::ChannelConfig c = bench.model.channel_config(sc.ch);
+    c.sec_base = 0x800 + 0x40 * uint32_t(sc.sat);
+    for (uint32_t w = 0; w * 32 < sc.sl; w++) {
+      uint32_t word = 0;
+      for (uint32_t b = 0; b < 32 && w * 32 + b < sc.sl; b++) word |= uint32_t(sc.code[w * 32 + b]) << b;
+      bench.write_code_ram(c.sec_base + w, word);
+    }
+    bench.config_channel(sc.ch, c);
+    LoopSetup ls;
+    ls.code_period_s = 5.0 * length / cfg.fs;
+    setup_loop(bench, sc.ch, ls);
+    for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * sc.ch + 4 * n, 0);
+  }
+
   uint64_t start = bench.now() + 3000;
-  expect_outcome(env, issue(bench, start_code(bench, ch, 0, start, 1, length)), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 4.0));
+  bench.hold(start);
+  for (SyncChannel& sc : channels) {
+    chb::Command cmd = start_code(bench, sc.ch, sc.sat, start, 1, length);
+    int64_t period = int64_t(std::floor(bench.gen.code_phase(sc.sat, double(start)) / length));
+    sc.first_period = period;
+    cmd.sec_len = sc.sl;
+    cmd.sec_index = uint32_t(period % int64_t(sc.sl));
+    expect_outcome(env, bench.command(cmd), chb::kAccepted, "start");
+  }
+  bench.release(start);
+
+  // Searches while the history is shorter than the code, then longer, then
+  // after the stop
+  std::vector<SyncSearch> searches;
+  const uint32_t early[3] = {300, 9, 6};
+  const uint32_t late[3] = {1100, 70, 64};
+  for (size_t k = 3; k-- > 0;) {
+    bench.run_to(start + 320 * uint64_t(early[k]) + env.rand(320));
+    searches.push_back(start_search(bench, channels, k));
+  }
+  for (size_t k = 3; k-- > 0;) {
+    bench.run_to(std::max(bench.now(), start + 320 * uint64_t(late[k]) + env.rand(320)));
+    searches.push_back(start_search(bench, channels, k));
+  }
   bench.finish();
-  check_loops(env, bench, ch, 24);
-
-  env.wr(CHB_LOOP_BASE + 0x424, uint32_t(code));
-  env.wr(CHB_LOOP_BASE + 0x428, uint32_t(code >> 32));
-  env.wr(CHB_LOOP_BASE + 0x420, uint32_t(ch) | ((sl - 1) << 8) | (1u << 31));
-  env.sim().wait_until([&] { return (env.rd(CHB_LOOP_BASE + 0x42C) & 2) != 0; }, 20000, "LOOP_SS_STATUS.done");
-  uint32_t status = env.rd(CHB_LOOP_BASE + 0x42C);
-  uint32_t info = env.rd(CHB_LOOP_BASE + 0x430);
-  chb::SecondarySearch want = bench.model.loop().search(ch, sl - 1, code);
-  uint32_t want_status = 2u | (uint32_t(want.valid) << 2) | (want.offset << 8) | ((uint32_t(want.score) & 0xFF) << 16);
-  uint32_t want_info = (want.newest_sec & 0x3FF) | ((want.count & 0x7F) << 16);
-  env.check(status == want_status, strf("LOOP_SS_STATUS 0x%08x, model 0x%08x", status, want_status));
-  env.check(info == want_info, strf("LOOP_SS_INFO 0x%08x, model 0x%08x", info, want_info));
-
-  // The newest dump ends code period m0 + n - 1 of the generator
-  auto& loops = bench.design_loops(ch);
-  int64_t m0 = int64_t(std::floor(bench.gen.code_phase(0, double(start)) / length));
-  uint32_t truth = uint32_t((m0 + int64_t(loops.size()) - 1) % sl);
-  env.check(want.valid && want.offset == truth && std::abs(want.score) == int(sl),
-            strf("search offset %u score %d, the generator's secondary chip is %u", want.offset, want.score, truth));
+  for (size_t k = 0; k < 3; k++) searches.push_back(start_search(bench, channels, k));
+  for (const SyncSearch& search : searches) check_search(bench, channels, search);
+  for (const SyncChannel& sc : channels) check_loops(env, bench, sc.ch, 60);
+  env.note(strf("%zu searches", searches.size()));
   report(env, bench);
 }
 
@@ -440,7 +602,8 @@ TB_TEST(loop_lowest_rate, seed_loop_lowest_rate, true)
   uint32_t refused = CHB_FIELD_GET(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)), CHB_CH_STATUS_REFUSED_SHIFT,
                                    CHB_CH_STATUS_REFUSED_MASK);
   env.check(refused == 0, strf("CH_STATUS.refused 0x%03x", refused));
-  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP), "IRQ_STATUS.loop set");
+  env.check(!(env.rd(CHB_IRQ_STATUS) & (CHB_IRQ_LOCK_LOST | CHB_IRQ_LOOP_REFUSED)),
+            "IRQ_STATUS.lock_lost or loop_refused set");
   bench.finish(delay + 3000);
   check_loops(env, bench, ch, 2);
   report(env, bench);
@@ -553,7 +716,8 @@ TB_TEST(loop_lock_loss, seed_loop_lock_loss, true)
     }
   }
   env.check(freewheel, "no freewheeling loop record after the lock loss");
-  env.check(irq & CHB_IRQ_LOOP, "IRQ_STATUS.loop not set by the lock loss");
+  env.check(irq & CHB_IRQ_LOCK_LOST, "IRQ_STATUS.lock_lost not set by the lock loss");
+  env.check(!(irq & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by a lock loss");
   env.check((status & (1u << 9)) && (status & (1u << 2)), strf("LOOP_STATUS 0x%08x without lock_lost and freewheel", status));
   env.check((lost >> (ch & 31)) & 1, "LOOP_LOST bit of the channel not set");
   report(env, bench);
@@ -655,5 +819,197 @@ TB_TEST(loop_min_delay_all64, seed_loop_min_delay_all64, true)
   env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
   bench.finish();
   for (int ch = 0; ch < 64; ch++) check_loops(env, bench, ch, 10);
+  report(env, bench);
+}
+
+// STREAM BREAK AND OVERRUN STOP UNDER LOOP-OWNED CHANNELS
+namespace {
+
+const int kBreakChannels[4] = {3, 17, 38, 52};
+
+// Dropped updates belong to the last dumps a channel closed before the
+// event, and never set LOOP_STATUS.refused or IRQ_STATUS.loop_refused
+void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, const char* what)
+{
+  auto& loops = bench.design_loops(ch);
+  unsigned dropped = 0;
+  for (size_t k = from; k < loops.size(); k++) {
+    const chb::LoopRecord& loop = loops[k];
+    if (!loop.dropped) continue;
+    dropped++;
+    env.check(!loop.refused, strf("%s: channel %d: dropped loop record with the refused bit", what, ch));
+    env.check(loop.dump_sample + 4 * 2048 >= event,
+              strf("%s: channel %d: update of the dump at %llu dropped, the event came after %llu", what, ch,
+                   (unsigned long long)loop.dump_sample, (unsigned long long)event));
+  }
+  env.check(dropped <= 2, strf("%s: channel %d: %u dropped updates", what, ch, dropped));
+  uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+  env.check(!(status & (1u << 10)), strf("%s: channel %d: LOOP_STATUS.refused set", what, ch));
+  env.note(strf("%s: channel %d, %u dropped updates", what, ch, dropped));
+}
+
+}  // namespace
+
+TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 256;
+  std::vector<chb::gen::Satellite> sats;
+  for (int k = 0; k < 4; k++) {
+    sats.push_back(memory_sat(env, length, 50.0));
+    sats.back().doppler_hz = -3000.0 + 2000.0 * k;
+    bench.gen.add(sats.back());
+  }
+  loop_bring_up(bench, 600);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 40.0;
+  for (int k = 0; k < 4; k++) {
+    config_loop_mem(bench, kBreakChannels[k], sats[k].chips, 0x100 * uint32_t(k + 1));
+    setup_loop(bench, kBreakChannels[k], ls);
+  }
+  auto start_all = [&](uint64_t at, const char* what) {
+    bench.hold(at);
+    for (int k = 0; k < 4; k++)
+      expect_outcome(env, bench.command(start_code(bench, kBreakChannels[k], size_t(k), at + 64 * uint64_t(k), 1,
+                                                   length)),
+                     chb::kAccepted, what);
+    bench.release(at);
+  };
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
+  start_all(bench.now() + 3000, "first start");
+  bench.run_to(bench.now() + run_samples(env, 1.2));
+
+  // Stream break in the middle of the loop traffic
+  std::array<size_t, 4> before{};
+  for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  uint64_t event = bench.now();
+  env.fe_stop();
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  bench.run_cycles(20000);
+  bench.note_break();
+  for (int k = 0; k < 4; k++) {
+    int ch = kBreakChannels[k];
+    env.check(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_BREAK,
+              strf("channel %d: CH_STATUS.break not set", ch));
+    check_drops(env, bench, ch, before[k], event, "break");
+  }
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the break");
+
+  // Restart of the same channels at once in the new run
+  env.fe_start(0);
+  for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  start_all(bench.now() + 2000, "start after the break");
+  bench.run_to(bench.now() + run_samples(env, 1.0));
+  for (int k = 0; k < 4; k++) {
+    auto& loops = bench.design_loops(kBreakChannels[k]);
+    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+              strf("channel %d: no fresh loop records after the restart", kBreakChannels[k]));
+  }
+
+  // Overrun stop: dumps held on the memory port stop the correlator until the
+  // ring passes every channel. The model waits at the hold.
+  for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  uint64_t held = bench.now();
+  bench.hold(held);
+  env.mem().set_hold(true);
+  bench.run_to(bench.now() + 16 * 4096 * 2);
+  env.mem().set_hold(false);
+  bench.run_cycles(100000);
+  unsigned overrun = 0;
+  for (int k = 0; k < 4; k++) {
+    int ch = kBreakChannels[k];
+    uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
+    if (!(status & CHB_CH_STATUS_OVERRUN)) continue;
+    overrun++;
+    auto& dumps = bench.design_dumps(ch);
+    uint64_t last = dumps.empty() ? bench.track(ch).start_sample() - 1 : dumps.back().data[1] & chb::kIndexMask;
+    bench.forget_channel(ch, last);
+  }
+  env.check(overrun == 4, strf("%u of 4 loop-owned channels stopped by overrun", overrun));
+  bench.release(held);
+  bench.sync();
+  for (int k = 0; k < 4; k++) check_drops(env, bench, kBreakChannels[k], before[k], held, "overrun");
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the overrun stops");
+
+  // Restart right after the overrun stops
+  for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  start_all(bench.now() + 2000, "start after the overrun");
+  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.finish();
+  for (int k = 0; k < 4; k++) {
+    int ch = kBreakChannels[k];
+    auto& loops = bench.design_loops(ch);
+    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+              strf("channel %d: no fresh loop records after the overrun restart", ch));
+    check_loops(env, bench, ch, 8);
+  }
+  report(env, bench);
+}
+
+// LOOP_DELAY WRITTEN UNDER TRAFFIC
+TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 256;
+  chb::gen::Satellite a = memory_sat(env, length, 50.0);
+  chb::gen::Satellite b = memory_sat(env, length, 50.0);
+  a.doppler_hz = 1200.0;
+  b.doppler_hz = -2700.0;
+  bench.gen.add(a);
+  bench.gen.add(b);
+  bench.gen.add(satellite(env, 7, 46.0));
+  loop_bring_up(bench, 1024);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 40.0;
+  const int loop_a = 9, loop_b = 44, host = 30;
+  config_loop_mem(bench, loop_a, a.chips, 0x300);
+  config_loop_mem(bench, loop_b, b.chips, 0x400);
+  setup_loop(bench, loop_a, ls);
+  setup_loop(bench, loop_b, ls);
+  bench.config_ca(host, 7);
+
+  // Host-owned traffic alone: a write is taken
+  expect_outcome(env, start_channel(bench, host, 2, bench.now() + 3000, 1), chb::kAccepted, "host start");
+  bench.run_to(bench.now() + 6000);
+  bench.set_loop_delay(900);
+  env.check(env.rd(CHB_LOOP_DELAY) == 900, strf("LOOP_DELAY 0x%08x with host channels alone", env.rd(CHB_LOOP_DELAY)));
+
+  // Armed, then active: every write is ignored and the loop keeps its delay
+  uint64_t start = bench.now() + 20000;
+  expect_outcome(env, issue(bench, start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "start A");
+  env.wr(CHB_LOOP_DELAY, 300);
+  env.check(env.rd(CHB_LOOP_DELAY) == (900 | CHB_LOOP_DELAY_IGNORED),
+            strf("LOOP_DELAY 0x%08x after a write while a loop-owned channel is armed", env.rd(CHB_LOOP_DELAY)));
+  expect_outcome(env, issue(bench, start_code(bench, loop_b, 1, start + 100, 1, length)), chb::kAccepted,
+                 "start B");
+  uint64_t end = start + run_samples(env, 2.0);
+  unsigned writes = 0;
+  while (bench.now() < end) {
+    bench.run_to(bench.now() + 2000 + env.rand(6000));
+    uint32_t value = 128 + uint32_t(env.rand(4000));
+    env.wr(CHB_LOOP_DELAY, value);
+    writes++;
+    env.check(env.rd(CHB_LOOP_DELAY) == (900 | CHB_LOOP_DELAY_IGNORED),
+              strf("LOOP_DELAY 0x%08x after writing %u under traffic", env.rd(CHB_LOOP_DELAY), value));
+  }
+
+  // Stopped: a write is taken and clears ignored, and the next run uses it
+  bench.finish();
+  env.sim().wait_until(
+      [&] { return ch_state(env, loop_a) == CHB_CH_STATE_IDLE && ch_state(env, loop_b) == CHB_CH_STATE_IDLE; },
+      200000, "loop channels idle");
+  bench.set_loop_delay(640);
+  env.check(env.rd(CHB_LOOP_DELAY) == 640, strf("LOOP_DELAY 0x%08x after the stop", env.rd(CHB_LOOP_DELAY)));
+  size_t before = bench.design_loops(loop_a).size();
+  start = bench.now() + 3000;
+  expect_outcome(env, issue(bench, start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "restart A");
+  bench.run_to(start + run_samples(env, 1.5));
+  bench.finish();
+  check_loops(env, bench, loop_a, 10);
+  check_loops(env, bench, loop_b, 10);
+  env.check(bench.design_loops(loop_a).size() > before + 4, "no loop records after the delay change");
+  env.note(strf("%u writes ignored under traffic", writes));
   report(env, bench);
 }

@@ -161,7 +161,7 @@ TB_TEST(time_mark_lost, seed_time_mark_lost, true)
   program_sub_step(env);
   bench.run_to(3000);
   const ClockConfig& clocks = env.sim().clocks();
-  env.wr(CHB_IRQ_STATUS, CHB_IRQ_MEAS_OVERRUN);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_TMARK_LOST | CHB_IRQ_EPOCH_LOST);
   env.check(env.rd(CHB_TMARK_LOST) == 0, "TMARK_LOST not zero before any mark");
 
   const unsigned marks = chb::kTimeMarkRecordsWaiting + 6;
@@ -183,7 +183,9 @@ TB_TEST(time_mark_lost, seed_time_mark_lost, true)
             strf("TMARK_LOST %u for %u marks with the ring held", lost, marks));
   env.check(kept + lost == marks, strf("%zu time-mark records and %u lost for %u marks", kept, lost, marks));
   env.check(status & CHB_TMARK_STATUS_LOST, "TMARK_STATUS.lost not set");
-  env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_MEAS_OVERRUN, "IRQ_STATUS.meas_overrun not set");
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  env.check(irq & CHB_IRQ_TMARK_LOST, "IRQ_STATUS.tmark_lost not set");
+  env.check(!(irq & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set by a lost time-mark record");
   env.wr(CHB_TMARK_STATUS, CHB_TMARK_STATUS_LOST);
   env.check(!(env.rd(CHB_TMARK_STATUS) & CHB_TMARK_STATUS_LOST), "TMARK_STATUS.lost not cleared by writing 1");
   env.check(env.rd(CHB_TMARK_LOST) == lost, "TMARK_LOST changed by clearing the flag");
