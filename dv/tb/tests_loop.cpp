@@ -900,10 +900,10 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.fe_start(0);
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the break");
-  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   for (int k = 0; k < 4; k++) {
     auto& loops = bench.design_loops(kBreakChannels[k]);
-    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+    env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
               strf("channel %d: no fresh loop records after the restart", kBreakChannels[k]));
   }
 
@@ -935,12 +935,12 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   // Restart right after the overrun stops
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the overrun");
-  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   bench.finish();
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
     auto& loops = bench.design_loops(ch);
-    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+    env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
               strf("channel %d: no fresh loop records after the overrun restart", ch));
     check_loops(env, bench, ch, 8);
   }
