@@ -25,7 +25,15 @@ module chb_code
     output logic                      o_acq_rvld,
     output logic       [        31:0] o_acq_rdata,
     output logic                      o_cram_wr_vld,
-    output logic       [ CRAM_AW-1:0] o_cram_wr_addr
+    output logic       [ CRAM_AW-1:0] o_cram_wr_addr,
+    // secondary-code search
+    input  chan_t                     i_ss_chan,
+    output logic       [ CRAM_AW-1:0] o_ss_sec_base,
+    input  logic                      i_ss_vld,
+    input  logic       [ CRAM_AW-1:0] i_ss_addr,
+    output logic                      o_ss_gnt,
+    output logic                      o_ss_rvld,
+    output logic       [        31:0] o_ss_rdata
 );
 
   localparam int WB_DEPTH = 2;
@@ -66,7 +74,9 @@ module chb_code
       .i_pf_chan    (pf_cfg_chan),
       .o_pf_cfg     (pf_cfg),
       .i_prime_chan (prime_cfg_chan),
-      .o_prime_cfg  (prime_cfg)
+      .o_prime_cfg  (prime_cfg),
+      .i_ss_chan    (i_ss_chan),
+      .o_ss_sec_base(o_ss_sec_base)
   );
 
   // CODE RAM
@@ -89,6 +99,10 @@ module chb_code
       .i_fill_tag    (fill_tag),
       .o_fill_rvld   (fill_rvld),
       .o_fill_rtag   (fill_rtag),
+      .i_ss_vld      (i_ss_vld),
+      .i_ss_addr     (i_ss_addr),
+      .o_ss_gnt      (o_ss_gnt),
+      .o_ss_rvld     (o_ss_rvld),
       .i_prime_vld   (prime_ram_vld),
       .i_prime_addr  (prime_ram_addr),
       .o_prime_gnt   (prime_ram_gnt),
@@ -109,6 +123,7 @@ module chb_code
   );
 
   assign o_acq_rdata = cram_rdata;
+  assign o_ss_rdata  = cram_rdata;
 
   // PRIME ENGINE
   logic      prime_wr_vld;

@@ -13,6 +13,11 @@ module chb_code_arb
     input  fill_tag_t               i_fill_tag,
     output logic                    o_fill_rvld,
     output fill_tag_t               o_fill_rtag,
+    // secondary-code search of the loop engine
+    input  logic                    i_ss_vld,
+    input  logic      [CRAM_AW-1:0] i_ss_addr,
+    output logic                    o_ss_gnt,
+    output logic                    o_ss_rvld,
     // prime engine
     input  logic                    i_prime_vld,
     input  logic      [CRAM_AW-1:0] i_prime_addr,
@@ -47,6 +52,7 @@ module chb_code_arb
   logic               host_urgent;
 
   // GRANTS
+  logic               ss_gnt;
   logic               prime_gnt;
   logic               acq_gnt;
   logic               host_gnt;
@@ -57,7 +63,9 @@ module chb_code_arb
   // Past the guard the host goes ahead of priming and acquisition, never of a refill.
   assign host_urgent = host_pend_r && host_wait_r >= WAIT_W'(HOST_GUARD);
 
+  // The search reads at most 32 words, so it goes ahead of priming and acquisition.
   always_comb begin
+    ss_gnt    = 1'b0;
     prime_gnt = 1'b0;
     acq_gnt   = 1'b0;
     host_gnt  = 1'b0;
@@ -65,6 +73,8 @@ module chb_code_arb
       // refill takes the port
     end else if (host_urgent) begin
       host_gnt = 1'b1;
+    end else if (i_ss_vld) begin
+      ss_gnt = 1'b1;
     end else if (i_prime_vld) begin
       prime_gnt = 1'b1;
     end else if (i_acq_vld) begin
@@ -74,14 +84,17 @@ module chb_code_arb
     end
   end
 
+  assign o_ss_gnt    = ss_gnt;
   assign o_prime_gnt = prime_gnt;
-  assign o_acq_ready = !i_fill_vld && !host_urgent && !i_prime_vld;
+  assign o_acq_ready = !i_fill_vld && !host_urgent && !i_ss_vld && !i_prime_vld;
 
   always_comb begin
     ram_en   = 1'b1;
     ram_we   = 1'b0;
     ram_addr = i_fill_addr;
-    if (prime_gnt) begin
+    if (ss_gnt) begin
+      ram_addr = i_ss_addr;
+    end else if (prime_gnt) begin
       ram_addr = i_prime_addr;
     end else if (acq_gnt) begin
       ram_addr = i_acq_addr;
@@ -138,6 +151,7 @@ module chb_code_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_fill_rvld   <= 1'b0;
+      o_ss_rvld     <= 1'b0;
       o_prime_rvld  <= 1'b0;
       o_acq_rvld    <= 1'b0;
       host_gnt_r    <= 1'b0;
@@ -146,6 +160,7 @@ module chb_code_arb
       o_cram_wr_vld <= 1'b0;
     end else begin
       o_fill_rvld   <= i_fill_vld;
+      o_ss_rvld     <= ss_gnt;
       o_prime_rvld  <= prime_gnt;
       o_acq_rvld    <= acq_gnt;
       host_gnt_r    <= host_gnt;
@@ -171,7 +186,7 @@ module chb_code_arb
 `ifndef SYNTHESIS
   one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_fill_vld, prime_gnt, acq_gnt, host_gnt}
+      {i_fill_vld, ss_gnt, prime_gnt, acq_gnt, host_gnt}
   ));
 
   host_one_at_a_time :

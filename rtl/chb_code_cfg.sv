@@ -14,7 +14,9 @@ module chb_code_cfg
     input  chan_t                    i_pf_chan,
     output code_cfg_t                o_pf_cfg,
     input  chan_t                    i_prime_chan,
-    output code_cfg_t                o_prime_cfg
+    output code_cfg_t                o_prime_cfg,
+    input  chan_t                    i_ss_chan,
+    output logic      [ CRAM_AW-1:0] o_ss_sec_base
 );
 
   localparam logic [SPACING_W-1:0] SPACING_MIN = 16'd1638;
@@ -170,6 +172,8 @@ module chb_code_cfg
     o_prime_cfg.sec_base = sec_base_r[i_prime_chan];
     o_prime_cfg.spacing  = spacing_r[i_prime_chan];
   end
+
+  assign o_ss_sec_base = sec_base_r[i_ss_chan];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

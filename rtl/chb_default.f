@@ -69,6 +69,7 @@ rtl/chb_loop_div.sv
 rtl/chb_loop_filt.sv
 rtl/chb_loop_front.sv
 rtl/chb_loop_out.sv
+rtl/chb_loop_queue.sv
 rtl/chb_loop_regs.sv
 rtl/chb_loop_ss.sv
 rtl/chb_sched.sv

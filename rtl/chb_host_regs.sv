@@ -63,8 +63,8 @@ module chb_host_regs
       REG_BUILD:      rdata = BUILD;
       REG_CTRL:       rdata = {31'h0, quiesce_r};
       REG_STATUS:     rdata = {28'h0, i_fe_ready, i_fe_running, i_time_valid, i_idle};
-      REG_IRQ_STATUS: rdata = {16'h0, irq_status_r};
-      REG_IRQ_ENABLE: rdata = {16'h0, irq_enable_r};
+      REG_IRQ_STATUS: rdata = 32'(irq_status_r);
+      REG_IRQ_ENABLE: rdata = 32'(irq_enable_r);
       default:        rdata = '0;
     endcase
   end

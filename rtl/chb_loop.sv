@@ -12,17 +12,27 @@ module chb_loop
     input  dump_t                      i_dump,
     output logic        [         6:0] o_dump_free,
     input  logic        [        15:0] i_loop_delay,
+    input  logic                       i_break,
+    input  logic        [NUM_CHAN-1:0] i_overrun_stop,
     output logic                       o_arm_vld,
     output arm_t                       o_arm,
     input  logic                       i_arm_ready,
     input  arm_result_t                i_arm_result,
     output rec_word_t                  o_rec,
     input  logic                       i_rec_ready,
-    output logic                       o_irq
+    // Secondary code in the code RAM
+    output chan_t                      o_ss_chan,
+    input  logic        [ CRAM_AW-1:0] i_sec_base,
+    output logic                       o_code_rd,
+    output logic        [ CRAM_AW-1:0] o_code_addr,
+    input  logic                       i_code_gnt,
+    input  logic                       i_code_rvld,
+    input  logic        [        31:0] i_code_data,
+    output logic                       o_irq_lost,
+    output logic                       o_irq_refused
 );
 
-  localparam int Q_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int Q_CNT_W = Q_PTR_W + 1;
+  localparam int Q_CNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int DUMP_W = $bits(loop_dump_t);
   localparam int SLOT_W = $clog2(SLOTS);
 
@@ -51,52 +61,28 @@ module chb_loop
     take_dump.corr[S_QN] = i_dump.acc[2*TAP_N+1];
   end
 
-  logic [Q_PTR_W-1:0] wr_ptr_r, rd_ptr_r;
-  logic [Q_CNT_W-1:0] stored_r, free_r;
-  logic read_pending_r, head_vld_r;
+  logic [Q_CNT_W-1:0] free;
+  logic head_vld_r;
   loop_dump_t head_r;
-  logic [DUMP_W-1:0] read_data;
-  logic read_en, issue;
+  logic [DUMP_W-1:0] head_data;
+  logic issue;
 
-  assign read_en = stored_r != '0 && !read_pending_r && (!head_vld_r || issue);
-
-  chb_ram_1r1w #(
+  chb_loop_queue #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(DUMP_W)
   ) u_queue (
-      .i_clk    (i_clk),
-      .i_wr_en  (take),
-      .i_wr_addr(wr_ptr_r),
-      .i_wr_data(take_dump),
-      .i_rd_en  (read_en),
-      .i_rd_addr(rd_ptr_r),
-      .o_rd_data(read_data)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_take    (take),
+      .i_data    (take_dump),
+      .o_free    (free),
+      .o_head_vld(head_vld_r),
+      .o_head    (head_data),
+      .i_issue   (issue)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r       <= '0;
-      rd_ptr_r       <= '0;
-      stored_r       <= '0;
-      free_r         <= Q_CNT_W'(QUEUE_DEPTH);
-      read_pending_r <= 1'b0;
-      head_vld_r     <= 1'b0;
-    end else begin
-      if (take) wr_ptr_r <= wr_ptr_r + 1'b1;
-      if (read_en) rd_ptr_r <= rd_ptr_r + 1'b1;
-      stored_r       <= stored_r + Q_CNT_W'(take) - Q_CNT_W'(read_en);
-      free_r         <= free_r - Q_CNT_W'(take) + Q_CNT_W'(issue);
-      read_pending_r <= read_en;
-      if (read_pending_r) head_vld_r <= 1'b1;
-      else if (issue) head_vld_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_pending_r) head_r <= loop_dump_t'(read_data);
-  end
-
-  assign o_dump_free = 7'(free_r);
+  assign head_r = loop_dump_t'(head_data);
+  assign o_dump_free = 7'(free);
 
   // REGISTERS
   loop_cfg_t head_cfg;
@@ -116,27 +102,28 @@ module chb_loop
   chan_t ofs_chan;
 
   chb_loop_regs u_regs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_reg       (i_reg),
-      .o_reg       (o_reg),
-      .i_cfg_chan  (head_r.chan),
-      .o_cfg       (head_cfg),
-      .i_ofs_chan  (ofs_chan),
-      .o_cn0_ofs   (cn0_ofs),
-      .o_lock      (lock),
-      .o_cl_thr    (cl_thr),
-      .o_cn0_shift (cn0_shift),
-      .o_bs_thr    (bs_thr),
-      .i_coef_fetch(coef_fetch),
-      .i_coef_chan (coef_chan),
-      .o_coef      (coef),
-      .o_ss_start  (ss_start),
-      .o_ss_req    (ss_req),
-      .i_ss_stat   (ss_stat),
-      .i_stat      (stat),
-      .i_refused   (refused),
-      .o_irq       (o_irq)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reg        (i_reg),
+      .o_reg        (o_reg),
+      .i_cfg_chan   (head_r.chan),
+      .o_cfg        (head_cfg),
+      .i_ofs_chan   (ofs_chan),
+      .o_cn0_ofs    (cn0_ofs),
+      .o_lock       (lock),
+      .o_cl_thr     (cl_thr),
+      .o_cn0_shift  (cn0_shift),
+      .o_bs_thr     (bs_thr),
+      .i_coef_fetch (coef_fetch),
+      .i_coef_chan  (coef_chan),
+      .o_coef       (coef),
+      .o_ss_start   (ss_start),
+      .o_ss_req     (ss_req),
+      .i_ss_stat    (ss_stat),
+      .i_stat       (stat),
+      .i_refused    (refused),
+      .o_irq_lost   (o_irq_lost),
+      .o_irq_refused(o_irq_refused)
   );
 
   // ISSUE
@@ -163,7 +150,11 @@ module chb_loop
     end
   end
 
+  logic  ss_hold;
+  chan_t ss_chan;
+
   assign issue = head_vld_r && gap_r == 5'(ISSUE_GAP) && !conflict
+      && !(ss_hold && head_r.chan == ss_chan)
       && 4'(in_flight) + 4'(out_used) < 4'(OUT_DEPTH);
 
   // STAGE TRACKING
@@ -203,60 +194,72 @@ module chb_loop
 
   // FRONT
   logic front_vld;
-  val_t prompt_i, prompt_q;
-  logic signed [32:0] fll_x, fll_y, num;
+  val_t prompt_i;
+  val_t prompt_q;
+  logic signed [32:0] fll_x;
+  logic signed [32:0] fll_y;
+  logic signed [32:0] num;
   logic [3:0] cnt;
   logic [MEAN_SUM_W-1:0] mean_sum;
-  logic [AVG_W-1:0] avg_p, avg_n;
+  logic [AVG_W-1:0] avg_p;
+  logic [AVG_W-1:0] avg_n;
   logic [INT_LEN_W-1:0] int_len;
-  logic bs_valid, front_clip;
+  logic bs_valid;
+  logic front_clip;
   logic [4:0] bs_offset;
-  logic ss_rd, ss_grant;
-  chan_t ss_chan;
-  logic [HIST_W-1:0] ss_hist;
-  logic [6:0] ss_hist_cnt;
-  logic [SEC_W-1:0] ss_sec;
+  logic ss_rd;
+  logic ss_grant;
+  hist_snap_t ss_snap;
+  logic hist_rd;
+  logic [CHAN_W+4:0] hist_addr;
+  logic [31:0] hist_data;
 
   chb_loop_front u_front (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_issue      (issue),
-      .i_dump       (head_r),
-      .i_cfg        (head_cfg),
-      .i_cn0_shift  (cn0_shift),
-      .i_bs_thr     (bs_thr),
-      .i_ss_rd      (ss_rd),
-      .i_ss_chan    (ss_chan),
-      .o_ss_grant   (ss_grant),
-      .o_ss_hist    (ss_hist),
-      .o_ss_hist_cnt(ss_hist_cnt),
-      .o_ss_sec     (ss_sec),
-      .o_vld        (front_vld),
-      .o_prompt_i   (prompt_i),
-      .o_prompt_q   (prompt_q),
-      .o_fll_x      (fll_x),
-      .o_fll_y      (fll_y),
-      .o_num        (num),
-      .o_cnt        (cnt),
-      .o_sum        (mean_sum),
-      .o_avg_p      (avg_p),
-      .o_avg_n      (avg_n),
-      .o_int_len    (int_len),
-      .o_bs_valid   (bs_valid),
-      .o_bs_offset  (bs_offset),
-      .o_clipped    (front_clip)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_issue    (issue),
+      .i_dump     (head_r),
+      .i_cfg      (head_cfg),
+      .i_cn0_shift(cn0_shift),
+      .i_bs_thr   (bs_thr),
+      .i_ss_rd    (ss_rd),
+      .i_ss_chan  (ss_chan),
+      .o_ss_grant (ss_grant),
+      .o_ss_snap  (ss_snap),
+      .i_hist_rd  (hist_rd),
+      .i_hist_addr(hist_addr),
+      .o_hist_data(hist_data),
+      .o_vld      (front_vld),
+      .o_prompt_i (prompt_i),
+      .o_prompt_q (prompt_q),
+      .o_fll_x    (fll_x),
+      .o_fll_y    (fll_y),
+      .o_num      (num),
+      .o_cnt      (cnt),
+      .o_sum      (mean_sum),
+      .o_avg_p    (avg_p),
+      .o_avg_n    (avg_n),
+      .o_int_len  (int_len),
+      .o_bs_valid (bs_valid),
+      .o_bs_offset(bs_offset),
+      .o_clipped  (front_clip)
   );
 
   // DISCRIMINATORS
   // The Costas vector enters the CORDIC with the front results and the FLL vector one cycle
   // later.
   logic fll_vld_r;
-  logic signed [32:0] fll_x_r, fll_y_r;
-  logic cordic_in_vld, cordic_four;
-  logic signed [32:0] cordic_x, cordic_y;
-  logic cordic_vld, cordic_clip;
+  logic signed [32:0] fll_x_r;
+  logic signed [32:0] fll_y_r;
+  logic cordic_in_vld;
+  logic cordic_four;
+  logic signed [32:0] cordic_x;
+  logic signed [32:0] cordic_y;
+  logic cordic_vld;
+  logic cordic_clip;
   logic signed [DISC_W-1:0] cordic_angle;
-  logic div_vld, div_clip;
+  logic div_vld;
+  logic div_clip;
   logic signed [DISC_W-1:0] div_quot;
   logic cn0_vld;
   logic [CN0_W-1:0] cn0;
@@ -315,6 +318,13 @@ module chb_loop
   );
 
   // TOKEN SLOTS
+  // The delay is fixed while loop-owned channels run, so a copy a cycle late is exact.
+  logic [15:0] loop_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    loop_delay_r <= i_loop_delay;
+  end
+
   always_ff @(posedge i_clk) begin
     if (issue) begin
       slot_r[next_slot_r] <= '{
@@ -330,7 +340,7 @@ module chb_loop
           bs_offset: '0,
           cn0: '0
       };
-      upd_idx_r[next_slot_r] <= head_r.epoch_idx + SIDX_W'(i_loop_delay);
+      upd_idx_r[next_slot_r] <= head_r.epoch_idx + SIDX_W'(loop_delay_r);
     end
     if (front_vld) begin
       slot_r[id_r[FRONT_LAT]].clipped   <= front_clip;
@@ -353,11 +363,24 @@ module chb_loop
   end
 
   // FILTERS
+  // Issues are further apart than the discriminators are from the filters, so the filters take
+  // the latest Costas angle and quotient from plain registers rather than through the slots.
+  logic signed [DISC_W-1:0] phase_last_r;
+  logic signed [DISC_W-1:0] code_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (cordic_vld && vld_r[T_COSTAS]) phase_last_r <= cordic_angle;
+    if (div_vld) code_last_r <= div_quot;
+  end
+
   logic filt_vld;
   token_t filt_tok;
   logic [CARR_W-1:0] carr_new;
   logic [CODE_RATE_W-1:0] code_new;
-  logic pl, cl, freewheel, lost;
+  logic pl;
+  logic cl;
+  logic freewheel;
+  logic lost;
 
   assign coef_fetch = vld_r[T_COEF];
   assign coef_chan  = slot_r[id_r[T_COEF]].chan;
@@ -373,9 +396,9 @@ module chb_loop
       .i_pre_chan (slot_r[id_r[T_FILT-1]].chan),
       .i_vld      (vld_r[T_FILT]),
       .i_tok      (filt_tok),
-      .i_e_phase  (e_phase_r[id_r[T_FILT]]),
+      .i_e_phase  (phase_last_r),
       .i_e_freq   (cordic_angle),
-      .i_e_code   (e_code_r[id_r[T_FILT]]),
+      .i_e_code   (code_last_r),
       .i_coef     (coef),
       .i_lock     (lock),
       .i_cl_thr   (cl_thr),
@@ -387,6 +410,55 @@ module chb_loop
       .o_freewheel(freewheel),
       .o_lost     (lost)
   );
+
+  // STOPS
+  // inflight_r counts the dumps of a channel between the take and the output buffer. A break or
+  // an overrun stop cuts them all: as many of the channel's next dumps to reach the buffer are
+  // marked, and the buffer marks its own entries of the channel.
+  localparam int FLIGHT_W = 7;
+  logic [NUM_CHAN-1:0] stop_r;
+  logic take_r;
+  chan_t take_chan_r;
+  logic [FLIGHT_W-1:0] inflight_r[NUM_CHAN];
+  logic [FLIGHT_W-1:0] cut_r[NUM_CHAN];
+  chan_t enter_chan;
+  logic enter_cut;
+
+  // Stops and takes are both counted a cycle late, so a cut still covers exactly the dumps taken
+  // up to the cycle of its event.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= '0;
+      take_r <= 1'b0;
+    end else begin
+      stop_r <= i_overrun_stop | {NUM_CHAN{i_break}};
+      take_r <= take;
+    end
+    take_chan_r <= i_dump.head.chan;
+  end
+  assign enter_chan = slot_r[id_r[LOOP_LAT]].chan;
+  assign enter_cut  = cut_r[enter_chan] != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        inflight_r[c] <= '0;
+        cut_r[c]      <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        logic taken;
+        logic entered;
+        logic [FLIGHT_W-1:0] flight_nxt;
+        taken = take_r && take_chan_r == chan_t'(c);
+        entered = filt_vld && enter_chan == chan_t'(c);
+        flight_nxt = inflight_r[c] + FLIGHT_W'(taken) - FLIGHT_W'(entered);
+        inflight_r[c] <= flight_nxt;
+        if (stop_r[c]) cut_r[c] <= flight_nxt;
+        else if (entered && cut_r[c] != '0) cut_r[c] <= cut_r[c] - 1'b1;
+      end
+    end
+  end
 
   // RESULT
   result_t result;
@@ -437,6 +509,8 @@ module chb_loop
       .i_rst_n     (i_rst_n),
       .i_vld       (filt_vld),
       .i_res       (result),
+      .i_cut       (enter_cut),
+      .i_stop      (stop_r),
       .o_used      (out_used),
       .o_arm_vld   (o_arm_vld),
       .o_arm       (o_arm),
@@ -449,28 +523,49 @@ module chb_loop
 
   // SECONDARY-CODE SEARCH
   chb_loop_ss u_ss (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (ss_start),
-      .i_req     (ss_req),
-      .o_rd      (ss_rd),
-      .o_rd_chan (ss_chan),
-      .i_rd_grant(ss_grant),
-      .i_hist    (ss_hist),
-      .i_hist_cnt(ss_hist_cnt),
-      .i_sec     (ss_sec),
-      .o_stat    (ss_stat)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (ss_start),
+      .i_req       (ss_req),
+      .o_snap_rd   (ss_rd),
+      .o_chan      (ss_chan),
+      .i_snap_grant(ss_grant),
+      .i_snap      (ss_snap),
+      .o_hist_rd   (hist_rd),
+      .o_hist_addr (hist_addr),
+      .i_hist_data (hist_data),
+      .o_hold      (ss_hold),
+      .i_sec_base  (i_sec_base),
+      .o_code_rd   (o_code_rd),
+      .o_code_addr (o_code_addr),
+      .i_code_gnt  (i_code_gnt),
+      .i_code_rvld (i_code_rvld),
+      .i_code_data (i_code_data),
+      .o_stat      (ss_stat)
   );
+
+  assign o_ss_chan = ss_chan;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> free_r != '0)
-  else $error("loop dump queue overflow");
+  // Every dump taken is in the queue, in the pipeline or already in the output buffer, so each
+  // gives exactly one output entry.
+  logic [31:0] taken_r;
+  logic [31:0] entered_r;
 
-  queue_consistent :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r   <= '0;
+      entered_r <= '0;
+    end else begin
+      taken_r   <= taken_r + 32'(take);
+      entered_r <= entered_r + 32'(filt_vld);
+    end
+  end
+
+  dumps_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(free_r) + 32'(stored_r) + 32'(read_pending_r) + 32'(head_vld_r) == QUEUE_DEPTH);
+      taken_r - entered_r == 32'(QUEUE_DEPTH) - 32'(free) + 32'(in_flight));
 
   issue_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> vld_r[ISSUE_GAP-1:1] == '0);
@@ -486,6 +581,14 @@ module chb_loop
 
   cn0_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cn0_vld == vld_r[T_CN0]);
+
+  cut_within_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_r[head_r.chan] <= inflight_r[head_r.chan]);
+
+  flight_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r |-> inflight_r[take_chan_r] < FLIGHT_W'(QUEUE_DEPTH + SLOTS));
 
   slot_free_at_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !busy_r[next_slot_r]);

@@ -24,11 +24,14 @@ module chb_loop_cordic
   localparam logic signed [Z_W-1:0] QUARTER = Z_W'(1 << 18);
 
   // STAGE 0: SIGNIFICANT BITS
-  logic signed [IN_W-1:0] x0_r, y0_r;
+  logic signed [IN_W-1:0] x0_r;
+  logic signed [IN_W-1:0] y0_r;
   logic [B_W-1:0] b0_r;
-  logic vld0_r, four0_r, zero0_r;
+  logic vld0_r;
+  logic four0_r;
+  logic zero0_r;
   logic [IN_W-2:0] magnitude_bits;
-  logic [ B_W-1:0] b0;
+  logic [B_W-1:0] b0;
 
   assign magnitude_bits = (i_x[IN_W-2:0] ^ {(IN_W - 1) {i_x[IN_W-1]}})
       | (i_y[IN_W-2:0] ^ {(IN_W - 1) {i_y[IN_W-1]}});
@@ -57,9 +60,15 @@ module chb_loop_cordic
   end
 
   // STAGE 1: NORMALIZE
-  logic signed [NORM_W-1:0] x1_r, y1_r;
-  logic vld1_r, four1_r, zero1_r;
-  logic signed [NORM_W-1:0] x_up, y_up, x_down, y_down;
+  logic signed [NORM_W-1:0] x1_r;
+  logic signed [NORM_W-1:0] y1_r;
+  logic vld1_r;
+  logic four1_r;
+  logic zero1_r;
+  logic signed [NORM_W-1:0] x_up;
+  logic signed [NORM_W-1:0] y_up;
+  logic signed [NORM_W-1:0] x_down;
+  logic signed [NORM_W-1:0] y_down;
 
   // Only the chosen direction is meaningful, and both fit the normalized width.
   always_comb begin
@@ -95,7 +104,8 @@ module chb_loop_cordic
   logic signed [Z_W-1:0] z_r[STEPS+1];
   logic [STEPS:0] vld_r;
   logic [STEPS:0] zero_r;
-  logic signed [XY_W-1:0] x1, y1;
+  logic signed [XY_W-1:0] x1;
+  logic signed [XY_W-1:0] y1;
 
   assign x1 = XY_W'(x1_r);
   assign y1 = XY_W'(y1_r);

@@ -19,7 +19,8 @@ module chb_loop_div
   localparam int R_W = MEAN_SUM_W + 1;
 
   // STAGE 0: MAGNITUDE
-  logic vld0_r, neg0_r;
+  logic vld0_r;
+  logic neg0_r;
   logic [32:0] mag0_r;
   logic [3:0] cnt0_r;
   logic [MEAN_SUM_W-1:0] sum0_r;
@@ -37,7 +38,8 @@ module chb_loop_div
   end
 
   // STAGE 1: SCALE BY THE COUNT
-  logic vld1_r, neg1_r;
+  logic vld1_r;
+  logic neg1_r;
   logic [NN_W-1:0] nn1_r;
   logic [MEAN_SUM_W-1:0] sum1_r;
 
@@ -56,7 +58,9 @@ module chb_loop_div
   // The quotient fits 15 bits unless |num| * cnt >= 8 * sum, so only the last 15 numerator bits
   // (three of nn and twelve zeros) are shifted in.
   logic [Q_BITS:0] vld_r;
-  logic [Q_BITS:0] neg_r, ovf_r, zero_r;
+  logic [Q_BITS:0] neg_r;
+  logic [Q_BITS:0] ovf_r;
+  logic [Q_BITS:0] zero_r;
   logic [R_W-1:0] rem_r[Q_BITS+1];
   logic [Q_BITS-1:0] feed_r[Q_BITS+1];
   logic [Q_BITS-1:0] quot_r[Q_BITS+1];
@@ -80,7 +84,9 @@ module chb_loop_div
   // QUOTIENT BITS
   for (genvar j = 0; j < Q_BITS; j++) begin : g_bit
     logic [R_W-1:0] shifted;
+    logic [  R_W:0] diff;  // the borrow at the top is the compare
     assign shifted = {rem_r[j][R_W-2:0], feed_r[j][Q_BITS-1]};
+    assign diff    = {1'b0, shifted} - {2'b00, sum_r[j]};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) vld_r[j+1] <= 1'b0;
@@ -93,8 +99,8 @@ module chb_loop_div
       ovf_r[j+1]  <= ovf_r[j];
       sum_r[j+1]  <= sum_r[j];
       feed_r[j+1] <= feed_r[j] << 1;
-      if (shifted >= R_W'(sum_r[j])) begin
-        rem_r[j+1]  <= shifted - R_W'(sum_r[j]);
+      if (!diff[R_W]) begin
+        rem_r[j+1]  <= diff[R_W-1:0];
         quot_r[j+1] <= {quot_r[j][Q_BITS-2:0], 1'b1};
       end else begin
         rem_r[j+1]  <= shifted;
@@ -104,7 +110,8 @@ module chb_loop_div
   end
 
   // RESULT
-  logic vld_out_r, clip_r;
+  logic vld_out_r;
+  logic clip_r;
   logic signed [DISC_W-1:0] quot_out_r;
   logic [Q_BITS-1:0] magnitude;
 

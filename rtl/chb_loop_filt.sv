@@ -87,7 +87,8 @@ module chb_loop_filt
   token_t tok_r;
   late_t late1_r;
   logic signed [PROD_W-1:0] prod1_r[TERMS];
-  logic pl_pass1_r, cl_pass1_r;
+  logic pl_pass1_r;
+  logic cl_pass1_r;
 
   always_ff @(posedge i_clk) begin
     if (i_vld) late1_r <= late_in;
@@ -114,8 +115,10 @@ module chb_loop_filt
 
   // STAGE 1: TERMS, LOCK COUNTERS
   integ_t term2_r[TERMS];
-  logic pl2_r, cl2_r;
-  logic [LOCK_W-1:0] pl_cnt2_r, cl_cnt2_r;
+  logic pl2_r;
+  logic cl2_r;
+  logic [LOCK_W-1:0] pl_cnt2_r;
+  logic [LOCK_W-1:0] cl_cnt2_r;
 
   function automatic logic [LOCK_W-1:0] count_step(input logic [LOCK_W-1:0] count, input logic pass,
                                                    input logic [LOCK_W-1:0] top);
@@ -134,7 +137,8 @@ module chb_loop_filt
     else flag_step = flag;
   endfunction
 
-  logic [LOCK_W-1:0] pl_cnt_nxt, cl_cnt_nxt;
+  logic [LOCK_W-1:0] pl_cnt_nxt;
+  logic [LOCK_W-1:0] cl_cnt_nxt;
   assign pl_cnt_nxt = count_step(late1_r.pl_cnt, pl_pass1_r, i_lock[23:16]);
   assign cl_cnt_nxt = count_step(late1_r.cl_cnt, cl_pass1_r, i_lock[31:24]);
 
@@ -150,15 +154,21 @@ module chb_loop_filt
 
   // STAGE 2: FIRST SUMS, LOCK LOSS
   integ_t term3_r[TERMS];
-  integ_t a1_3_r, f1_3_r, h1_3_r;
-  logic pl3_r, cl3_r, lost3_r, fw3_r;
-  logic [LOCK_W-1:0] pl_cnt3_r, cl_cnt3_r;
+  integ_t a1_3_r;
+  integ_t f1_3_r;
+  integ_t h1_3_r;
+  logic pl3_r;
+  logic cl3_r;
+  logic lost3_r;
+  logic fw3_r;
+  logic [LOCK_W-1:0] pl_cnt3_r;
+  logic [LOCK_W-1:0] cl_cnt3_r;
 
   always_ff @(posedge i_clk) begin
     term3_r   <= term2_r;
-    a1_3_r    <= late1_r.frate + term2_r[K_C2];
-    f1_3_r    <= late1_r.freq + term2_r[K_C1];
-    h1_3_r    <= tok_r.cfg.code_order2 ? late1_r.code + term2_r[K_D1] : late1_r.code;
+    a1_3_r    <= add_split(late1_r.frate, term2_r[K_C2]);
+    f1_3_r    <= add_split(late1_r.freq, term2_r[K_C1]);
+    h1_3_r    <= tok_r.cfg.code_order2 ? add_split(late1_r.code, term2_r[K_D1]) : late1_r.code;
     pl3_r     <= pl2_r;
     cl3_r     <= cl2_r;
     pl_cnt3_r <= pl_cnt2_r;
@@ -172,15 +182,22 @@ module chb_loop_filt
   assign order3 = tok_r.cfg.carr_order == 2'd3;
 
   integ_t term4_c0_r;
-  integ_t frate4_r, f2_4_r, hp4_r, h1_4_r;
-  logic pl4_r, cl4_r, lost4_r, fw4_r;
-  logic [LOCK_W-1:0] pl_cnt4_r, cl_cnt4_r;
+  integ_t frate4_r;
+  integ_t f2_4_r;
+  integ_t hp4_r;
+  integ_t h1_4_r;
+  logic pl4_r;
+  logic cl4_r;
+  logic lost4_r;
+  logic fw4_r;
+  logic [LOCK_W-1:0] pl_cnt4_r;
+  logic [LOCK_W-1:0] cl_cnt4_r;
 
   always_ff @(posedge i_clk) begin
     term4_c0_r <= term3_r[K_C0];
-    frate4_r   <= order3 ? a1_3_r + term3_r[K_F1] : late1_r.frate;
-    f2_4_r     <= f1_3_r + term3_r[K_F0];
-    hp4_r      <= h1_3_r + term3_r[K_D0];
+    frate4_r   <= order3 ? add_split(a1_3_r, term3_r[K_F1]) : late1_r.frate;
+    f2_4_r     <= add_split(f1_3_r, term3_r[K_F0]);
+    hp4_r      <= add_split(h1_3_r, term3_r[K_D0]);
     h1_4_r     <= h1_3_r;
     pl4_r      <= pl3_r;
     cl4_r      <= cl3_r;
@@ -210,14 +227,18 @@ module chb_loop_filt
   logic signed [AID_W-1:0] aid10_r;
   integ_t aid11_r;
   integ_t op12_r;
-  logic pl_r[5:12], cl_r[5:12], lost_r[5:12], fw_r[5:12];
-  logic [LOCK_W-1:0] pl_cnt_r[5:12], cl_cnt_r[5:12];
+  logic pl_r[5:12];
+  logic cl_r[5:12];
+  logic lost_r[5:12];
+  logic fw_r[5:12];
+  logic [LOCK_W-1:0] pl_cnt_r[5:12];
+  logic [LOCK_W-1:0] cl_cnt_r[5:12];
 
   always_ff @(posedge i_clk) begin
     // stage 4
     term_c0_r[5] <= term4_c0_r;
     frate_r[5]   <= frate4_r;
-    freq_r[5]    <= order3_4 ? f2_4_r + frate4_r : f2_4_r;
+    freq_r[5]    <= order3_4 ? add_split(f2_4_r, frate4_r) : f2_4_r;
     hp_r[5]      <= hp4_r;
     hnew_r[5]    <= hnew_4;
     pl_r[5]      <= pl4_r;
@@ -241,7 +262,7 @@ module chb_loop_filt
       hp_r[s] <= hp_r[s-1];
     end
     // stage 5: carrier output
-    oc6_r <= freq_r[5] + term_c0_r[5];
+    oc6_r <= add_split(freq_r[5], term_c0_r[5]);
     // stage 6: rate, round half up
     rc_7_r <= (CARR_W + 1)'(($signed(oc6_r[INTEG_W-1:CARR_W-1]) + 34'sd1) >>> 1);
     // stage 7: clamp and aiding difference
@@ -261,7 +282,7 @@ module chb_loop_filt
     // stage 10: aiding shift
     aid11_r <= INTEG_W'(($signed({aid10_r, 32'h0})) >>> coef_r[K_A].s);
     // stage 11: code output
-    op12_r <= hp_r[11] + aid11_r;
+    op12_r <= add_split(hp_r[11], aid11_r);
   end
 
   // STAGE 12: CODE RATE, WRITE-BACK
@@ -295,7 +316,10 @@ module chb_loop_filt
 
   logic [CARR_W-1:0] carr_out_r;
   logic [CODE_RATE_W-1:0] code_out_r;
-  logic pl_out_r, cl_out_r, fw_out_r, lost_out_r;
+  logic pl_out_r;
+  logic cl_out_r;
+  logic fw_out_r;
+  logic lost_out_r;
 
   always_ff @(posedge i_clk) begin
     carr_out_r <= fw_r[12] ? tok_r.carr_rate : rc_r[12];

@@ -14,9 +14,10 @@ module chb_loop_front
     input  logic                         i_ss_rd,
     input  chan_t                        i_ss_chan,
     output logic                         o_ss_grant,
-    output logic        [    HIST_W-1:0] o_ss_hist,
-    output logic        [           6:0] o_ss_hist_cnt,
-    output logic        [     SEC_W-1:0] o_ss_sec,
+    output hist_snap_t                   o_ss_snap,
+    input  logic                         i_hist_rd,
+    input  logic        [    CHAN_W+4:0] i_hist_addr,
+    output logic        [          31:0] o_hist_data,
     // Results, FRONT_LAT cycles after the issue
     output logic                         o_vld,
     output val_t                         o_prompt_i,
@@ -59,9 +60,11 @@ module chb_loop_front
   logic   [ WIN_AW-1:0] win_wr_addr;
   logic   [  POW_W-1:0] win_wr_data;
 
-  // The search reads only in a cycle with neither an issue nor a write, so it never meets the
-  // pipeline on the port or on an address.
-  assign o_ss_grant    = i_ss_rd && !i_issue && !early_wr_en;
+  // The search reads only while the front holds no dump, so its snapshot is taken between two
+  // dumps and never meets the pipeline on the port or on an address.
+  logic   [FRONT_LAT:1] vld_r;
+
+  assign o_ss_grant    = i_ss_rd && !i_issue && vld_r == '0;
   assign early_rd_en   = i_issue || o_ss_grant;
   assign early_rd_addr = i_issue ? i_dump.chan : i_ss_chan;
 
@@ -92,14 +95,36 @@ module chb_loop_front
   );
 
   early_t early_rd;
-  assign early_rd      = early_t'(early_rd_data);
+  assign early_rd = early_t'(early_rd_data);
 
-  assign o_ss_hist     = early_rd.hist;
-  assign o_ss_hist_cnt = early_rd.hist_cnt;
-  assign o_ss_sec      = early_rd.hist_sec;
+  assign o_ss_snap = '{
+          word: early_rd.hist_word,
+          pos: early_rd.hist_pos,
+          cnt: early_rd.hist_cnt,
+          sec: early_rd.hist_sec
+      };
+
+  // SIGN HISTORY RAM
+  // Word w of a channel holds the signs of dumps 32w to 32w + 31 modulo HIST_LEN, written once
+  // the word is full. The partial word stays in the early state.
+  logic              hist_wr_en;
+  logic [CHAN_W+4:0] hist_wr_addr;
+  logic [      31:0] hist_wr_data;
+
+  chb_ram_1r1w #(
+      .DEPTH(NUM_CHAN * HIST_WORDS),
+      .WIDTH(32)
+  ) u_history (
+      .i_clk    (i_clk),
+      .i_wr_en  (hist_wr_en),
+      .i_wr_addr(hist_wr_addr),
+      .i_wr_data(hist_wr_data),
+      .i_rd_en  (i_hist_rd),
+      .i_rd_addr(i_hist_addr),
+      .o_rd_data(o_hist_data)
+  );
 
   // STAGE VALIDS
-  logic [FRONT_LAT:1] vld_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) vld_r <= '0;
@@ -168,7 +193,10 @@ module chb_loop_front
   logic clip4_r;
   logic [POW_W-1:0] old4_r;
   logic [POW_W-1:0] sq4_r[NUM_SUMS];
-  logic signed [31:0] cross_a4_r, cross_b4_r, dot_a4_r, dot_b4_r;
+  logic signed [31:0] cross_a4_r;
+  logic signed [31:0] cross_b4_r;
+  logic signed [31:0] dot_a4_r;
+  logic signed [31:0] dot_b4_r;
   logic signed [17:0] el4_r;
   logic neg4_r;
 
@@ -188,11 +216,27 @@ module chb_loop_front
   end
 
   // STAGE 4: POWERS, CROSS AND DOT
-  val_t ip5_r, qp5_r;
-  logic clip5_r, neg5_r;
-  logic [POW_W-1:0] old5_r;
-  logic [POW_W-1:0] pe5_r, pl5_r, pp5_r, pn5_r;
-  logic signed [32:0] cross5_r, dot5_r;
+  // The value leaving the mean window is taken off the sum here, a stage ahead of the new one.
+  // Whether one leaves is known from stage 2 on, because the dump's state is held.
+  logic [3:0] mean_k;
+  logic drop_r;
+  logic [MEAN_SUM_W-1:0] base5_r;
+
+  always_ff @(posedge i_clk) begin
+    drop_r  <= !ctl1_r.first && early2_r.mean_cnt == mean_k;
+    base5_r <= early2_r.mean_sum - (drop_r ? MEAN_SUM_W'(old4_r) : '0);
+  end
+
+  val_t ip5_r;
+  val_t qp5_r;
+  logic clip5_r;
+  logic neg5_r;
+  logic [POW_W-1:0] pe5_r;
+  logic [POW_W-1:0] pl5_r;
+  logic [POW_W-1:0] pp5_r;
+  logic [POW_W-1:0] pn5_r;
+  logic signed [32:0] cross5_r;
+  logic signed [32:0] dot5_r;
   logic signed [17:0] coh5_r;
   logic [VAL_W:0] abs5_r;
 
@@ -201,7 +245,6 @@ module chb_loop_front
     qp5_r    <= x4_r[S_QP];
     clip5_r  <= clip4_r;
     neg5_r   <= neg4_r;
-    old5_r   <= old4_r;
     pe5_r    <= sq4_r[S_IE] + sq4_r[S_QE];
     pl5_r    <= sq4_r[S_IL] + sq4_r[S_QL];
     pp5_r    <= sq4_r[S_IP] + sq4_r[S_QP];
@@ -212,26 +255,43 @@ module chb_loop_front
     abs5_r   <= neg4_r ? (VAL_W + 1)'(-32'(x4_r[S_IP])) : (VAL_W + 1)'(x4_r[S_IP]);
   end
 
+  // Upper half formed for both carries, because synthesis builds one long carry chain for a
+  // plain sum and that misses the cycle.
+  function automatic logic [MEAN_SUM_W-1:0] add_mean(input logic [MEAN_SUM_W-1:0] a,
+                                                     input logic [MEAN_SUM_W-1:0] b);
+    logic [  MEAN_SUM_W/2:0] low;
+    logic [MEAN_SUM_W/2-1:0] high0;
+    logic [MEAN_SUM_W/2-1:0] high1;
+    low = {1'b0, a[MEAN_SUM_W/2-1:0]} + {1'b0, b[MEAN_SUM_W/2-1:0]};
+    high0 = a[MEAN_SUM_W-1:MEAN_SUM_W/2] + b[MEAN_SUM_W-1:MEAN_SUM_W/2];
+    high1 = (MEAN_SUM_W / 2)'(({a[MEAN_SUM_W-1:MEAN_SUM_W/2], 1'b1}
+        + {b[MEAN_SUM_W-1:MEAN_SUM_W/2], 1'b1}) >> 1);
+    return {low[MEAN_SUM_W/2] ? high1 : high0, low[MEAN_SUM_W/2-1:0]};
+  endfunction
+
   // STAGE 5: DISCRIMINATOR NUMERATOR, MEAN SUM, AVERAGE STEPS, BIT PHASE
-  val_t ip6_r, qp6_r;
-  logic clip6_r, neg6_r;
-  logic signed [32:0] cross6_r, dot6_r;
+  val_t ip6_r;
+  val_t qp6_r;
+  logic clip6_r;
+  logic neg6_r;
+  logic signed [32:0] cross6_r;
+  logic signed [32:0] dot6_r;
   logic signed [32:0] num6_r;
   logic [POW_W-1:0] u6_r;
   logic [3:0] k6_r;
   logic [MEAN_SUM_W-1:0] sum6_r;
-  logic drop6_r;
-  logic [POW_W-1:0] old6_r;
-  logic [AVG_W-1:0] yp6_r, yn6_r;
-  logic signed [AVG_W:0] dp6_r, dn6_r;
+  logic [AVG_W-1:0] yp6_r;
+  logic [AVG_W-1:0] yn6_r;
+  logic signed [AVG_W-1:0] dp6_r;
+  logic signed [AVG_W-1:0] dn6_r;
   logic [4:0] phase6_r;
   logic edge6_r;
   logic [BIN_W-1:0] bin6_r;
 
-  logic [3:0] mean_k;
   logic [4:0] phase_next;
   logic [POW_W-1:0] u5;
-  logic [AVG_W-1:0] yp5, yn5;
+  logic [AVG_W-1:0] yp5;
+  logic [AVG_W-1:0] yn5;
 
   assign u5  = ctl1_r.cfg.coherent ? POW_W'(abs5_r) : pp5_r;
   assign yp5 = {pp5_r, 8'h00};
@@ -264,20 +324,31 @@ module chb_loop_front
     num6_r   <= ctl1_r.cfg.coherent ? 33'(coh5_r) : $signed({1'b0, pe5_r}) - $signed({1'b0, pl5_r});
     u6_r     <= u5;
     k6_r     <= mean_k;
-    sum6_r   <= ctl1_r.first ? MEAN_SUM_W'(u5) : early2_r.mean_sum + MEAN_SUM_W'(u5);
-    drop6_r  <= !ctl1_r.first && early2_r.mean_cnt == mean_k;
-    old6_r   <= old5_r;
+    sum6_r   <= ctl1_r.first ? MEAN_SUM_W'(u5) : add_mean(base5_r, MEAN_SUM_W'(u5));
     yp6_r    <= yp5;
     yn6_r    <= yn5;
-    dp6_r    <= $signed({1'b0, yp5}) - $signed({1'b0, early2_r.avg_p});
-    dn6_r    <= $signed({1'b0, yn5}) - $signed({1'b0, early2_r.avg_n});
+    dp6_r    <= AVG_W'(($signed({1'b0, yp5}) - $signed({1'b0, early2_r.avg_p})) >>> i_cn0_shift);
+    dn6_r    <= AVG_W'(($signed({1'b0, yn5}) - $signed({1'b0, early2_r.avg_n})) >>> i_cn0_shift);
     phase6_r <= phase_next;
     edge6_r  <= neg5_r != early2_r.bs_sign;
     bin6_r   <= early2_r.bs_bin[phase_next];
   end
 
   // STAGE 6: NEW STATE
+  // Upper half formed for both carries, as for the mean sum
+  function automatic logic [AVG_W-1:0] add_avg(input logic [AVG_W-1:0] a,
+                                               input logic [AVG_W-1:0] b);
+    logic [  AVG_W/2:0] low;
+    logic [AVG_W/2-1:0] high0;
+    logic [AVG_W/2-1:0] high1;
+    low   = {1'b0, a[AVG_W/2-1:0]} + {1'b0, b[AVG_W/2-1:0]};
+    high0 = a[AVG_W-1:AVG_W/2] + b[AVG_W-1:AVG_W/2];
+    high1 = (AVG_W / 2)'(({a[AVG_W-1:AVG_W/2], 1'b1} + {b[AVG_W-1:AVG_W/2], 1'b1}) >> 1);
+    return {low[AVG_W/2] ? high1 : high0, low[AVG_W/2-1:0]};
+  endfunction
+
   early_t early_nxt;
+  logic hist_full_nxt;
   logic [MEAN_SUM_W-1:0] sum_nxt;
   logic [3:0] cnt_nxt;
   logic [3:0] slot_nxt;
@@ -285,7 +356,7 @@ module chb_loop_front
 
   always_comb begin
     early_nxt = early2_r;
-    sum_nxt   = drop6_r ? sum6_r - MEAN_SUM_W'(old6_r) : sum6_r;
+    sum_nxt   = sum6_r;
     bin_nxt   = bin6_r == '1 ? bin6_r : bin6_r + 1'b1;
 
     // prompt mean
@@ -310,8 +381,8 @@ module chb_loop_front
       early_nxt.avg_p = yp6_r;
       early_nxt.avg_n = yn6_r;
     end else begin
-      early_nxt.avg_p = AVG_W'($signed({1'b0, early2_r.avg_p}) + (dp6_r >>> i_cn0_shift));
-      early_nxt.avg_n = AVG_W'($signed({1'b0, early2_r.avg_n}) + (dn6_r >>> i_cn0_shift));
+      early_nxt.avg_p = add_avg(early2_r.avg_p, dp6_r);
+      early_nxt.avg_n = add_avg(early2_r.avg_n, dn6_r);
     end
 
     // bit sync
@@ -343,33 +414,45 @@ module chb_loop_front
     end
 
     // sign history
+    hist_full_nxt = 1'b0;
     if (ctl1_r.first) begin
-      early_nxt.hist     = HIST_W'(neg6_r);
-      early_nxt.hist_cnt = 7'd1;
+      early_nxt.hist_word = 32'(neg6_r);
+      early_nxt.hist_pos  = HIST_POS_W'(1);
+      early_nxt.hist_cnt  = HIST_CNT_W'(1);
     end else begin
-      early_nxt.hist     = {early2_r.hist[HIST_W-2:0], neg6_r};
-      early_nxt.hist_cnt = early2_r.hist_cnt == 7'd64 ? 7'd64 : early2_r.hist_cnt + 1'b1;
+      early_nxt.hist_word[early2_r.hist_pos[4:0]] = neg6_r;
+      early_nxt.hist_pos = early2_r.hist_pos + 1'b1;
+      early_nxt.hist_cnt = early2_r.hist_cnt == HIST_CNT_W'(HIST_LEN) ? early2_r.hist_cnt
+          : early2_r.hist_cnt + 1'b1;
+      hist_full_nxt = early2_r.hist_pos[4:0] == 5'd31;
     end
     early_nxt.hist_sec = ctl1_r.sec_idx;
   end
 
   early_t early7_r;
-  val_t ip7_r, qp7_r;
+  logic hist_full7_r;
+  logic [4:0] hist_slot7_r;
+  val_t ip7_r;
+  val_t qp7_r;
   logic clip7_r;
-  logic signed [32:0] cross7_r, dot7_r, num7_r;
+  logic signed [32:0] cross7_r;
+  logic signed [32:0] dot7_r;
+  logic signed [32:0] num7_r;
   logic [POW_W-1:0] u7_r;
   logic [3:0] slot7_r;
 
   always_ff @(posedge i_clk) begin
-    early7_r <= early_nxt;
-    ip7_r    <= ip6_r;
-    qp7_r    <= qp6_r;
-    clip7_r  <= clip6_r;
-    cross7_r <= cross6_r;
-    dot7_r   <= dot6_r;
-    num7_r   <= num6_r;
-    u7_r     <= u6_r;
-    slot7_r  <= ctl1_r.first ? 4'd0 : early2_r.mean_slot;
+    early7_r     <= early_nxt;
+    hist_full7_r <= hist_full_nxt;
+    hist_slot7_r <= early2_r.hist_pos[HIST_POS_W-1:5];
+    ip7_r        <= ip6_r;
+    qp7_r        <= qp6_r;
+    clip7_r      <= clip6_r;
+    cross7_r     <= cross6_r;
+    dot7_r       <= dot6_r;
+    num7_r       <= num6_r;
+    u7_r         <= u6_r;
+    slot7_r      <= ctl1_r.first ? 4'd0 : early2_r.mean_slot;
   end
 
   // STAGE 7: WRITE-BACK AND RESULTS
@@ -379,6 +462,9 @@ module chb_loop_front
   assign win_wr_en     = vld_r[FRONT_LAT];
   assign win_wr_addr   = {ctl1_r.chan, slot7_r};
   assign win_wr_data   = u7_r;
+  assign hist_wr_en    = vld_r[FRONT_LAT] && hist_full7_r;
+  assign hist_wr_addr  = {ctl1_r.chan, hist_slot7_r};
+  assign hist_wr_data  = early7_r.hist_word;
 
   logic fll_on;
   assign fll_on      = ctl1_r.cfg.fll && !ctl1_r.first;
@@ -414,7 +500,10 @@ module chb_loop_front
 
   hist_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vld_r[FRONT_LAT] |-> early7_r.hist_cnt <= 7'd64);
+      vld_r[FRONT_LAT] |-> early7_r.hist_cnt <= HIST_CNT_W'(HIST_LEN));
+
+  search_between_dumps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ss_grant |-> !early_wr_en);
 `endif
 
 endmodule

@@ -14,7 +14,12 @@ package chb_loop_pkg;
   localparam int CN0_W = 16;
   localparam int BINS = 32;
   localparam int BIN_W = 8;
-  localparam int HIST_W = 64;  // sign history
+  localparam int HIST_LEN = 1024;  // signs kept per channel
+  localparam int HIST_WORDS = HIST_LEN / 32;
+  localparam int HIST_POS_W = $clog2(HIST_LEN);
+  localparam int HIST_CNT_W = HIST_POS_W + 1;
+  localparam int SS_LEN_W = 10;  // secondary length minus 1
+  localparam int SS_METRIC_W = 12;
   localparam int INTEG_W = 64;  // filter integrators, binary point at bit 32
   localparam int COEF_M_W = 16;
   localparam int COEF_S_W = 6;
@@ -57,8 +62,6 @@ package chb_loop_pkg;
   localparam logic [AXIL_AW-1:0] REG_LOOP_LOST_LO = 17'h0_0C10;
   localparam logic [AXIL_AW-1:0] REG_LOOP_LOST_HI = 17'h0_0C14;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CTRL = 17'h0_0C20;
-  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CODE_LO = 17'h0_0C24;
-  localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CODE_HI = 17'h0_0C28;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_STATUS = 17'h0_0C2C;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_INFO = 17'h0_0C30;
   localparam logic [1:0] LOOP_CFG_OFS = 2'd0;
@@ -85,6 +88,18 @@ package chb_loop_pkg;
 
   typedef logic signed [VAL_W-1:0] val_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
+
+  // 64-bit sum with the upper half formed for both carries beside the lower half, because
+  // synthesis builds one long carry chain for a plain sum and that misses the cycle.
+  function automatic integ_t add_split(input integ_t a, input integ_t b);
+    logic [  INTEG_W/2:0] low;
+    logic [INTEG_W/2-1:0] high0;
+    logic [INTEG_W/2-1:0] high1;
+    low   = {1'b0, a[INTEG_W/2-1:0]} + {1'b0, b[INTEG_W/2-1:0]};
+    high0 = a[INTEG_W-1:INTEG_W/2] + b[INTEG_W-1:INTEG_W/2];
+    high1 = (INTEG_W / 2)'(({a[INTEG_W-1:INTEG_W/2], 1'b1} + {b[INTEG_W-1:INTEG_W/2], 1'b1}) >> 1);
+    return {low[INTEG_W/2] ? high1 : high0, low[INTEG_W/2-1:0]};
+  endfunction
 
   // Laid out as the LOOP_CFG register
   typedef struct packed {
@@ -133,8 +148,9 @@ package chb_loop_pkg;
     logic [BIN_W-1:0]           bs_second;
     logic                       bs_valid;
     logic [BINS-1:0][BIN_W-1:0] bs_bin;
-    logic [HIST_W-1:0]          hist;
-    logic [6:0]                 hist_cnt;
+    logic [31:0]                hist_word;  // signs not yet in the history RAM
+    logic [HIST_POS_W-1:0]      hist_pos;   // dumps since the first, modulo HIST_LEN
+    logic [HIST_CNT_W-1:0]      hist_cnt;
     logic [SEC_W-1:0]           hist_sec;
   } early_t;
 
@@ -202,19 +218,27 @@ package chb_loop_pkg;
 
   // Secondary-code search settings and result
   typedef struct packed {
-    chan_t       chan;
-    logic [5:0]  len_m1;
-    logic [63:0] code;
+    chan_t               chan;
+    logic [SS_LEN_W-1:0] len_m1;
   } ss_req_t;
 
   typedef struct packed {
-    logic              busy;
-    logic              done;
-    logic              valid;
-    logic [5:0]        offset;
-    logic signed [7:0] metric;
-    logic [SEC_W-1:0]  sec;
-    logic [6:0]        hist_cnt;
+    logic                          busy;
+    logic                          done;
+    logic                          valid;
+    logic                          tie;
+    logic [SS_LEN_W-1:0]           offset;
+    logic signed [SS_METRIC_W-1:0] metric;
+    logic [SEC_W-1:0]              sec;
+    logic [HIST_CNT_W-1:0]         hist_cnt;
   } ss_stat_t;
+
+  // Sign history as the search reads it
+  typedef struct packed {
+    logic [31:0]           word;
+    logic [HIST_POS_W-1:0] pos;
+    logic [HIST_CNT_W-1:0] cnt;
+    logic [SEC_W-1:0]      sec;
+  } hist_snap_t;
 
 endpackage

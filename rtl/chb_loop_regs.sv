@@ -27,7 +27,8 @@ module chb_loop_regs
     // Events
     input  stat_upd_t                i_stat,
     input  chan_evt_t                i_refused,
-    output logic                     o_irq
+    output logic                     o_irq_lost,
+    output logic                     o_irq_refused
 );
 
   localparam int COEF_W = $bits(coef_t);
@@ -46,7 +47,9 @@ module chb_loop_regs
   } chan_stat_t;
 
   // DECODE
-  logic req_chan, req_glob, req_coef;
+  logic req_chan;
+  logic req_glob;
+  logic req_coef;
   chan_t req_ch;
   logic [1:0] req_word;
 
@@ -130,10 +133,8 @@ module chb_loop_regs
         12'(REG_LOOP_BSYNC): bs_thr_r <= i_reg.wdata[BIN_W-1:0];
         12'(REG_LOOP_SS_CTRL): begin
           ss_req_r.chan   <= i_reg.wdata[5:0];
-          ss_req_r.len_m1 <= i_reg.wdata[13:8];
+          ss_req_r.len_m1 <= i_reg.wdata[8+:SS_LEN_W];
         end
-        12'(REG_LOOP_SS_CODE_LO): ss_req_r.code[31:0] <= i_reg.wdata;
-        12'(REG_LOOP_SS_CODE_HI): ss_req_r.code[63:32] <= i_reg.wdata;
         default: ;
       endcase
     end
@@ -144,7 +145,7 @@ module chb_loop_regs
     o_ss_req = ss_req_r;
     if (o_ss_start) begin
       o_ss_req.chan   = i_reg.wdata[5:0];
-      o_ss_req.len_m1 = i_reg.wdata[13:8];
+      o_ss_req.len_m1 = i_reg.wdata[8+:SS_LEN_W];
     end
   end
 
@@ -166,10 +167,12 @@ module chb_loop_regs
   logic [3:0] fetch_r;  // words left to read
   chan_t fetch_chan_r;
   logic [2:0] fetch_word;
-  logic fetch_rd, fetch_back_r;
+  logic fetch_rd;
+  logic fetch_back_r;
   logic [2:0] fetch_back_word_r;
-  logic host_rd_pend_r, host_rd_back_r;
-  logic  [ COEF_AW-1:0] host_rd_addr_r;
+  logic host_rd_pend_r;
+  logic host_rd_back_r;
+  logic [COEF_AW-1:0] host_rd_addr_r;
   coef_t [NUM_COEF-1:0] coef_r;
 
   assign coef_wr_en   = i_reg.vld && i_reg.we && req_coef;
@@ -257,21 +260,19 @@ module chb_loop_regs
         12'(REG_LOOP_BSYNC): rdata = 32'(bs_thr_r);
         12'(REG_LOOP_LOST_LO): rdata = lost_bits[31:0];
         12'(REG_LOOP_LOST_HI): rdata = lost_bits[63:32];
-        12'(REG_LOOP_SS_CTRL): rdata = {18'h0, ss_req_r.len_m1, 2'b00, ss_req_r.chan};
-        12'(REG_LOOP_SS_CODE_LO): rdata = ss_req_r.code[31:0];
-        12'(REG_LOOP_SS_CODE_HI): rdata = ss_req_r.code[63:32];
+        12'(REG_LOOP_SS_CTRL): rdata = {14'h0, ss_req_r.len_m1, 2'b00, ss_req_r.chan};
         12'(REG_LOOP_SS_STATUS):
         rdata = {
-          8'h0,
           i_ss_stat.metric,
           2'b00,
           i_ss_stat.offset,
-          5'h0,
+          4'h0,
+          i_ss_stat.tie,
           i_ss_stat.valid,
           i_ss_stat.done,
           i_ss_stat.busy
         };
-        12'(REG_LOOP_SS_INFO): rdata = {9'h0, i_ss_stat.hist_cnt, 6'h0, i_ss_stat.sec};
+        12'(REG_LOOP_SS_INFO): rdata = {5'h0, i_ss_stat.hist_cnt, 6'h0, i_ss_stat.sec};
         default: rdata = '0;
       endcase
     end
@@ -292,15 +293,22 @@ module chb_loop_regs
     o_reg.rdata = host_rd_back_r ? 32'(coef_rd_data) : rdata_r;
   end
 
-  // INTERRUPT
-  logic irq_r;
+  // INTERRUPTS
+  logic irq_lost_r;
+  logic irq_refused_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) irq_r <= 1'b0;
-    else irq_r <= (i_stat.vld && i_stat.lost) || i_refused.vld;
+    if (!i_rst_n) begin
+      irq_lost_r    <= 1'b0;
+      irq_refused_r <= 1'b0;
+    end else begin
+      irq_lost_r    <= i_stat.vld && i_stat.lost;
+      irq_refused_r <= i_refused.vld;
+    end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq_lost    = irq_lost_r;
+  assign o_irq_refused = irq_refused_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

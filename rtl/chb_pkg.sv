@@ -310,7 +310,7 @@ package chb_pkg;
   } rec_hdr_t;
 
   // INTERRUPTS
-  localparam int IRQ_W = 16;
+  localparam int IRQ_W = 18;
   localparam int IRQ_CMD_REFUSED = 0;
   localparam int IRQ_CHAN_OVERRUN = 1;
   localparam int IRQ_TRK_WM = 2;
@@ -318,7 +318,7 @@ package chb_pkg;
   localparam int IRQ_RING_DROP = 4;
   localparam int IRQ_AXI_ERROR = 5;
   localparam int IRQ_RING_FATAL = 6;
-  localparam int IRQ_MEAS_OVERRUN = 7;
+  localparam int IRQ_EPOCH_LOST = 7;
   localparam int IRQ_STREAM_BREAK = 8;
   localparam int IRQ_FE_APPLIED = 9;
   localparam int IRQ_HIST = 10;
@@ -326,7 +326,9 @@ package chb_pkg;
   localparam int IRQ_PPS = 12;
   localparam int IRQ_ACQ_DONE = 13;
   localparam int IRQ_ACQ_ERROR = 14;
-  localparam int IRQ_LOOP = 15;
+  localparam int IRQ_LOCK_LOST = 15;
+  localparam int IRQ_TMARK_LOST = 16;
+  localparam int IRQ_LOOP_REFUSED = 17;
 
   // REGISTER OFFSETS
   localparam logic [31:0] CHB_ID = 32'h4348_4247;

@@ -44,6 +44,7 @@ module chb_sched
     output logic                            o_loop_ready,
     output arm_result_t                     o_loop_result,
     output logic        [        15:0]      o_loop_delay,
+    output logic        [NUM_CHAN-1:0]      o_overrun_stop,
     output logic                            o_irq_refused,
     output logic                            o_irq_overrun
 );
@@ -463,6 +464,14 @@ module chb_sched
   end
   assign o_irq_refused = result.vld && result.result != RES_ACCEPTED;
   assign o_irq_overrun = irq_overrun_r;
+  assign o_overrun_stop = overrun_set;
+
+  // LOOP DELAY LOCK
+  // The delay stays fixed while any loop-owned channel is armed or active, so that every hold,
+  // update sample and range check of a generation uses one value.
+  logic loop_busy;
+  logic delay_ignored_r;
+  assign loop_busy = |(loop_owned & ~o_chan_idle);
 
   // REGISTER ACCESS
   logic [NUM_CHAN-1:0] refused_any;
@@ -494,7 +503,7 @@ module chb_sched
         REG_STAT_CYCLES: rdata = stat_cycles;
         REG_STAT_BUSY: rdata = stat_busy;
         REG_STAT_RUNS: rdata = stat_runs;
-        REG_LOOP_DELAY: rdata = i_has_loop ? 32'(loop_delay_r) : '0;
+        REG_LOOP_DELAY: rdata = i_has_loop ? {15'h0, delay_ignored_r, loop_delay_r} : '0;
         REG_CMD_IDX_LO: rdata = cmd_idx_lo_r;
         REG_CMD_IDX_HI: rdata = 32'(cmd_idx_hi_r);
         REG_CMD_CARR_PHASE: rdata = cmd_carr_phase_r;
@@ -540,6 +549,7 @@ module chb_sched
       cmd_restart_r    <= 1'b0;
       min_run_r        <= MIN_RUN_RESET;
       loop_delay_r     <= LOOP_DELAY_RESET;
+      delay_ignored_r  <= 1'b0;
       host_pend_r      <= 1'b0;
       host_wait_r      <= 1'b0;
       host_chan_r      <= '0;
@@ -570,10 +580,11 @@ module chb_sched
           REG_SCHED_MIN_RUN:       min_run_r <= req_r.wdata[RUN_W-1:0];
           REG_STAT_CTRL:           stat_clear_r <= req_r.wdata[0];
           REG_LOOP_DELAY: begin
-            if (i_has_loop) begin
+            if (i_has_loop && !loop_busy) begin
               loop_delay_r <= req_r.wdata[15:0] < LOOP_DELAY_MIN ? LOOP_DELAY_MIN
                   : req_r.wdata[15:0];
             end
+            delay_ignored_r <= i_has_loop && loop_busy;
           end
           REG_CMD_IDX_LO:          cmd_idx_lo_r <= req_r.wdata;
           REG_CMD_IDX_HI:          cmd_idx_hi_r <= req_r.wdata[15:0];

@@ -47,13 +47,17 @@ module chb_sched_judge
 );
 
   // STAGE VALIDS
-  logic s1_r, s2_r, s3_r;
+  logic s1_r;
+  logic s2_r;
+  logic s3_r;
   logic [1:0] src_r;
   arm_t arm_r;
 
   // ARBITRATION, loop first because its updates hold a channel
   logic free;
-  logic take_loop, take_hand, take_host;
+  logic take_loop;
+  logic take_hand;
+  logic take_host;
   assign free = !s1_r && !s2_r && !s3_r;
   assign take_loop = free && i_loop_vld && !(i_lock_vld && i_lock_chan == i_loop.chan);
   assign take_hand = free && !take_loop && i_hand_vld
@@ -97,9 +101,11 @@ module chb_sched_judge
   // own with the arm, so that each multiply starts at a flop.
   localparam int HALF_W = CODE_RATE_W / 2;
   localparam int DELAY_W = 16;
-  logic [CODE_RATE_W-1:0] rate_in, rate_r;
+  logic [CODE_RATE_W-1:0] rate_in;
+  logic [CODE_RATE_W-1:0] rate_r;
   logic [DELAY_W-1:0] loop_delay_r;
-  logic [HALF_W+DELAY_W-1:0] delay_lo_r, delay_hi_r;
+  logic [HALF_W+DELAY_W-1:0] delay_lo_r;
+  logic [HALF_W+DELAY_W-1:0] delay_hi_r;
   always_comb begin
     if (take_loop) rate_in = i_loop.op == OP_START ? i_loop.start.code_rate : i_loop.upd.code_rate;
     else if (take_hand)
@@ -159,7 +165,10 @@ module chb_sched_judge
   end
 
   // STAGE 2: COMPARES
-  logic is_start, is_stop, is_update, is_cancel;
+  logic is_start;
+  logic is_stop;
+  logic is_update;
+  logic is_cancel;
   assign is_start  = arm_r.op == OP_START;
   assign is_stop   = arm_r.op == OP_STOP;
   assign is_update = arm_r.op == OP_UPDATE;
@@ -173,8 +182,17 @@ module chb_sched_judge
       : (arm_r.upd.set_int ? arm_r.upd.int_len : view_r.int_len);
   assign code_len_sel = is_start ? arm_r.start.code_len : view_r.code_len;
 
-  logic f_stream, f_range_base, f_owner, f_stale, f_state, f_slot, f_queue, f_order, f_late;
-  logic f_old, f_epoch;
+  logic f_stream;
+  logic f_range_base;
+  logic f_owner;
+  logic f_stale;
+  logic f_state;
+  logic f_slot;
+  logic f_queue;
+  logic f_order;
+  logic f_late;
+  logic f_old;
+  logic f_epoch;
   logic [1:0] remove;
   logic upd_entry;
   logic [2*INT_LEN_W+CODE_INT_W-1:0] period_prod;
@@ -312,7 +330,9 @@ module chb_sched_judge
   cmd_result_e res;
   logic f_range;
   always_comb begin
-    logic op_start, op_stop, op_update;
+    logic op_start;
+    logic op_stop;
+    logic op_update;
     op_start = arm2_r.op == OP_START;
     op_stop = arm2_r.op == OP_STOP;
     op_update = arm2_r.op == OP_UPDATE;

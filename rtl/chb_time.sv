@@ -27,7 +27,8 @@ module chb_time
     input  latch_t               i_latch,
     output rec_word_t            o_rec,
     input  logic                 i_rec_ready,
-    output logic                 o_irq_meas_overrun,
+    output logic                 o_irq_epoch_lost,
+    output logic                 o_irq_tmark_lost,
     output logic                 o_irq_tmark,
     output logic                 o_irq_pps
 );
@@ -343,7 +344,7 @@ module chb_time
   );
 
   // A stamp that finds the queue full has no record. It is counted, sets the sticky flag and
-  // raises the measurement overrun interrupt.
+  // raises its own interrupt.
   assign tmark_lost = stamp_vld && !tmark_push_ready;
 
   always_ff @(posedge i_core_clk) begin
@@ -434,9 +435,10 @@ module chb_time
   end
 
   // INTERRUPTS
-  assign o_irq_meas_overrun = epoch_overrun || tmark_lost;
-  assign o_irq_tmark        = stamp_vld;
-  assign o_irq_pps          = pps_irq;
+  assign o_irq_epoch_lost = epoch_overrun;
+  assign o_irq_tmark_lost = tmark_lost;
+  assign o_irq_tmark      = stamp_vld;
+  assign o_irq_pps        = pps_irq;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -129,10 +129,19 @@ module chb_top
   logic                                  loop_ready;
   arm_result_t                           loop_result;
   logic       [                    15:0] loop_delay;
+  logic       [            NUM_CHAN-1:0] overrun_stop;
+  chan_t                                 ss_chan;
+  logic       [             CRAM_AW-1:0] ss_sec_base;
+  logic                                  ss_code_rd;
+  logic       [             CRAM_AW-1:0] ss_code_addr;
+  logic                                  ss_code_gnt;
+  logic                                  ss_code_rvld;
+  logic       [                    31:0] ss_code_data;
   logic                                  dump_loop;
   logic       [                     6:0] host_dump_free;
   logic       [                     6:0] loop_dump_free;
-  logic                                  irq_loop;
+  logic                                  irq_lock_lost;
+  logic                                  irq_loop_refused;
   logic                                  irq_refused;
   logic                                  irq_overrun;
 
@@ -147,7 +156,8 @@ module chb_top
   logic       [                1:0][6:0] latch_cnt;
   rec_word_t                             time_rec;
   logic                                  time_rec_ready;
-  logic                                  irq_meas_overrun;
+  logic                                  irq_epoch_lost;
+  logic                                  irq_tmark_lost;
   logic                                  irq_tmark;
   logic                                  irq_pps;
 
@@ -274,6 +284,7 @@ module chb_top
     .o_loop_ready    (loop_ready),
     .o_loop_result   (loop_result),
     .o_loop_delay    (loop_delay),
+    .o_overrun_stop  (overrun_stop),
     .o_irq_refused   (irq_refused),
     .o_irq_overrun   (irq_overrun)
   );
@@ -301,7 +312,14 @@ module chb_top
     .o_acq_rvld    (acq_cram_rvld),
     .o_acq_rdata   (acq_cram_rdata),
     .o_cram_wr_vld (cram_wr_vld),
-    .o_cram_wr_addr(cram_wr_addr)
+    .o_cram_wr_addr(cram_wr_addr),
+    .i_ss_chan     (ss_chan),
+    .o_ss_sec_base (ss_sec_base),
+    .i_ss_vld      (ss_code_rd),
+    .i_ss_addr     (ss_code_addr),
+    .o_ss_gnt      (ss_code_gnt),
+    .o_ss_rvld     (ss_code_rvld),
+    .o_ss_rdata    (ss_code_data)
   );
 
   chb_corr u_corr (
@@ -348,7 +366,8 @@ module chb_top
     .i_latch         (latch),
     .o_rec           (time_rec),
     .i_rec_ready     (time_rec_ready),
-    .o_irq_meas_overrun(irq_meas_overrun),
+    .o_irq_epoch_lost(irq_epoch_lost),
+    .o_irq_tmark_lost(irq_tmark_lost),
     .o_irq_tmark     (irq_tmark),
     .o_irq_pps       (irq_pps)
   );
@@ -430,7 +449,8 @@ module chb_top
     irq_evt                   = '0;
     irq_evt[IRQ_CMD_REFUSED]  = irq_refused;
     irq_evt[IRQ_CHAN_OVERRUN] = irq_overrun;
-    irq_evt[IRQ_MEAS_OVERRUN] = irq_meas_overrun;
+    irq_evt[IRQ_EPOCH_LOST]   = irq_epoch_lost;
+    irq_evt[IRQ_TMARK_LOST]   = irq_tmark_lost;
     irq_evt[IRQ_STREAM_BREAK] = fe_break;
     irq_evt[IRQ_FE_APPLIED]   = irq_fe_applied;
     irq_evt[IRQ_HIST]         = irq_fe_hist;
@@ -438,7 +458,8 @@ module chb_top
     irq_evt[IRQ_PPS]          = irq_pps;
     irq_evt[IRQ_ACQ_DONE]     = irq_acq_done;
     irq_evt[IRQ_ACQ_ERROR]    = irq_acq_error;
-    irq_evt[IRQ_LOOP]         = irq_loop;
+    irq_evt[IRQ_LOCK_LOST]    = irq_lock_lost;
+    irq_evt[IRQ_LOOP_REFUSED] = irq_loop_refused;
   end
 
   chb_host #(
@@ -567,13 +588,23 @@ module chb_top
       .i_dump      (dump),
       .o_dump_free (loop_dump_free),
       .i_loop_delay(loop_delay),
+      .i_break     (fe_break),
+      .i_overrun_stop(overrun_stop),
       .o_arm_vld   (loop_vld),
       .o_arm       (loop_arm),
       .i_arm_ready (loop_ready),
       .i_arm_result(loop_result),
       .o_rec       (loop_rec),
       .i_rec_ready (loop_rec_ready),
-      .o_irq       (irq_loop)
+      .o_ss_chan   (ss_chan),
+      .i_sec_base  (ss_sec_base),
+      .o_code_rd   (ss_code_rd),
+      .o_code_addr (ss_code_addr),
+      .i_code_gnt  (ss_code_gnt),
+      .i_code_rvld (ss_code_rvld),
+      .i_code_data (ss_code_data),
+      .o_irq_lost   (irq_lock_lost),
+      .o_irq_refused(irq_loop_refused)
     );
   end else begin : g_no_loop
     chb_reg_null u_loop_regs (
@@ -587,10 +618,15 @@ module chb_top
     assign loop_vld       = 1'b0;
     assign loop_arm       = '0;
     assign loop_rec       = '0;
-    assign irq_loop       = 1'b0;
+    assign irq_lock_lost    = 1'b0;
+    assign irq_loop_refused = 1'b0;
+    assign ss_chan          = '0;
+    assign ss_code_rd       = 1'b0;
+    assign ss_code_addr     = '0;
 
     logic unused_loop;
-    assign unused_loop = ^{loop_ready, loop_result, loop_delay, loop_rec_ready};
+    assign unused_loop = ^{loop_ready, loop_result, loop_delay, loop_rec_ready, overrun_stop,
+                           ss_sec_base, ss_code_gnt, ss_code_rvld, ss_code_data};
   end
 
   // ASSERTIONS
