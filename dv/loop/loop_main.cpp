@@ -123,9 +123,17 @@ class Engine {
   virtual void reset() = 0;
   // Outcome code the judge gives each arm (0 accepted)
   virtual void set_refusals(std::function<uint32_t(const Arm&)> refuse) { refuse_ = std::move(refuse); }
+  // Code RAM word and CH_SEC.base, which the secondary-code search reads
+  virtual void write_code(uint32_t word, uint32_t value) { cram_[word & 8191] = value; }
+  virtual void set_sec_base(int ch, uint32_t base) { sec_base_[ch & 63] = base & 8191; }
+
+  uint32_t code_word(uint32_t word) const { return cram_[word & 8191]; }
+  uint32_t sec_base(int ch) const { return sec_base_[ch & 63]; }
 
  protected:
   std::function<uint32_t(const Arm&)> refuse_;
+  std::vector<uint32_t> cram_ = std::vector<uint32_t>(8192, 0);
+  std::array<uint32_t, 64> sec_base_{};
 };
 
 class ModelEngine : public Engine {
@@ -175,6 +183,11 @@ class RtlEngine : public Engine {
     top_->i_result_vld = 0;
     top_->i_arm_ready = 0;
     top_->i_rec_ready = 0;
+    top_->i_break = 0;
+    top_->i_overrun_stop = 0;
+    top_->i_code_gnt = 0;
+    code_rvld_ = false;
+    code_next_vld_ = false;
     for (int k = 0; k < 10; k++) tick();
     top_->i_rst_n = 1;
     tick();
@@ -222,7 +235,7 @@ class RtlEngine : public Engine {
       // Backpressure on the arm and record ports, and results after 1 to 12 cycles
       top_->i_arm_ready = (stall_() & 3) != 0;
       top_->i_rec_ready = (stall_() % 3) != 0;
-      top_->eval();
+      serve_code();
       if (top_->i_dump_vld) next++;
       if (top_->o_arm_vld && top_->i_arm_ready) {
         Arm a{int(top_->o_arm_chan), top_->o_arm_op, top_->o_arm_idx, int32_t(top_->o_arm_carr_rate),
@@ -238,6 +251,7 @@ class RtlEngine : public Engine {
       }
       top_->i_clk = 1;
       top_->eval();
+      after_edge();
       cycle_++;
     }
   }
@@ -247,9 +261,31 @@ class RtlEngine : public Engine {
   {
     top_->i_clk = 0;
     top_->eval();
+    serve_code();
     top_->i_clk = 1;
     top_->eval();
+    after_edge();
     cycle_++;
+  }
+
+  // Code RAM port: a grant in most cycles with a request, the word the cycle after
+  void serve_code()
+  {
+    top_->i_sec_base = sec_base_[top_->o_ss_chan & 63];
+    top_->i_code_rvld = code_rvld_;
+    top_->i_code_data = code_data_;
+    top_->eval();
+    bool grant = top_->o_code_rd && (code_stall_() % 4) != 0;
+    top_->i_code_gnt = grant;
+    top_->eval();
+    code_next_vld_ = grant;
+    code_next_data_ = grant ? cram_[top_->o_code_addr & 8191] : 0;
+  }
+
+  void after_edge()
+  {
+    code_rvld_ = code_next_vld_;
+    code_data_ = code_next_data_;
   }
 
   uint32_t access(bool we, uint32_t addr, uint32_t value)
@@ -296,6 +332,11 @@ class RtlEngine : public Engine {
   std::unique_ptr<Vtb_loop> top_;
   uint64_t cycle_ = 0;
   std::mt19937 stall_{12345};
+  std::mt19937 code_stall_{54321};
+  bool code_rvld_ = false;
+  bool code_next_vld_ = false;
+  uint32_t code_data_ = 0;
+  uint32_t code_next_data_ = 0;
 };
 #endif
 
@@ -453,6 +494,117 @@ int run_reset(Engine& engine, uint64_t seed)
   return errors == 0 ? 0 : 1;
 }
 
+// SECONDARY-CODE SEARCH
+// Signs that follow a code from the code RAM, with data-bit flips, searched at full and at short
+// history. The expected result is formed here from the rule of the interface description, over
+// the signs the harness sent.
+struct SearchWant {
+  uint32_t status = 0;
+  uint32_t info = 0;
+};
+
+SearchWant search_rule(const std::vector<int>& signs, uint32_t newest_sec, const std::vector<uint32_t>& cram,
+                       uint32_t base, uint32_t len)
+{
+  uint32_t hc = uint32_t(std::min<size_t>(signs.size(), 1024));
+  uint32_t window = std::min(hc, len);
+  auto chip = [&](uint32_t j) { return int((cram[(base + j / 32) & 8191] >> (j % 32)) & 1); };
+  int best = 0, best_mag = -1;
+  uint32_t best_k = 0;
+  bool tie = false;
+  for (uint32_t k = 0; k < len; k++) {
+    int m = 0;
+    for (uint32_t i = 0; i < window; i++) {
+      int h = signs[signs.size() - 1 - i];
+      m += h == chip((k + len * 2048 - i) % len) ? 1 : -1;
+    }
+    int mag = std::abs(m);
+    if (mag > best_mag) {
+      best_mag = mag;
+      best = m;
+      best_k = k;
+      tie = false;
+    } else if (mag == best_mag) {
+      tie = true;
+    }
+  }
+  bool valid = hc >= len && !tie;
+  SearchWant w;
+  w.status = 2u | (uint32_t(valid) << 2) | (uint32_t(tie) << 3) | (best_k << 8) | ((uint32_t(best) & 0xFFF) << 20);
+  w.info = (newest_sec & 0x3FF) | (hc << 16);
+  return w;
+}
+
+int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
+{
+  std::mt19937_64 rng(seed);
+  unsigned errors = 0;
+  worst_cycles = 0;
+  struct Step {
+    uint32_t len;
+    uint32_t dumps;     // dumps before the search, the first included
+    uint32_t bit;       // data-bit period in dumps, 0 for none
+  };
+  const Step steps[] = {
+      {1024, 1100, 0}, {1024, 1500, 20}, {1024, 700, 0}, {1024, 40, 0},  {25, 200, 25}, {25, 10, 0},
+      {20, 300, 20},   {20, 12, 0},      {1, 5, 0},      {64, 64, 0},    {1000, 1030, 0}, {33, 100, 7},
+  };
+  std::vector<uint32_t> cram(8192, 0);
+  for (auto& word : cram) word = uint32_t(rng());
+  for (uint32_t w = 0; w < 8192; w++) engine.write_code(w, cram[w]);
+  uint32_t gen = 0;
+  for (const Step& st : steps) {
+    int ch = int(rng() % 64);
+    uint32_t base = uint32_t(rng() % 8192);
+    engine.set_sec_base(ch, base);
+    uint32_t start = uint32_t(rng() % st.len);
+    int polarity = int(rng() & 1);
+    gen = (gen + 1) & 15;
+    std::vector<int> signs;
+    std::vector<chb::Dump> dumps;
+    uint32_t sec = 0;
+    for (uint32_t n = 0; n < st.dumps; n++) {
+      if (st.bit && n % st.bit == 0 && (rng() & 1)) polarity ^= 1;
+      uint32_t j = (start + n) % st.len;
+      int sign = int((cram[(base + j / 32) & 8191] >> (j % 32)) & 1) ^ polarity;
+      chb::Dump d;
+      d.channel = ch;
+      d.generation = gen;
+      d.first = n == 0;
+      d.int_len = 1;
+      d.epoch_sample = 70000ull * (n + 1);
+      d.seq = n;
+      d.sec_index = sec = j;
+      d.code_rate = 1u << 28;
+      d.acc[4] = sign ? -40000 : 40000;
+      d.acc[5] = int32_t(rng() % 2001) - 1000;
+      signs.push_back(sign);
+      dumps.push_back(d);
+    }
+    std::vector<Arm> arms;
+    std::vector<std::vector<uint64_t>> records;
+    for (size_t at = 0; at < dumps.size(); at += 256) {
+      std::vector<chb::Dump> part(dumps.begin() + at, dumps.begin() + std::min(dumps.size(), at + 256));
+      engine.run(part, arms, records);
+    }
+    uint64_t before = engine.cycles();
+    engine.write(0x0C20, uint32_t(ch) | ((st.len - 1) << 8) | (1u << 31));
+    uint32_t status = 0;
+    for (int k = 0; k < 4000 && !(status & 2); k++) status = engine.read(0x0C2C);
+    uint64_t taken = engine.cycles() - before;
+    worst_cycles = std::max(worst_cycles, st.len == 1024 ? taken : 0);
+    uint32_t info = engine.read(0x0C30);
+    SearchWant want = search_rule(signs, sec, cram, base, st.len);
+    std::printf("search SL %u after %u dumps on channel %d: 0x%08x 0x%08x, rule 0x%08x 0x%08x, done within %llu cycles\n",
+                st.len, st.dumps, ch, status, info, want.status, want.info, (unsigned long long)taken);
+    if ((status != want.status || info != want.info) && errors++ < 8) std::printf("mismatch\n");
+  }
+  std::printf("search: %u mismatches, 1,024-chip search done within %llu cycles of its start write\n", errors,
+              (unsigned long long)worst_cycles);
+  std::printf("%s search\n", errors == 0 ? "PASS" : "FAIL");
+  return errors == 0 ? 0 : 1;
+}
+
 // RANDOM SETTINGS AND SUMS
 // Every register field, extreme sums, first dumps, refusals and lock losses,
 // compared word by word with the model.
@@ -500,6 +652,8 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   auto refuse_of = [](const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); };
   engine.set_refusals(refuse_of);
   uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0, searches = 0;
+  std::array<std::vector<int>, 64> signs;
+  std::array<uint32_t, 64> newest_sec{};
   for (uint32_t round = 0; round < rounds; round++) {
     // A second core reset halfway, after a search has left its result
     if (round == rounds / 2 && round > 0) {
@@ -510,6 +664,7 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       errors += check_reset(engine, some, false, "after the second reset");
       configure_all();
       started.fill(false);
+      for (auto& list : signs) list.clear();
     }
     std::vector<chb::Dump> dumps;
     for (int n = 0; n < 64; n++) {
@@ -576,24 +731,35 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       freewheel += want.freewheel;
     }
 
-    // A secondary-code search on a random channel while the engine is idle
-    if (round % 8 == 0) {
-      int ch = int(rnd(64));
-      uint32_t len = uint32_t(rnd(64));
-      uint64_t code = rng();
-      engine.write(0x0C24, uint32_t(code));
-      engine.write(0x0C28, uint32_t(code >> 32));
-      engine.write(0x0C20, uint32_t(ch) | (len << 8) | (1u << 31));
+    // Sign history of every channel: the sign of the prescaled prompt I sum
+    for (const chb::Dump& d : dumps) {
+      bool clipped = false;
+      uint32_t shift = (model.regs(d.channel).cfg >> 12) & 15;
+      if (d.first) signs[d.channel].clear();
+      signs[d.channel].push_back(chb::LoopEngine::prescale(d.acc[4], shift, clipped) < 0 ? 1 : 0);
+      if (signs[d.channel].size() > 1024) signs[d.channel].erase(signs[d.channel].begin());
+      newest_sec[d.channel] = d.sec_index;
+    }
+
+    // A secondary-code search on a random channel while the engine is idle, over the channel's
+    // own code at a random place in the code RAM
+    int ch = int(rnd(64));
+    if (round % 8 == 0 && !signs[ch].empty()) {
+      uint32_t len = 1 + uint32_t(rnd(4) == 0 ? rnd(1024) : rnd(64));
+      uint32_t base = uint32_t(rnd(8192));
+      for (uint32_t w = 0; w < (len + 31) / 32; w++) engine.write_code(base + w, uint32_t(rng()));
+      engine.set_sec_base(ch, base);
+      std::vector<uint32_t> cram(8192);
+      for (uint32_t w = 0; w < 8192; w++) cram[w] = engine.code_word(w);
+      engine.write(0x0C20, uint32_t(ch) | ((len - 1) << 8) | (1u << 31));
       uint32_t status = 0;
-      for (int k = 0; k < 200 && !(status & 2); k++) status = engine.read(0x0C2C);
+      for (int k = 0; k < 2000 && !(status & 2); k++) status = engine.read(0x0C2C);
       uint32_t info = engine.read(0x0C30);
-      chb::SecondarySearch want = model.search(ch, len, code);
-      uint32_t want_status = 2u | (uint32_t(want.valid) << 2) | (want.offset << 8) | ((uint32_t(want.score) & 0xFF) << 16);
-      uint32_t want_info = (want.newest_sec & 0x3FF) | ((want.count & 0x7F) << 16);
+      SearchWant want = search_rule(signs[ch], newest_sec[ch], cram, base, len);
       searches++;
-      if ((status != want_status || info != want_info) && errors++ < 8)
-        std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x\n", ch,
-                    len + 1, status, info, want_status, want_info);
+      if ((status != want.status || info != want.info) && errors++ < 8)
+        std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, rule 0x%08x 0x%08x\n", ch,
+                    len, status, info, want.status, want.info);
     }
   }
   for (int ch = 0; ch < 64; ch++) {
@@ -650,7 +816,7 @@ int main(int argc, char** argv)
     else if (arg.rfind("+verilator+", 0) == 0) continue;
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s\n", c.name);
-      std::printf("random\nreset\n");
+      std::printf("random\nreset\nsearch\n");
       return 0;
     } else {
       std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
@@ -667,6 +833,17 @@ int main(int argc, char** argv)
 #endif
     ModelEngine engine;
     return run_reset(engine, seed);
+  }
+  if (name == "search") {
+#ifndef LOOP_MODEL_ONLY
+    start_random(argc, argv, seed);
+    RtlEngine engine;
+    uint64_t worst = 0;
+    return run_search(engine, seed, worst);
+#else
+    std::printf("the search case needs the design\n");
+    return 2;
+#endif
   }
   if (name == "random") {
 #ifndef LOOP_MODEL_ONLY

@@ -29,6 +29,8 @@ module tb_loop
   input  logic [2*NUM_TAPS*ACC_W-1:0] i_dump_acc,
   output logic [6:0]                 o_dump_free,
   input  logic [15:0]                i_loop_delay,
+  input  logic                       i_break,
+  input  logic [NUM_CHAN-1:0]        i_overrun_stop,
   // arms
   output logic                       o_arm_vld,
   output logic [CHAN_W-1:0]          o_arm_chan,
@@ -51,7 +53,16 @@ module tb_loop
   output logic                       o_rec_eop,
   output logic [AXI_DW-1:0]          o_rec_data,
   input  logic                       i_rec_ready,
-  output logic                       o_irq
+  // code RAM
+  output logic [CHAN_W-1:0]          o_ss_chan,
+  input  logic [CRAM_AW-1:0]         i_sec_base,
+  output logic                       o_code_rd,
+  output logic [CRAM_AW-1:0]         o_code_addr,
+  input  logic                       i_code_gnt,
+  input  logic                       i_code_rvld,
+  input  logic [31:0]                i_code_data,
+  output logic                       o_irq_lost,
+  output logic                       o_irq_refused
 );
 
   reg_req_t    reg_req;
@@ -118,13 +129,23 @@ module tb_loop
     .i_dump      (dump),
     .o_dump_free (o_dump_free),
     .i_loop_delay(i_loop_delay),
+    .i_break     (i_break),
+    .i_overrun_stop(i_overrun_stop),
     .o_arm_vld   (o_arm_vld),
     .o_arm       (arm),
     .i_arm_ready (i_arm_ready),
     .i_arm_result(arm_result),
     .o_rec       (rec),
     .i_rec_ready (i_rec_ready),
-    .o_irq       (o_irq)
+    .o_ss_chan   (o_ss_chan),
+    .i_sec_base  (i_sec_base),
+    .o_code_rd   (o_code_rd),
+    .o_code_addr (o_code_addr),
+    .i_code_gnt  (i_code_gnt),
+    .i_code_rvld (i_code_rvld),
+    .i_code_data (i_code_data),
+    .o_irq_lost  (o_irq_lost),
+    .o_irq_refused(o_irq_refused)
   );
 
 endmodule
