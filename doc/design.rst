@@ -146,8 +146,9 @@ prefetch. The code context (281 bits) holds the window, the LFSR states, the
 secondary bits of the current and next period and a 96-chip memory-code
 buffer, which asks for a refill at 64 chips or fewer. The code RAM port
 serves, in order, refills of the running and prefetched contexts, a host
-access that has waited 32 cycles, the prime engine, the acquisition port and
-the host. A Gold-code prime takes about a quarter of the start chip in cycles
+access that has waited 32 cycles, the loop engine's secondary-code search
+(at most 32 words a search), the prime engine, the acquisition port and the
+host. A Gold-code prime takes about a quarter of the start chip in cycles
 (up to about 4,100 for a 16,383-chip code), a memory-code prime 20 to 30.
 
 Commands
@@ -169,7 +170,8 @@ Loop engine
 -----------
 
 ``chb_loop`` takes the dumps of loop-owned channels into a queue of 64
-entries in a two-port RAM and issues them into one fixed-latency pipeline,
+entries in a two-port RAM (``chb_loop_queue``, with a head register that is
+refilled in the cycle it issues) and issues them into one fixed-latency pipeline,
 at most one every 16 cycles. A dump is issued only when no earlier dump of
 its channel is still inside the pipeline, which the scheduler's hold already
 guarantees for every dump but the first of a new generation. Per-channel
@@ -184,19 +186,64 @@ filters and the host reads between them.
 The Costas and FLL vectors enter one pipelined CORDIC in consecutive cycles,
 one iteration per stage, and the code discriminator goes through a restoring
 divider of one quotient bit per stage beside it. The filters split every
-64-bit sum into one add per stage. Finished updates wait in a four-entry
+64-bit sum into one add per stage. Synthesis builds a plain wide sum as one
+long carry chain, so the 64-bit filter sums, the 40-bit C/N0 averages and
+the 36-bit prompt mean are written as two halves, with the upper half formed
+for both carries. Finished updates wait in a four-entry
 output buffer. The arm is sent from its head, the judge's outcome is
 written back into the entry, and the loop record leaves once the outcome is
-known. The issue counts the entries in flight, so the buffer never
-overflows and the pipeline never stalls.
+known. One arm is outstanding at a time, which the judge's few cycles per
+ruling allow at one dump every 16 cycles. The issue counts the entries in
+flight, so the buffer never overflows and the pipeline never stalls.
+
+Stream breaks and overrun stops drop the updates of the dumps already
+taken. The engine counts, per channel, the dumps between the take and the
+output buffer. A stop of the channel (a break stops all of them) copies
+that count into a cut count, and as many of the channel's next dumps to
+reach the buffer are marked. The buffer also marks its own entries of the
+channel. A marked entry that has not been armed is skipped with the outcome
+dropped, and a refusal of a marked entry that was already armed is
+reported as dropped. Both the stop and the take are counted a cycle late,
+which keeps the cut exact and keeps the 64-channel stop vector off the arm
+path.
 
 The tracking ring's record merge puts a loop record directly after its
 dump's record. The host's dump queue keeps, with each dump, whether its
 channel was loop-owned when it arrived (the engine takes the same
 decision in the same cycle), and after the record of such a dump only the
-loop record may follow. The secondary-code search reads a channel's sign
-history through the state RAM's read port in a cycle without an issue,
-then compares one offset per cycle.
+loop record may follow.
+
+Secondary-code search
+~~~~~~~~~~~~~~~~~~~~~
+
+The sign history of a channel is a partial word of up to 31 signs in the
+early state and 32 ring slots of 32 signs in a RAM of its own (2,048 words
+of 32 bits). A slot is written once its word is full, so the RAM and the
+partial word together always hold at least the newest ``min(hc, 1024)``
+signs. The search (``chb_loop_ss``) runs in these steps:
+
+* Snapshot. It reads the early state of the channel through the state
+  RAM's read port in a cycle with no issue and no dump in the front, so the
+  snapshot lies between two dumps. From then until every history slot is
+  read, dumps of that channel wait at the head of the queue.
+* Load. It reads the 32 slots oldest first, starting at the slot of the
+  partial word, and then takes the partial word, shifting each word into a
+  register of 1,056 bits. Beside it, it reads ``ceil(SL / 32)`` code words
+  at ``CH_SEC.base`` through the code RAM's arbiter, where it ranks below
+  the correlator refill and an urgent host access only.
+* Align. Both registers shift by one bit a cycle, up to 32 cycles, until
+  bit ``i`` of the history is the ``i``-th newest sign and bit ``i`` of the
+  code is chip ``SL - 1 - i``. The window mask and the wrap tap at bit
+  ``SL - 1`` are set here.
+* Run. Every cycle the low ``SL`` bits of the code register rotate up by
+  one with the wrap tap, which gives the next offset's pattern. The 1,024
+  agreement bits are counted in three pipelined stages (groups of eight,
+  sums of eight groups, the total), and the largest magnitude with its tie
+  flag is kept.
+
+A 1,024-chip search is done about 1,100 cycles after its start write
+(1,100 in the loop harness, where the code RAM grants three requests in
+four).
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +276,23 @@ then compares one offset per cycle.
    * - ``i_loop_delay``
      - in
      - 16 bits
-     - ``LOOP_DELAY``
+     - ``LOOP_DELAY``, taken a cycle late
+   * - ``i_break``, ``i_overrun_stop``
+     - in
+     - 1, 64 bits
+     - Stream break and overrun stops, in the cycle the scheduler applies them
+   * - ``o_ss_chan``, ``i_sec_base``
+     - out, in
+     - 
+     - Channel of the search and its ``CH_SEC.base``
+   * - ``o_code_rd``, ``o_code_addr``, ``i_code_gnt``
+     - out, in
+     - 
+     - Code RAM read request, held until granted
+   * - ``i_code_rvld``, ``i_code_data``
+     - in
+     - 
+     - Code word, the cycle after its grant
    * - ``o_arm_vld``, ``o_arm``
      - out
      - ``arm_t``
@@ -246,10 +309,10 @@ then compares one offset per cycle.
      - out, in
      - ``rec_word_t``
      - Loop records, four words, each held until ready
-   * - ``o_irq``
+   * - ``o_irq_lost``, ``o_irq_refused``
      - out
      - 
-     - One-cycle ``IRQ_STATUS.loop`` event
+     - One-cycle ``IRQ_STATUS.lock_lost`` and ``loop_refused`` events
 
 Cycles after the issue of a dump:
 

@@ -968,7 +968,9 @@ another offset reaches the same ``|M(k)|``, and ``LOOP_SS_STATUS.tie`` is
 then set. It is valid (``LOOP_SS_STATUS.valid``) when ``hc >= SL`` and it is
 not ambiguous. A search started while ``hc < SL`` still runs over the
 ``W = hc`` signs kept and reports its result, with ``valid`` 0. The search
-assumes one code period per dump.
+assumes one code period per dump. A core reset does not clear the history,
+so a search of a channel that has had no dump since the reset returns an
+undefined result.
 
 Once a search starts, its result depends only on the snapshot and the code
 words, so the channel's later dumps do not change it. The snapshot is taken
