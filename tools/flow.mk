@@ -79,12 +79,14 @@ synth-acq:
 	@tail -5 build/synth_acq/chb_acq.stat
 	@grep -h 'FLOW-040' build/synth_acq/chb_acq.log
 
-# The loop engine alone, on the same libraries and macros, against its own clock constraint.
+# The loop engine alone, on the same libraries and macros, against its own clock constraint. It
+# aims at 90% of the period, so that the unit keeps about 250 ps for the wires of the whole die.
+LOOP_SYNTH_FIGURES ?= aim 0.9
 synth-loop: check-top-default
 	@mkdir -p build/synth_loop
 	$(GATESYN) tools/synth.tcl build/synth_loop chb_loop $(SYNTH_THREADS) syn/chb_loop.sdc \
 	  $(FILES_default) '' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
-	  '$(ASAP7_DONT_USE)' > build/synth_loop/chb_loop.log 2>&1 \
+	  '$(ASAP7_DONT_USE)' '$(LOOP_SYNTH_FIGURES)' > build/synth_loop/chb_loop.log 2>&1 \
 	  || { tail -40 build/synth_loop/chb_loop.log; exit 1; }
 	@tail -5 build/synth_loop/chb_loop.stat
 	@grep -h 'FLOW-040' build/synth_loop/chb_loop.log

@@ -30,6 +30,10 @@ read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
+# Optional tenth word: figures of the layout estimate, such as a share of the period to aim at
+if {[llength $argv] > 9 && [lindex $argv 9] ne ""} {
+  set_layout_estimate -figures [lindex $argv 9]
+}
 
 synthesize
 
