@@ -495,46 +495,16 @@ int run_reset(Engine& engine, uint64_t seed)
 }
 
 // SECONDARY-CODE SEARCH
-// Signs that follow a code from the code RAM, with data-bit flips, searched at full and at short
-// history. The expected result is formed here from the rule of the interface description, over
-// the signs the harness sent.
-struct SearchWant {
-  uint32_t status = 0;
-  uint32_t info = 0;
-};
-
-SearchWant search_rule(const std::vector<int>& signs, uint32_t newest_sec, const std::vector<uint32_t>& cram,
-                       uint32_t base, uint32_t len)
+// Chips 0 to len - 1 of a secondary code at a base word of the code RAM
+std::vector<uint8_t> code_chips(const Engine& engine, uint32_t base, uint32_t len)
 {
-  uint32_t hc = uint32_t(std::min<size_t>(signs.size(), 1024));
-  uint32_t window = std::min(hc, len);
-  auto chip = [&](uint32_t j) { return int((cram[(base + j / 32) & 8191] >> (j % 32)) & 1); };
-  int best = 0, best_mag = -1;
-  uint32_t best_k = 0;
-  bool tie = false;
-  for (uint32_t k = 0; k < len; k++) {
-    int m = 0;
-    for (uint32_t i = 0; i < window; i++) {
-      int h = signs[signs.size() - 1 - i];
-      m += h == chip((k + len * 2048 - i) % len) ? 1 : -1;
-    }
-    int mag = std::abs(m);
-    if (mag > best_mag) {
-      best_mag = mag;
-      best = m;
-      best_k = k;
-      tie = false;
-    } else if (mag == best_mag) {
-      tie = true;
-    }
-  }
-  bool valid = hc >= len && !tie;
-  SearchWant w;
-  w.status = 2u | (uint32_t(valid) << 2) | (uint32_t(tie) << 3) | (best_k << 8) | ((uint32_t(best) & 0xFFF) << 20);
-  w.info = (newest_sec & 0x3FF) | (hc << 16);
-  return w;
+  std::vector<uint8_t> chips(len);
+  for (uint32_t j = 0; j < len; j++) chips[j] = uint8_t((engine.code_word(base + j / 32) >> (j % 32)) & 1);
+  return chips;
 }
 
+// Signs that follow a code from the code RAM, with data-bit flips, searched at full and at short
+// history, against the model.
 int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
 {
   std::mt19937_64 rng(seed);
@@ -552,6 +522,7 @@ int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
   std::vector<uint32_t> cram(8192, 0);
   for (auto& word : cram) word = uint32_t(rng());
   for (uint32_t w = 0; w < 8192; w++) engine.write_code(w, cram[w]);
+  chb::LoopEngine model;
   uint32_t gen = 0;
   for (const Step& st : steps) {
     int ch = int(rng() % 64);
@@ -560,9 +531,7 @@ int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
     uint32_t start = uint32_t(rng() % st.len);
     int polarity = int(rng() & 1);
     gen = (gen + 1) & 15;
-    std::vector<int> signs;
     std::vector<chb::Dump> dumps;
-    uint32_t sec = 0;
     for (uint32_t n = 0; n < st.dumps; n++) {
       if (st.bit && n % st.bit == 0 && (rng() & 1)) polarity ^= 1;
       uint32_t j = (start + n) % st.len;
@@ -574,15 +543,15 @@ int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
       d.int_len = 1;
       d.epoch_sample = 70000ull * (n + 1);
       d.seq = n;
-      d.sec_index = sec = j;
+      d.sec_index = j;
       d.code_rate = 1u << 28;
       d.acc[4] = sign ? -40000 : 40000;
       d.acc[5] = int32_t(rng() % 2001) - 1000;
-      signs.push_back(sign);
       dumps.push_back(d);
     }
     std::vector<Arm> arms;
     std::vector<std::vector<uint64_t>> records;
+    for (const chb::Dump& d : dumps) model.process(d);
     for (size_t at = 0; at < dumps.size(); at += 256) {
       std::vector<chb::Dump> part(dumps.begin() + at, dumps.begin() + std::min(dumps.size(), at + 256));
       engine.run(part, arms, records);
@@ -594,10 +563,12 @@ int run_search(Engine& engine, uint64_t seed, uint64_t& worst_cycles)
     uint64_t taken = engine.cycles() - before;
     worst_cycles = std::max(worst_cycles, st.len == 1024 ? taken : 0);
     uint32_t info = engine.read(0x0C30);
-    SearchWant want = search_rule(signs, sec, cram, base, st.len);
-    std::printf("search SL %u after %u dumps on channel %d: 0x%08x 0x%08x, rule 0x%08x 0x%08x, done within %llu cycles\n",
-                st.len, st.dumps, ch, status, info, want.status, want.info, (unsigned long long)taken);
-    if ((status != want.status || info != want.info) && errors++ < 8) std::printf("mismatch\n");
+    chb::SecondarySearch want = model.search(ch, code_chips(engine, base, st.len));
+    std::printf("search SL %u after %u dumps on channel %d: 0x%08x 0x%08x, model 0x%08x 0x%08x, done within %llu cycles\n",
+                st.len, st.dumps, ch, status, info, want.status(), want.info(), (unsigned long long)taken);
+    if ((status != want.status() || info != want.info()) && errors++ < 8) std::printf("mismatch\n");
+    // The limit of the interface description, plus one register read of polling
+    if (taken > st.len + 128 + 8 && errors++ < 8) std::printf("search slower than SL + 128 cycles\n");
   }
   std::printf("search: %u mismatches, 1,024-chip search done within %llu cycles of its start write\n", errors,
               (unsigned long long)worst_cycles);
@@ -652,8 +623,6 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   auto refuse_of = [](const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); };
   engine.set_refusals(refuse_of);
   uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0, searches = 0;
-  std::array<std::vector<int>, 64> signs;
-  std::array<uint32_t, 64> newest_sec{};
   for (uint32_t round = 0; round < rounds; round++) {
     // A second core reset halfway, after a search has left its result
     if (round == rounds / 2 && round > 0) {
@@ -664,7 +633,6 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       errors += check_reset(engine, some, false, "after the second reset");
       configure_all();
       started.fill(false);
-      for (auto& list : signs) list.clear();
     }
     std::vector<chb::Dump> dumps;
     for (int n = 0; n < 64; n++) {
@@ -731,35 +699,23 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       freewheel += want.freewheel;
     }
 
-    // Sign history of every channel: the sign of the prescaled prompt I sum
-    for (const chb::Dump& d : dumps) {
-      bool clipped = false;
-      uint32_t shift = (model.regs(d.channel).cfg >> 12) & 15;
-      if (d.first) signs[d.channel].clear();
-      signs[d.channel].push_back(chb::LoopEngine::prescale(d.acc[4], shift, clipped) < 0 ? 1 : 0);
-      if (signs[d.channel].size() > 1024) signs[d.channel].erase(signs[d.channel].begin());
-      newest_sec[d.channel] = d.sec_index;
-    }
-
     // A secondary-code search on a random channel while the engine is idle, over the channel's
     // own code at a random place in the code RAM
     int ch = int(rnd(64));
-    if (round % 8 == 0 && !signs[ch].empty()) {
+    if (round % 8 == 0 && model.dumps_since_first(ch) > 0) {
       uint32_t len = 1 + uint32_t(rnd(4) == 0 ? rnd(1024) : rnd(64));
       uint32_t base = uint32_t(rnd(8192));
       for (uint32_t w = 0; w < (len + 31) / 32; w++) engine.write_code(base + w, uint32_t(rng()));
       engine.set_sec_base(ch, base);
-      std::vector<uint32_t> cram(8192);
-      for (uint32_t w = 0; w < 8192; w++) cram[w] = engine.code_word(w);
       engine.write(0x0C20, uint32_t(ch) | ((len - 1) << 8) | (1u << 31));
       uint32_t status = 0;
       for (int k = 0; k < 2000 && !(status & 2); k++) status = engine.read(0x0C2C);
       uint32_t info = engine.read(0x0C30);
-      SearchWant want = search_rule(signs[ch], newest_sec[ch], cram, base, len);
+      chb::SecondarySearch want = model.search(ch, code_chips(engine, base, len));
       searches++;
-      if ((status != want.status || info != want.info) && errors++ < 8)
-        std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, rule 0x%08x 0x%08x\n", ch,
-                    len, status, info, want.status, want.info);
+      if ((status != want.status() || info != want.info()) && errors++ < 8)
+        std::printf("search on channel %d, SL %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x\n", ch,
+                    len, status, info, want.status(), want.info());
     }
   }
   for (int ch = 0; ch < 64; ch++) {
