@@ -109,10 +109,12 @@ Three more tests follow the loop engine through its special cases:
   noise-free signs, and a full-length result without a tie must name the
   newest dump's chip.
 * ``loop_break_overrun`` runs four loop-owned channels through a stream
-  break and then an overrun stop (dumps held on the memory port), and starts
-  the same channels again right after each. Every dump and loop record is
-  compared with the model, and the first record after each restart must have
-  ``first`` set and no drop.
+  break and then an overrun stop, and starts the same channels again right
+  after each. The memory port is held for a dump interval before the break,
+  and until the ring passes the channels for the overrun, so that dumps wait
+  in the engine, and at least one update must be dropped. Every dump and
+  loop record is compared with the model, and the first record after each
+  restart must have ``first`` set and no drop.
 * ``loop_delay_fixed`` writes ``LOOP_DELAY`` while a loop-owned channel is
   armed and then 30 times under traffic. Each write must read back the old
   delay with ``ignored``, and the records must keep matching the model at

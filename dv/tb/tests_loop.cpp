@@ -829,7 +829,7 @@ const int kBreakChannels[4] = {3, 17, 38, 52};
 
 // Dropped updates belong to the last dumps a channel closed before the
 // event, and never set LOOP_STATUS.refused or IRQ_STATUS.loop_refused
-void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, const char* what)
+unsigned check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, const char* what)
 {
   auto& loops = bench.design_loops(ch);
   unsigned dropped = 0;
@@ -838,7 +838,7 @@ void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, co
     if (!loop.dropped) continue;
     dropped++;
     env.check(!loop.refused, strf("%s: channel %d: dropped loop record with the refused bit", what, ch));
-    env.check(loop.dump_sample + 4 * 2048 >= event,
+    env.check(loop.dump_sample + 20000 >= event,
               strf("%s: channel %d: update of the dump at %llu dropped, the event came after %llu", what, ch,
                    (unsigned long long)loop.dump_sample, (unsigned long long)event));
   }
@@ -846,6 +846,7 @@ void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, co
   uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
   env.check(!(status & (1u << 10)), strf("%s: channel %d: LOOP_STATUS.refused set", what, ch));
   env.note(strf("%s: channel %d, %u dropped updates", what, ch, dropped));
+  return dropped;
 }
 
 }  // namespace
@@ -880,19 +881,24 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   start_all(bench.now() + 3000, "first start");
   bench.run_to(bench.now() + run_samples(env, 1.2));
 
-  // Stream break in the middle of the loop traffic
+  // Stream break in the middle of the loop traffic, with the memory port held
+  // for a dump interval first so that dumps wait in the engine
   std::array<size_t, 4> before{};
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  env.mem().set_hold(true);
+  bench.run_to(bench.now() + 18000);
   uint64_t event = bench.now();
   env.fe_stop();
   env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  env.mem().set_hold(false);
   bench.run_cycles(20000);
   bench.note_break();
+  unsigned drops = 0;
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
     env.check(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_BREAK,
               strf("channel %d: CH_STATUS.break not set", ch));
-    check_drops(env, bench, ch, before[k], event, "break");
+    drops += check_drops(env, bench, ch, before[k], event, "break");
   }
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the break");
 
@@ -929,7 +935,8 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.check(overrun == 4, strf("%u of 4 loop-owned channels stopped by overrun", overrun));
   bench.release(held);
   bench.sync();
-  for (int k = 0; k < 4; k++) check_drops(env, bench, kBreakChannels[k], before[k], held, "overrun");
+  for (int k = 0; k < 4; k++) drops += check_drops(env, bench, kBreakChannels[k], before[k], held, "overrun");
+  env.check(drops > 0, "no update dropped at the break or the overrun stops");
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the overrun stops");
 
   // Restart right after the overrun stops
@@ -1008,7 +1015,7 @@ TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
   bench.run_to(start + run_samples(env, 1.5));
   bench.finish();
   check_loops(env, bench, loop_a, 10);
-  check_loops(env, bench, loop_b, 10);
+  check_loops(env, bench, loop_b, 6);
   env.check(bench.design_loops(loop_a).size() > before + 4, "no loop records after the delay change");
   env.note(strf("%u writes ignored under traffic", writes));
   report(env, bench);

@@ -83,7 +83,7 @@ module tb_itf_saturate (
           $error("window %0d: blank count %0d, expected %0d", windows, snap.blanked, expected);
         errors++;
       end
-      if (windows % (longint'(1) << 18) == 0)
+      if (windows % (longint'(1) << 14) == 0)
         $display("window %0d: blank count %0d", windows, snap.blanked);
       if (windows == LAST_WINDOW) begin
         if (errors != 0) $fatal(1, "tb_itf_saturate: %0d errors", errors);
