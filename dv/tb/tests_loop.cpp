@@ -142,7 +142,9 @@ void report(Env& env, Bench& bench)
                 (unsigned long long)bench.loops_checked()));
 }
 
-void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
+// A dropped update needs a stream break or an overrun stop, which only the
+// tests that make one allow
+void check_loops(Env& env, Bench& bench, int ch, size_t at_least, bool drops = false)
 {
   // After the closing stops every dump has reached the model as well
   uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
@@ -151,6 +153,9 @@ void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
   auto& loops = bench.design_loops(ch);
   env.check(loops.size() >= at_least,
             strf("channel %d: %zu loop records, expected at least %zu", ch, loops.size(), at_least));
+  for (const chb::LoopRecord& loop : loops)
+    env.check(drops || !loop.dropped, strf("channel %d: update of the dump at %llu dropped", ch,
+                                           (unsigned long long)loop.dump_sample));
   // An update at or after the closing stop is refused by the rules
   for (const chb::LoopRecord& loop : loops)
     env.check((!loop.refused || loop.dump_sample + bench.loop_delay() >= bench.track(ch).stop_sample()) &&
@@ -949,7 +954,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
     auto& loops = bench.design_loops(ch);
     env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
               strf("channel %d: no fresh loop records after the overrun restart", ch));
-    check_loops(env, bench, ch, 8);
+    check_loops(env, bench, ch, 8, true);
   }
   report(env, bench);
 }
