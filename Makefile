@@ -64,7 +64,8 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+TOP_LONGEST := loop_lowest_rate loop_all64 loop_phase_lock loop_break_overrun loop_secondary_sync \
+  loop_delay_fixed code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
   start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
   ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
   same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
