@@ -101,13 +101,16 @@ Three more tests follow the loop engine through its special cases:
 
 * ``loop_secondary_sync`` runs three channels at once with secondary codes of
   1,024 random chips, the 25-chip Galileo E1-C code and the 20-chip
-  Neumann-Hoffman code, data bits that flip inside every search window, and
-  zero loop coefficients, so that every update keeps the start's rates. It
+  Neumann-Hoffman code, one data bit in seven or eight flipped, and zero
+  loop coefficients, so that every update keeps the start's rates. It
   searches each channel while its history is shorter than the code, again
   when it is longer, and after the stop. Each result is compared with the
   model at its snapshot and with the same search over the generator's
-  noise-free signs, and a full-length result without a tie must name the
-  newest dump's chip.
+  noise-free signs. A full-length result without a tie must name the newest
+  dump's chip where the data holds over the window, or for the long code
+  where the true offset's ``|M|`` is at least half the window. A data flip
+  inside a short code's window can lift a sidelobe over the true offset,
+  which the search of the interface specification does not guard against.
 * ``loop_break_overrun`` runs four loop-owned channels through a stream
   break and then an overrun stop, and starts the same channels again right
   after each. The memory port is held for a dump interval before the break,

@@ -362,7 +362,7 @@ SyncSearch start_search(Bench& bench, const std::vector<SyncChannel>& channels, 
 // The snapshot is the dump whose count and secondary index the result names.
 // Against the model at that dump, and against a search over the generator's
 // noise-free signs.
-void check_search(Bench& bench, const std::vector<SyncChannel>& channels, const SyncSearch& search)
+bool check_search(Bench& bench, const std::vector<SyncChannel>& channels, const SyncSearch& search)
 {
   Env& env = bench.env;
   const SyncChannel& sc = channels[search.channel];
@@ -377,7 +377,7 @@ void check_search(Bench& bench, const std::vector<SyncChannel>& channels, const 
   }
   env.check(candidates == 1, strf("channel %d: %u model dumps between %u and %u match LOOP_SS_INFO 0x%08x", sc.ch,
                                   candidates, search.lowest, search.highest, search.info));
-  if (candidates != 1) return;
+  if (candidates != 1) return false;
   chb::SecondarySearch want = bench.model.loop_search(sc.ch, sc.sl - 1, found);
   env.check(search.status == want.status() && search.info == want.info(),
             strf("channel %d, SL %u, dump %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x", sc.ch, sc.sl,
@@ -387,11 +387,13 @@ void check_search(Bench& bench, const std::vector<SyncChannel>& channels, const 
   const chb::gen::Satellite& sat = sc.signal;
   uint32_t width = std::min(hc, sc.sl);
   std::vector<int> truth(width);
+  int polarity = 0;  // M at the true offset
   for (uint32_t i = 0; i < width; i++) {
     int64_t period = sc.first_period + int64_t(found) - 1 - int64_t(i);
     int64_t bit = (period + sat.data_offset) / int64_t(sat.bit_periods);
     uint8_t data = sat.data[size_t(bit % int64_t(sat.data.size()))];
     truth[i] = data ^ sat.secondary[size_t(period % int64_t(sat.secondary.size()))];
+    polarity += data ? -1 : 1;
   }
   int best = -1, score = 0;
   uint32_t offset = 0;
@@ -412,9 +414,16 @@ void check_search(Bench& bench, const std::vector<SyncChannel>& channels, const 
   env.check(want.offset == offset && std::abs(want.score) == std::abs(score) && want.tie == tie,
             strf("channel %d, SL %u, W %u: offset %u M %d tie %d, the generator's signs give %u %d %d", sc.ch, sc.sl,
                  width, want.offset, want.score, want.tie, offset, score, tie));
+  // Data flips lower the true offset's |M|, and a short code's sidelobes can
+  // then beat it, so the chip is checked where the data holds over the window
+  // or, for the long code, where |M| is at least half the window
   uint32_t chip = uint32_t((sc.first_period + int64_t(found) - 1) % int64_t(sc.sl));
-  if (!tie && width == sc.sl)
+  bool clear = uint32_t(std::abs(polarity)) == width || (sc.sl >= 512 && uint32_t(2 * std::abs(polarity)) >= width);
+  if (!tie && width == sc.sl && clear) {
     env.check(offset == chip, strf("channel %d: search offset %u, the newest dump's chip is %u", sc.ch, offset, chip));
+    return true;
+  }
+  return false;
 }
 
 TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
@@ -439,9 +448,13 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
     sat.doppler_hz = k == 0 ? 0.0 : (k == 1 ? 1500.0 : -2500.0);
     sat.doppler_rate = 0.0;
     sat.secondary = sc.code;
-    // Data bits that flip inside every search window, mostly of one polarity
-    sat.data = {0, 0, 0, 1};
-    sat.bit_periods = sc.sl == 1024 ? 96 : 3;
+    // One data bit in seven or eight flipped, 128 periods long for the long
+    // code and 20 for the short ones
+    if (sc.sl == 1024)
+      sat.data = {0, 0, 0, 0, 0, 0, 0, 1};
+    else
+      sat.data = {0, 0, 0, 0, 0, 0, 1};
+    sat.bit_periods = sc.sl == 1024 ? 128 : 20;
     sat.data_offset = int64_t(env.rand(sat.bit_periods));
     sc.signal = sat;
     bench.gen.add(sat);
@@ -490,9 +503,11 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
   }
   bench.finish();
   for (size_t k = 0; k < 3; k++) searches.push_back(start_search(bench, channels, k));
-  for (const SyncSearch& search : searches) check_search(bench, channels, search);
+  unsigned chips = 0;
+  for (const SyncSearch& search : searches) chips += check_search(bench, channels, search);
   for (const SyncChannel& sc : channels) check_loops(env, bench, sc.ch, 60);
-  env.note(strf("%zu searches", searches.size()));
+  env.check(chips >= 2, strf("the newest dump's chip was checked in %u searches", chips));
+  env.note(strf("%zu searches, %u of them checked against the newest dump's chip", searches.size(), chips));
   report(env, bench);
 }
 
