@@ -235,7 +235,7 @@ acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_coherent10
 	build/tb/default/tb_top --test acq_coherent10_confirm
 
-# The blank count of the interference unit saturates after 2^32 blanked samples, about 50
+# The blank count of the interference unit saturates after 2^32 blanked samples, about 36
 # minutes at the unit alone, so this run stays outside CI too.
 ITF_SATURATE_RTL = $(filter-out dv/unit/tb_itf.sv,$(call unit_sources,dv/unit/tb_itf.f))
 

@@ -264,7 +264,7 @@ The blank count saturates after 2^32 blanked samples, which no top-level
 test reaches. ``make itf-blank-saturation`` runs ``chb_itf`` alone under
 Verilator, clocked from C++, with every sample blanked from sample 0, and
 checks the count of every window up to two windows past saturation. It takes
-about 50 minutes (1.5 million cycles a second) and runs outside CI.
+about 36 minutes (2 million cycles a second) and runs outside CI.
 
 Formal proofs
 -------------
