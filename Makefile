@@ -44,7 +44,8 @@ TOP_NAMES := ca_one_channel multi_channel all64_random_updates code_epoch_lane15
   generation_restart stop_discards_updates start_limits sched_through_limits watermark_irq irq_w1c \
   quiesce_resume ring_end_bursts meas_ring_errors gain_dc_all64 code_ram_in_use epoch_not_ahead \
   start_old_margin power_on_reset_order itf_registers itf_cw_track itf_two_tones itf_moving_tone \
-  itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m
+  itf_pulses itf_time_pps itf_apply_traffic itf_restart itf_apply_traffic_16m itf_notch_clamp \
+  itf_blank_index itf_latency
 TOP_NAMES += time_mark_lost
 TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
@@ -55,7 +56,7 @@ TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
   loop_secondary_sync loop_all64 loop_restart loop_coherent_rule loop_lock_loss \
-  loop_configs loop_min_delay_all64
+  loop_configs loop_min_delay_all64 loop_break_overrun loop_delay_fixed
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
@@ -75,7 +76,9 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_load loop_lowest_rate loop_all64 loop_phase_lock code_epoch_lane15 ring_fill data_bit_edge multi_channel gain_dc_under_traffic \
+TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_load loop_lowest_rate loop_all64 \
+  loop_phase_lock loop_break_overrun loop_secondary_sync loop_delay_fixed code_epoch_lane15 ring_fill \
+  data_bit_edge multi_channel gain_dc_under_traffic \
   start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
   ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
   same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
@@ -86,17 +89,18 @@ TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
 # Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
 LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
   jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
-  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search
 
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
-  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
+  build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
+  build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate FORCE
+  run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -231,6 +235,14 @@ build/top/%.result: FORCE | build/tb/$$(call top_build,$$*)/harness.status
 	  --coverage-file build/top/$*.dat > build/top/$*.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
+# The default build with its interference unit in pass-through and the minimal build, which has
+# none, must write the same records for the same sky.
+build/top/itf_latency_builds.result: build/top/default.itf_latency.result build/top/minimal.itf_latency.result
+	@first=$$(grep -o 'records digest [0-9a-f]*' build/top/default.itf_latency.log); \
+	second=$$(grep -o 'records digest [0-9a-f]*' build/top/minimal.itf_latency.log); \
+	if [ -n "$$first" ] && [ "$$first" = "$$second" ]; then echo PASS > $@; \
+	else echo "FAIL default '$$first', minimal '$$second'" > $@; fi
+
 # The throughput target's full 20 ms of 64 channels, with acquisition, epochs and in the
 # default build the loop engine and the interference unit at work, takes 6 to 14 minutes in
 # each build, so it runs outside CI. Under make -j2 the two builds run side by side.
@@ -261,6 +273,22 @@ acq-coherent10: build/tb/default/harness.status
 ACQ_SENSITIVITY_TRIALS ?= 200
 acq-sensitivity: build/model/test_acq
 	$< --sensitivity $(ACQ_SENSITIVITY_TRIALS)
+
+# The blank count of the interference unit saturates after 2^32 blanked samples, about 36
+# minutes at the unit alone, so this run stays outside CI too.
+ITF_SATURATE_RTL = $(filter-out dv/unit/tb_itf.sv,$(call unit_sources,dv/unit/tb_itf.f))
+
+build/tb_itf_saturate/tb: dv/unit/tb_itf_saturate.sv dv/unit/tb_itf_saturate.cpp $$(ITF_SATURATE_RTL)
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build -O3 -Wno-fatal -Wno-lint -Wno-style --top-module tb_itf_saturate \
+	  $(ITF_SATURATE_RTL) dv/unit/tb_itf_saturate.sv --Mdir $(@D)/obj -o $(CURDIR)/$@ \
+	  $(CURDIR)/dv/unit/tb_itf_saturate.cpp $(if $(filter -j%,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "tb_itf_saturate: build failed"; exit 1; }
+
+itf-blank-saturation: build/tb_itf_saturate/tb
+	@build/tb_itf_saturate/tb > build/tb_itf_saturate/run.log 2>&1 && grep -qx PASS build/tb_itf_saturate/run.log \
+	  || { tail -20 build/tb_itf_saturate/run.log; echo "tb_itf_saturate: FAIL"; exit 1; }
+	@tail -2 build/tb_itf_saturate/run.log
 
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.

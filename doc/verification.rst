@@ -245,7 +245,20 @@ each update for ``X + LOOP_DELAY`` and predicts the loop record, which the
 top-level harness compares word by word with the record in memory. The
 scheduler holds a loop-owned channel until its update is armed, so the model
 judges the update from the channel's own commands: an update at or after the
-channel's stop is refused, and any other is accepted.
+channel's host stop is refused, and any other is accepted. A stream break or
+an overrun stop drops the updates the judge has not ruled on yet, which
+depends on timing, so the harness takes a record with the ``dropped`` bit in
+place of the model's, with ``refused`` clear and every other field equal. The
+tests check that drops fall only on the last dumps before the event and
+never set ``LOOP_STATUS.refused`` or ``IRQ_STATUS.loop_refused``.
+
+The model keeps every prompt sign and secondary index since a channel's
+dump with ``first`` set, so a secondary-code search can be replayed at any
+dump boundary. The harness finds the snapshot of a search from
+``LOOP_SS_INFO``: it is the one dump, between the dumps seen before the start
+write and those seen a few dumps after ``done``, whose count and secondary
+index match. The code is read from the model's image of the code RAM at the
+channel's ``CH_SEC.base``.
 
 The top-level tests of loop-owned channels run in the default build only.
 They cover phase lock of a GPS C/A channel through a Doppler rate, data-bit
@@ -256,7 +269,42 @@ Msps with a ``LOOP_DELAY`` of 65,535, the coherent rule at two amplitudes
 and under data bits, a lock loss, eight channels that differ in every loop
 setting, and 64 channels on 64-chip codes at the shortest ``LOOP_DELAY``
 (128). Each also checks that a loop record directly follows its dump, and
-compares ``LOOP_STATUS`` with the model after the closing stops. A loop
+compares ``LOOP_STATUS`` with the model after the closing stops.
+
+Three more tests follow the loop engine through its special cases:
+
+* ``loop_secondary_sync`` runs three channels at once with secondary codes of
+  1,024 random chips, the 25-chip Galileo E1-C code and the 20-chip
+  Neumann-Hoffman code, one data bit in seven or eight flipped, and zero
+  loop coefficients, so that every update keeps the start's rates. It
+  searches each channel while its history is shorter than the code, again
+  when it is longer, and after the stop. Each result is compared with the
+  model at its snapshot and with the same search over the generator's
+  noise-free signs. A full-length result without a tie must name the newest
+  dump's chip where the data holds over the window, or for the long code
+  where the true offset's ``|M|`` is at least half the window. A data flip
+  inside a short code's window can lift a sidelobe over the true offset,
+  which the search of the interface specification does not guard against.
+* ``loop_break_overrun`` runs four loop-owned channels through a stream
+  break and then an overrun stop, and starts the same channels again right
+  after each. The memory port is held for a dump interval before the break,
+  and until the ring passes the channels for the overrun, so that dumps wait
+  in the engine, and at least one update must be dropped. Every dump and
+  loop record is compared with the model, and the first record after each
+  restart must have ``first`` set and no drop.
+* ``loop_delay_fixed`` writes ``LOOP_DELAY`` while a loop-owned channel is
+  armed and then 30 times under traffic. Each write must read back the old
+  delay with ``ignored``, and the records must keep matching the model at
+  the old delay. A write with host-owned channels alone, and one after the
+  loop-owned channels stopped, are taken, and the next run uses the new
+  delay.
+
+Every interrupt cause has its own bit. ``meas_overrun`` checks
+``epoch_lost`` without ``tmark_lost``, ``time_mark_lost`` the reverse,
+``loop_lock_loss`` checks ``lock_lost`` without ``loop_refused``,
+``loop_phase_lock`` checks ``loop_refused`` against the refused records of
+its closing stop, and ``irq_w1c`` checks that bits 31:18 read 0 and, in the
+minimal build, that ``lock_lost`` and ``loop_refused`` stay clear. A loop
 register written while a channel runs is handed to the model at a sample
 between two of its dumps.
 
@@ -541,6 +589,45 @@ In the default build ``acq_reader_overrun`` also passes at core periods of
 overrun after 824 to 421 cycles) and at 81,000 ps on seeds 1 to 3 (543 to 563
 cycles). Wall times come from runs beside other jobs on a shared machine, and
 ``acq_reader_load`` took up to 72 seconds under heavier load.
+
+Interference unit
+-----------------
+
+The model applies the blanker and both notches of doc/interface.rst to the
+DC-free samples of each stream, and the top-level harness compares the
+histograms, snapshots and every dump with it. Three tests aim at the unit's
+limits and at its place in the sample path, each on an input the test writes
+sample by sample:
+
+* ``itf_notch_clamp`` builds the state of notch 0 under a constant input at
+  pole shift 10 and then applies pole shift 2, which drives ``y`` into its
+  17-bit clamp for about ten samples, at each sign. With a gain of 64 the
+  clamped values requantize to magnitude 4 and anything wider to 8, so the
+  histogram of that window must show magnitude 4 and no 7.
+* ``itf_blank_index`` places pulses on the last and first samples of
+  snapshot windows, with and without a hold, at and one LSB over the
+  threshold, and at threshold 0. Every snapshot's ``ITF_BLANKED`` must equal
+  the count that the blanker rules give for those pulses, so a blanked sample
+  off by one index moves a count from one window to the next.
+* ``itf_latency`` runs the same sky twice from sample 0, once with the
+  blanker enabled at a threshold no sample reaches and once with every
+  function disabled, and compares all dump, epoch and time-mark records of
+  the two runs bit for bit. A time mark's fraction is excluded, because the
+  core clock meets the sample clock at another phase in each run, and is
+  checked against the two-core-cycle bound instead. The test prints a digest
+  of the records, which must be equal in the default and minimal builds.
+
+The state clamp ``sat_28`` cannot be reached from the pins, so no test drives
+it. The notch input is clamped to 17 bits, so ``|v| <= 2^16 sqrt(2)``, and
+the largest ``|z|`` of the factor tables is 1.0001, so the state stays below
+``|v| / (1 - (1 - 2^-10) |z|)``, about 1.05 x 10^8, under the clamp at
+2^27 for every pole shift and every input.
+
+The blank count saturates after 2^32 blanked samples, which no top-level
+test reaches. ``make itf-blank-saturation`` runs ``chb_itf`` alone under
+Verilator, clocked from C++, with every sample blanked from sample 0, and
+checks the count of every window up to two windows past saturation. It takes
+about 36 minutes (2 million cycles a second) and runs outside CI.
 
 Formal proofs
 -------------
