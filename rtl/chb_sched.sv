@@ -462,8 +462,8 @@ module chb_sched
     if (!i_rst_n) irq_overrun_r <= 1'b0;
     else irq_overrun_r <= |overrun_set;
   end
-  assign o_irq_refused = result.vld && result.result != RES_ACCEPTED;
-  assign o_irq_overrun = irq_overrun_r;
+  assign o_irq_refused  = result.vld && result.result != RES_ACCEPTED;
+  assign o_irq_overrun  = irq_overrun_r;
   assign o_overrun_stop = overrun_set;
 
   // LOOP DELAY LOCK
