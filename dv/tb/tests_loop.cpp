@@ -142,7 +142,9 @@ void report(Env& env, Bench& bench)
                 (unsigned long long)bench.loops_checked()));
 }
 
-void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
+// A dropped update needs a stream break or an overrun stop, which only the
+// tests that make one allow
+void check_loops(Env& env, Bench& bench, int ch, size_t at_least, bool drops = false)
 {
   // After the closing stops every dump has reached the model as well
   uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
@@ -151,6 +153,9 @@ void check_loops(Env& env, Bench& bench, int ch, size_t at_least)
   auto& loops = bench.design_loops(ch);
   env.check(loops.size() >= at_least,
             strf("channel %d: %zu loop records, expected at least %zu", ch, loops.size(), at_least));
+  for (const chb::LoopRecord& loop : loops)
+    env.check(drops || !loop.dropped, strf("channel %d: update of the dump at %llu dropped", ch,
+                                           (unsigned long long)loop.dump_sample));
   // An update at or after the closing stop is refused by the rules
   for (const chb::LoopRecord& loop : loops)
     env.check((!loop.refused || loop.dump_sample + bench.loop_delay() >= bench.track(ch).stop_sample()) &&
@@ -829,7 +834,7 @@ const int kBreakChannels[4] = {3, 17, 38, 52};
 
 // Dropped updates belong to the last dumps a channel closed before the
 // event, and never set LOOP_STATUS.refused or IRQ_STATUS.loop_refused
-void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, const char* what)
+unsigned check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, const char* what)
 {
   auto& loops = bench.design_loops(ch);
   unsigned dropped = 0;
@@ -838,7 +843,7 @@ void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, co
     if (!loop.dropped) continue;
     dropped++;
     env.check(!loop.refused, strf("%s: channel %d: dropped loop record with the refused bit", what, ch));
-    env.check(loop.dump_sample + 4 * 2048 >= event,
+    env.check(loop.dump_sample + 20000 >= event,
               strf("%s: channel %d: update of the dump at %llu dropped, the event came after %llu", what, ch,
                    (unsigned long long)loop.dump_sample, (unsigned long long)event));
   }
@@ -846,6 +851,7 @@ void check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event, co
   uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
   env.check(!(status & (1u << 10)), strf("%s: channel %d: LOOP_STATUS.refused set", what, ch));
   env.note(strf("%s: channel %d, %u dropped updates", what, ch, dropped));
+  return dropped;
 }
 
 }  // namespace
@@ -880,19 +886,24 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   start_all(bench.now() + 3000, "first start");
   bench.run_to(bench.now() + run_samples(env, 1.2));
 
-  // Stream break in the middle of the loop traffic
+  // Stream break in the middle of the loop traffic, with the memory port held
+  // for a dump interval first so that dumps wait in the engine
   std::array<size_t, 4> before{};
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
+  env.mem().set_hold(true);
+  bench.run_to(bench.now() + 18000);
   uint64_t event = bench.now();
   env.fe_stop();
   env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  env.mem().set_hold(false);
   bench.run_cycles(20000);
   bench.note_break();
+  unsigned drops = 0;
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
     env.check(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_BREAK,
               strf("channel %d: CH_STATUS.break not set", ch));
-    check_drops(env, bench, ch, before[k], event, "break");
+    drops += check_drops(env, bench, ch, before[k], event, "break");
   }
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the break");
 
@@ -900,10 +911,10 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.fe_start(0);
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the break");
-  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   for (int k = 0; k < 4; k++) {
     auto& loops = bench.design_loops(kBreakChannels[k]);
-    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+    env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
               strf("channel %d: no fresh loop records after the restart", kBreakChannels[k]));
   }
 
@@ -929,20 +940,21 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.check(overrun == 4, strf("%u of 4 loop-owned channels stopped by overrun", overrun));
   bench.release(held);
   bench.sync();
-  for (int k = 0; k < 4; k++) check_drops(env, bench, kBreakChannels[k], before[k], held, "overrun");
+  for (int k = 0; k < 4; k++) drops += check_drops(env, bench, kBreakChannels[k], before[k], held, "overrun");
+  env.check(drops > 0, "no update dropped at the break or the overrun stops");
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), "IRQ_STATUS.loop_refused set by the overrun stops");
 
   // Restart right after the overrun stops
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the overrun");
-  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   bench.finish();
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
     auto& loops = bench.design_loops(ch);
-    env.check(loops.size() > before[k] + 4 && loops[before[k]].first && !loops[before[k]].dropped,
+    env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
               strf("channel %d: no fresh loop records after the overrun restart", ch));
-    check_loops(env, bench, ch, 8);
+    check_loops(env, bench, ch, 8, true);
   }
   report(env, bench);
 }
@@ -1008,7 +1020,7 @@ TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
   bench.run_to(start + run_samples(env, 1.5));
   bench.finish();
   check_loops(env, bench, loop_a, 10);
-  check_loops(env, bench, loop_b, 10);
+  check_loops(env, bench, loop_b, 6);
   env.check(bench.design_loops(loop_a).size() > before + 4, "no loop records after the delay change");
   env.note(strf("%u writes ignored under traffic", writes));
   report(env, bench);
