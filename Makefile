@@ -28,6 +28,7 @@ UNIT_TESTS += tb_corr_code
 UNIT_TESTS += tb_acq
 UNIT_TESTS += tb_fft
 UNIT_TESTS += tb_det
+UNIT_TESTS += tb_loop_queue
 
 # A top-level test is <build>.<label>, run by the harness of that build (dv/tb/tb.mk) with
 # --test <label>, or with the arguments in TOP_ARGS_<label> where the label names a variant.
