@@ -702,7 +702,7 @@ module tb;
     expect_reg(REG_MEAS_RING + RING_WATERMARK_OFS, 32'h0000_0100);
     // interrupts: W1C, enable and the event-wins rule
     axil_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(REG_IRQ_ENABLE, 32'h0000_FFFF);
+    expect_reg(REG_IRQ_ENABLE, 32'({IRQ_W{1'b1}}));
     @(posedge clk);
     irq_evt <= 16'h8001;
     @(posedge clk);

@@ -62,7 +62,10 @@ module tb;
   latch_t latch;
   rec_word_t rec;
   logic rec_ready;
-  logic irq_overrun, irq_tmark, irq_pps;
+  logic irq_overrun;
+  logic irq_tmark_lost;
+  logic irq_tmark;
+  logic irq_pps;
 
   chb_time dut (
       .i_core_clk(clk),
@@ -90,7 +93,8 @@ module tb;
       .i_latch(latch),
       .o_rec(rec),
       .i_rec_ready(rec_ready),
-      .o_irq_meas_overrun(irq_overrun),
+      .o_irq_epoch_lost(irq_overrun),
+      .o_irq_tmark_lost(irq_tmark_lost),
       .o_irq_tmark(irq_tmark),
       .o_irq_pps(irq_pps)
   );
@@ -224,6 +228,8 @@ module tb;
   int epoch_gaps = 0;
   int overrun_irqs = 0;
   always @(posedge clk) if (rst_n && irq_overrun) overrun_irqs++;
+  int tmark_lost_irqs = 0;
+  always @(posedge clk) if (rst_n && irq_tmark_lost) tmark_lost_irqs++;
 
   // epoch number of sample e under the current settings, -1 when e is no epoch
   longint cfg_first;
@@ -919,7 +925,7 @@ module tb;
     rec_done.delete();
     tmark_records.delete();
     mark_times.delete();
-    irqs_before = overrun_irqs;
+    irqs_before = tmark_lost_irqs;
     rec_ready_pct = 0;
     repeat (5) @(posedge clk);
     for (int i = 0; i < TMARK_MARKS; i++) begin
@@ -931,8 +937,8 @@ module tb;
     reg_read(REG_TMARK_STATUS, st);
     if (!st[2]) fail("TMARK_STATUS.lost not set");
     expect_reg_val(REG_TMARK_LOST, TMARK_MARKS - TMARK_WAITING);
-    if (overrun_irqs - irqs_before != TMARK_MARKS - TMARK_WAITING)
-      fail($sformatf("%0d overrun interrupts for %0d lost records", overrun_irqs - irqs_before,
+    if (tmark_lost_irqs - irqs_before != TMARK_MARKS - TMARK_WAITING)
+      fail($sformatf("%0d lost-mark interrupts for %0d lost records", tmark_lost_irqs - irqs_before,
                      TMARK_MARKS - TMARK_WAITING));
     rec_ready_pct = 100;
     repeat (200) @(posedge clk);
