@@ -76,7 +76,14 @@ module tb;
       .o_acq_rvld    (acq_rvld),
       .o_acq_rdata   (acq_rdata),
       .o_cram_wr_vld (cram_wr_vld),
-      .o_cram_wr_addr(cram_wr_addr)
+      .o_cram_wr_addr(cram_wr_addr),
+      .i_ss_chan     ('0),
+      .o_ss_sec_base (),
+      .i_ss_vld      (1'b0),
+      .i_ss_addr     ('0),
+      .o_ss_gnt      (),
+      .o_ss_rvld     (),
+      .o_ss_rdata    ()
   );
 
   // RANDOM NUMBERS
