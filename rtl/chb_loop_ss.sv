@@ -278,6 +278,9 @@ module chb_loop_ss
   end
 
   // BEST OFFSET
+  logic search_end;
+  assign search_end = state_r == SS_DRAIN && drain_r == 3'(DRAIN - 1);
+
   logic [SS_METRIC_W-1:0] magnitude;
   logic [SS_METRIC_W-1:0] best_mag_r;
   ss_stat_t stat_r;
@@ -309,10 +312,10 @@ module chb_loop_ss
           stat_r.tie <= 1'b1;
         end
       end
-      if (state_r == SS_DRAIN && drain_r == 3'(DRAIN - 1)) begin
-        stat_r.busy  <= 1'b0;
-        stat_r.done  <= 1'b1;
-        stat_r.valid <= snap_r.cnt >= HIST_CNT_W'(len) && !stat_r.tie;
+      if (search_end) stat_r.valid <= snap_r.cnt >= HIST_CNT_W'(len) && !stat_r.tie;
+      if (search_end) begin
+        stat_r.busy <= 1'b0;
+        stat_r.done <= 1'b1;
       end
     end
   end
