@@ -82,10 +82,6 @@ synth-%: syn/%.sdc
 	@tail -5 build/synth-$*/$*.stat
 	@grep -h 'FLOW-040' build/synth-$*/$*.log
 
-# The acquisition units (synth-acq, synth-unit-chb_fft, synth-unit-chb_det) are built aiming at
-# this share of the period, so their estimates keep the rest of it for layout.
-UNIT_SYNTH_AIM ?= 0.9
-
 # The acquisition control unit alone, same corner and libraries, for its timing figure.
 ACQ_SYNTH_FILES := $(shell grep -E '^rtl/(chb_pkg|chb_code_pkg|chb_acq_pkg|chb_acq_core_pkg|common/chb_ram_sp|chb_acq(_[a-z]+)?)\.sv$$' $(FILES_default) 2>/dev/null)
 
@@ -94,19 +90,17 @@ synth-acq:
 	@printf '%s\n' $(ACQ_SYNTH_FILES) > build/synth_acq/files.f
 	$(GATESYN) tools/synth.tcl build/synth_acq chb_acq $(SYNTH_THREADS) syn/chb_acq.sdc \
 	  build/synth_acq/files.f NUM_STREAMS=2 CHB_ASAP7_MACROS \
-	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' '$(UNIT_SYNTH_AIM)' \
+	  '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
 	  > build/synth_acq/chb_acq.log 2>&1 || { tail -40 build/synth_acq/chb_acq.log; exit 1; }
 	@tail -5 build/synth_acq/chb_acq.stat
 	@grep -h 'FLOW-040' build/synth_acq/chb_acq.log
 
-# The loop engine alone, on the same libraries and macros, against its own clock constraint. It
-# aims at 90% of the period, so that the unit keeps about 250 ps for the wires of the whole die.
-LOOP_SYNTH_FIGURES ?= aim 0.9
+# The loop engine alone, on the same libraries and macros, against its own clock constraint.
 synth-loop: check-top-default
 	@mkdir -p build/synth_loop
 	$(GATESYN) tools/synth.tcl build/synth_loop chb_loop $(SYNTH_THREADS) syn/chb_loop.sdc \
 	  $(FILES_default) '' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
-	  '$(ASAP7_DONT_USE)' '$(LOOP_SYNTH_FIGURES)' > build/synth_loop/chb_loop.log 2>&1 \
+	  '$(ASAP7_DONT_USE)' > build/synth_loop/chb_loop.log 2>&1 \
 	  || { tail -40 build/synth_loop/chb_loop.log; exit 1; }
 	@tail -5 build/synth_loop/chb_loop.stat
 	@grep -h 'FLOW-040' build/synth_loop/chb_loop.log
@@ -172,7 +166,6 @@ synth-unit-%:
 	@mkdir -p build/synth-$*
 	$(GATESYN) tools/synth.tcl build/synth-$* $* $(SYNTH_THREADS) syn/$*.sdc syn/$*.f '' \
 	  CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
-	  '$(UNIT_SYNTH_AIM)' \
 	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
 	@tail -5 build/synth-$*/$*.stat
 	@grep -h 'FLOW-040' build/synth-$*/$*.log

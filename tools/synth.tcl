@@ -1,5 +1,5 @@
 # ARGUMENTS
-lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use aim
+lassign $argv out_dir top threads sdc file_list parameters defines libraries dont_use
 
 foreach lib $libraries {
   read_liberty $lib
@@ -30,10 +30,6 @@ read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
-# Optional tenth word: figures of the layout estimate, such as a share of the period to aim at
-if {[llength $argv] > 9 && [lindex $argv 9] ne ""} {
-  set_layout_estimate -figures [lindex $argv 9]
-}
 
 # LAYOUT ALLOWANCE
 # gatesyn trades every picosecond it is given for area, so the logic is aimed at 0.9 of the
