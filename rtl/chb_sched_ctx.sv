@@ -2,12 +2,14 @@
 module chb_sched_ctx
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_break,
     input  logic                      i_has_loop,
-    input  logic       [NUM_CHAN-1:0] i_owner,
+    input  logic       [CHANNELS-1:0] i_owner,
     input  logic       [        15:0] i_loop_delay,
     input  judge_wr_t                 i_judge,
     input  commit_t                   i_commit,
@@ -18,36 +20,36 @@ module chb_sched_ctx
     input  chan_evt_t                 i_prime_done,
     input  chan_evt_t                 i_overrun,
     input  dump_evt_t                 i_dump_evt,
-    output chan_view_t [NUM_CHAN-1:0] o_view,
-    output sidx_t      [NUM_CHAN-1:0] o_prog,
-    output logic       [NUM_CHAN-1:0] o_prime_pend,
-    output logic       [NUM_CHAN-1:0] o_overrun_set,
-    output logic       [NUM_CHAN-1:0] o_break_set
+    output chan_view_t [CHANNELS-1:0] o_view,
+    output sidx_t      [CHANNELS-1:0] o_prog,
+    output logic       [CHANNELS-1:0] o_prime_pend,
+    output logic       [CHANNELS-1:0] o_overrun_set,
+    output logic       [CHANNELS-1:0] o_break_set
 );
 
   // STATE
-  ch_state_e                        st_r           [NUM_CHAN];
-  widx_t                            pos_r          [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      any_chosen_r;
-  slot_op_e                         slot_op_r      [NUM_CHAN];
-  sidx_t                            slot_idx_r     [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      start_chosen_r;
-  logic      [   NUM_CHAN-1:0]      stop_chosen_r;
-  logic      [   NUM_CHAN-1:0][1:0] q_vld_r;
-  sidx_t     [   NUM_CHAN-1:0][1:0] q_idx_r;
-  logic      [   NUM_CHAN-1:0][1:0] q_chosen_r;
-  logic      [   NUM_CHAN-1:0]      q_head_r;
-  gen_t                             gen_r          [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      stream_r;
-  logic      [ CODE_INT_W-1:0]      code_len_r     [NUM_CHAN];
-  logic      [  INT_LEN_W-1:0]      int_len_r      [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      hold_vld_r;
-  widx_t                            hold_word_r    [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      prime_pend_r;
-  logic      [PRIME_OUT_W-1:0]      prime_out_r    [NUM_CHAN];
-  logic      [   NUM_CHAN-1:0]      corr_busy_r;
-  logic      [   NUM_CHAN-1:0]      code_busy_r;
-  sidx_t                            prog_r         [NUM_CHAN];
+  ch_state_e                        st_r           [CHANNELS];
+  widx_t                            pos_r          [CHANNELS];
+  logic      [   CHANNELS-1:0]      any_chosen_r;
+  slot_op_e                         slot_op_r      [CHANNELS];
+  sidx_t                            slot_idx_r     [CHANNELS];
+  logic      [   CHANNELS-1:0]      start_chosen_r;
+  logic      [   CHANNELS-1:0]      stop_chosen_r;
+  logic      [   CHANNELS-1:0][1:0] q_vld_r;
+  sidx_t     [   CHANNELS-1:0][1:0] q_idx_r;
+  logic      [   CHANNELS-1:0][1:0] q_chosen_r;
+  logic      [   CHANNELS-1:0]      q_head_r;
+  gen_t                             gen_r          [CHANNELS];
+  logic      [   CHANNELS-1:0]      stream_r;
+  logic      [ CODE_INT_W-1:0]      code_len_r     [CHANNELS];
+  logic      [  INT_LEN_W-1:0]      int_len_r      [CHANNELS];
+  logic      [   CHANNELS-1:0]      hold_vld_r;
+  widx_t                            hold_word_r    [CHANNELS];
+  logic      [   CHANNELS-1:0]      prime_pend_r;
+  logic      [PRIME_OUT_W-1:0]      prime_out_r    [CHANNELS];
+  logic      [   CHANNELS-1:0]      corr_busy_r;
+  logic      [   CHANNELS-1:0]      code_busy_r;
+  sidx_t                            prog_r         [CHANNELS];
 
   // DUMP HOLD
   // The sum is split at the width of the delay and the upper part is chosen by the carry, so
@@ -63,9 +65,9 @@ module chb_sched_ctx
   };
 
   // OVERRUN STOPS
-  logic [NUM_CHAN-1:0] overrun_stop;
+  logic [CHANNELS-1:0] overrun_stop;
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       overrun_stop[c] = (i_commit.vld && i_commit.overrun && i_commit.chan == chan_t'(c))
           || (i_overrun.vld && i_overrun.chan == chan_t'(c) && st_r[c] == CH_ACTIVE);
     end
@@ -74,7 +76,7 @@ module chb_sched_ctx
 
   // a start written in the cycle of a break counts as armed when the break comes
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       o_break_set[c] = i_break && (st_r[c] != CH_IDLE
           || (i_judge.vld && i_judge.start && i_judge.chan == chan_t'(c)));
     end
@@ -83,7 +85,7 @@ module chb_sched_ctx
   // UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         st_r[c]        <= CH_IDLE;
         pos_r[c]       <= '0;
         slot_op_r[c]   <= SLOT_NONE;
@@ -108,7 +110,7 @@ module chb_sched_ctx
       corr_busy_r    <= '0;
       code_busy_r    <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         automatic logic judge_here = i_judge.vld && i_judge.chan == chan_t'(c);
         automatic logic commit_here = i_commit.vld && i_commit.chan == chan_t'(c);
         automatic logic apply_here = i_apply.vld && i_apply.chan == chan_t'(c);
@@ -232,7 +234,7 @@ module chb_sched_ctx
 
   // VIEW
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       o_view[c].st         = st_r[c];
       o_view[c].pos        = pos_r[c];
       o_view[c].any_chosen = any_chosen_r[c];
@@ -258,7 +260,7 @@ module chb_sched_ctx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_check
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_check
     retire_of_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_corr_retire.vld && i_corr_retire.chan == chan_t'(c) |-> corr_busy_r[c]);
