@@ -545,8 +545,8 @@ cycles). Wall times come from runs beside other jobs on a shared machine, and
 Formal proofs
 -------------
 
-``make formal`` checks four wrappers of rtl/common, the ring writer and the
-spectrum cache with SymbiYosys, each through a formal wrapper in dv/formal
+``make formal`` checks four wrappers of rtl/common, the ring writer, the
+spectrum cache and the scheduler's channel state with SymbiYosys, each through a formal wrapper in dv/formal
 that counts what goes in and out, follows one freely chosen word or record,
 or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
 ends undecided fails.
@@ -599,9 +599,18 @@ ends undecided fails.
        slots equal the model's, and a slot being filled is never valid and
        never hit
      - Bounded, 22 cycles
+   * - ``chb_sched_ctx``
+     - 2, 3 and 4 channels, commands at samples 0 to 7
+     - A queued rate update keeps its entry and sample until it is applied
+       or discarded, the queue head is the oldest update, an applied update
+       leaves the queue and cannot be chosen again, and a channel's control
+       slot holds exactly the one start or stop that took it until that
+       command is chosen, cancelled or swept away by a break or overrun stop
+     - Proved
 
-The four proofs are unbounded, by IC3 (the abc pdr engine). k-induction does
-not converge on these wrappers, which see the units only at their ports. The
+The five unbounded proofs use IC3 (the abc pdr engine). k-induction does
+not converge on the four wrappers of rtl/common, which see the units only at
+their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
 their edges fall in any order, ties included. Each side of a crossing is held
 in reset for its first two edges and runs once both sides have had them, so a
@@ -627,8 +636,29 @@ cycles from reset, so the depth is 22. A planted fault that leaves a
 reserved slot valid was found at 21 cycles. Covers show an invalidation by a
 code RAM write, a hit and a slot reserved a second time at cycles 5, 6 and 19.
 
-The scheduler's update queue and control slot, the sample ring's readers and
-the acquisition pipeline's frame queues have no proof yet. The ring depth is a
+The scheduler proof takes the channel-state unit at a few channels (its
+``CHANNELS`` parameter) and drives its write-back ports from a wrapper that
+plays the judge, the run builder and the issue stage by their rules. The judge
+takes a start or stop only into a free slot, queues an update only behind
+older samples, before a stop in the slot and never behind a chosen stop, and
+removes only unchosen updates. The builder chooses a run only for a retired
+channel, takes queued updates oldest first and every one of them with a stop.
+The issue stage applies chosen updates oldest first and the stop after them,
+and a run retires once everything it chose was applied. The proof therefore
+covers the queue and slot bookkeeping, not the judge, builder or issue logic,
+and whether an update is applied at its own sample is left to the scheduler's
+testbench. The sample indices are 48 bits wide with only the low 3 free.
+
+The four tasks take about 15 seconds together. Planted faults that keep the
+head in place, overwrite a queued sample, free the slot only for a chosen
+start, or keep an applied update valid were each found within 10 seconds at
+two channels. Covers reach an update applied behind an older one and a stop
+chosen with two updates at cycle 8. The simulator runs the same wrapper at
+three channels, where the unit's own concurrent assertions on the queue and
+slot are live too.
+
+The sample ring's readers and the acquisition pipeline's frame queues have
+no proof yet. The ring depth is a
 package constant of 4,096 words and the writer starts at word 0 after every
 break, so an overwrite lies 4,096 writes deep, and a proof of the readers
 needs a smaller ring.

@@ -4,7 +4,7 @@ module tb;
   import chb_acq_pkg::*;
 
   localparam int RUN_NS = 200_000;
-  localparam int NUM_CLOCKS = 11;
+  localparam int NUM_CLOCKS = 12;
 
   // CLOCKS
   // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
@@ -47,6 +47,13 @@ module tb;
   logic [ 2:0] cram_sel;
   logic        fill;
   logic [ 2:0] fill_slot;
+  logic        sched_rst_n;
+  logic        sched_break;
+  logic [ 8:0] sched_judge;
+  logic [ 5:0] sched_commit;
+  logic [ 7:0] sched_apply;
+  logic [ 5:0] sched_event;
+  logic        sched_pick;
 
   initial begin
     #0.5;
@@ -77,6 +84,14 @@ module tb;
       cram_sel    = 3'($urandom);
       fill        = $urandom_range(7) == 0;
       fill_slot   = 3'($urandom);
+      sched_rst_n = $urandom_range(999) != 0;
+      sched_break = $urandom_range(499) == 0;
+      sched_judge = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
+      if ($urandom_range(3) != 0) sched_judge[5:4] = 2'd2;  // mostly rate updates
+      sched_commit = {$urandom_range(2) == 0, 5'($urandom)};
+      sched_apply  = {$urandom_range(1) == 0, 7'($urandom)};
+      sched_event  = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
+      sched_pick   = $urandom_range(7) == 0;
       #1;
     end
   end
@@ -182,6 +197,34 @@ module tb;
       .i_fill_slot  (fill_slot)
   );
 
+  chb_sched_fv #(
+      .CHANNELS(3)
+  ) u_sched (
+      .i_clk           (clk[11]),
+      .i_rst_n         (sched_rst_n),
+      .i_break         (sched_break),
+      .i_judge_vld     (sched_judge[8]),
+      .i_judge_chan    (sched_judge[7:6]),
+      .i_judge_op      (sched_judge[5:4]),
+      .i_judge_idx     (sched_judge[3:1]),
+      .i_judge_remove  ({sched_judge[0], sched_judge[1]}),
+      .i_commit_vld    (sched_commit[5]),
+      .i_commit_chan   (sched_commit[4:3]),
+      .i_commit_take   (sched_commit[2:1]),
+      .i_commit_slot   (sched_commit[0]),
+      .i_commit_overrun(sched_event[2] && sched_commit[0]),
+      .i_apply_vld     (sched_apply[7]),
+      .i_apply_chan    (sched_apply[6:5]),
+      .i_apply_take    (sched_apply[4:3]),
+      .i_apply_start   (sched_apply[2]),
+      .i_apply_stop    (sched_apply[1]),
+      .i_retire_vld    (sched_event[5]),
+      .i_retire_chan   (sched_event[4:3]),
+      .i_overrun_vld   (sched_event[2]),
+      .i_overrun_chan  (sched_event[1:0]),
+      .i_pick          (sched_pick)
+  );
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
@@ -191,6 +234,8 @@ module tb;
   int meas_published = 0;
   int cache_hits = 0;
   int cache_fills = 0;
+  int updates_applied = 0;
+  int updates_behind = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -222,6 +267,15 @@ module tb;
     end
   end
 
+  always @(posedge clk[11]) begin
+    if (u_sched.rst_n && u_sched.pick_applied_r) begin
+      updates_applied++;
+      if (u_sched.pick_behind_r) begin
+        updates_behind++;
+      end
+    end
+  end
+
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
@@ -235,11 +289,15 @@ module tb;
       $error("no measurement record was published");
     end else if (cache_hits == 0 || cache_fills == 0) begin
       $error("the spectrum cache had no fill or no hit");
+    end else if (updates_behind == 0) begin
+      $error("no tracked rate update was applied behind an older one");
     end else begin
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
       $display("%0d measurement records published", meas_published);
       $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
+      $display("%0d tracked rate updates applied, %0d behind an older one", updates_applied,
+               updates_behind);
       $display("PASS");
     end
     $finish;
