@@ -2,20 +2,22 @@
 module chb_sched_build
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_break,
     input  logic                      i_cand_vld,
     input  chan_t                     i_cand_chan,
-    input  chan_view_t [NUM_CHAN-1:0] i_view,
-    input  logic       [NUM_CHAN-1:0] i_loop_owned,
+    input  chan_view_t [CHANNELS-1:0] i_view,
+    input  logic       [CHANNELS-1:0] i_loop_owned,
     input  widx_t                     i_wr_word,
     input  logic       [   RUN_W-1:0] i_min_run,
     input  logic       [   RUN_W-1:0] i_loop_cap,
     input  logic                      i_judge_busy,
     input  chan_t                     i_judge_chan,
-    input  logic       [NUM_CHAN-1:0] i_arm_mask,
+    input  logic       [CHANNELS-1:0] i_arm_mask,
     input  logic                      i_next_free,   // the issuer can take a run this cycle
     output logic                      o_lock_vld,
     output chan_t                     o_lock_chan,

@@ -2,11 +2,13 @@
 module chb_sched_judge
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_break,
-    input  logic        [NUM_CHAN-1:0] i_stopped,         // overrun stops this cycle
+    input  logic        [CHANNELS-1:0] i_stopped,         // overrun stops this cycle
     // arm sources
     input  logic                       i_host_vld,
     input  arm_t                       i_host,
@@ -18,8 +20,8 @@ module chb_sched_judge
     input  arm_t                       i_loop,
     output logic                       o_loop_ready,
     // channel state and environment
-    input  chan_view_t  [NUM_CHAN-1:0] i_view,
-    input  logic        [NUM_CHAN-1:0] i_owner,
+    input  chan_view_t  [CHANNELS-1:0] i_view,
+    input  logic        [CHANNELS-1:0] i_owner,
     input  logic                       i_has_loop,
     input  logic        [        15:0] i_loop_delay,
     input  logic                       i_fe_running,
@@ -33,7 +35,7 @@ module chb_sched_judge
     input  chan_t                      i_lock_chan,
     output logic                       o_busy,
     output chan_t                      o_busy_chan,
-    output logic        [NUM_CHAN-1:0] o_arm_mask,        // channels with an arm waiting
+    output logic        [CHANNELS-1:0] o_arm_mask,        // channels with an arm waiting
     // outcome
     output judge_wr_t                  o_wr,
     output arm_result_t                o_result,

@@ -1,17 +1,19 @@
 // Minimum progress over all channels, for the completion of measurement epochs.
 module chb_sched_prog
   import chb_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
-    input  sidx_t [NUM_CHAN-1:0] i_prog,
-    input  logic  [NUM_CHAN-1:0] i_armed,
+    input  sidx_t [CHANNELS-1:0] i_prog,
+    input  logic  [CHANNELS-1:0] i_armed,
     input  logic                 i_start_vld,    // a start armed this cycle
     input  sidx_t                i_start_idx,
     output sidx_t                o_progress_min
 );
 
-  localparam int LEVELS = $clog2(NUM_CHAN);
+  localparam int LEVELS = $clog2(CHANNELS);
   localparam int HOLD_W = 4;
   localparam logic [HOLD_W-1:0] HOLD = HOLD_W'(LEVELS + 4);
 
@@ -20,16 +22,16 @@ module chb_sched_prog
   endfunction
 
   // MINIMUM TREE, one compare per stage
-  sidx_t lvl_r[LEVELS][NUM_CHAN/2];
+  sidx_t lvl_r[LEVELS][CHANNELS/2];
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < LEVELS; l++) begin
-        for (int n = 0; n < NUM_CHAN / 2; n++) lvl_r[l][n] <= '0;
+        for (int n = 0; n < CHANNELS / 2; n++) lvl_r[l][n] <= '0;
       end
     end else begin
-      for (int n = 0; n < NUM_CHAN / 2; n++) lvl_r[0][n] <= min2(i_prog[2*n], i_prog[2*n+1]);
+      for (int n = 0; n < CHANNELS / 2; n++) lvl_r[0][n] <= min2(i_prog[2*n], i_prog[2*n+1]);
       for (int l = 1; l < LEVELS; l++) begin
-        for (int n = 0; n < (NUM_CHAN >> (l + 1)); n++) begin
+        for (int n = 0; n < (CHANNELS >> (l + 1)); n++) begin
           lvl_r[l][n] <= min2(lvl_r[l-1][2*n], lvl_r[l-1][2*n+1]);
         end
       end
@@ -62,7 +64,7 @@ module chb_sched_prog
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_check
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_check
     armed_progress_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed[c] && $past(
         i_armed[c]

@@ -2,11 +2,13 @@
 module chb_sched_tree
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  chan_view_t [NUM_CHAN-1:0] i_view,
-    input  logic       [NUM_CHAN-1:0] i_loop_owned,
+    input  chan_view_t [CHANNELS-1:0] i_view,
+    input  logic       [CHANNELS-1:0] i_loop_owned,
     input  widx_t                     i_wr_word,
     input  logic       [   RUN_W-1:0] i_min_run,
     input  logic       [   RUN_W-1:0] i_loop_cap,    // LOOP_DELAY / 16, at most RUN_MAX
@@ -26,20 +28,20 @@ module chb_sched_tree
   endfunction
 
   // STAGE A: DISTANCES, LOW PART AND FLAGS
-  dist_part_t [NUM_CHAN-1:0] lag_r, stop_r, hold_r;
-  logic [NUM_CHAN-1:0] ok_r, stop_p_r, hold_p_r, loop_r;
+  dist_part_t [CHANNELS-1:0] lag_r, stop_r, hold_r;
+  logic [CHANNELS-1:0] ok_r, stop_p_r, hold_p_r, loop_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ok_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         ok_r[c] <= !i_view[c].busy
             && (i_view[c].st == CH_ACTIVE || (i_view[c].st == CH_ARMED && i_view[c].primed));
       end
     end
   end
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       lag_r[c]    <= dist_part(i_wr_word, i_view[c].pos);
       stop_r[c]   <= dist_part(i_view[c].slot_idx[SIDX_W-1:LANE_W], i_view[c].pos);
       hold_r[c]   <= dist_part(i_view[c].hold_word, i_view[c].pos);
@@ -50,12 +52,12 @@ module chb_sched_tree
   end
 
   // STAGE B: SATURATION AND ELIGIBILITY
-  node_t [NUM_CHAN-1:0] leaf_r;
+  node_t [CHANNELS-1:0] leaf_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leaf_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
         logic [LAG_W-1:0] lag, stop, hold, avail;
         logic stop_in_lag;
         logic overrun;
