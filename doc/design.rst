@@ -165,6 +165,11 @@ negative and fits flags, then saturation), so no stage holds a wide subtract
 in front of a compare. The progress minimum towards the time base holds back
 freshly armed starts so that it never runs ahead of the latch counts.
 
+The channel-state unit, the judge, the candidate tree, the run builder and
+the progress tree take the channel count as a parameter (``CHANNELS``,
+the package's 64 by default), so the queue and slot proof can run at a few
+channels. Channel and sample indices keep the package's widths.
+
 Loop engine
 -----------
 
