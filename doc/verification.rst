@@ -218,7 +218,7 @@ the satellite's Doppler bin and within one bin of its code offset.
      - 3,067
      - 7.65
      - 6.17
-     - 0.185
+     - 0.195
      - 0.190
      - 0.055
      - 0.050
