@@ -470,9 +470,9 @@ worst growth that the normalization allows:
   the product and that sum is bounded.
 
 The specification's range table gives the bound stage by stage. The scheme
-costs no cycle and no memory. The saturation of every stage output (two per
-butterfly and rotator, 46 in all) is gone, each stage output only being cut
-to its width, with assertions that nothing is lost. The gain adds a 2-bit
+costs no cycle and no memory. The saturation of the butterflies, the
+rotators and the product is gone, each output only being cut to its width,
+with assertions that nothing is lost. The gain adds a 2-bit
 field to the frame queues, the variable shift of the product (four
 positions) and the power exponent ``s0 + g`` in ``chb_det``, whose power
 shift now runs both ways (left up to 8, right up to 14 bits) into 41 bits.
@@ -523,6 +523,23 @@ cycle after its last bin is written.
      - 4,154
    * - ``cache_req`` to ``cache_rsp``
      - 1
+
+Timing at 400 MHz shaped these choices in the acquisition units:
+
+* Product with the code spectrum: three register steps as before (half
+  products of 18x9 bits, whole products, sums with rounding), so no latency
+  was added.
+* Rotators: the 18x16 products are split in the same step, and the halves
+  are joined inside the sums of the next one. No latency was added.
+* Cache lookup: the region of a memory-code slot is compared against its end
+  address, formed from the tag, and the recency update works on one-hot
+  matches, so the code RAM write address meets two compares and no encoder.
+* Capture seek and peak rate: the wide adds (66 and 32 bits) form their upper
+  half for both carries.
+* Sequencer: the serial multiplier rotates its operands by a digit, so the
+  16x16 product has no select in front of it, and a dwell's ``n_s - C0`` is
+  registered before it enters the multiplier, which adds one cycle to each
+  dwell.
 
 In ``chb_det`` the read and the write of a row cell are five cycles apart, so
 they fall into different banks within a frame. Across frames this holds only
@@ -640,6 +657,12 @@ Budgets
      - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
        the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
        spare on the notch 1 step from its output to its frequency estimate.
+   * - Acquisition units at 2.5 ns
+     - Each unit synthesized alone at the slow corner, aiming at 0.9 of the
+       period: ``chb_fft`` 159,112 cells, 255 ps to spare; ``chb_acq``
+       17,794 cells, 259 ps; ``chb_det`` 19,784 cells, 256 ps. Aimed at the
+       whole period, synthesis recovers area until each path just meets the
+       clock, and the same units showed 11, 55 and 76 ps.
    * - Timing at 2.5 ns
      - The one-cycle recurrences are a 64-bit carrier add, a 46-bit code add
        with a parallel modulo subtract, the window shift and the four-step
