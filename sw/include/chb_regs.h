@@ -296,25 +296,44 @@ static inline uint32_t chb_cmd_code(unsigned code_len, unsigned stream, unsigned
 #define CHB_ACQ_CTRL_FLUSH          (1u << 2)
 #define CHB_ACQ_STATUS              0x0704u
 #define CHB_ACQ_STATUS_BUSY         (1u << 0)
+#define CHB_ACQ_STATUS_DONE         (1u << 1)
 #define CHB_ACQ_STATUS_ERROR_SHIFT  4
 #define CHB_ACQ_STATUS_ERROR_MASK   0xFu
 #define CHB_ACQ_STATUS_DETECTED     (1u << 8)
-#define CHB_ACQ_ERR_SIZE            1u
+#define CHB_ACQ_STATUS_REFUSAL_SHIFT 12
+#define CHB_ACQ_STATUS_REFUSAL_MASK 0xFu
 #define CHB_ACQ_ERR_OVERRUN         2u
 #define CHB_ACQ_ERR_BREAK           3u
 #define CHB_ACQ_ERR_ABORTED         4u
+#define CHB_ACQ_ERR_PERIOD          5u
+#define CHB_ACQ_REFUSED_BUSY        1u
+#define CHB_ACQ_REFUSED_SIZE        2u
+#define CHB_ACQ_REFUSED_RANGE       3u
+#define CHB_ACQ_REFUSED_OLD         4u
+#define CHB_ACQ_REFUSED_AHEAD       5u
+#define CHB_ACQ_REFUSED_STREAM      6u
+#define CHB_ACQ_REFUSED_STEP        7u
 #define CHB_ACQ_CAP_IDX_LO          0x0708u
 #define CHB_ACQ_CAP_IDX_HI          0x070Cu
 #define CHB_ACQ_CODE                0x0710u
-#define CHB_ACQ_CODE_CHAN_SHIFT     0
-#define CHB_ACQ_CODE_CHAN_MASK      0x3Fu
-#define CHB_ACQ_CODE_STREAM_SHIFT   8
+#define CHB_ACQ_CODE_MEMORY         (1u << 0)
+#define CHB_ACQ_CODE_BOC            (1u << 1)
+#define CHB_ACQ_CODE_STREAM_SHIFT   2
 #define CHB_ACQ_CODE_STREAM_MASK    0x1u
-#define CHB_ACQ_CODE_BINS_SHIFT     9
-#define CHB_ACQ_CODE_BINS_MASK      0x3u
-#define CHB_ACQ_DOPP_START          0x0714u
-#define CHB_ACQ_DOPP_STEP           0x0718u
-#define CHB_ACQ_SEARCH              0x071Cu
+#define CHB_ACQ_CODE_SIZE_SHIFT     4
+#define CHB_ACQ_CODE_SIZE_MASK      0x3u
+#define CHB_ACQ_CODE_LEN_SHIFT      16
+#define CHB_ACQ_CODE_LEN_MASK       0x3FFFu
+#define CHB_ACQ_G1                  0x0714u
+#define CHB_ACQ_G2                  0x0718u
+#define CHB_ACQ_GOUT                0x071Cu
+#define CHB_ACQ_MEM                 0x0720u
+#define CHB_ACQ_DEC_STEP            0x0724u
+#define CHB_ACQ_DEC_STEP_MIN        0x1000u
+#define CHB_ACQ_QUANT               0x0728u
+#define CHB_ACQ_DOPP_START          0x072Cu
+#define CHB_ACQ_DOPP_STEP           0x0730u
+#define CHB_ACQ_SEARCH              0x0734u
 #define CHB_ACQ_SEARCH_DOPP_SHIFT   0
 #define CHB_ACQ_SEARCH_DOPP_MASK    0x7Fu
 #define CHB_ACQ_SEARCH_PHASES_SHIFT 8
@@ -322,22 +341,29 @@ static inline uint32_t chb_cmd_code(unsigned code_len, unsigned stream, unsigned
 #define CHB_ACQ_SEARCH_COH_SHIFT    12
 #define CHB_ACQ_SEARCH_COH_MASK     0xFu
 #define CHB_ACQ_SEARCH_NONCOH_SHIFT 16
-#define CHB_ACQ_SEARCH_NONCOH_MASK  0xFFu
-#define CHB_ACQ_CHIP_RATE           0x0720u
-#define CHB_ACQ_THRESH              0x0724u
+#define CHB_ACQ_SEARCH_NONCOH_MASK  0x1Fu
+#define CHB_ACQ_THRESH              0x0738u
 #define CHB_ACQ_THRESH_LEVEL_SHIFT  0
 #define CHB_ACQ_THRESH_LEVEL_MASK   0xFFFFu
 #define CHB_ACQ_THRESH_M_SHIFT      16
 #define CHB_ACQ_THRESH_N_SHIFT      20
 #define CHB_ACQ_THRESH_MN_MASK      0xFu
-#define CHB_ACQ_HANDOFF             0x0728u
+#define CHB_ACQ_CHIP_RATE           0x073Cu
+#define CHB_ACQ_CARR_CENTER         0x0740u
+#define CHB_ACQ_AID                 0x0744u
+#define CHB_ACQ_HANDOFF             0x0748u
 #define CHB_ACQ_HANDOFF_CHAN_SHIFT  0
 #define CHB_ACQ_HANDOFF_CHAN_MASK   0x3Fu
 #define CHB_ACQ_HANDOFF_ENABLE      (1u << 8)
+#define CHB_ACQ_HANDOFF_INT_SHIFT   9
+#define CHB_ACQ_HANDOFF_INT_MASK    0x1Fu
 #define CHB_ACQ_HANDOFF_LEAD_SHIFT  16
 #define CHB_ACQ_HANDOFF_LEAD_MASK   0xFFFFu
-#define CHB_ACQ_RESULT              0x0730u
-#define CHB_ACQ_RESULT_WORDS        6u
+#define CHB_ACQ_EXCL                0x074Cu
+#define CHB_ACQ_CYCLES              0x0750u
+#define CHB_ACQ_CACHE               0x0754u
+#define CHB_ACQ_RESULT              0x0780u
+#define CHB_ACQ_RESULT_WORDS        10u
 
 static inline uint32_t chb_acq_result(unsigned word, unsigned half)
 {
@@ -490,7 +516,7 @@ static inline uint32_t chb_cram_word(unsigned word) { return CHB_CRAM_BASE + 4u 
 #define CHB_REC_LOST                0xFFu
 #define CHB_REC_DUMP_WORDS          10u
 #define CHB_REC_EPOCH_WORDS         194u
-#define CHB_REC_ACQ_WORDS           6u
+#define CHB_REC_ACQ_WORDS           10u  /* plus one word for each dwell run */
 #define CHB_REC_TMARK_WORDS         2u
 #define CHB_REC_LOOP_WORDS          4u
 
