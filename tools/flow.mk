@@ -153,3 +153,50 @@ synth-unit-%:
 	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
 	@tail -5 build/synth-$*/$*.stat
 	@grep -h 'FLOW-040' build/synth-$*/$*.log
+
+# PLACE AND ROUTE OF ONE UNIT
+# gatesyn at the slow corner with the stages that guide eqcheck, then laypnr under the stock flow
+# from that netlist, then eqcheck of the routed netlist against the unit's RTL. Each step appends
+# its name, exit code and seconds to build/pnr/<unit>/steps.txt, and the first that fails ends the
+# unit. make pnr reads these lines beside the flow's reports.
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_CORES ?= 4
+PNR_EQ_BUDGET ?= 3600
+
+pnr_libs = $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
+pnr_quoted = $(subst $(space),$(comma) ,$(foreach word,$(1),'$(word)'))
+space := $(subst ,, )
+comma := ,
+
+# $(call pnr_step,unit,step,command)
+pnr_step = start=$$(date +%s); ( $(3) ) > build/pnr/$(1)/$(2).log 2>&1; code=$$?; \
+  echo "$(2) $$code $$(( $$(date +%s) - start ))" >> build/pnr/$(1)/steps.txt; [ $$code -eq 0 ]
+
+pnr-unit-%: FORCE
+	@rm -rf build/pnr/$* && mkdir -p build/pnr/$*/synth build/pnr/$*/eq/in
+	@echo "pnr $*: synthesis, layout and equivalence in build/pnr/$*"
+	@$(call pnr_step,$*,synthesis,$(GATESYN) --top $* $(PNR_PARAMS_$*) -DCHB_ASAP7_MACROS \
+	  $(pnr_libs) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc syn/pnr.sdc --same-polarity \
+	  --threads $(PNR_CORES) --stages build/pnr/$*/synth/stages --stat build/pnr/$*/synth/stat.txt \
+	  -o build/pnr/$*/synth/$*.v -f $(FILES_default)) \
+	&& $(call pnr_step,$*,layout,$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* PNR_NETLIST=$(CURDIR)/build/pnr/$*/synth/$*.v \
+	  WORK_HOME=$(CURDIR)/build/pnr/$*/flow OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  NUM_CORES=$(PNR_CORES) finish) \
+	&& $(call pnr_step,$*,equivalence,$(GATESYN) ref --top $* $(PNR_PARAMS_$*) -DCHB_ASAP7_MACROS \
+	  $(pnr_libs) -o build/pnr/$*/eq/in/ref.v --findings build/pnr/$*/eq/in/ref.found \
+	  -f $(FILES_default) \
+	  && cp build/pnr/$*/flow/results/asap7/$*/base/6_final.v build/pnr/$*/eq/in/net.v \
+	  && cp -r build/pnr/$*/synth/stages build/pnr/$*/eq/in/stages \
+	  && printf '%s\n' "input_paths:" "  - ['in/ref.v'$(comma) 'in/ref.v.boxes']" \
+	    "  - ['in/net.v'$(comma) 'in/ref.v.boxes']" "verilog_design1_top: '$*'" \
+	    "verilog_design2_top: '$*'" \
+	    "liberty_files: [$(call pnr_quoted,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))]" \
+	    "mode: replace" "golden_x: free" "coarse_cells: true" \
+	    "clock: [$(call pnr_quoted,$(or $(PNR_CLOCKS_$*),i_clk))]" \
+	    $(if $(word 2,$(PNR_CLOCKS_$*)),"control_rule: off") \
+	    "hints: ['in/stages']" "budget_wall_s: $(PNR_EQ_BUDGET)" "threads: $(PNR_CORES)" \
+	    > build/pnr/$*/eq/job.yaml \
+	  && cd build/pnr/$*/eq && $(EQCHECK) --config job.yaml) \
+	|| echo "pnr $*: stopped at $$(tail -n 1 build/pnr/$*/steps.txt)"
