@@ -381,9 +381,24 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed failed (logs in build/formal)"; exit 1; fi
 
-# NOT BUILT YET
+# PLACE AND ROUTE
+# Every unit of the default build is laid out alone from syn/config.mk and syn/pnr.sdc, one after
+# the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
+# reports of each and prints the table, and any miss fails the target.
+PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
+  chb_loop chb_fft
+# The front end is laid out without its interference filters, which are a unit of their own.
+PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0
+PNR_PARAMS_chb_buf := -GNUM_STREAMS=2
+PNR_PARAMS_chb_acq := -GNUM_STREAMS=2
+PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
+PNR_CLOCKS_chb_fe := i_core_clk i_smp_clk
+PNR_CLOCKS_chb_time := i_core_clk i_smp_clk
+PNR_RUN := $(or $(UNIT),$(PNR_UNITS))
+
 pnr:
-	@echo "$@: not built yet"; exit 1
+	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-unit-$$unit; done
+	@python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN))
 
 # COVERAGE
 # Line and branch coverage of the RTL from Verilator's line points over the runs of make test,
