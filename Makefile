@@ -83,7 +83,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result
 
-.PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
+.PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr gate-test mutants mutants-ci format \
   run-model run-acq-model acq-numpy acq-coherent10 loop-lowest-rate FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
@@ -384,7 +384,8 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 # PLACE AND ROUTE
 # Every unit of the default build is laid out alone from syn/config.mk and syn/pnr.sdc, one after
 # the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
-# reports of each and prints the table, and any miss fails the target.
+# reports of each and prints the table, and any miss fails the target. Without UNIT the whole
+# default build is synthesized too, and its netlist runs the reset and register test of dv/gate.
 PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
   chb_loop chb_fft
 # The front end is laid out without its interference filters, which are a unit of their own.
@@ -398,7 +399,10 @@ PNR_RUN := $(or $(UNIT),$(PNR_UNITS))
 
 pnr:
 	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-unit-$$unit; done
-	@python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN))
+	@status=0; \
+	python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN)) || status=1; \
+	$(if $(UNIT),,$(MAKE) --no-print-directory synth gate-test || status=1;) \
+	exit $$status
 
 # COVERAGE
 # Line and branch coverage of the RTL from Verilator's line points over the runs of make test,
