@@ -200,3 +200,21 @@ pnr-unit-%: FORCE
 	    > build/pnr/$*/eq/job.yaml \
 	  && cd build/pnr/$*/eq && $(EQCHECK) --config job.yaml) \
 	|| echo "pnr $*: stopped at $$(tail -n 1 build/pnr/$*/steps.txt)"
+
+# GATE-LEVEL TEST
+# The netlist of make synth in poppy, four-state from unknown values, on the kit's cell models
+# without timing and the behavioural macro models. The kit's own model of the clock gate cell
+# stands in for the one in syn/models.
+GATE_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_MACRO_MODELS = $(filter-out syn/models/ICG%,$(MACRO_FILES))
+
+gate-test: FORCE
+	@mkdir -p build/gate
+	@test -s build/synth/$(TOP).v || { echo "gate-test: build/synth/$(TOP).v is missing, run make synth"; exit 1; }
+	@$(POPPY) sim --timescale $(TIMESCALE) -nospecify rtl/chb_pkg.sv $(GATE_CELL_MODELS) \
+	  $(GATE_MACRO_MODELS) build/synth/$(TOP).v dv/gate/tb_gate.sv --top tb --seed $(SEED) \
+	  > build/gate/sim.log 2>&1 \
+	  && grep -qx PASS build/gate/sim.log \
+	  || { tail -20 build/gate/sim.log; echo "gate-test: FAIL (build/gate/sim.log)"; exit 1; }
+	@echo "gate-test: PASS, reset and register test on the synthesized netlist"
