@@ -23,10 +23,17 @@ export ADDITIONAL_LEFS = $(ASAP7_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(ASAP7_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(PNR_SYN_DIR)pnr_macros.tcl
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
-export POST_MACRO_PLACE_TCL = $(PNR_SYN_DIR)pnr_macros.tcl
+
+# Hold is repaired on estimated wires, and the extracted ones after routing took up to 2 ps of it
+# back at the fast corner, so the repair aims 10 ps above zero.
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(PNR_SYN_DIR)pnr_hold.tcl
+
+# SIGN-OFF
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)pnr_signoff.tcl

@@ -69,7 +69,7 @@ def check_unit(unit_dir):
     row["runtime"] = sum(seconds for _, seconds in steps.values())
     for step in STEPS:
         if step not in steps:
-            raise Miss(f"{unit}: no {step} step was run")
+            raise Miss(f"no {step} step was run")
         if steps[step][0] != 0:
             misses.append(f"{step} ended with exit code {steps[step][0]}")
     row["equivalence"] = "proved" if steps["equivalence"][0] == 0 else "not proved"

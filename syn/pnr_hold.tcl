@@ -1,0 +1,7 @@
+# HOLD REPAIR
+# Long register chains with no logic between them (the correlator's pipeline) need more hold
+# buffers at the fast corner than the flow's repair adds, which stops at a fifth of the instance
+# count. The repair goes on here with a higher cap, and the new buffers are legalized.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
+detailed_placement
+check_placement
