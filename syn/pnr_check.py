@@ -98,7 +98,7 @@ def check_unit(unit_dir):
 
 def timing_cell(corners, corner, check):
     figures = corners[corner]
-    return f"{figures[check + '_wns']:.0f} / {figures[check + '_tns']:.0f}"
+    return f"{figures[check + '_wns']:.1f} / {figures[check + '_tns']:.1f}"
 
 
 def main():
