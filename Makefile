@@ -100,8 +100,8 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
   build/top/itf_latency_builds.result
 
-.PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr mutants mutants-ci format \
-  run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
+.PHONY: all ci lint lint-common elab test throughput-full coverage formal synth pnr gate-test mutants mutants-ci \
+  format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -452,9 +452,28 @@ formal_report = ( failed=0; \
 formal: $(FORMAL_RESULTS) build/formal/sim.result
 	@$(formal_report)
 
-# NOT BUILT YET
+# PLACE AND ROUTE
+# Every unit of the default build is laid out alone from syn/config.mk and syn/pnr.sdc, one after
+# the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
+# reports of each and prints the table, and any miss fails the target. Without UNIT the whole
+# default build is synthesized too, and its netlist runs the reset and register test of dv/gate.
+PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
+  chb_loop chb_fft
+# The front end is laid out without its interference filters, which are a unit of their own.
+PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0
+PNR_PARAMS_chb_buf := -GNUM_STREAMS=2
+PNR_PARAMS_chb_acq := -GNUM_STREAMS=2
+PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
+PNR_CLOCKS_chb_fe := i_core_clk i_smp_clk
+PNR_CLOCKS_chb_time := i_core_clk i_smp_clk
+PNR_RUN := $(or $(UNIT),$(PNR_UNITS))
+
 pnr:
-	@echo "$@: not built yet"; exit 1
+	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-unit-$$unit; done
+	@status=0; \
+	python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN)) || status=1; \
+	$(if $(UNIT),,$(MAKE) --no-print-directory synth gate-test || status=1;) \
+	exit $$status
 
 # COVERAGE
 # Line and branch coverage of the RTL and the cover points of dv/cover, read from the data that
