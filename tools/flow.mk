@@ -227,9 +227,9 @@ GATE_MACRO_MODELS = $(filter-out syn/models/ICG%,$(MACRO_FILES))
 
 gate-test: FORCE
 	@mkdir -p build/gate
-	@test -s build/synth/$(TOP).v || { echo "gate-test: build/synth/$(TOP).v is missing, run make synth"; exit 1; }
+	@test -s build/synth/default/$(TOP).v || { echo "gate-test: build/synth/default/$(TOP).v is missing, run make synth"; exit 1; }
 	@$(POPPY) sim --timescale $(TIMESCALE) -nospecify rtl/chb_pkg.sv $(GATE_CELL_MODELS) \
-	  $(GATE_MACRO_MODELS) build/synth/$(TOP).v dv/gate/tb_gate.sv --top tb --seed $(SEED) \
+	  $(GATE_MACRO_MODELS) build/synth/default/$(TOP).v dv/gate/tb_gate.sv --top tb --seed $(SEED) \
 	  > build/gate/sim.log 2>&1 \
 	  && grep -qx PASS build/gate/sim.log \
 	  || { tail -20 build/gate/sim.log; echo "gate-test: FAIL (build/gate/sim.log)"; exit 1; }
