@@ -731,6 +731,18 @@ Registers added for timing:
        selects start at a flop
      - None at the ports. A write of ``TIME_SUB_STEP`` reaches the phase one
        core cycle later
+   * - ``chb_loop_front``
+     - The previous prompt is copied out of the held early state at stage 2,
+       once for the cross products (loaded with the dump) and once for the dot
+       products (``cross_i3_r``, ``cross_q3_r``, ``dot_i3_r``, ``dot_q3_r``).
+       The cross copy has its own load enable, so synthesis keeps the two
+     - None. The state is held for the whole dump
+   * - ``chb_loop_filt``
+     - The frequency error is registered from the CORDIC output
+       (``e_freq1_r``) and its two products are formed at stage 1
+       (``freq_prod2_r``), since they are first used at stage 3. The aiding
+       gain is copied off the held coefficient register (``aid_m_r``)
+     - None. Every filter stage and output keeps its cycle
 
 Budgets
 -------

@@ -78,8 +78,6 @@ module chb_loop_filt
     term_err[K_C0] = i_e_phase;
     term_err[K_C1] = i_e_phase;
     term_err[K_C2] = i_e_phase;
-    term_err[K_F0] = i_e_freq;
-    term_err[K_F1] = i_e_freq;
     term_err[K_D0] = i_e_code;
     term_err[K_D1] = i_e_code;
   end
@@ -87,14 +85,18 @@ module chb_loop_filt
   token_t tok_r;
   late_t late1_r;
   logic signed [PROD_W-1:0] prod1_r[TERMS];
+  logic signed [DISC_W-1:0] e_freq1_r;
   logic pl_pass1_r;
   logic cl_pass1_r;
 
+  // The frequency error comes straight from the CORDIC output flop, so it is registered here and
+  // its two products are formed a stage later. They are first needed at stage 3.
   always_ff @(posedge i_clk) begin
     if (i_vld) late1_r <= late_in;
     for (int k = 0; k < TERMS; k++) begin
-      prod1_r[k] <= PROD_W'(term_err[k]) * PROD_W'(i_coef[k].m);
+      if (k != K_F0 && k != K_F1) prod1_r[k] <= PROD_W'(term_err[k]) * PROD_W'(i_coef[k].m);
     end
+    e_freq1_r  <= i_e_freq;
     pl_pass1_r <= (i_e_phase < 0 ? 17'(-32'(i_e_phase)) : 17'(i_e_phase)) <= 17'(i_lock[15:0]);
     cl_pass1_r <= i_tok.cn0 >= i_cl_thr;
   end
@@ -113,8 +115,16 @@ module chb_loop_filt
     if (i_vld) coef_r <= i_coef;
   end
 
-  // STAGE 1: TERMS, LOCK COUNTERS
+  // The aiding multiplier takes its own copy of the gain, off the wide held coefficient register.
+  logic signed [COEF_M_W-1:0] aid_m_r;
+
+  always_ff @(posedge i_clk) begin
+    aid_m_r <= coef_r[K_A].m;
+  end
+
+  // STAGE 1: TERMS, FREQUENCY PRODUCTS, LOCK COUNTERS
   integ_t term2_r[TERMS];
+  logic signed [PROD_W-1:0] freq_prod2_r[K_F0:K_F1];
   logic pl2_r;
   logic cl2_r;
   logic [LOCK_W-1:0] pl_cnt2_r;
@@ -144,7 +154,10 @@ module chb_loop_filt
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TERMS; k++) begin
-      term2_r[k] <= integ_t'({prod1_r[k], 32'h0}) >>> coef_r[k].s;
+      if (k != K_F0 && k != K_F1) term2_r[k] <= integ_t'({prod1_r[k], 32'h0}) >>> coef_r[k].s;
+    end
+    for (int k = K_F0; k <= K_F1; k++) begin
+      freq_prod2_r[k] <= PROD_W'(e_freq1_r) * PROD_W'(coef_r[k].m);
     end
     pl_cnt2_r <= pl_cnt_nxt;
     cl_cnt2_r <= cl_cnt_nxt;
@@ -165,7 +178,10 @@ module chb_loop_filt
   logic [LOCK_W-1:0] cl_cnt3_r;
 
   always_ff @(posedge i_clk) begin
-    term3_r   <= term2_r;
+    for (int k = 0; k < TERMS; k++) begin
+      if (k == K_F0 || k == K_F1) term3_r[k] <= integ_t'({freq_prod2_r[k], 32'h0}) >>> coef_r[k].s;
+      else term3_r[k] <= term2_r[k];
+    end
     a1_3_r    <= add_split(late1_r.frate, term2_r[K_C2]);
     f1_3_r    <= add_split(late1_r.freq, term2_r[K_C1]);
     h1_3_r    <= tok_r.cfg.code_order2 ? add_split(late1_r.code, term2_r[K_D1]) : late1_r.code;
@@ -275,8 +291,8 @@ module chb_loop_filt
       rc_r[s] <= rc_r[s-1];
     end
     // stage 8: aiding products
-    aid_lo9_r <= $signed({1'b0, dr8_r[DISC_W-1:0]}) * $signed(coef_r[K_A].m);
-    aid_hi9_r <= $signed(dr8_r[DR_W-1:DISC_W]) * $signed(coef_r[K_A].m);
+    aid_lo9_r <= $signed({1'b0, dr8_r[DISC_W-1:0]}) * aid_m_r;
+    aid_hi9_r <= $signed(dr8_r[DR_W-1:DISC_W]) * aid_m_r;
     // stage 9: aiding sum
     aid10_r <= (AID_W'(aid_hi9_r) <<< DISC_W) + AID_W'(aid_lo9_r);
     // stage 10: aiding shift

@@ -168,6 +168,23 @@ module chb_loop_front
   logic clip3_r;
   logic [POW_W-1:0] old3_r;
 
+  // The previous prompt is copied out of the held state a stage early, once for the cross and
+  // once for the dot multipliers, because one flop driving both misses the cycle. The cross copy
+  // loads only with the dump so that synthesis does not merge the two.
+  val_t cross_i3_r;
+  val_t cross_q3_r;
+  val_t dot_i3_r;
+  val_t dot_q3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (vld_r[2]) begin
+      cross_i3_r <= early2_r.prev_i;
+      cross_q3_r <= early2_r.prev_q;
+    end
+    dot_i3_r <= early2_r.prev_i;
+    dot_q3_r <= early2_r.prev_q;
+  end
+
   always_ff @(posedge i_clk) begin
     logic clip;
     old3_r <= win_rd_data;
@@ -207,10 +224,10 @@ module chb_loop_front
       x4_r[k]  <= x3_r[k];
       sq4_r[k] <= POW_W'(32'(x3_r[k]) * 32'(x3_r[k]));
     end
-    cross_a4_r <= 32'(early2_r.prev_i) * 32'(x3_r[S_QP]);
-    cross_b4_r <= 32'(early2_r.prev_q) * 32'(x3_r[S_IP]);
-    dot_a4_r   <= 32'(early2_r.prev_i) * 32'(x3_r[S_IP]);
-    dot_b4_r   <= 32'(early2_r.prev_q) * 32'(x3_r[S_QP]);
+    cross_a4_r <= 32'(cross_i3_r) * 32'(x3_r[S_QP]);
+    cross_b4_r <= 32'(cross_q3_r) * 32'(x3_r[S_IP]);
+    dot_a4_r   <= 32'(dot_i3_r) * 32'(x3_r[S_IP]);
+    dot_b4_r   <= 32'(dot_q3_r) * 32'(x3_r[S_QP]);
     el4_r      <= 18'(x3_r[S_IE]) - 18'(x3_r[S_IL]);
     neg4_r     <= x3_r[S_IP] < 0;
   end
