@@ -633,7 +633,8 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache and the scheduler's channel state with SymbiYosys, each through a formal wrapper in dv/formal
+spectrum cache, the scheduler's channel state and the loop engine's dump
+queue with SymbiYosys, each through a formal wrapper in dv/formal
 that counts what goes in and out, follows one freely chosen word or record,
 or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
 ends undecided fails.
@@ -694,8 +695,13 @@ ends undecided fails.
        slot holds exactly the one start or stop that took it until that
        command is chosen, cancelled or swept away by a break or overrun stop
      - Proved
+   * - ``chb_loop_queue``
+     - 3 and 4 entries of 2 bits
+     - One issue per accepted dump, in order and unchanged, the free count
+       exact, and the head refilled within two cycles of an issue
+     - Proved
 
-The five unbounded proofs use IC3 (the abc pdr engine). k-induction does
+The unbounded proofs use IC3 (the abc pdr engine). k-induction does
 not converge on the four wrappers of rtl/common, which see the units only at
 their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
@@ -743,6 +749,10 @@ two channels. Covers reach an update applied behind an older one and a stop
 chosen with two updates at cycle 8. The simulator runs the same wrapper at
 three channels, where the unit's own concurrent assertions on the queue and
 slot are live too.
+
+The loop engine's dump queue is proved on its own module, whose concurrent
+assertions state the same properties and run in its unit testbench
+(tb_loop_queue) under Verilator and the simulator.
 
 The sample ring's readers and the acquisition pipeline's frame queues have
 no proof yet. The ring depth is a
