@@ -731,6 +731,13 @@ Registers added for timing:
        selects start at a flop
      - None at the ports. A write of ``TIME_SUB_STEP`` reaches the phase one
        core cycle later
+   * - ``chb_fft_rot``
+     - Each of the four products reads its own copy of the point component
+       and of the twiddle, kept apart in synthesis, so a flop drives the rows
+       of one multiplier only. The folded table index is registered beside the
+       point count (``table_index_r``), so the table starts at a flop and not
+       at the start flag of the incoming point
+     - None
 
 Budgets
 -------

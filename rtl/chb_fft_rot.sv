@@ -27,13 +27,19 @@ module chb_fft_rot
   // TWIDDLE INDEX
   logic      [  POS_W-1:0] count_r;
   logic      [  POS_W-1:0] pos;
+  logic      [  POS_W-1:0] count_nxt;
   logic      [TWID_AW-1:0] index;
+  logic      [TWID_AW-2:0] index_nxt;  // the second half circle is never reached
   logic                    second;
   rot_kind_e               kind;
 
-  assign pos    = i_pt.sop ? '0 : count_r;
-  assign index  = TWID_AW'(pos[POS_W-2:0]) << INDEX_SHIFT;
-  assign second = i_pt.vld && stage_active(FORWARD, STAGE, i_pt.size) && pos[POS_W-1];
+  // The index is taken from the count alone, so the table does not wait for the start flag of
+  // the incoming point. A first point is never in the second half and never multiplied.
+  assign pos       = i_pt.sop ? '0 : count_r;
+  assign count_nxt = pos + 1'b1;
+  assign index     = TWID_AW'(count_r[POS_W-2:0]) << INDEX_SHIFT;
+  assign index_nxt = (TWID_AW - 1)'(count_nxt[POS_W-2:0]) << INDEX_SHIFT;
+  assign second    = i_pt.vld && stage_active(FORWARD, STAGE, i_pt.size) && pos[POS_W-1];
 
   always_comb begin
     if (!second || index == '0) begin
@@ -49,20 +55,22 @@ module chb_fft_rot
     if (!i_rst_n || i_clear) begin
       count_r <= '0;
     end else if (i_pt.vld) begin
-      count_r <= pos + 1'b1;
+      count_r <= count_nxt;
     end
   end
 
   // TWIDDLE FROM THE OCTANT
   // Index 1024 - r mirrors the octant and a quarter turn swaps the components. Both are exact on
   // the rounded values, so the table keeps 2^15 unsaturated and the folded twiddle saturates.
-  // Index 1024 itself never multiplies.
+  // Index 1024 itself never multiplies. The folded index is registered beside the count, so
+  // the table starts at a flop.
   localparam int ROUND_W = TWID_W + 1;
 
-  logic                      quadrant;
-  logic        [        9:0] in_quadrant;
-  logic                      mirrored;
-  logic        [        9:0] table_index;
+  logic        [        9:0] in_quadrant_nxt;
+  logic                      mirrored_nxt;
+  logic                      quadrant_r;
+  logic                      mirrored_r;
+  logic        [        9:0] table_index_r;
   logic signed [ROUND_W-1:0] table_cos;
   logic signed [ROUND_W-1:0] table_sin;
   logic signed [ROUND_W-1:0] octant_cos;
@@ -72,14 +80,25 @@ module chb_fft_rot
   logic signed [ TWID_W-1:0] twiddle_cos;
   logic signed [ TWID_W-1:0] twiddle_sin;
 
-  assign quadrant    = index[10];
-  assign in_quadrant = index[9:0];
-  assign mirrored    = in_quadrant > 10'd512;
-  assign table_index = mirrored ? 10'd0 - in_quadrant : in_quadrant;
-  assign octant_cos  = mirrored ? -table_sin : table_cos;
-  assign octant_sin  = mirrored ? -table_cos : table_sin;
-  assign turned_cos  = quadrant ? octant_sin : octant_cos;
-  assign turned_sin  = quadrant ? -octant_cos : octant_sin;
+  assign in_quadrant_nxt = index_nxt[9:0];
+  assign mirrored_nxt    = in_quadrant_nxt > 10'd512;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      quadrant_r    <= 1'b0;
+      mirrored_r    <= 1'b0;
+      table_index_r <= '0;
+    end else if (i_pt.vld) begin
+      quadrant_r    <= index_nxt[10];
+      mirrored_r    <= mirrored_nxt;
+      table_index_r <= mirrored_nxt ? 10'd0 - in_quadrant_nxt : in_quadrant_nxt;
+    end
+  end
+
+  assign octant_cos  = mirrored_r ? -table_sin : table_cos;
+  assign octant_sin  = mirrored_r ? -table_cos : table_sin;
+  assign turned_cos  = quadrant_r ? octant_sin : octant_cos;
+  assign turned_sin  = quadrant_r ? -octant_cos : octant_sin;
   assign twiddle_cos = sat_twiddle(turned_cos);
   assign twiddle_sin = sat_twiddle(turned_sin);
 
@@ -91,22 +110,18 @@ module chb_fft_rot
   endfunction
 
   chb_fft_twiddle u_twiddle (
-      .i_index(table_index),
+      .i_index(table_index_r),
       .o_cos  (table_cos),
       .o_sin  (table_sin)
   );
 
-  // STEP 1: TWIDDLE
-  fft_beat_t                point1_r;
-  rot_kind_e                kind1_r;
-  logic signed [TWID_W-1:0] cos1_r;
-  logic signed [TWID_W-1:0] sin1_r;
+  // STEP 1: OPERANDS
+  fft_beat_t point1_r;
+  rot_kind_e kind1_r;
 
   always_ff @(posedge i_clk) begin
     point1_r <= i_pt;
     kind1_r  <= kind;
-    cos1_r   <= twiddle_cos;
-    sin1_r   <= twiddle_sin;
     if (!i_rst_n || i_clear) begin
       point1_r.vld <= 1'b0;
     end
@@ -154,15 +169,37 @@ module chb_fft_rot
   end
 
   if (HAS_MULT) begin : g_mult
+    // Every product reads its own copy of both operands in step 1, so a flop drives the rows of
+    // one multiplier only. The copies are equal and carry keep, or synthesis would join them.
+    (* keep *)logic signed [FFT_DW-1:0] re_cos_point1_r;
+    (* keep *)logic signed [TWID_W-1:0] re_cos_twiddle1_r;
+    (* keep *)logic signed [FFT_DW-1:0] im_sin_point1_r;
+    (* keep *)logic signed [TWID_W-1:0] im_sin_twiddle1_r;
+    (* keep *)logic signed [FFT_DW-1:0] re_sin_point1_r;
+    (* keep *)logic signed [TWID_W-1:0] re_sin_twiddle1_r;
+    (* keep *)logic signed [FFT_DW-1:0] im_cos_point1_r;
+    (* keep *)logic signed [TWID_W-1:0] im_cos_twiddle1_r;
+
     always_ff @(posedge i_clk) begin
-      re_cos_high_r <= high_part(point1_r.re, cos1_r[TWID_W-1:LOW_W]);
-      re_cos_low_r  <= low_part(point1_r.re, cos1_r[LOW_W-1:0]);
-      im_sin_high_r <= high_part(point1_r.im, sin1_r[TWID_W-1:LOW_W]);
-      im_sin_low_r  <= low_part(point1_r.im, sin1_r[LOW_W-1:0]);
-      re_sin_high_r <= high_part(point1_r.re, sin1_r[TWID_W-1:LOW_W]);
-      re_sin_low_r  <= low_part(point1_r.re, sin1_r[LOW_W-1:0]);
-      im_cos_high_r <= high_part(point1_r.im, cos1_r[TWID_W-1:LOW_W]);
-      im_cos_low_r  <= low_part(point1_r.im, cos1_r[LOW_W-1:0]);
+      re_cos_point1_r   <= i_pt.re;
+      re_cos_twiddle1_r <= twiddle_cos;
+      im_sin_point1_r   <= i_pt.im;
+      im_sin_twiddle1_r <= twiddle_sin;
+      re_sin_point1_r   <= i_pt.re;
+      re_sin_twiddle1_r <= twiddle_sin;
+      im_cos_point1_r   <= i_pt.im;
+      im_cos_twiddle1_r <= twiddle_cos;
+    end
+
+    always_ff @(posedge i_clk) begin
+      re_cos_high_r <= high_part(re_cos_point1_r, re_cos_twiddle1_r[TWID_W-1:LOW_W]);
+      re_cos_low_r  <= low_part(re_cos_point1_r, re_cos_twiddle1_r[LOW_W-1:0]);
+      im_sin_high_r <= high_part(im_sin_point1_r, im_sin_twiddle1_r[TWID_W-1:LOW_W]);
+      im_sin_low_r  <= low_part(im_sin_point1_r, im_sin_twiddle1_r[LOW_W-1:0]);
+      re_sin_high_r <= high_part(re_sin_point1_r, re_sin_twiddle1_r[TWID_W-1:LOW_W]);
+      re_sin_low_r  <= low_part(re_sin_point1_r, re_sin_twiddle1_r[LOW_W-1:0]);
+      im_cos_high_r <= high_part(im_cos_point1_r, im_cos_twiddle1_r[TWID_W-1:LOW_W]);
+      im_cos_low_r  <= low_part(im_cos_point1_r, im_cos_twiddle1_r[LOW_W-1:0]);
     end
   end else begin : g_no_mult
     logic unused_twiddle;
@@ -175,7 +212,7 @@ module chb_fft_rot
     assign re_sin_low_r   = '0;
     assign im_cos_high_r  = '0;
     assign im_cos_low_r   = '0;
-    assign unused_twiddle = ^{cos1_r, sin1_r};
+    assign unused_twiddle = ^{twiddle_cos, twiddle_sin};
   end
 
   // STEP 3: SUMS
@@ -252,6 +289,11 @@ module chb_fft_rot
   // ASSERTIONS
   index_in_half_circle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> !index[11]);
+
+  folded_index_follows_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      quadrant_r == index[10] && mirrored_r == (index[9:0] > 10'd512)
+      && table_index_r == (mirrored_r ? 10'd0 - index[9:0] : index[9:0]));
 
   if (!HAS_MULT) begin : g_no_mult_check
     no_multiply :
