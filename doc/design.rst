@@ -735,7 +735,7 @@ Registers added for timing:
      - The previous prompt is copied out of the held early state at stage 2,
        once for the cross products (loaded with the dump) and once for the dot
        products (``cross_i3_r``, ``cross_q3_r``, ``dot_i3_r``, ``dot_q3_r``).
-       The cross copy has its own load enable, so synthesis keeps the two
+       The cross copy has its own load enable, so synthesis keeps the two apart
      - None. The state is held for the whole dump
    * - ``chb_loop_filt``
      - The frequency error is registered from the CORDIC output
@@ -743,6 +743,13 @@ Registers added for timing:
        (``freq_prod2_r``), since they are first used at stage 3. The aiding
        gain is copied off the held coefficient register (``aid_m_r``)
      - None. Every filter stage and output keeps its cycle
+   * - ``chb_fft_rot``
+     - Each of the four products reads its own copy of the point component
+       and of the twiddle, kept apart in synthesis, so a flop drives the rows
+       of one multiplier only. The folded table index is registered beside the
+       point count (``table_index_r``), so the table starts at a flop and not
+       at the start flag of the incoming point
+     - None
 
 Budgets
 -------
