@@ -49,7 +49,7 @@ TOP_NAMES += time_mark_lost
 TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
   acq_memory_code acq_cache acq_handoff acq_refusals acq_abort_break acq_core_reset acq_overrun \
   acq_noncoherent2 acq_target acq_weak_detect acq_strong_4096 acq_exponents_apart acq_start_step \
-  acq_handoff_wrap
+  acq_handoff_wrap acq_handoff_epoch
 TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reader_overrun
 TOP_TESTS += $(foreach build,$(BUILDS),$(addprefix $(build).,$(TOP_NAMES)))
 # Loop engine tests, default build only

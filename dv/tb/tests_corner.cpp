@@ -1,0 +1,129 @@
+#include "tb_acq.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr uint64_t seed_acq_handoff_epoch = 0xAC0E'0001;
+
+constexpr int kPrn = 19;
+constexpr double kDoppler = -2400.0;
+constexpr uint32_t kLead = 2000;  // words, about 2 ms, so one or two epochs fall before the start
+
+chb::AcqRequest handoff_request(AcqDriver& acq, int channel)
+{
+  chb::AcqRequest q = acq.gps(kPrn, acq.behind(3900), 0, 4, kDoppler);
+  q.hand_en = true;
+  q.hand_chan = uint32_t(channel);
+  q.hand_int = 2;
+  q.hand_lead = kLead;
+  return q;
+}
+
+// Epoch k of a setting, as the hardware steps it
+uint64_t epoch_sample(const chb::EpochConfig& cfg, uint64_t k)
+{
+  return cfg.first + k * cfg.per_int + k * cfg.num / cfg.den;
+}
+
+// Every latch of the channel in the model's epochs, which the design's records matched bit for bit.
+// Returns the number of epochs that fell between the arm word and the start sample.
+unsigned check_latches(Env& env, Bench& bench, int channel, const chb::AcqResult& result, const std::string& what)
+{
+  uint64_t armed = result.s_h - 16 * uint64_t(kLead);
+  unsigned between = 0;
+  bool first_seen = false;
+  for (const auto& kv : bench.model.epochs()) {
+    const chb::Epoch& epoch = kv.second;
+    const chb::EpochEntry& entry = epoch.entry[channel];
+    if (epoch.sample < result.s_h) {
+      if (epoch.sample > armed) between++;
+      env.check(!entry.valid, strf("%s: epoch %llu before the start sample %llu latched channel %d", what.c_str(),
+                                   (unsigned long long)epoch.sample, (unsigned long long)result.s_h, channel));
+      continue;
+    }
+    const PhaseTrack& track = bench.track(channel);
+    if (epoch.sample >= track.stop_sample()) continue;
+    env.check(entry.valid, strf("%s: epoch %llu at or after the start sample %llu left channel %d inactive",
+                                what.c_str(), (unsigned long long)epoch.sample, (unsigned long long)result.s_h, channel));
+    if (first_seen || !entry.valid) continue;
+    first_seen = true;
+    env.check(track.start_sample() == result.s_h,
+              strf("%s: channel %d started at %llu, record gives %llu", what.c_str(), channel,
+                   (unsigned long long)track.start_sample(), (unsigned long long)result.s_h));
+    env.check(entry.code_phase == track.code_phase(epoch.sample) && entry.code_periods == track.periods(epoch.sample) &&
+                  entry.carr_phase == track.carrier(epoch.sample) && entry.sec_index == 0,
+              strf("%s: first latch of channel %d at %llu: p 0x%llx K %u c 0x%llx j %u", what.c_str(), channel,
+                   (unsigned long long)epoch.sample, (unsigned long long)entry.code_phase, entry.code_periods,
+                   (unsigned long long)entry.carr_phase, entry.sec_index));
+    if (epoch.sample == result.s_h)
+      env.check(entry.code_phase == result.phi_h && entry.code_periods == 0 && entry.carr_phase == 0,
+                strf("%s: latch at the start sample: p 0x%llx (phi_h 0x%llx) K %u c 0x%llx", what.c_str(),
+                     (unsigned long long)entry.code_phase, (unsigned long long)result.phi_h, entry.code_periods,
+                     (unsigned long long)entry.carr_phase));
+    env.note(strf("%s: first latch of channel %d at %llu, %llu samples after the start", what.c_str(), channel,
+                  (unsigned long long)epoch.sample, (unsigned long long)(epoch.sample - result.s_h)));
+  }
+  env.check(first_seen, strf("%s: no epoch latched channel %d", what.c_str(), channel));
+  env.check(between > 0, strf("%s: no epoch between the arm word %llu and the start sample %llu", what.c_str(),
+                              (unsigned long long)(armed / 16), (unsigned long long)result.s_h));
+  return between;
+}
+
+}  // namespace
+
+// MEASUREMENT EPOCH DURING A HANDOFF
+
+TB_TEST(acq_handoff_epoch, seed_acq_handoff_epoch, true)
+{
+  Bench bench(env, gen_config(env));
+  chb::gen::Satellite sat = satellite(env, kPrn, 54.0);
+  sat.doppler_hz = kDoppler;
+  sat.doppler_rate = 0.0;
+  bench.gen.add(sat);
+  bench.bring_up();
+  bench.run_to(16 * 4200);
+  AcqDriver acq(bench);
+  bench.config_ca(5, kPrn);
+  bench.config_ca(9, kPrn);
+
+  // Epoch on the start sample
+  // Epochs are off through the search. Once the record gives S_h, 1 ms epochs are set so
+  // that epoch 1 falls on S_h and epoch 0 lies between the arm word and S_h.
+  chb::AcqRequest q = handoff_request(acq, 5);
+  AcqOutcome out = acq.search(q, "handoff, epoch on the start");
+  acq.expect_found(q, out, 0, "handoff, epoch on the start");
+  env.check(out.result.hand_armed, strf("handoff to channel 5 not armed (outcome %u)", out.result.hand_outcome));
+  chb::AcqResult on_start = out.result;
+  chb::EpochConfig cfg = epochs_1ms(env, 0);
+  cfg.first = on_start.s_h - epoch_sample(cfg, 1);
+  env.check(cfg.first > 16 * env.ring_wr_word() + 16 * 64,
+            strf("epoch 0 at %llu is not ahead of the ring writer at word %llu", (unsigned long long)cfg.first,
+                 (unsigned long long)env.ring_wr_word()));
+  bench.hold(bench.now());
+  bench.set_epochs(cfg, true);
+  bench.release_all();
+  bench.run_to(on_start.s_h + 16 * 4096 * 2);
+  env.check(bench.dumps_seen(5) >= 1, "no dump from channel 5");
+
+  // Epoch between arm and start
+  // The 1 ms epochs run through the second search, and the lead of about 2 ms puts one or
+  // two of them between the arm word and S_h.
+  q = handoff_request(acq, 9);
+  out = acq.search(q, "handoff, epoch before the start");
+  acq.expect_found(q, out, 0, "handoff, epoch before the start");
+  env.check(out.result.hand_armed, strf("handoff to channel 9 not armed (outcome %u)", out.result.hand_outcome));
+  chb::AcqResult before_start = out.result;
+  bench.run_to(before_start.s_h + 16 * 4096 * 2);
+  env.check(bench.dumps_seen(9) >= 1, "no dump from channel 9");
+
+  bench.finish();
+  unsigned on = check_latches(env, bench, 5, on_start, "epoch on the start");
+  unsigned before = check_latches(env, bench, 9, before_start, "epoch before the start");
+  bool exact = false;
+  for (const auto& kv : bench.model.epochs()) exact = exact || kv.second.sample == on_start.s_h;
+  env.check(exact, strf("no epoch at the start sample %llu", (unsigned long long)on_start.s_h));
+  env.note(strf("S_h %llu and %llu, %u and %u epochs between arm and start, %llu dumps and %llu epochs checked",
+                (unsigned long long)on_start.s_h, (unsigned long long)before_start.s_h, on, before,
+                (unsigned long long)bench.dumps_checked(), (unsigned long long)bench.epochs_checked()));
+}
