@@ -8,29 +8,23 @@ constexpr uint64_t seed_acq_handoff_epoch = 0xAC0E'0001;
 
 constexpr int kPrn = 19;
 constexpr double kDoppler = -2400.0;
-constexpr uint32_t kLead = 2000;  // words, about 2 ms, so one or two epochs fall before the start
 
-chb::AcqRequest handoff_request(AcqDriver& acq, int channel)
+chb::AcqRequest handoff_request(AcqDriver& acq, int channel, uint32_t lead)
 {
   chb::AcqRequest q = acq.gps(kPrn, acq.behind(3900), 0, 4, kDoppler);
   q.hand_en = true;
   q.hand_chan = uint32_t(channel);
-  q.hand_int = 2;
-  q.hand_lead = kLead;
+  q.hand_int = 1;
+  q.hand_lead = lead;
   return q;
-}
-
-// Epoch k of a setting, as the hardware steps it
-uint64_t epoch_sample(const chb::EpochConfig& cfg, uint64_t k)
-{
-  return cfg.first + k * cfg.per_int + k * cfg.num / cfg.den;
 }
 
 // Every latch of the channel in the model's epochs, which the design's records matched bit for bit.
 // Returns the number of epochs that fell between the arm word and the start sample.
-unsigned check_latches(Env& env, Bench& bench, int channel, const chb::AcqResult& result, const std::string& what)
+unsigned check_latches(Env& env, Bench& bench, int channel, const chb::AcqResult& result, uint32_t lead,
+                       const std::string& what)
 {
-  uint64_t armed = result.s_h - 16 * uint64_t(kLead);
+  uint64_t armed = result.s_h - 16 * uint64_t(lead);
   unsigned between = 0;
   bool first_seen = false;
   for (const auto& kv : bench.model.epochs()) {
@@ -65,8 +59,6 @@ unsigned check_latches(Env& env, Bench& bench, int channel, const chb::AcqResult
                   (unsigned long long)epoch.sample, (unsigned long long)(epoch.sample - result.s_h)));
   }
   env.check(first_seen, strf("%s: no epoch latched channel %d", what.c_str(), channel));
-  env.check(between > 0, strf("%s: no epoch between the arm word %llu and the start sample %llu", what.c_str(),
-                              (unsigned long long)(armed / 16), (unsigned long long)result.s_h));
   return between;
 }
 
@@ -88,42 +80,59 @@ TB_TEST(acq_handoff_epoch, seed_acq_handoff_epoch, true)
   bench.config_ca(9, kPrn);
 
   // Epoch on the start sample
-  // Epochs are off through the search. Once the record gives S_h, 1 ms epochs are set so
-  // that epoch 1 falls on S_h and epoch 0 lies between the arm word and S_h.
-  chb::AcqRequest q = handoff_request(acq, 5);
+  // Epochs are off through the search. Once the record gives S_h, 1 ms epochs are set to
+  // begin exactly there.
+  chb::EpochConfig cfg = epochs_1ms(env, 0);
+  const uint32_t short_lead = 400;
+  chb::AcqRequest q = handoff_request(acq, 5, short_lead);
+  uint64_t search_word = env.ring_wr_word();
   AcqOutcome out = acq.search(q, "handoff, epoch on the start");
   acq.expect_found(q, out, 0, "handoff, epoch on the start");
   env.check(out.result.hand_armed, strf("handoff to channel 5 not armed (outcome %u)", out.result.hand_outcome));
   chb::AcqResult on_start = out.result;
-  chb::EpochConfig cfg = epochs_1ms(env, 0);
-  cfg.first = on_start.s_h - epoch_sample(cfg, 1);
+  uint64_t span = on_start.s_h / 16 - short_lead - search_word;  // words from the search call to the handoff
+  cfg.first = on_start.s_h;
   env.check(cfg.first > 16 * env.ring_wr_word() + 16 * 64,
             strf("epoch 0 at %llu is not ahead of the ring writer at word %llu", (unsigned long long)cfg.first,
                  (unsigned long long)env.ring_wr_word()));
   bench.hold(bench.now());
   bench.set_epochs(cfg, true);
   bench.release_all();
-  bench.run_to(on_start.s_h + 16 * 4096 * 2);
+  bench.run_to(on_start.s_h + cfg.per_int + 16 * 512);
   env.check(bench.dumps_seen(5) >= 1, "no dump from channel 5");
 
   // Epoch between arm and start
-  // The 1 ms epochs run through the second search, and the lead of about 2 ms puts one or
-  // two of them between the arm word and S_h.
-  q = handoff_request(acq, 9);
+  // The 1 ms epochs run through the second search, and a lead of just over 1 ms puts at
+  // least one of them between the arm word and S_h. The search is timed so that the writer
+  // has just passed an epoch when the handoff is computed, which needs a cache miss as in
+  // the first search.
+  const uint32_t long_lead = cfg.per_int / 16 + 300;
+  acq.flush();
+  uint64_t k = 1;
+  while ((cfg.first + k * cfg.per_int + k * cfg.num / cfg.den) / 16 < env.ring_wr_word() + span + 64) k++;
+  uint64_t target = (cfg.first + k * cfg.per_int + k * cfg.num / cfg.den) / 16 + 2;
+  bench.run_to(16 * (target - span));
+  while (env.ring_wr_word() < target - span) bench.run_cycles(16);
+  q = handoff_request(acq, 9, long_lead);
   out = acq.search(q, "handoff, epoch before the start");
+  env.note(strf("handoff computed at word %llu, aimed at %llu", (unsigned long long)(out.result.s_h / 16 - long_lead),
+                (unsigned long long)target));
   acq.expect_found(q, out, 0, "handoff, epoch before the start");
   env.check(out.result.hand_armed, strf("handoff to channel 9 not armed (outcome %u)", out.result.hand_outcome));
   chb::AcqResult before_start = out.result;
-  bench.run_to(before_start.s_h + 16 * 4096 * 2);
+  bench.run_to(before_start.s_h + cfg.per_int + 16 * 512);
   env.check(bench.dumps_seen(9) >= 1, "no dump from channel 9");
 
   bench.finish();
-  unsigned on = check_latches(env, bench, 5, on_start, "epoch on the start");
-  unsigned before = check_latches(env, bench, 9, before_start, "epoch before the start");
+  check_latches(env, bench, 5, on_start, short_lead, "epoch on the start");
+  unsigned before = check_latches(env, bench, 9, before_start, long_lead, "epoch before the start");
+  env.check(before > 0, strf("no epoch between the arm word %llu and the start sample %llu",
+                             (unsigned long long)(before_start.s_h / 16 - long_lead),
+                             (unsigned long long)before_start.s_h));
   bool exact = false;
   for (const auto& kv : bench.model.epochs()) exact = exact || kv.second.sample == on_start.s_h;
   env.check(exact, strf("no epoch at the start sample %llu", (unsigned long long)on_start.s_h));
-  env.note(strf("S_h %llu and %llu, %u and %u epochs between arm and start, %llu dumps and %llu epochs checked",
-                (unsigned long long)on_start.s_h, (unsigned long long)before_start.s_h, on, before,
+  env.note(strf("S_h %llu and %llu, %u epochs between arm and start, %llu dumps and %llu epochs checked",
+                (unsigned long long)on_start.s_h, (unsigned long long)before_start.s_h, before,
                 (unsigned long long)bench.dumps_checked(), (unsigned long long)bench.epochs_checked()));
 }
