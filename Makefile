@@ -375,12 +375,20 @@ build/model/acq_numpy.result: build/model/test_acq.result
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
-test_report = ( passed=0; failed=0; \
+# Tests that fail and are listed as known issues in README.rst, by result name
+# (top/<build>.<test>). They still run, and their outcome is printed, but a failure of one of
+# them does not fail the target.
+KNOWN_FAILING :=
+
+test_report = ( passed=0; failed=0; known=0; \
   for result in $(RESULTS); do \
     name=$${result\#build/}; name=$${name%.result}; \
     if [ "$$(cat $$result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); echo "PASS $$name"; \
+    elif echo " $(KNOWN_FAILING) " | grep -q " $$name "; then known=$$((known + 1)); \
+      echo "FAIL $$name, a known issue (logs in $$(dirname $$result))"; \
     else failed=$$((failed + 1)); echo "FAIL $$name (logs in $$(dirname $$result))"; fi; \
   done; \
+  [ $$known -eq 0 ] || echo "$$known known issues failed, listed in README.rst"; \
   echo "$$passed passed, $$failed failed"; \
   [ $$failed -eq 0 ] && [ $$passed -gt 0 ] )
 
