@@ -102,14 +102,45 @@ module chb_cover_nco
 endmodule
 
 // MEASUREMENT EPOCH DURING HANDOFF
-module chb_cover_sched (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       i_hand_vld,
-    input logic [1:0] i_epoch_open
+// A handoff start is pending from the judge's acceptance until the start is applied at its
+// sample, or until a break or a core reset drops it. The point counts an epoch that opens then.
+module chb_cover_sched
+  import chb_pkg::*;
+  import chb_sched_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_break,
+    input logic        i_hand_vld,
+    input arm_t        i_hand,
+    input logic        o_hand_ready,
+    input arm_result_t o_hand_result,
+    input apply_t      apply,
+    input logic  [1:0] i_epoch_open
 );
+  logic  offered = 1'b0;  // a handoff start was taken by the judge
+  logic  pending = 1'b0;  // the judge accepted it and it has not started yet
+  chan_t channel = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_break) begin
+      offered <= 1'b0;
+      pending <= 1'b0;
+    end else begin
+      if (i_hand_vld && o_hand_ready) begin
+        offered <= 1'b1;
+        channel <= i_hand.chan;
+      end
+      if (offered && o_hand_result.vld && o_hand_result.chan == channel) begin
+        offered <= 1'b0;
+        pending <= o_hand_result.result == RES_ACCEPTED;
+      end
+      if (pending && apply.vld && apply.start && apply.chan == channel) pending <= 1'b0;
+    end
+  end
+
   epoch_during_handoff :
-  cover property (@(posedge i_clk) i_rst_n && i_hand_vld && i_epoch_open != '0);
+  cover property (@(posedge i_clk) i_rst_n && pending && i_epoch_open != '0);
 endmodule
 
 // ACQUISITION READER OVERRUN
