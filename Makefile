@@ -181,13 +181,17 @@ unit_sources = $(filter-out -% +%,$(shell sed -e 's://.*::' $(1) 2>/dev/null))
 
 build-%: build/%/tb ;
 
+# The cover points import the package, so a testbench without it is built without them.
+unit_cover = $(if $(filter rtl/chb_pkg.sv,$(call unit_sources,dv/unit/$(1).f)),$(COVER_POINTS))
+
 # Verilator writes its C++ into gen, and only the files that changed are copied into obj. A
 # mutant's copy of the tree starts from this obj, so it compiles only what the mutant changed.
 # Under a parallel make the compile takes its jobs from that make.
 build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) $(COVER_POINTS)
 	@mkdir -p $(@D)/obj
 	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
-	    --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb -f $< $(COVER_POINTS) \
+	    --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb -f $< \
+	    $(call unit_cover,$*) \
 	    --Mdir $(@D)/gen -o ../tb \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \

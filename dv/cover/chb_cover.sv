@@ -106,7 +106,6 @@ endmodule
 // sample, or until a break or a core reset drops it. The point counts an epoch that opens then.
 module chb_cover_sched
   import chb_pkg::*;
-  import chb_sched_pkg::*;
 (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -115,7 +114,7 @@ module chb_cover_sched
     input arm_t        i_hand,
     input logic        o_hand_ready,
     input arm_result_t o_hand_result,
-    input apply_t      apply,
+    input blk_t        o_blk,
     input logic  [1:0] i_epoch_open
 );
   logic  offered = 1'b0;  // a handoff start was taken by the judge
@@ -135,7 +134,7 @@ module chb_cover_sched
         offered <= 1'b0;
         pending <= o_hand_result.result == RES_ACCEPTED;
       end
-      if (pending && apply.vld && apply.start && apply.chan == channel) pending <= 1'b0;
+      if (pending && o_blk.vld && o_blk.start_vld && o_blk.chan == channel) pending <= 1'b0;
     end
   end
 
