@@ -40,8 +40,10 @@ def run_one(row, timeout):
     if not path.exists():
         return ident, "line gone"
     lines = path.read_text().splitlines(keepends=True)
-    # The drawn text is looked up nearest its recorded line, so edits elsewhere keep the row.
-    matches = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == old]
+    # The drawn text is looked up nearest its recorded line, so edits elsewhere keep the row. Runs
+    # of spaces compare as one, so a formatter's new alignment keeps it too.
+    drawn = " ".join(old.split())
+    matches = [n for n, text in enumerate(lines) if " ".join(text.split("//")[0].split()) == drawn]
     if not matches:
         return ident, "line gone"
     number = min(matches, key=lambda n: abs(n + 1 - int(line)))
