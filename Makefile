@@ -112,7 +112,7 @@ all: lint elab test
 # testbenches, the proofs and the mutants run while the two harnesses compile. The coverage
 # report reads the data of the test runs, so nothing is built twice. Every step runs to its end
 # even after a failure, the reports follow in that order, and the last line counts the steps.
-ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $(FORMAL_RESULTS) \
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(RESULTS) $$(FORMAL_RESULTS) \
   build/formal/sim.result $$(MUTANT_OUTCOMES_CI) $$(MUTANT_PROOFS)
 	@passed=0; failed=0; summary=""; \
 	for step in lint elab; do \
