@@ -39,6 +39,16 @@ module chb_acq
     output logic                                        o_irq_error
 );
 
+  // WRITE WORD
+  // The write word is registered at the unit's edge, because its compares in the capture and the
+  // sequencer leave no room for the wires from the front end. A copy one cycle old is safe,
+  // since it only ever lags the ring.
+  widx_t wr_word_r;
+
+  always_ff @(posedge i_clk) begin
+    wr_word_r <= i_wr_word;
+  end
+
   // REGISTERS
   acq_req_t                      reg_req;
   logic       [COH_W+NCOH_W-1:0] ck;
@@ -57,7 +67,7 @@ module chb_acq
       .o_reg         (o_reg),
       .i_fe_running  (i_fe_running),
       .i_time_valid  (i_time_valid),
-      .i_wr_word     (i_wr_word),
+      .i_wr_word     (wr_word_r),
       .i_busy        (busy),
       .i_done        (done),
       .i_error       (error),
@@ -97,7 +107,7 @@ module chb_acq
       .i_fe_running (i_fe_running),
       .i_break      (i_break),
       .i_ring_fail  (ring_fail),
-      .i_wr_word    (i_wr_word),
+      .i_wr_word    (wr_word_r),
       .o_busy       (busy),
       .o_req        (o_req),
       .o_start      (o_start),
@@ -136,7 +146,7 @@ module chb_acq
       .i_stream       (o_req.stream),
       .i_dec_step     (o_req.dec_step),
       .i_quant        (o_req.quant),
-      .i_wr_word      (i_wr_word),
+      .i_wr_word      (wr_word_r),
       .i_ring_run     (i_ring_run),
       .o_ring_rd      (o_ring_rd),
       .i_ring_rd_ready(i_ring_rd_ready),
