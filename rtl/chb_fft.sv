@@ -181,11 +181,24 @@ module chb_fft
       access_r.point.size
   );
 
+  // The lookup is registered at the unit's edge, because the tag compare and the recency update
+  // behind it leave no room for the wires from the sequencer. The answer comes a cycle later.
+  cache_req_t cache_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cache_req_r.vld <= 1'b0;
+    end else begin
+      cache_req_r.vld <= i_cache_req.vld;
+    end
+    cache_req_r.code <= i_cache_req.code;
+  end
+
   chb_fft_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (clear),
-      .i_req         (i_cache_req),
+      .i_req         (cache_req_r),
       .o_rsp         (o_cache_rsp),
       .i_flush       (i_cache_flush),
       .o_valid       (o_cache_valid),

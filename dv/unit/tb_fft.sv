@@ -858,6 +858,12 @@ module tb;
       model_cram_write(write_addr);
     end
     model_slot = model_lookup(code, model_hit);
+    @(negedge i_clk);
+    i_cache_req   = '0;
+    i_cram_wr_vld = 1'b0;
+    if (o_cache_rsp.vld) begin
+      fail("lookup answered in the cycle of the request");
+    end
     @(posedge i_clk);
     #0.1;
     if (!o_cache_rsp.vld || o_cache_rsp.hit != model_hit || int'(o_cache_rsp.slot) != model_slot)
@@ -871,9 +877,6 @@ module tb;
            model_slot
            ));
     end
-    @(negedge i_clk);
-    i_cache_req   = '0;
-    i_cram_wr_vld = 1'b0;
     @(posedge i_clk);
     #0.1;
     if (o_cache_rsp.vld) begin
