@@ -590,7 +590,7 @@ cycle after its last bin is written.
    * - Last point of a code row at ``fft_in`` to its slot shown valid
      - 4,154
    * - ``cache_req`` to ``cache_rsp``
-     - 1
+     - 2
 
 Timing at 400 MHz shaped these choices in the acquisition units:
 
@@ -602,6 +602,11 @@ Timing at 400 MHz shaped these choices in the acquisition units:
 * Cache lookup: the region of a memory-code slot is compared against its end
   address, formed from the tag, and the recency update works on one-hot
   matches, so the code RAM write address meets two compares and no encoder.
+  The lookup is registered where it enters ``chb_fft``, which adds one cycle
+  to each search, so the tag compare starts from a register.
+* Ring write word: ``chb_acq`` registers it at its input before the capture,
+  the sequencer and the start checks compare against it. The copy lags the
+  ring by one cycle, which only holds a read back by that cycle.
 * Capture seek and peak rate: the wide adds (66 and 32 bits) form their upper
   half for both carries.
 * Sequencer: the serial multiplier rotates its operands by a digit, so the
