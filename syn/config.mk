@@ -30,9 +30,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
-# Hold is repaired on estimated wires, and the extracted ones after routing took up to 2 ps of it
-# back at the fast corner, so the repair aims 10 ps above zero.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired on the estimated clock tree and wires. After detailed routing the extracted
+# ones took back up to 11.5 ps at the fast corner (a RAM macro's data pin, a register pair in
+# the inverse transform), so the repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(PNR_SYN_DIR)pnr_hold.tcl
 
 # SIGN-OFF
