@@ -81,6 +81,7 @@ def check_unit(unit_dir):
     row["macros"] = read_metric(finish, "finish__design__instance__count__macros")
     row["area"] = read_metric(finish, "finish__design__instance__area")
     row["drc"] = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    row["nets"] = read_metric(logs / "5_2_route.json", "detailedroute__route__net")
     corners, row["unrouted"], paths = read_signoff(reports / "6_signoff.rpt")
     row["corners"] = corners
 
@@ -108,7 +109,7 @@ def main():
         return 1
 
     header = ("unit", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold",
-              "DRC", "unrouted", "equivalence", "runtime s", "result")
+              "nets", "DRC", "unrouted", "equivalence", "runtime s", "result")
     rows = []
     notes = []
     failed = 0
@@ -116,7 +117,7 @@ def main():
         try:
             row, misses, paths = check_unit(unit_dir)
         except (Miss, ValueError, OSError) as error:
-            rows.append((unit_dir.name,) + ("-",) * 11 + ("FAIL",))
+            rows.append((unit_dir.name,) + ("-",) * 12 + ("FAIL",))
             notes.append(f"{unit_dir.name}: {error}")
             failed += 1
             continue
@@ -124,7 +125,7 @@ def main():
         rows.append((row["unit"], str(row["cells"]), str(row["macros"]), f"{row['area']:.0f}",
                      timing_cell(corners, "WC", "setup"), timing_cell(corners, "WC", "hold"),
                      timing_cell(corners, "BC", "setup"), timing_cell(corners, "BC", "hold"),
-                     str(row["drc"]), str(row["unrouted"]), row["equivalence"], str(row["runtime"]),
+                     str(row["nets"]), str(row["drc"]), str(row["unrouted"]), row["equivalence"], str(row["runtime"]),
                      "FAIL" if misses else "PASS"))
         if misses:
             failed += 1
