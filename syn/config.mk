@@ -31,9 +31,9 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
 # Hold is repaired on the estimated clock tree and wires. After detailed routing the extracted
-# ones took back up to 11.5 ps at the fast corner (a RAM macro's data pin, a register pair in
-# the inverse transform), so the repair aims 20 ps above zero.
-export HOLD_SLACK_MARGIN = 20
+# ones took back up to 20.3 ps at the fast corner, most at the data pins of RAM macros, so the
+# repair aims 40 ps above zero.
+export HOLD_SLACK_MARGIN = 40
 export POST_CTS_TCL = $(PNR_SYN_DIR)pnr_hold.tcl
 
 # SIGN-OFF
