@@ -28,18 +28,22 @@ module chb_fft_rot
   logic      [  POS_W-1:0] count_r;
   logic      [  POS_W-1:0] pos;
   logic      [  POS_W-1:0] count_nxt;
+  logic      [  POS_W-2:0] count_ahead;
   logic      [TWID_AW-1:0] index;
   logic      [TWID_AW-2:0] index_nxt;  // the second half circle is never reached
+  logic      [        9:0] index_ahead;  // in the quadrant
   logic                    second;
   rot_kind_e               kind;
 
   // The index is taken from the count alone, so the table does not wait for the start flag of
   // the incoming point. A first point is never in the second half and never multiplied.
-  assign pos       = i_pt.sop ? '0 : count_r;
-  assign count_nxt = pos + 1'b1;
-  assign index     = TWID_AW'(count_r[POS_W-2:0]) << INDEX_SHIFT;
-  assign index_nxt = (TWID_AW - 1)'(count_nxt[POS_W-2:0]) << INDEX_SHIFT;
-  assign second    = i_pt.vld && stage_active(FORWARD, STAGE, i_pt.size) && pos[POS_W-1];
+  assign pos         = i_pt.sop ? '0 : count_r;
+  assign count_nxt   = pos + 1'b1;
+  assign count_ahead = count_nxt[POS_W-2:0] + 1'b1;
+  assign index       = TWID_AW'(count_r[POS_W-2:0]) << INDEX_SHIFT;
+  assign index_nxt   = (TWID_AW - 1)'(count_nxt[POS_W-2:0]) << INDEX_SHIFT;
+  assign index_ahead = 10'((TWID_AW - 1)'(count_ahead) << INDEX_SHIFT);
+  assign second      = i_pt.vld && stage_active(FORWARD, STAGE, i_pt.size) && pos[POS_W-1];
 
   always_comb begin
     if (!second || index == '0) begin
@@ -62,17 +66,27 @@ module chb_fft_rot
   // TWIDDLE FROM THE OCTANT
   // Index 1024 - r mirrors the octant and a quarter turn swaps the components. Both are exact on
   // the rounded values, so the table keeps 2^15 unsaturated and the folded twiddle saturates.
-  // Index 1024 itself never multiplies. The folded index is registered beside the count, so
-  // the table starts at a flop.
+  // Index 1024 itself never multiplies.
   localparam int ROUND_W = TWID_W + 1;
+  localparam logic [TWID_AW-2:0] FIRST_INDEX = (TWID_AW - 1)'(1) << INDEX_SHIFT;
 
-  logic        [        9:0] in_quadrant_nxt;
-  logic                      mirrored_nxt;
+  function automatic logic mirrored_of(input logic [9:0] in_quadrant);
+    return in_quadrant > 10'd512;
+  endfunction
+
+  function automatic logic [9:0] entry_of(input logic [9:0] in_quadrant);
+    return mirrored_of(in_quadrant) ? 10'd0 - in_quadrant : in_quadrant;
+  endfunction
+
   logic                      quadrant_r;
   logic                      mirrored_r;
-  logic        [        9:0] table_index_r;
-  logic signed [ROUND_W-1:0] table_cos;
-  logic signed [ROUND_W-1:0] table_sin;
+  logic        [        9:0] ahead_entry_r;  // table entry of count_r + 1
+  logic signed [ROUND_W-1:0] ahead_cos;
+  logic signed [ROUND_W-1:0] ahead_sin;
+  logic signed [ROUND_W-1:0] first_cos;
+  logic signed [ROUND_W-1:0] first_sin;
+  logic signed [ROUND_W-1:0] table_cos_r;
+  logic signed [ROUND_W-1:0] table_sin_r;
   logic signed [ROUND_W-1:0] octant_cos;
   logic signed [ROUND_W-1:0] octant_sin;
   logic signed [ROUND_W-1:0] turned_cos;
@@ -80,23 +94,39 @@ module chb_fft_rot
   logic signed [ TWID_W-1:0] twiddle_cos;
   logic signed [ TWID_W-1:0] twiddle_sin;
 
-  assign in_quadrant_nxt = index_nxt[9:0];
-  assign mirrored_nxt    = in_quadrant_nxt > 10'd512;
+  // The table is read a point ahead from the registered entry of the next count, and its output
+  // is registered beside the count, so only the fold and the saturation lie in front of the
+  // operand copies. A start point moves the count to 1, whose entry is a constant.
+  chb_fft_twiddle u_twiddle (
+      .i_index(ahead_entry_r),
+      .o_cos  (ahead_cos),
+      .o_sin  (ahead_sin)
+  );
+
+  chb_fft_twiddle u_first (
+      .i_index(entry_of(FIRST_INDEX[9:0])),
+      .o_cos  (first_cos),
+      .o_sin  (first_sin)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       quadrant_r    <= 1'b0;
       mirrored_r    <= 1'b0;
-      table_index_r <= '0;
+      ahead_entry_r <= entry_of(FIRST_INDEX[9:0]);
+      table_cos_r   <= ROUND_W'(1 << (TWID_W - 1));
+      table_sin_r   <= '0;
     end else if (i_pt.vld) begin
       quadrant_r    <= index_nxt[10];
-      mirrored_r    <= mirrored_nxt;
-      table_index_r <= mirrored_nxt ? 10'd0 - in_quadrant_nxt : in_quadrant_nxt;
+      mirrored_r    <= mirrored_of(index_nxt[9:0]);
+      ahead_entry_r <= entry_of(index_ahead);
+      table_cos_r   <= i_pt.sop ? first_cos : ahead_cos;
+      table_sin_r   <= i_pt.sop ? first_sin : ahead_sin;
     end
   end
 
-  assign octant_cos  = mirrored_r ? -table_sin : table_cos;
-  assign octant_sin  = mirrored_r ? -table_cos : table_sin;
+  assign octant_cos  = mirrored_r ? -table_sin_r : table_cos_r;
+  assign octant_sin  = mirrored_r ? -table_cos_r : table_sin_r;
   assign turned_cos  = quadrant_r ? octant_sin : octant_cos;
   assign turned_sin  = quadrant_r ? -octant_cos : octant_sin;
   assign twiddle_cos = sat_twiddle(turned_cos);
@@ -108,12 +138,6 @@ module chb_fft_rot
     end
     return value[TWID_W-1:0];
   endfunction
-
-  chb_fft_twiddle u_twiddle (
-      .i_index(table_index_r),
-      .o_cos  (table_cos),
-      .o_sin  (table_sin)
-  );
 
   // STEP 1: OPERANDS
   fft_beat_t point1_r;
@@ -290,10 +314,27 @@ module chb_fft_rot
   index_in_half_circle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) second |-> !index[11]);
 
+  logic [POS_W-2:0] count_after;
+  logic [      9:0] index_after;
+
+  assign count_after = count_r[POS_W-2:0] + 1'b1;
+  assign index_after = 10'((TWID_AW - 1)'(count_after) << INDEX_SHIFT);
+
   folded_index_follows_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      quadrant_r == index[10] && mirrored_r == (index[9:0] > 10'd512)
-      && table_index_r == (mirrored_r ? 10'd0 - index[9:0] : index[9:0]));
+      quadrant_r == index[10] && mirrored_r == mirrored_of(
+      index[9:0]
+  ) && ahead_entry_r == entry_of(
+      index_after
+  ));
+
+  table_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_pt.vld && !i_pt.sop |=> $past(
+      ahead_cos
+  ) == table_cos_r && $past(
+      ahead_sin
+  ) == table_sin_r);
 
   if (!HAS_MULT) begin : g_no_mult_check
     no_multiply :
