@@ -27,36 +27,49 @@ module chb_acq_mul #(
     ST_CARRY
   } state_e;
 
-  state_e                                state_r;
-  logic   [       STEP_W-1:0]            step_r;
-  logic   [  A_DIG*DIGIT-1:0]            a_r;
-  logic   [  B_DIG*DIGIT-1:0]            b_r;
-  logic   [         COLS-1:0][COL_W-1:0] col_r;
+  state_e                              state_r;
+  logic   [     STEP_W-1:0]            step_r;
+  logic   [A_DIG*DIGIT-1:0]            a_r;
+  logic   [B_DIG*DIGIT-1:0]            b_r;
+  logic   [       COLS-1:0][COL_W-1:0] col_r;
 
   // PARTIAL PRODUCT
-  // The product of step s lands in the columns one cycle later. The operands rotate by a digit
-  // so that the multiplier always takes their lowest digits, with no select in front of it.
-  logic                                  pp_vld_r;
-  logic   [      2*DIGIT-1:0]            pp_r;
-  logic   [ $clog2(COLS)-1:0]            pp_col_r;
-  logic   [$clog2(A_DIG)-1:0]            a_pos_r;  // digit of a at the bottom of a_r
-  logic   [ $clog2(COLS)-1:0]            digit_col_r;  // a_pos_r plus the digit of b
+  // The product of step s lands in the columns two cycles later. The operands rotate by a digit
+  // so that the multiplier always takes their lowest digits, with no select in front of it. The
+  // product is formed as two halves split at the low byte of b and joined a cycle later,
+  // because the whole 16x16 product did not fit one cycle.
+  localparam int HALF_W = DIGIT / 2;
+
+  logic                     half_vld_r;
+  logic [ DIGIT+HALF_W-1:0] half_low_r;
+  logic [ DIGIT+HALF_W-1:0] half_high_r;
+  logic [ $clog2(COLS)-1:0] half_col_r;
+  logic                     pp_vld_r;
+  logic [      2*DIGIT-1:0] pp_r;
+  logic [ $clog2(COLS)-1:0] pp_col_r;
+  logic [$clog2(A_DIG)-1:0] a_pos_r;  // digit of a at the bottom of a_r
+  logic [ $clog2(COLS)-1:0] digit_col_r;  // a_pos_r plus the digit of b
 
   always_ff @(posedge i_clk) begin
-    pp_r     <= a_r[DIGIT-1:0] * b_r[DIGIT-1:0];
-    pp_col_r <= digit_col_r;
+    half_low_r  <= a_r[DIGIT-1:0] * b_r[HALF_W-1:0];
+    half_high_r <= a_r[DIGIT-1:0] * b_r[DIGIT-1:HALF_W];
+    half_col_r  <= digit_col_r;
+    pp_r        <= ((2 * DIGIT)'(half_high_r) << HALF_W) + (2 * DIGIT)'(half_low_r);
+    pp_col_r    <= half_col_r;
   end
 
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_IDLE;
-      step_r   <= '0;
-      pp_vld_r <= 1'b0;
-      o_done   <= 1'b0;
+      state_r    <= ST_IDLE;
+      step_r     <= '0;
+      half_vld_r <= 1'b0;
+      pp_vld_r   <= 1'b0;
+      o_done     <= 1'b0;
     end else begin
-      o_done   <= 1'b0;
-      pp_vld_r <= state_r == ST_MULT;
+      o_done     <= 1'b0;
+      half_vld_r <= state_r == ST_MULT;
+      pp_vld_r   <= half_vld_r;
       case (state_r)
         ST_IDLE: begin
           if (i_go) begin
@@ -72,9 +85,9 @@ module chb_acq_mul #(
           end
         end
         ST_CARRY: begin
-          // The first cycle here still adds the last partial product.
+          // The first two cycles here still add the last partial products.
           step_r <= step_r + 1'b1;
-          if (step_r == STEP_W'(COLS)) begin
+          if (step_r == STEP_W'(COLS + 1)) begin
             state_r <= ST_IDLE;
             o_done  <= 1'b1;
           end
@@ -119,7 +132,7 @@ module chb_acq_mul #(
       end
     end else if (state_r == ST_CARRY) begin
       for (int c = 0; c < COLS - 1; c++) begin
-        if (step_r == STEP_W'(c + 1)) begin
+        if (step_r == STEP_W'(c + 2)) begin
           col_r[c]   <= {3'b000, col_r[c][DIGIT-1:0]};
           col_r[c+1] <= col_r[c+1] + COL_W'(col_r[c][COL_W-1:DIGIT]);
         end
