@@ -30,6 +30,11 @@ module chb_loop_filt
   localparam int PROD_W = 2 * DISC_W;
   localparam int DR_W = CARR_W + 2;
   localparam int AID_W = DR_W + COEF_M_W;
+  localparam int M_LOW_W = COEF_M_W / 2;
+  localparam int HALF_PROD_W = DISC_W + M_LOW_W + 1;
+  localparam int SLICE_W = (DR_W - DISC_W) / 2;  // upper slices of the aiding difference
+  localparam int TOP_LSB = DISC_W + SLICE_W;
+  localparam int LOW_SLICE_W = DISC_W / 2;
   localparam logic signed [INTEG_W:0] RATE_MAX = (INTEG_W + 1)'(32'h7FFF_FFFF);
 
   // STATE MEMORY
@@ -75,29 +80,61 @@ module chb_loop_filt
       late_in.cl        = 1'b0;
       late_in.freewheel = 1'b0;
     end
-    term_err[K_C0] = i_e_phase;
     term_err[K_C1] = i_e_phase;
     term_err[K_C2] = i_e_phase;
-    term_err[K_D0] = i_e_code;
     term_err[K_D1] = i_e_code;
   end
 
   token_t tok_r;
   late_t late1_r;
-  logic signed [PROD_W-1:0] prod1_r[TERMS];
+  logic signed [HALF_PROD_W-1:0] prod_high1_r[TERMS];
+  logic signed [HALF_PROD_W-1:0] prod_low1_r[TERMS];
   logic signed [DISC_W-1:0] e_freq1_r;
-  logic pl_pass1_r;
+  logic signed [DISC_W-1:0] e_phase1_r;
+  logic signed [DISC_W-1:0] e_code1_r;
   logic cl_pass1_r;
 
+  // Each product is formed as two halves split at the low byte of the coefficient, and the
+  // halves are joined in front of the shift a stage later, because a whole 16x16 product behind
+  // the fan-out of its error did not fit one cycle.
+  function automatic logic signed [HALF_PROD_W-1:0] high_part(
+      input logic signed [DISC_W-1:0] err, input logic signed [COEF_M_W-M_LOW_W-1:0] m_high);
+    return HALF_PROD_W'(err) * HALF_PROD_W'(m_high);
+  endfunction
+
+  function automatic logic signed [HALF_PROD_W-1:0] low_part(input logic signed [DISC_W-1:0] err,
+                                                             input logic [M_LOW_W-1:0] m_low);
+    return HALF_PROD_W'(err) * $signed({1'b0, m_low});
+  endfunction
+
+  function automatic integ_t shifted_term(input logic signed [HALF_PROD_W-1:0] high,
+                                          input logic signed [HALF_PROD_W-1:0] low,
+                                          input logic [COEF_S_W-1:0] shift);
+    logic signed [PROD_W-1:0] product;
+    product = (PROD_W'(high) <<< M_LOW_W) + PROD_W'(low);
+    return integ_t'({product, 32'h0}) >>> shift;
+  endfunction
+
   // The frequency error comes straight from the CORDIC output flop, so it is registered here and
-  // its two products are formed a stage later. They are first needed at stage 3.
+  // its two products are formed a stage later. They are first needed at stage 3. The C0 and D0
+  // products and the phase lock test also take registered copies of their errors a stage later,
+  // since their terms are first needed at stage 3 too. An error flop then feeds at most two
+  // products.
+  function automatic logic late_term(input int k);
+    return k == K_F0 || k == K_F1 || k == K_C0 || k == K_D0;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (i_vld) late1_r <= late_in;
     for (int k = 0; k < TERMS; k++) begin
-      if (k != K_F0 && k != K_F1) prod1_r[k] <= PROD_W'(term_err[k]) * PROD_W'(i_coef[k].m);
+      if (!late_term(k)) begin
+        prod_high1_r[k] <= high_part(term_err[k], i_coef[k].m[COEF_M_W-1:M_LOW_W]);
+        prod_low1_r[k]  <= low_part(term_err[k], i_coef[k].m[M_LOW_W-1:0]);
+      end
     end
     e_freq1_r  <= i_e_freq;
-    pl_pass1_r <= (i_e_phase < 0 ? 17'(-32'(i_e_phase)) : 17'(i_e_phase)) <= 17'(i_lock[15:0]);
+    e_phase1_r <= i_e_phase;
+    e_code1_r  <= i_e_code;
     cl_pass1_r <= i_tok.cn0 >= i_cl_thr;
   end
 
@@ -115,19 +152,27 @@ module chb_loop_filt
     if (i_vld) coef_r <= i_coef;
   end
 
-  // The aiding multiplier takes its own copy of the gain, off the wide held coefficient register.
-  logic signed [COEF_M_W-1:0] aid_m_r;
+  // Each aiding product takes its own copy of the gain, off the wide held coefficient register.
+  // The copies are equal and carry keep, or synthesis would join them.
+  (* keep *)logic signed [COEF_M_W-1:0] aid_m_lower_r;
+  (* keep *)logic signed [COEF_M_W-1:0] aid_m_upper_r;
+  (* keep *)logic signed [COEF_M_W-1:0] aid_m_mid_r;
+  (* keep *)logic signed [COEF_M_W-1:0] aid_m_top_r;
 
   always_ff @(posedge i_clk) begin
-    aid_m_r <= coef_r[K_A].m;
+    aid_m_lower_r <= coef_r[K_A].m;
+    aid_m_upper_r <= coef_r[K_A].m;
+    aid_m_mid_r   <= coef_r[K_A].m;
+    aid_m_top_r   <= coef_r[K_A].m;
   end
 
-  // STAGE 1: TERMS, FREQUENCY PRODUCTS, LOCK COUNTERS
+  // STAGE 1: TERMS, LATE PRODUCTS, CODE LOCK COUNTER
   integ_t term2_r[TERMS];
-  logic signed [PROD_W-1:0] freq_prod2_r[K_F0:K_F1];
-  logic pl2_r;
+  logic signed [DISC_W-1:0] late_err[TERMS];
+  logic signed [HALF_PROD_W-1:0] late_high2_r[TERMS];
+  logic signed [HALF_PROD_W-1:0] late_low2_r[TERMS];
+  logic pl_pass2_r;
   logic cl2_r;
-  logic [LOCK_W-1:0] pl_cnt2_r;
   logic [LOCK_W-1:0] cl_cnt2_r;
 
   function automatic logic [LOCK_W-1:0] count_step(input logic [LOCK_W-1:0] count, input logic pass,
@@ -147,25 +192,34 @@ module chb_loop_filt
     else flag_step = flag;
   endfunction
 
-  logic [LOCK_W-1:0] pl_cnt_nxt;
   logic [LOCK_W-1:0] cl_cnt_nxt;
-  assign pl_cnt_nxt = count_step(late1_r.pl_cnt, pl_pass1_r, i_lock[23:16]);
   assign cl_cnt_nxt = count_step(late1_r.cl_cnt, cl_pass1_r, i_lock[31:24]);
+
+  always_comb begin
+    late_err[K_C0] = e_phase1_r;
+    late_err[K_F0] = e_freq1_r;
+    late_err[K_F1] = e_freq1_r;
+    late_err[K_D0] = e_code1_r;
+  end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TERMS; k++) begin
-      if (k != K_F0 && k != K_F1) term2_r[k] <= integ_t'({prod1_r[k], 32'h0}) >>> coef_r[k].s;
+      if (late_term(k)) begin
+        late_high2_r[k] <= high_part(late_err[k], coef_r[k].m[COEF_M_W-1:M_LOW_W]);
+        late_low2_r[k]  <= low_part(late_err[k], coef_r[k].m[M_LOW_W-1:0]);
+      end else begin
+        term2_r[k] <= shifted_term(prod_high1_r[k], prod_low1_r[k], coef_r[k].s);
+      end
     end
-    for (int k = K_F0; k <= K_F1; k++) begin
-      freq_prod2_r[k] <= PROD_W'(e_freq1_r) * PROD_W'(coef_r[k].m);
-    end
-    pl_cnt2_r <= pl_cnt_nxt;
-    cl_cnt2_r <= cl_cnt_nxt;
-    pl2_r     <= flag_step(late1_r.pl, pl_cnt_nxt, i_lock[23:16]);
-    cl2_r     <= flag_step(late1_r.cl, cl_cnt_nxt, i_lock[31:24]);
+    pl_pass2_r <= (e_phase1_r < 0 ? 17'(-32'(e_phase1_r)) : 17'(e_phase1_r)) <= 17'(i_lock[15:0]);
+    cl_cnt2_r  <= cl_cnt_nxt;
+    cl2_r      <= flag_step(late1_r.cl, cl_cnt_nxt, i_lock[31:24]);
   end
 
-  // STAGE 2: FIRST SUMS, LOCK LOSS
+  // STAGE 2: FIRST SUMS, PHASE LOCK COUNTER, LOCK LOSS
+  logic [LOCK_W-1:0] pl_cnt_nxt;
+  assign pl_cnt_nxt = count_step(late1_r.pl_cnt, pl_pass2_r, i_lock[23:16]);
+
   integ_t term3_r[TERMS];
   integ_t a1_3_r;
   integ_t f1_3_r;
@@ -179,15 +233,15 @@ module chb_loop_filt
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TERMS; k++) begin
-      if (k == K_F0 || k == K_F1) term3_r[k] <= integ_t'({freq_prod2_r[k], 32'h0}) >>> coef_r[k].s;
+      if (late_term(k)) term3_r[k] <= shifted_term(late_high2_r[k], late_low2_r[k], coef_r[k].s);
       else term3_r[k] <= term2_r[k];
     end
     a1_3_r    <= add_split(late1_r.frate, term2_r[K_C2]);
     f1_3_r    <= add_split(late1_r.freq, term2_r[K_C1]);
     h1_3_r    <= tok_r.cfg.code_order2 ? add_split(late1_r.code, term2_r[K_D1]) : late1_r.code;
-    pl3_r     <= pl2_r;
+    pl3_r     <= flag_step(late1_r.pl, pl_cnt_nxt, i_lock[23:16]);
     cl3_r     <= cl2_r;
-    pl_cnt3_r <= pl_cnt2_r;
+    pl_cnt3_r <= pl_cnt_nxt;
     cl_cnt3_r <= cl_cnt2_r;
     lost3_r   <= late1_r.cl && !cl2_r && !late1_r.freewheel;
     fw3_r     <= late1_r.freewheel || (late1_r.cl && !cl2_r);
@@ -238,8 +292,10 @@ module chb_loop_filt
   logic signed [CARR_W:0] rc_7_r;
   logic signed [CARR_W-1:0] rc_r[8:12];
   logic signed [DR_W-1:0] dr8_r;
-  logic signed [DR_W-DISC_W+COEF_M_W-1:0] aid_hi9_r;
-  logic signed [DISC_W+COEF_M_W:0] aid_lo9_r;
+  logic signed [DR_W-TOP_LSB+COEF_M_W-1:0] aid_top9_r;
+  logic signed [SLICE_W+COEF_M_W:0] aid_mid9_r;
+  logic signed [LOW_SLICE_W+COEF_M_W:0] aid_upper9_r;
+  logic signed [LOW_SLICE_W+COEF_M_W:0] aid_lower9_r;
   logic signed [AID_W-1:0] aid10_r;
   integ_t aid11_r;
   integ_t op12_r;
@@ -290,11 +346,14 @@ module chb_loop_filt
     for (int s = 9; s <= 12; s++) begin
       rc_r[s] <= rc_r[s-1];
     end
-    // stage 8: aiding products
-    aid_lo9_r <= $signed({1'b0, dr8_r[DISC_W-1:0]}) * aid_m_r;
-    aid_hi9_r <= $signed(dr8_r[DR_W-1:DISC_W]) * aid_m_r;
+    // stage 8: aiding products of four slices
+    aid_lower9_r <= $signed({1'b0, dr8_r[LOW_SLICE_W-1:0]}) * aid_m_lower_r;
+    aid_upper9_r <= $signed({1'b0, dr8_r[DISC_W-1:LOW_SLICE_W]}) * aid_m_upper_r;
+    aid_mid9_r <= $signed({1'b0, dr8_r[TOP_LSB-1:DISC_W]}) * aid_m_mid_r;
+    aid_top9_r <= $signed(dr8_r[DR_W-1:TOP_LSB]) * aid_m_top_r;
     // stage 9: aiding sum
-    aid10_r <= (AID_W'(aid_hi9_r) <<< DISC_W) + AID_W'(aid_lo9_r);
+    aid10_r <= (AID_W'(aid_top9_r) <<< TOP_LSB) + (AID_W'(aid_mid9_r) <<< DISC_W)
+        + (AID_W'(aid_upper9_r) <<< LOW_SLICE_W) + AID_W'(aid_lower9_r);
     // stage 10: aiding shift
     aid11_r <= INTEG_W'(($signed({aid10_r, 32'h0})) >>> coef_r[K_A].s);
     // stage 11: code output
