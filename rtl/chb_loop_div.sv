@@ -82,11 +82,26 @@ module chb_loop_div
   end
 
   // QUOTIENT BITS
+  // The trial subtraction forms its upper half for either borrow of the lower half, so no
+  // stage holds a borrow chain of the full remainder width.
+  localparam int LOW_W = R_W / 2;
+
+  function automatic logic [R_W:0] trial_diff(input logic [R_W-1:0] shifted,
+                                              input logic [MEAN_SUM_W-1:0] sum);
+    logic [    LOW_W:0] low;
+    logic [R_W-LOW_W:0] high;
+    logic [R_W-LOW_W:0] high_borrow;
+    low         = {1'b0, shifted[LOW_W-1:0]} - {1'b0, sum[LOW_W-1:0]};
+    high        = {1'b0, shifted[R_W-1:LOW_W]} - (R_W - LOW_W + 1)'(sum[MEAN_SUM_W-1:LOW_W]);
+    high_borrow = {1'b0, shifted[R_W-1:LOW_W]} + ~(R_W - LOW_W + 1)'(sum[MEAN_SUM_W-1:LOW_W]);
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
   for (genvar j = 0; j < Q_BITS; j++) begin : g_bit
     logic [R_W-1:0] shifted;
     logic [  R_W:0] diff;  // the borrow at the top is the compare
     assign shifted = {rem_r[j][R_W-2:0], feed_r[j][Q_BITS-1]};
-    assign diff    = {1'b0, shifted} - {2'b00, sum_r[j]};
+    assign diff    = trial_diff(shifted, sum_r[j]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) vld_r[j+1] <= 1'b0;
