@@ -3,7 +3,9 @@ module chb_buf
   import chb_pkg::*;
 #(
     parameter int NUM_STREAMS = 2,
-    parameter int STAGE_DEPTH = 4
+    parameter int STAGE_DEPTH = 4,
+    parameter int DEPTH       = RING_WORDS,  // ring words per stream
+    parameter int BANKS       = RING_BANKS
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -21,11 +23,12 @@ module chb_buf
     output logic      [           31:0]             o_overruns
 );
 
-  localparam int BANK_W = $clog2(RING_BANKS);
-  localparam int ROW_W = RING_AW - BANK_W;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int ROW_W = ADDR_W - BANK_W;
   localparam int STAGE_W = WIDX_W + NUM_STREAMS * WORD_W;
   localparam int COUNT_W = $clog2(STAGE_DEPTH + 1);
-  localparam widx_t RING_SPAN = widx_t'(RING_WORDS);
+  localparam widx_t RING_SPAN = widx_t'(DEPTH);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -70,8 +73,8 @@ module chb_buf
   // always wins its bank, the writer takes its bank when the correlator leaves
   // it free, and the acquisition reader gets any bank that is left.
   widx_t write_count_r;  // words whose RAM write has been granted
-  widx_t oldest_r;  // write_count_r - RING_WORDS
-  logic  filled_r;  // write_count_r >= RING_WORDS
+  widx_t oldest_r;  // write_count_r - DEPTH
+  logic  filled_r;  // write_count_r >= DEPTH
   widx_t wr_word_r;  // words already in the RAM
   logic  write_blocked;
   logic  acq_blocked;
@@ -110,7 +113,7 @@ module chb_buf
   assign o_run = run_r;
 
   // HELD WINDOW
-  // Word w is held while write_count_r - RING_WORDS <= w < write_count_r. The
+  // Word w is held while write_count_r - DEPTH <= w < write_count_r. The
   // lower bound is kept in a register of its own, so the reader's word goes
   // into two compares side by side with no subtract in front.
   logic corr_held;
@@ -172,13 +175,13 @@ module chb_buf
     access_corr_ok_r <= !i_break && stream_present(i_corr_rd.stream) && corr_held;
     access_corr_stream_r <= i_corr_rd.stream;
     access_corr_bank_r <= corr_bank;
-    access_corr_row_r <= i_corr_rd.word[RING_AW-1:BANK_W];
+    access_corr_row_r <= i_corr_rd.word[ADDR_W-1:BANK_W];
     access_acq_ok_r <= !i_break && stream_present(i_acq_rd.stream) && acq_held;
     access_acq_stream_r <= i_acq_rd.stream;
     access_acq_bank_r <= acq_bank;
-    access_acq_row_r <= i_acq_rd.word[RING_AW-1:BANK_W];
+    access_acq_row_r <= i_acq_rd.word[ADDR_W-1:BANK_W];
     access_wr_bank_r <= write_bank;
-    access_wr_row_r <= stage_idx[RING_AW-1:BANK_W];
+    access_wr_row_r <= stage_idx[ADDR_W-1:BANK_W];
     access_wr_data_r <= stage_word;
   end
 

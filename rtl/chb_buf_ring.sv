@@ -1,9 +1,9 @@
-// Sample ring of one stream in sixteen single-port banks interleaved by word address.
+// Sample ring of one stream in single-port banks interleaved by word address.
 module chb_buf_ring
   import chb_pkg::*;
 #(
-    parameter  int BANK_W = 4,
-    parameter  int ROW_W  = 8,
+    parameter  int BANK_W = $clog2(RING_BANKS),
+    parameter  int ROW_W  = RING_AW - BANK_W,
     localparam int BANKS  = 1 << BANK_W
 ) (
     input  logic                    i_clk,
