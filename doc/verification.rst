@@ -633,8 +633,8 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the scheduler's channel state and the loop engine's dump
-queue with SymbiYosys, each through a formal wrapper in dv/formal
+spectrum cache, the scheduler's channel state, the loop engine's dump
+queue and the sample ring's readers with SymbiYosys, each through a formal wrapper in dv/formal
 that counts what goes in and out, follows one freely chosen word or record,
 or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
 ends undecided fails.
@@ -700,6 +700,18 @@ ends undecided fails.
      - One issue per accepted dump, in order and unchanged, the free count
        exact, and the head refilled within two cycles of an issue
      - Proved
+   * - ``chb_buf``
+     - Rings of 8 words in 4 banks with two streams, and of 4 words in 2
+       banks with one stream, at the package's word and index widths
+     - Every read of either reader is answered 3 cycles later. A read fails
+       when it is tagged with an ended run, presented in a break, of an
+       absent stream, of a word not yet offered, or of a word whose
+       overwriting word is counted in ``RING_WR_WORD``. A read in the current
+       run of a word counted in ``RING_WR_WORD`` passes while the word that
+       would overwrite it has not been offered. A failed read returns zeros,
+       a passed read of the tracked word returns exactly that word, and
+       ``RING_OVERRUNS`` counts every failed read.
+     - Proved (k-induction, 6 steps)
 
 The unbounded proofs use IC3 (the abc pdr engine). k-induction does
 not converge on the four wrappers of rtl/common, which see the units only at
@@ -754,11 +766,40 @@ The loop engine's dump queue is proved on its own module, whose concurrent
 assertions state the same properties and run in its unit testbench
 (tb_loop_queue) under Verilator and the simulator.
 
-The sample ring's readers and the acquisition pipeline's frame queues have
-no proof yet. The ring depth is a
-package constant of 4,096 words and the writer starts at word 0 after every
-break, so an overwrite lies 4,096 writes deep, and a proof of the readers
-needs a smaller ring.
+The ring proof takes ``chb_buf`` at a small depth (its ``DEPTH`` and
+``BANKS`` parameters, the package's 4,096 words in 16 banks by default)
+with every reader's check in it. The capture only passes the response flag
+on, and the correlator's overrun comes from the same flag, so the proof
+covers the checks of both readers but not what they do with a failed
+read. The wrapper plays the writer and both readers by the port's rules:
+
+* Words are offered in order from word 0 after every reset and break, and
+  the index never wraps.
+* A word is offered only while fewer than 4 words (the stage depth) are
+  ahead of ``RING_WR_WORD``, so the writer's stage never overflows.
+* The correlator reads any word, stream and run in any cycle, but never
+  one bank in three cycles running, because the unit expects its writer to
+  wait at most two cycles.
+* The capture reads any word, stream and run, and holds a refused request
+  unchanged until it is taken.
+* Resets and breaks come in any cycle.
+
+A word of either stream may be picked as it is offered, and every read of
+it in its run is checked against it, which covers every word of every
+stream. A read near either end of the window may go either way: the unit
+checks against the writes granted up to the read, which can be one ahead of
+``RING_WR_WORD``, and a word already offered may be granted in any later
+cycle. Such a read still never returns another word than its own.
+IC3 (abc pdr) had not converged after several minutes on the 44-bit word
+counters, so the proof uses k-induction (smtbmc with yices). Helper
+invariants tie the wrapper's count of offered words to the unit's write
+count, stage and held-window registers, and the picked word to its stage
+entry or ring word. The script renames these registers and the RAM words
+and brings them out as ports. The same wrapper runs in the simulator at 8
+words with two streams (dv/formal/tb_fv.sv), where the unit's own
+concurrent assertions are live too.
+
+The acquisition pipeline's frame queues have no proof yet.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked

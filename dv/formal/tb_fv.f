@@ -7,6 +7,8 @@ rtl/common/chb_fifo.sv
 rtl/common/chb_sync_pulse.sv
 rtl/common/chb_sync_data.sv
 rtl/chb_host_master.sv
+rtl/chb_buf_ring.sv
+rtl/chb_buf.sv
 rtl/chb_fft_cache.sv
 rtl/chb_sched_pkg.sv
 rtl/chb_sched_ctx.sv
@@ -17,4 +19,5 @@ dv/formal/chb_sync_data_fv.sv
 dv/formal/chb_host_master_fv.sv
 dv/formal/chb_fft_cache_fv.sv
 dv/formal/chb_sched_fv.sv
+dv/formal/chb_buf_fv.sv
 dv/formal/tb_fv.sv

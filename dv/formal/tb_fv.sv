@@ -96,6 +96,49 @@ module tb;
     end
   end
 
+  // RING STIMULUS
+  // The ring's clock and inputs are drawn in processes of their own, after all others, so the
+  // stimulus of the other wrappers stays as it was. Reads are mostly of the current run and of
+  // words around the held window.
+  logic ring_clk = 1'b0;
+
+  initial begin
+    forever begin
+      #($urandom_range(7, 1));
+      ring_clk = !ring_clk;
+    end
+  end
+
+  logic                            ring_rst_n;
+  logic                            ring_break;
+  logic                            ring_word_vld;
+  logic      [1:0][    WORD_W-1:0] ring_word;
+  logic      [3:0]                 ring_read;
+  logic      [1:0][RING_RUN_W-1:0] ring_run;
+  logic      [1:0][    WIDX_W-1:0] ring_word_idx;
+  logic      [1:0]                 ring_pick;
+  widx_t                           ring_wr_word;
+  ring_run_t                       ring_run_now;
+
+  initial begin
+    #0.5;
+    forever begin
+      ring_rst_n    = $urandom_range(399) != 0;
+      ring_break    = $urandom_range(599) == 0;
+      ring_word_vld = $urandom_range(1) == 0;
+      for (int part = 0; part < 8; part++) begin
+        ring_word[part/4][part%4*32+:32] = $urandom;
+      end
+      ring_read = 4'($urandom);
+      for (int reader = 0; reader < 2; reader++) begin
+        ring_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : ring_run_now;
+        ring_word_idx[reader] = ring_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
+      end
+      ring_pick = {1'($urandom), $urandom_range(3) == 0};
+      #1;
+    end
+  end
+
   // WRAPPERS
   // The two gray-pointer FIFOs cross the same pair of clocks in opposite directions.
   chb_async_fifo_fv u_async_forward (
@@ -225,6 +268,32 @@ module tb;
       .i_pick          (sched_pick)
   );
 
+  // The ring is 8 words deep in 4 banks, so words are overwritten within a few dozen cycles.
+  chb_buf_fv #(
+      .NUM_STREAMS(2),
+      .DEPTH      (8),
+      .BANKS      (4)
+  ) u_ring (
+      .i_clk        (ring_clk),
+      .i_rst_n      (ring_rst_n),
+      .i_break      (ring_break),
+      .i_word_vld   (ring_word_vld),
+      .i_word       (ring_word),
+      .i_corr_vld   (ring_read[0]),
+      .i_corr_stream(ring_read[1]),
+      .i_corr_run   (ring_run[0]),
+      .i_corr_word  (ring_word_idx[0]),
+      .i_acq_vld    (ring_read[2]),
+      .i_acq_stream (ring_read[3]),
+      .i_acq_run    (ring_run[1]),
+      .i_acq_word   (ring_word_idx[1]),
+      .i_pick       (ring_pick[0]),
+      .i_pick_stream(ring_pick[1])
+  );
+
+  assign ring_wr_word = u_ring.wr_word;
+  assign ring_run_now = u_ring.run;
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
@@ -236,6 +305,9 @@ module tb;
   int cache_fills = 0;
   int updates_applied = 0;
   int updates_behind = 0;
+  int ring_passed = 0;
+  int ring_lost = 0;
+  int ring_picked = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -276,6 +348,19 @@ module tb;
     end
   end
 
+  always @(posedge ring_clk) begin
+    if (u_ring.rst_n && u_ring.corr_rsp.vld) begin
+      ring_passed += int'(u_ring.corr_rsp.ok);
+      ring_lost += int'(u_ring.corr_due.lost && !u_ring.corr_rsp.ok);
+      ring_picked += int'(u_ring.corr_due.picked && u_ring.corr_rsp.ok);
+    end
+    if (u_ring.rst_n && u_ring.acq_rsp.vld) begin
+      ring_passed += int'(u_ring.acq_rsp.ok);
+      ring_lost += int'(u_ring.acq_due.lost && !u_ring.acq_rsp.ok);
+      ring_picked += int'(u_ring.acq_due.picked && u_ring.acq_rsp.ok);
+    end
+  end
+
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
@@ -291,7 +376,11 @@ module tb;
       $error("the spectrum cache had no fill or no hit");
     end else if (updates_behind == 0) begin
       $error("no tracked rate update was applied behind an older one");
+    end else if (ring_passed == 0 || ring_lost == 0 || ring_picked == 0) begin
+      $error("the ring passed no held word, failed no overwritten word or read no tracked word");
     end else begin
+      $display("%0d ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
+               ring_passed, ring_lost, ring_picked);
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
       $display("%0d measurement records published", meas_published);

@@ -1,0 +1,395 @@
+// Formal wrapper of the sample rings that checks the answer to every read of both readers.
+module chb_buf_fv
+  import chb_pkg::*;
+#(
+    parameter int NUM_STREAMS = 2,
+    parameter int STAGE_DEPTH = 4,
+    parameter int DEPTH       = 8,
+    parameter int BANKS       = 4
+) (
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_break,
+    input logic                                    i_word_vld,
+    input logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
+    input logic                                    i_corr_vld,
+    input logic                                    i_corr_stream,
+    input ring_run_t                               i_corr_run,
+    input widx_t                                   i_corr_word,
+    input logic                                    i_acq_vld,
+    input logic                                    i_acq_stream,
+    input ring_run_t                               i_acq_run,
+    input widx_t                                   i_acq_word,
+    input logic                                    i_pick,
+    input logic                                    i_pick_stream
+);
+
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int SUM_W = WIDX_W + 1;
+  localparam logic [SUM_W-1:0] SPAN = SUM_W'(DEPTH);
+
+  typedef struct packed {
+    logic vld;
+    logic must_fail;
+    logic must_pass;
+    logic lost;  // overwritten
+    logic picked;
+  } expect_t;
+
+  // RESET
+  // The first two cycles are a reset, so the unit never leaves reset from an unknown state.
+  // Later resets and breaks are free.
+  logic [1:0] reset_edges_r = '0;
+  logic       rst_n;
+
+  always_ff @(posedge i_clk) reset_edges_r <= {reset_edges_r[0], 1'b1};
+
+  assign rst_n = reset_edges_r[1] && i_rst_n;
+
+  // WRITER
+  // Words come in order from word 0 after every reset and break, and the index never wraps. A
+  // word is offered only while fewer than STAGE_DEPTH words are ahead of the count of words
+  // written, so the writer's stage never overflows whatever the correlator takes.
+  widx_t offered_r;  // words offered in this run
+  widx_t wr_word;
+  logic  offer;
+
+  assign offer = rst_n && !i_break && i_word_vld && offered_r != '1
+                 && offered_r - wr_word < widx_t'(STAGE_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || i_break) offered_r <= '0;
+    else if (offer) offered_r <= offered_r + 1'b1;
+  end
+
+  // CORRELATOR READS
+  // Any word, stream and run in any cycle, except that one bank is never read three cycles in
+  // a row, so the writer is not held off longer than the unit expects.
+  ring_rd_t              corr_rd;
+  logic     [       1:0] corr_prev_vld_r;
+  logic     [BANK_W-1:0] corr_prev_bank_r[2];
+  logic                  corr_third;
+
+  assign corr_third = corr_prev_vld_r == 2'b11 && corr_prev_bank_r[0] == i_corr_word[BANK_W-1:0]
+                      && corr_prev_bank_r[1] == i_corr_word[BANK_W-1:0];
+
+  assign corr_rd.vld = rst_n && i_corr_vld && !corr_third;
+  assign corr_rd.stream = i_corr_stream;
+  assign corr_rd.run = i_corr_run;
+  assign corr_rd.word = i_corr_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      corr_prev_vld_r <= '0;
+    end else begin
+      corr_prev_vld_r <= {corr_prev_vld_r[0], corr_rd.vld};
+    end
+    corr_prev_bank_r[0] <= corr_rd.word[BANK_W-1:0];
+    corr_prev_bank_r[1] <= corr_prev_bank_r[0];
+  end
+
+  // ACQUISITION READS
+  // A request that is not taken is held unchanged until it is, as the ring port requires.
+  ring_rd_t acq_rd;
+  ring_rd_t acq_hold_rd_r;
+  logic     acq_hold_r;
+  logic     acq_ready;
+  logic     acq_take;
+
+  always_comb begin
+    if (acq_hold_r) begin
+      acq_rd = acq_hold_rd_r;
+    end else begin
+      acq_rd.vld    = rst_n && i_acq_vld;
+      acq_rd.stream = i_acq_stream;
+      acq_rd.run    = i_acq_run;
+      acq_rd.word   = i_acq_word;
+    end
+  end
+
+  assign acq_take = acq_rd.vld && acq_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || i_break) begin
+      acq_hold_r <= 1'b0;
+    end else begin
+      acq_hold_r <= acq_rd.vld && !acq_ready;
+    end
+    acq_hold_rd_r <= acq_rd;
+  end
+
+  // UNIT
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int ROWS = DEPTH / BANKS;
+  localparam int ROW_W = ADDR_W - BANK_W;
+  localparam int RAM_WORDS = NUM_STREAMS * BANKS * ROWS;
+  localparam int STAGE_W = WIDX_W + NUM_STREAMS * WORD_W;
+  localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+
+  ring_run_t                                  run;
+  ring_rsp_t                                  corr_rsp;
+  ring_rsp_t                                  acq_rsp;
+  logic      [             31:0]              overruns;
+  widx_t                                      write_count;
+  widx_t                                      oldest;
+  logic                                       filled;
+  logic      [STAGE_COUNT_W-1:0]              stage_count;
+  logic      [  STAGE_PTR_W-1:0]              stage_rd_ptr;
+  logic      [  STAGE_PTR_W-1:0]              stage_wr_ptr;
+  logic      [  STAGE_DEPTH-1:0][STAGE_W-1:0] stage_words;
+  logic      [    RAM_WORDS-1:0][ WORD_W-1:0] ram_words;  // stream, bank, row
+
+`ifdef CHB_FV_EXPOSED
+  // The proof script elaborates the unit at this size and brings the write count, the stage
+  // and the ring words out as ports.
+  chb_buf u_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_break       (i_break),
+      .i_word_vld    (offer),
+      .i_word_idx    (offered_r),
+      .i_word        (i_word),
+      .o_wr_word     (wr_word),
+      .o_run         (run),
+      .i_corr_rd     (corr_rd),
+      .o_corr_rsp    (corr_rsp),
+      .i_acq_rd      (acq_rd),
+      .o_acq_rd_ready(acq_ready),
+      .o_acq_rsp     (acq_rsp),
+      .o_overruns    (overruns),
+      .write_count_r (write_count),
+      .oldest_r      (oldest),
+      .filled_r      (filled),
+      .stage_count_r (stage_count),
+      .stage_rd_ptr_r(stage_rd_ptr),
+      .stage_wr_ptr_r(stage_wr_ptr),
+      .stage_words   (stage_words),
+      .ram_words     (ram_words)
+  );
+`else
+  chb_buf #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .STAGE_DEPTH(STAGE_DEPTH),
+      .DEPTH      (DEPTH),
+      .BANKS      (BANKS)
+  ) u_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_break       (i_break),
+      .i_word_vld    (offer),
+      .i_word_idx    (offered_r),
+      .i_word        (i_word),
+      .o_wr_word     (wr_word),
+      .o_run         (run),
+      .i_corr_rd     (corr_rd),
+      .o_corr_rsp    (corr_rsp),
+      .i_acq_rd      (acq_rd),
+      .o_acq_rd_ready(acq_ready),
+      .o_acq_rsp     (acq_rsp),
+      .o_overruns    (overruns)
+  );
+
+  assign write_count  = u_buf.write_count_r;
+  assign oldest       = u_buf.oldest_r;
+  assign filled       = u_buf.filled_r;
+  assign stage_count  = u_buf.u_stage.count_r;
+  assign stage_rd_ptr = u_buf.u_stage.rd_ptr_r;
+  assign stage_wr_ptr = u_buf.u_stage.wr_ptr_r;
+
+  for (genvar entry = 0; entry < STAGE_DEPTH; entry++) begin : g_stage
+    assign stage_words[entry] = u_buf.u_stage.mem_r[entry];
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign ram_words[(stream*BANKS+bank)*ROWS+row] =
+            u_buf.g_ring[stream].u_ring.g_bank[bank].u_ram.g_array.mem_r[row];
+      end
+    end
+  end
+`endif
+
+  // TRACKED WORD
+  // Any one word of one stream may be picked as it is offered. It stays tracked until the next
+  // break, and a read of it in its own run that passes must return it.
+  logic               picked_r;
+  logic               pick_live_r;
+  widx_t              pick_index_r;
+  logic               pick_stream_r;
+  logic  [WORD_W-1:0] pick_data_r;
+  logic               pick_stream;
+
+  assign pick_stream = NUM_STREAMS > 1 && i_pick_stream;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      picked_r    <= 1'b0;
+      pick_live_r <= 1'b0;
+    end else begin
+      if (i_break) begin
+        pick_live_r <= 1'b0;
+      end else if (offer && i_pick && !picked_r) begin
+        picked_r      <= 1'b1;
+        pick_live_r   <= 1'b1;
+        pick_index_r  <= offered_r;
+        pick_stream_r <= pick_stream;
+        pick_data_r   <= i_word[pick_stream];
+      end
+    end
+  end
+
+  // EXPECTED ANSWERS
+  // A read must fail when it is tagged with an ended run, presented in a break, names an absent
+  // stream or a word not yet offered, or when the word that overwrites it is already counted in
+  // the write count. It must pass when it is in the current run and its word is counted while
+  // the word that would overwrite it has not been offered.
+  function automatic expect_t expect_read(input ring_rd_t rd);
+    logic current;
+    logic lost;
+    logic held;
+    current = rd.run == run && !i_break && (NUM_STREAMS > 1 || !rd.stream);
+    lost = {1'b0, rd.word} + SPAN < {1'b0, wr_word};
+    held = rd.word < wr_word && {1'b0, rd.word} + SPAN >= {1'b0, offered_r};
+    expect_read.vld = 1'b1;
+    expect_read.must_fail = !current || rd.word >= offered_r || lost;
+    expect_read.must_pass = current && held;
+    expect_read.lost = lost;
+    expect_read.picked = current && pick_live_r && rd.stream == pick_stream_r
+                         && rd.word == pick_index_r;
+  endfunction
+
+  expect_t corr_expect_r[BUF_RD_LAT];
+  expect_t acq_expect_r [BUF_RD_LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < BUF_RD_LAT; stage++) begin
+        corr_expect_r[stage] <= '0;
+        acq_expect_r[stage]  <= '0;
+      end
+    end else begin
+      corr_expect_r[0] <= corr_rd.vld ? expect_read(corr_rd) : '0;
+      acq_expect_r[0]  <= acq_take ? expect_read(acq_rd) : '0;
+      for (int stage = 1; stage < BUF_RD_LAT; stage++) begin
+        corr_expect_r[stage] <= corr_expect_r[stage-1];
+        acq_expect_r[stage]  <= acq_expect_r[stage-1];
+      end
+    end
+  end
+
+  expect_t corr_due;
+  expect_t acq_due;
+
+  assign corr_due = corr_expect_r[BUF_RD_LAT-1];
+  assign acq_due  = acq_expect_r[BUF_RD_LAT-1];
+
+  // FAILED READ COUNT
+  logic        counting_r;
+  logic [31:0] overruns_prev_r;
+  logic [32:0] overruns_next;
+
+  assign overruns_next = {1'b0, overruns_prev_r} + 33'(corr_rsp.vld && !corr_rsp.ok)
+                         + 33'(acq_rsp.vld && !acq_rsp.ok);
+
+  always_ff @(posedge i_clk) begin
+    counting_r      <= rst_n;
+    overruns_prev_r <= overruns;
+  end
+
+  // ASSERTIONS
+  answered_in_time :
+  assert property (@(posedge i_clk)
+      !rst_n || (corr_rsp.vld == corr_due.vld && acq_rsp.vld == acq_due.vld));
+
+  corr_lost_word_failed :
+  assert property (@(posedge i_clk) !(rst_n && corr_rsp.vld && corr_due.must_fail) || !corr_rsp.ok);
+
+  acq_lost_word_failed :
+  assert property (@(posedge i_clk) !(rst_n && acq_rsp.vld && acq_due.must_fail) || !acq_rsp.ok);
+
+  corr_held_word_passed :
+  assert property (@(posedge i_clk) !(rst_n && corr_rsp.vld && corr_due.must_pass) || corr_rsp.ok);
+
+  acq_held_word_passed :
+  assert property (@(posedge i_clk) !(rst_n && acq_rsp.vld && acq_due.must_pass) || acq_rsp.ok);
+
+  corr_failed_read_empty :
+  assert property (@(posedge i_clk)
+      !(rst_n && corr_rsp.vld && !corr_rsp.ok) || corr_rsp.data == '0);
+
+  acq_failed_read_empty :
+  assert property (@(posedge i_clk) !(rst_n && acq_rsp.vld && !acq_rsp.ok) || acq_rsp.data == '0);
+
+  corr_word_exact :
+  assert property (@(posedge i_clk)
+      !(rst_n && corr_rsp.vld && corr_rsp.ok && corr_due.picked) || corr_rsp.data == pick_data_r);
+
+  acq_word_exact :
+  assert property (@(posedge i_clk)
+      !(rst_n && acq_rsp.vld && acq_rsp.ok && acq_due.picked) || acq_rsp.data == pick_data_r);
+
+  failed_reads_counted :
+  assert property (@(posedge i_clk)
+      !(rst_n && counting_r) || overruns == (overruns_next[32] ? '1 : overruns_next[31:0]));
+
+  // HELPER INVARIANTS
+  // The unit's own bookkeeping, stated so that induction starts only from states a reset can
+  // reach: the stage holds the words between the write count and the offered count in order,
+  // the held window follows the write count, and the tracked word sits in the stage or in its
+  // ring word until it is overwritten.
+  logic [STAGE_DEPTH-1:0] stage_entry_ok;
+
+  for (genvar place = 0; place < STAGE_DEPTH; place++) begin : g_place
+    logic  [STAGE_PTR_W-1:0]             slot;
+    widx_t                               index;
+    logic  [NUM_STREAMS-1:0][WORD_W-1:0] data;
+
+    assign slot = STAGE_PTR_W'((32'(stage_rd_ptr) + place) % STAGE_DEPTH);
+    assign {index, data} = stage_words[slot];
+    assign stage_entry_ok[place] = STAGE_COUNT_W'(place) >= stage_count
+                                   || (index == write_count + widx_t'(place)
+                                       && (!pick_live_r || pick_index_r != index
+                                           || data[pick_stream_r] == pick_data_r));
+  end
+
+  logic [BANK_W-1:0] pick_bank;
+  logic [ ROW_W-1:0] pick_row;
+  logic              pick_in_ring;
+  logic [WORD_W-1:0] pick_ring_word;
+
+  assign pick_bank = pick_index_r[BANK_W-1:0];
+  assign pick_row = pick_index_r[ADDR_W-1:BANK_W];
+  assign pick_in_ring = pick_live_r && pick_index_r < wr_word
+                        && {1'b0, pick_index_r} + SPAN >= {1'b0, wr_word};
+  assign pick_ring_word = ram_words[(32'(pick_stream_r)*BANKS+32'(pick_bank))*ROWS+32'(pick_row)];
+
+  stage_holds_offered_words :
+  assert property (@(posedge i_clk)
+      !reset_edges_r[1] || (write_count <= offered_r
+                            && widx_t'(stage_count) == offered_r - write_count
+                            && stage_count <= STAGE_COUNT_W'(STAGE_DEPTH)
+                            && stage_wr_ptr == STAGE_PTR_W'((32'(stage_rd_ptr)
+                                                             + stage_count) % STAGE_DEPTH)
+                            && stage_entry_ok == '1));
+
+  write_count_leads_by_one :
+  assert property (@(posedge i_clk)
+      !reset_edges_r[1] || (wr_word <= write_count && write_count - wr_word <= widx_t'(1)));
+
+  held_window_follows :
+  assert property (@(posedge i_clk)
+      !reset_edges_r[1] || (filled == (write_count >= widx_t'(DEPTH))
+                            && (!filled || oldest == write_count - widx_t'(DEPTH))));
+
+  pick_offered :
+  assert property (@(posedge i_clk)
+      !(reset_edges_r[1] && pick_live_r)
+      || (picked_r && pick_index_r < offered_r && (NUM_STREAMS > 1 || !pick_stream_r)));
+
+  pick_kept_in_ring :
+  assert property (@(posedge i_clk)
+      !(reset_edges_r[1] && pick_in_ring) || pick_ring_word == pick_data_r);
+
+endmodule
