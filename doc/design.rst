@@ -99,7 +99,9 @@ chip before the scheduler may run the channel.
 Issue is credit-based. A run starts only when the host's dump queue has more
 than ``CORR_PIPE_MAX + 4`` free entries, so it can finish without a gap: a
 64-block run closes at most four dumps because the shortest code period is
-256 samples at the top code rate. The dump queue holds 64 entries.
+256 samples at the top code rate. The dump queue holds 64 entries in
+``chb_ram_queue``, the same queue that the loop engine uses (see `Loop
+engine`_).
 
 Fixed latencies in the tracking pipeline, counted from the block at the
 correlator input:
@@ -175,8 +177,7 @@ Loop engine
 -----------
 
 ``chb_loop`` takes the dumps of loop-owned channels into a queue of 64
-entries in a two-port RAM (``chb_loop_queue``, with a head register that is
-refilled in the cycle it issues) and issues them into one fixed-latency pipeline,
+entries and issues them into one fixed-latency pipeline,
 at most one every 16 cycles. A dump is issued only when no earlier dump of
 its channel is still inside the pipeline, which the scheduler's hold already
 guarantees for every dump but the first of a new generation. Per-channel
@@ -211,6 +212,14 @@ dropped, and a refusal of a marked entry that was already armed is
 reported as dropped. Both the stop and the take are counted a cycle late,
 which keeps the cut exact and keeps the 64-channel stop vector off the arm
 path.
+
+Both dump queues, the engine's and the host's, are ``chb_ram_queue``
+(rtl/common). Its entries sit in a two-port RAM, and a head register in
+front holds the oldest one. The free count drops in the cycle after a take
+and rises in the cycle after an issue, so an entry in the head or on its way
+out of the RAM is still counted. The head is refilled from the RAM in the
+cycle it is issued, so a full queue can issue every cycle, and an entry
+taken into an empty queue is in the head three cycles later.
 
 The tracking ring's record merge puts a loop record directly after its
 dump's record. The host's dump queue keeps, with each dump, whether its

@@ -14,6 +14,7 @@ rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
 rtl/common/chb_ram_1r1w.sv
+rtl/common/chb_ram_queue.sv
 rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_sync_data.sv
@@ -69,7 +70,6 @@ rtl/chb_loop_div.sv
 rtl/chb_loop_filt.sv
 rtl/chb_loop_front.sv
 rtl/chb_loop_out.sv
-rtl/chb_loop_queue.sv
 rtl/chb_loop_regs.sv
 rtl/chb_loop_ss.sv
 rtl/chb_sched.sv

@@ -67,7 +67,7 @@ module chb_loop
   logic [DUMP_W-1:0] head_data;
   logic issue;
 
-  chb_loop_queue #(
+  chb_ram_queue #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(DUMP_W)
   ) u_queue (

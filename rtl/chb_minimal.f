@@ -10,6 +10,7 @@ rtl/common/chb_async_fifo.sv
 rtl/common/chb_clock_gate.sv
 rtl/common/chb_fifo.sv
 rtl/common/chb_ram_1r1w.sv
+rtl/common/chb_ram_queue.sv
 rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_sync_data.sv

@@ -2,6 +2,7 @@ rtl/chb_pkg.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_fifo.sv
 rtl/common/chb_ram_1r1w.sv
+rtl/common/chb_ram_queue.sv
 rtl/chb_host_axil.sv
 rtl/chb_host_regs.sv
 rtl/chb_host_ring.sv

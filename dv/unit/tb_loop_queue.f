@@ -1,3 +1,3 @@
 rtl/common/chb_ram_1r1w.sv
-rtl/chb_loop_queue.sv
+rtl/common/chb_ram_queue.sv
 dv/unit/tb_loop_queue.sv

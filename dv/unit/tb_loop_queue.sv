@@ -19,7 +19,7 @@ module tb;
 
   always #1.25 i_clk = !i_clk;
 
-  chb_loop_queue #(
+  chb_ram_queue #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) dut (

@@ -1,11 +1,11 @@
-// Formal wrapper of the loop engine's dump queue that follows one dump from take to issue.
-module chb_loop_queue_fv #(
+// Formal wrapper of the RAM queue that follows one entry from take to issue.
+module chb_ram_queue_fv #(
     parameter int DEPTH = 4,
     parameter int WIDTH = 2
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic             i_dump,
+    input logic             i_take,
     input logic [WIDTH-1:0] i_data,
     input logic             i_issue,
     input logic             i_pick
@@ -26,20 +26,21 @@ module chb_loop_queue_fv #(
   assign rst_n = reset_edges_r[1] && i_rst_n;
 
   // UNIT
-  // The correlator offers a dump only while the free count says there is room, as the dump
-  // credit does, and the engine issues only a valid head.
+  // An entry is offered only while the free count says there is room, as the dump credit of
+  // both users does, and only a valid head is issued (the loop engine's issue and the host's
+  // last record word).
   logic             take;
   logic             issue;
   logic [CNT_W-1:0] free;
   logic             head_vld;
   logic [WIDTH-1:0] head;
 
-  assign take  = i_dump && free != '0;
+  assign take  = i_take && free != '0;
   assign issue = i_issue && head_vld;
 
   // The proof script elaborates the unit at this size, where parameters cannot be passed.
 `ifdef CHB_FV_ELABORATED
-  chb_loop_queue u_queue (
+  chb_ram_queue u_queue (
       .i_clk     (i_clk),
       .i_rst_n   (rst_n),
       .i_take    (take),
@@ -50,7 +51,7 @@ module chb_loop_queue_fv #(
       .i_issue   (issue)
   );
 `else
-  chb_loop_queue #(
+  chb_ram_queue #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_queue (
@@ -65,7 +66,7 @@ module chb_loop_queue_fv #(
   );
 `endif
 
-  // DUMPS IN FLIGHT
+  // ENTRIES IN FLIGHT
   logic [TRACK_W-1:0] taken_r;
   logic [TRACK_W-1:0] issued_r;
   logic [TRACK_W-1:0] in_flight;
@@ -82,9 +83,9 @@ module chb_loop_queue_fv #(
     end
   end
 
-  // TRACKED DUMP
-  // Any one dump may be picked. It must be issued at its own place in the sequence, so every
-  // dump is issued once, in order and unchanged.
+  // TRACKED ENTRY
+  // Any one entry may be picked. It must be issued at its own place in the sequence, so every
+  // entry is issued once, in order and unchanged.
   logic               picked_r;
   logic [TRACK_W-1:0] pick_index_r;
   logic [  WIDTH-1:0] pick_data_r;
@@ -110,7 +111,7 @@ module chb_loop_queue_fv #(
   end
 
   // PROGRESS
-  // A dump waiting behind an empty head reaches it within two cycles.
+  // An entry waiting behind an empty head reaches it within two cycles.
   logic [WAIT_W-1:0] wait_r;
 
   always_ff @(posedge i_clk) begin
@@ -122,10 +123,10 @@ module chb_loop_queue_fv #(
   free_exact :
   assert property (@(posedge i_clk) !rst_n || TRACK_W'(free) == TRACK_W'(DEPTH) - in_flight);
 
-  head_only_with_dump :
+  head_only_when_stored :
   assert property (@(posedge i_clk) !(rst_n && head_vld) || in_flight != '0);
 
-  dump_in_order :
+  entry_in_order :
   assert property (@(posedge i_clk) !(rst_n && issue && pick_due) || head == pick_data_r);
 
   picked_not_skipped :

@@ -1,5 +1,5 @@
-// Dump queue of the loop engine: a RAM of dumps and the head register the issue reads.
-module chb_loop_queue #(
+// Queue in a two-port RAM with a head register in front, refilled as the head is issued.
+module chb_ram_queue #(
     parameter  int DEPTH = 64,
     parameter  int WIDTH = 8,
     localparam int PTR_W = $clog2(DEPTH),
@@ -9,7 +9,7 @@ module chb_loop_queue #(
     input  logic             i_rst_n,
     input  logic             i_take,      // only while o_free is nonzero
     input  logic [WIDTH-1:0] i_data,
-    output logic [CNT_W-1:0] o_free,      // entries that hold no dump
+    output logic [CNT_W-1:0] o_free,      // entries not yet taken or freed by an issue
     output logic             o_head_vld,
     output logic [WIDTH-1:0] o_head,
     input  logic             i_issue      // only while o_head_vld
@@ -25,7 +25,7 @@ module chb_loop_queue #(
   logic [WIDTH-1:0] read_data;
   logic             read_en;
 
-  // The head is refilled in the cycle it is issued, so a full queue issues a dump every cycle.
+  // The head is refilled in the cycle it is issued, so a full queue can issue every cycle.
   assign read_en = stored_r != '0 && !read_pending_r && (!head_vld_r || i_issue);
 
   chb_ram_1r1w #(
@@ -70,8 +70,8 @@ module chb_loop_queue #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A reference queue of sequence numbers follows the dumps, so that every issued head is the
-  // oldest dump not yet issued and none is lost or issued twice.
+  // A reference queue of sequence numbers follows the entries, so that every issued head is the
+  // oldest entry not yet issued and none is lost or issued twice.
   localparam int SEQ_W = CNT_W + 1;
   logic [SEQ_W-1:0] seq_ram_r   [DEPTH];
   logic [SEQ_W-1:0] seq_taken_r;
