@@ -2,7 +2,10 @@
 module chb_sched
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
+#(
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
+) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  reg_req_t                        i_reg,
@@ -14,9 +17,9 @@ module chb_sched
     input  logic                            i_has_loop,
     input  widx_t                           i_wr_word,
     input  ring_run_t                       i_ring_run,
-    input  logic        [NUM_CHAN-1:0]      i_owner,
+    input  logic        [CHANNELS-1:0]      i_owner,
     input  chan_evt_t                       i_cfg_ignored,
-    output logic        [NUM_CHAN-1:0]      o_chan_idle,
+    output logic        [CHANNELS-1:0]      o_chan_idle,
     output chan_evt_t                       o_pf,
     output blk_t                            o_blk,
     output logic                            o_prime_vld,
@@ -44,7 +47,7 @@ module chb_sched
     output logic                            o_loop_ready,
     output arm_result_t                     o_loop_result,
     output logic        [        15:0]      o_loop_delay,
-    output logic        [NUM_CHAN-1:0]      o_overrun_stop,
+    output logic        [CHANNELS-1:0]      o_overrun_stop,
     output logic                            o_irq_refused,
     output logic                            o_irq_overrun
 );
@@ -52,15 +55,18 @@ module chb_sched
   localparam logic [15:0] LOOP_DELAY_MIN = 16'd128;
 
   // SHARED WIRES
-  chan_view_t [NUM_CHAN-1:0] view;
-  sidx_t [NUM_CHAN-1:0] prog;
-  logic [NUM_CHAN-1:0] prime_pend;
-  logic [NUM_CHAN-1:0] overrun_set;
-  logic [NUM_CHAN-1:0] break_set;
-  logic [NUM_CHAN-1:0] loop_owned;
+  chan_view_t [CHANNELS-1:0] view;
+  sidx_t [CHANNELS-1:0] prog;
+  logic [CHANNELS-1:0] prime_pend;
+  logic [CHANNELS-1:0] overrun_set;
+  logic [CHANNELS-1:0] break_set;
+  logic [CHANNELS-1:0] loop_owned;
   judge_wr_t judge_wr;
+  logic [CHAN_IDX_W-1:0] judge_wr_chan;
   commit_t commit;
+  logic [CHAN_IDX_W-1:0] commit_chan;
   apply_t apply;
+  logic [CHAN_IDX_W-1:0] apply_chan;
   chan_evt_t prime_take;
   widx_t wr_word_r;
   logic [RUN_W-1:0] min_run;
@@ -136,20 +142,22 @@ module chb_sched
   // JUDGE
   logic host_take;
   logic lock_vld;
-  chan_t lock_chan;
+  logic [CHAN_IDX_W-1:0] lock_chan;
   logic judge_busy;
-  chan_t judge_chan;
-  logic [NUM_CHAN-1:0] arm_mask;
+  logic [CHAN_IDX_W-1:0] judge_chan;
+  logic [CHANNELS-1:0] arm_mask;
   arm_result_t result;
   logic [1:0] result_src;
   logic start_wr;
-  chan_t start_wr_addr;
+  logic [CHAN_IDX_W-1:0] start_wr_addr;
   start_t start_wr_data;
   logic [1:0] upd_wr;
-  chan_t upd_wr_addr;
+  logic [CHAN_IDX_W-1:0] upd_wr_addr;
   upd_t upd_wr_data;
 
-  chb_sched_judge u_judge (
+  chb_sched_judge #(
+      .CHANNELS(CHANNELS)
+  ) u_judge (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_break         (i_break),
@@ -179,6 +187,7 @@ module chb_sched
       .o_busy_chan     (judge_chan),
       .o_arm_mask      (arm_mask),
       .o_wr            (judge_wr),
+      .o_wr_chan       (judge_wr_chan),
       .o_result        (result),
       .o_result_src    (result_src),
       .o_start_wr      (start_wr),
@@ -197,7 +206,9 @@ module chb_sched
   end
 
   // CHANNEL STATE
-  chb_sched_ctx u_ctx (
+  chb_sched_ctx #(
+      .CHANNELS(CHANNELS)
+  ) u_ctx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_break      (i_break),
@@ -205,8 +216,11 @@ module chb_sched
       .i_owner      (i_owner),
       .i_loop_delay (loop_delay_r),
       .i_judge      (judge_wr),
+      .i_judge_chan (judge_wr_chan),
       .i_commit     (commit),
+      .i_commit_chan(commit_chan),
       .i_apply      (apply),
+      .i_apply_chan (apply_chan),
       .i_corr_retire(i_corr_retire),
       .i_code_retire(i_code_retire),
       .i_prime_take (prime_take),
@@ -220,22 +234,25 @@ module chb_sched
       .o_break_set  (break_set)
   );
 
-  logic [NUM_CHAN-1:0] armed;
+  logic [CHANNELS-1:0] armed;
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < CHANNELS; c++) begin
       o_chan_idle[c] = view[c].st == CH_IDLE;
       armed[c] = view[c].st == CH_ARMED;
     end
   end
 
   // RUN CHOICE
-  logic  cand_vld;
-  chan_t cand_chan;
-  logic  next_free;
-  logic  run_vld;
-  run_t  run;
+  logic cand_vld;
+  logic [CHAN_IDX_W-1:0] cand_chan;
+  logic next_free;
+  logic run_vld;
+  run_t run;
+  logic [CHAN_IDX_W-1:0] run_chan;
 
-  chb_sched_tree u_tree (
+  chb_sched_tree #(
+      .CHANNELS(CHANNELS)
+  ) u_tree (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_view      (view),
@@ -247,39 +264,43 @@ module chb_sched
       .o_cand_chan (cand_chan)
   );
 
-  chb_sched_build u_build (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_break     (i_break),
-      .i_cand_vld  (cand_vld),
-      .i_cand_chan (cand_chan),
-      .i_view      (view),
-      .i_loop_owned(loop_owned),
-      .i_wr_word   (wr_word_r),
-      .i_min_run   (min_run),
-      .i_loop_cap  (loop_cap),
-      .i_judge_busy(judge_busy),
-      .i_judge_chan(judge_chan),
-      .i_arm_mask  (arm_mask),
-      .i_next_free (next_free),
-      .o_lock_vld  (lock_vld),
-      .o_lock_chan (lock_chan),
-      .o_commit    (commit),
-      .o_run_vld   (run_vld),
-      .o_run       (run),
-      .o_pf        (o_pf)
+  chb_sched_build #(
+      .CHANNELS(CHANNELS)
+  ) u_build (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_break      (i_break),
+      .i_cand_vld   (cand_vld),
+      .i_cand_chan  (cand_chan),
+      .i_view       (view),
+      .i_loop_owned (loop_owned),
+      .i_wr_word    (wr_word_r),
+      .i_min_run    (min_run),
+      .i_loop_cap   (loop_cap),
+      .i_judge_busy (judge_busy),
+      .i_judge_chan (judge_chan),
+      .i_arm_mask   (arm_mask),
+      .i_next_free  (next_free),
+      .o_lock_vld   (lock_vld),
+      .o_lock_chan  (lock_chan),
+      .o_commit     (commit),
+      .o_commit_chan(commit_chan),
+      .o_run_vld    (run_vld),
+      .o_run        (run),
+      .o_run_chan   (run_chan),
+      .o_pf         (o_pf)
   );
 
   // PAYLOADS
   logic pay_rd;
-  chan_t pay_chan;
+  logic [CHAN_IDX_W-1:0] pay_chan;
   logic prime_rd;
-  chan_t prime_chan;
+  logic [CHAN_IDX_W-1:0] prime_chan;
   start_t start_rd_data;
   upd_t [1:0] upd_rd_data;
 
   chb_ram_1r1w #(
-      .DEPTH(NUM_CHAN),
+      .DEPTH(CHANNELS),
       .WIDTH($bits(start_t))
   ) u_start_ram (
       .i_clk    (i_clk),
@@ -293,7 +314,7 @@ module chb_sched
 
   for (genvar e = 0; e < 2; e++) begin : g_upd_ram
     chb_ram_1r1w #(
-        .DEPTH(NUM_CHAN),
+        .DEPTH(CHANNELS),
         .WIDTH($bits(upd_t))
     ) u_upd_ram (
         .i_clk    (i_clk),
@@ -310,12 +331,15 @@ module chb_sched
   logic run_start;
   logic [RUN_W-1:0] run_len;
 
-  chb_sched_issue u_issue (
+  chb_sched_issue #(
+      .CHANNELS(CHANNELS)
+  ) u_issue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_break     (i_break),
       .i_run_vld   (run_vld),
       .i_run       (run),
+      .i_run_chan  (run_chan),
       .i_ring_run  (i_ring_run),
       .o_next_free (next_free),
       .o_pay_rd    (pay_rd),
@@ -328,12 +352,15 @@ module chb_sched
       .i_epoch_open(i_epoch_open),
       .o_blk       (o_blk),
       .o_apply     (apply),
+      .o_apply_chan(apply_chan),
       .o_latch_cnt (o_latch_cnt),
       .o_run_start (run_start),
       .o_run_len   (run_len)
   );
 
-  chb_sched_prog u_prog (
+  chb_sched_prog #(
+      .CHANNELS(CHANNELS)
+  ) u_prog (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_prog        (prog),
@@ -346,30 +373,31 @@ module chb_sched
   // PRIME
   // A prime waits until the channel's last run is written back, so that the write-back of a
   // stopped run never lands on top of the freshly prepared code state.
-  logic [NUM_CHAN-1:0] prime_cand;
+  logic [CHANNELS-1:0] prime_cand;
   logic prime_found;
-  chan_t prime_pick;
+  logic [CHAN_IDX_W-1:0] prime_pick;
   always_comb begin
     prime_found = 1'b0;
     prime_pick  = '0;
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      prime_cand[c] = prime_pend[c] && !view[c].busy && !(start_wr && start_wr_addr == chan_t'(c));
+    for (int c = 0; c < CHANNELS; c++) begin
+      prime_cand[c] = prime_pend[c] && !view[c].busy
+          && !(start_wr && start_wr_addr == CHAN_IDX_W'(c));
     end
-    for (int c = NUM_CHAN - 1; c >= 0; c--) begin
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
       if (prime_cand[c]) begin
         prime_found = 1'b1;
-        prime_pick  = chan_t'(c);
+        prime_pick  = CHAN_IDX_W'(c);
       end
     end
   end
 
-  logic   prime_read_r;
-  logic   prime_hold_r;
-  chan_t  prime_chan_r;
+  logic prime_read_r;
+  logic prime_hold_r;
+  logic [CHAN_IDX_W-1:0] prime_chan_r;
   prime_t prime_r;
   assign prime_rd   = prime_found && !pay_rd && !prime_read_r && !prime_hold_r;
   assign prime_chan = prime_pick;
-  assign prime_take = '{vld: prime_rd, chan: prime_pick};
+  assign prime_take = '{vld: prime_rd, chan: chan_t'(prime_pick)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,7 +411,7 @@ module chb_sched
       if (prime_read_r) begin
         prime_hold_r <= 1'b1;
         prime_r <= '{
-            chan: prime_chan_r,
+            chan: chan_t'(prime_chan_r),
             code_int: start_rd_data.code_phase[CODE_PH_W-1:CODE_FRAC_W],
             code_len: start_rd_data.code_len,
             sec_len_m1: start_rd_data.sec_len_m1,
@@ -415,19 +443,25 @@ module chb_sched
   );
 
   // CHANNEL STATUS FLAGS
-  logic [NUM_CHAN-1:0][NUM_REASONS-1:0] refused_r;
-  logic [NUM_CHAN-1:0] flag_overrun_r;
-  logic [NUM_CHAN-1:0] flag_break_r;
-  logic [NUM_CHAN-1:0] flag_cfg_r;
-  logic [NUM_CHAN-1:0][DISC_W-1:0] disc_r;
+  logic [CHANNELS-1:0][NUM_REASONS-1:0] refused_r;
+  logic [CHANNELS-1:0] flag_overrun_r;
+  logic [CHANNELS-1:0] flag_break_r;
+  logic [CHANNELS-1:0] flag_cfg_r;
+  logic [CHANNELS-1:0][DISC_W-1:0] disc_r;
 
+  // The register map keeps room for every channel of the chip, and a status address past the
+  // last channel of a smaller build reads as zero.
   reg_req_t req_r;
   logic ch_status_wr;
-  chan_t req_chan;
-  assign req_chan = req_r.addr[CH_STRIDE_LOG2+CHAN_W-1:CH_STRIDE_LOG2];
+  chan_t req_chan_full;
+  logic [CHAN_IDX_W-1:0] req_chan;
+  logic req_chan_here;
+  assign req_chan_full = req_r.addr[CH_STRIDE_LOG2+CHAN_W-1:CH_STRIDE_LOG2];
+  assign req_chan = req_chan_full[CHAN_IDX_W-1:0];
+  assign req_chan_here = CHANNELS == NUM_CHAN || int'(req_chan_full) < CHANNELS;
   assign ch_status_wr = req_r.vld && req_r.we && req_r.addr[AXIL_AW-1:CH_STRIDE_LOG2+CHAN_W]
       == REG_CH_BASE[AXIL_AW-1:CH_STRIDE_LOG2+CHAN_W]
-      && req_r.addr[CH_STRIDE_LOG2-1:0] == CH_STATUS_OFS;
+      && req_r.addr[CH_STRIDE_LOG2-1:0] == CH_STATUS_OFS && req_chan_here;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -437,8 +471,8 @@ module chb_sched
       flag_cfg_r     <= '0;
       disc_r         <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        automatic logic clear_here = ch_status_wr && req_chan == chan_t'(c);
+      for (int c = 0; c < CHANNELS; c++) begin
+        automatic logic clear_here = ch_status_wr && req_chan == CHAN_IDX_W'(c);
         automatic logic result_here = result.vld && result.chan == chan_t'(c);
         automatic logic [NUM_REASONS-1:0] ref_set = '0;
         automatic logic [DISC_W:0] disc_sum;
@@ -476,14 +510,15 @@ module chb_sched
   // REGISTER ACCESS
   logic [NUM_CHAN-1:0] refused_any;
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) refused_any[c] = |refused_r[c];
+    refused_any = '0;
+    for (int c = 0; c < CHANNELS; c++) refused_any[c] = |refused_r[c];
   end
 
   logic [31:0] rdata;
   logic is_ch_status;
   assign is_ch_status = req_r.addr[AXIL_AW-1:CH_STRIDE_LOG2+CHAN_W]
       == REG_CH_BASE[AXIL_AW-1:CH_STRIDE_LOG2+CHAN_W]
-      && req_r.addr[CH_STRIDE_LOG2-1:0] == CH_STATUS_OFS;
+      && req_r.addr[CH_STRIDE_LOG2-1:0] == CH_STATUS_OFS && req_chan_here;
 
   always_comb begin
     rdata = '0;
@@ -634,11 +669,11 @@ module chb_sched
       o_prime
   ));
   prime_only_after_retires :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prime_vld |-> !view[o_prime.chan].busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prime_vld |-> !view[prime_chan_r].busy);
   prefetch_not_in_write_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_vld |-> !view[run.chan].busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_vld |-> !view[run_chan].busy);
   issue_only_chosen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply.vld |-> view[apply.chan].busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply.vld |-> view[apply_chan].busy);
 `endif
 
 endmodule

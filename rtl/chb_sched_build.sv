@@ -3,38 +3,42 @@ module chb_sched_build
   import chb_pkg::*;
   import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = NUM_CHAN
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_break,
-    input  logic                      i_cand_vld,
-    input  chan_t                     i_cand_chan,
-    input  chan_view_t [CHANNELS-1:0] i_view,
-    input  logic       [CHANNELS-1:0] i_loop_owned,
-    input  widx_t                     i_wr_word,
-    input  logic       [   RUN_W-1:0] i_min_run,
-    input  logic       [   RUN_W-1:0] i_loop_cap,
-    input  logic                      i_judge_busy,
-    input  chan_t                     i_judge_chan,
-    input  logic       [CHANNELS-1:0] i_arm_mask,
-    input  logic                      i_next_free,   // the issuer can take a run this cycle
-    output logic                      o_lock_vld,
-    output chan_t                     o_lock_chan,
-    output commit_t                   o_commit,
-    output logic                      o_run_vld,
-    output run_t                      o_run,
-    output chan_evt_t                 o_pf
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_break,
+    input  logic                        i_cand_vld,
+    input  logic       [CHAN_IDX_W-1:0] i_cand_chan,
+    input  chan_view_t [  CHANNELS-1:0] i_view,
+    input  logic       [  CHANNELS-1:0] i_loop_owned,
+    input  widx_t                       i_wr_word,
+    input  logic       [     RUN_W-1:0] i_min_run,
+    input  logic       [     RUN_W-1:0] i_loop_cap,
+    input  logic                        i_judge_busy,
+    input  logic       [CHAN_IDX_W-1:0] i_judge_chan,
+    input  logic       [  CHANNELS-1:0] i_arm_mask,
+    input  logic                        i_next_free,    // the issuer can take a run this cycle
+    output logic                        o_lock_vld,
+    output logic       [CHAN_IDX_W-1:0] o_lock_chan,
+    output commit_t                     o_commit,
+    output logic       [CHAN_IDX_W-1:0] o_commit_chan,
+    output logic                        o_run_vld,
+    output run_t                        o_run,
+    output logic       [CHAN_IDX_W-1:0] o_run_chan,
+    output chan_evt_t                   o_pf
 );
 
   // STAGE VALIDS
   logic b1_r, b2_r, b3_r;
-  chan_t chan_r;
+  logic [CHAN_IDX_W-1:0] chan_r;
+  logic [CHAN_IDX_W-1:0] run_chan_r;
 
   // B0: TAKE A CANDIDATE
   // Arms go first: a channel with an arm waiting is not taken, and a run that waits for the
   // issuer is dropped when an arm for its channel turns up, so the judge is never held off.
-  logic  take;
+  logic take;
   assign take = i_cand_vld && !b1_r && !b2_r && !b3_r && !i_break
       && !i_view[i_cand_chan].busy && !(i_judge_busy && i_judge_chan == i_cand_chan)
       && !i_arm_mask[i_cand_chan];
@@ -142,7 +146,6 @@ module chb_sched_build
   always_comb begin
     run_nxt = '0;
     q_chosen = '0;
-    run_nxt.chan = chan_r;
     run_nxt.stream = view_r.stream;
     run_nxt.word = view_r.pos;
     run_nxt.len = RUN_W'(avail);
@@ -167,6 +170,7 @@ module chb_sched_build
   always_ff @(posedge i_clk) begin
     if (b2_r) begin
       run_r      <= run_nxt;
+      run_chan_r <= chan_r;
       overrun_r  <= overrun;
       q_chosen_r <= q_chosen;
     end
@@ -196,19 +200,20 @@ module chb_sched_build
     o_commit = '0;
     o_commit.vld = commit;
     o_commit.overrun = overrun_r;
-    o_commit.chan = run_r.chan;
     o_commit.pos = run_r.word + WIDX_W'(run_r.len);
     o_commit.start_chosen = run_r.start_vld;
     o_commit.stop_chosen = run_r.stop_vld;
     o_commit.q_chosen = overrun_r ? 2'b00 : q_chosen_r;
   end
+  assign o_commit_chan = run_chan_r;
   assign o_run_vld = commit && !overrun_r;
   assign o_run = run_r;
+  assign o_run_chan = run_chan_r;
 
   chan_evt_t pf_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pf_r <= '0;
-    else pf_r <= '{vld: o_run_vld, chan: run_r.chan};
+    else pf_r <= '{vld: o_run_vld, chan: chan_t'(run_chan_r)};
   end
   assign o_pf = pf_r;
 
@@ -221,18 +226,18 @@ module chb_sched_build
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_run_vld |-> o_run.len != '0 && o_run.len <= RUN_W'(RUN_MAX));
   no_prefetch_in_write_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> !i_view[o_run.chan].busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> !i_view[o_run_chan].busy);
   stop_ends_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_run_vld && o_run.stop_vld |-> RUN_W'(o_run.stop_ofs) == o_run.len - 1'b1);
   start_in_first_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_run_vld && o_run.start_vld |-> i_view[o_run.chan].slot_idx[SIDX_W-1:LANE_W] == o_run.word);
+      o_run_vld && o_run.start_vld |-> i_view[o_run_chan].slot_idx[SIDX_W-1:LANE_W] == o_run.word);
   run_within_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> o_commit.pos <= i_wr_word);
   run_within_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_run_vld && i_view[o_run.chan].hold_vld |-> o_commit.pos <= i_view[o_run.chan].hold_word);
+      o_run_vld && i_view[o_run_chan].hold_vld |-> o_commit.pos <= i_view[o_run_chan].hold_word);
 `endif
 
 endmodule

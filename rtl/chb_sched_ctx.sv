@@ -3,28 +3,32 @@ module chb_sched_ctx
   import chb_pkg::*;
   import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = NUM_CHAN
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_break,
-    input  logic                      i_has_loop,
-    input  logic       [CHANNELS-1:0] i_owner,
-    input  logic       [        15:0] i_loop_delay,
-    input  judge_wr_t                 i_judge,
-    input  commit_t                   i_commit,
-    input  apply_t                    i_apply,
-    input  chan_evt_t                 i_corr_retire,
-    input  chan_evt_t                 i_code_retire,
-    input  chan_evt_t                 i_prime_take,   // prime read for sending
-    input  chan_evt_t                 i_prime_done,
-    input  chan_evt_t                 i_overrun,
-    input  dump_evt_t                 i_dump_evt,
-    output chan_view_t [CHANNELS-1:0] o_view,
-    output sidx_t      [CHANNELS-1:0] o_prog,
-    output logic       [CHANNELS-1:0] o_prime_pend,
-    output logic       [CHANNELS-1:0] o_overrun_set,
-    output logic       [CHANNELS-1:0] o_break_set
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_break,
+    input  logic                        i_has_loop,
+    input  logic       [  CHANNELS-1:0] i_owner,
+    input  logic       [          15:0] i_loop_delay,
+    input  judge_wr_t                   i_judge,
+    input  logic       [CHAN_IDX_W-1:0] i_judge_chan,
+    input  commit_t                     i_commit,
+    input  logic       [CHAN_IDX_W-1:0] i_commit_chan,
+    input  apply_t                      i_apply,
+    input  logic       [CHAN_IDX_W-1:0] i_apply_chan,
+    input  chan_evt_t                   i_corr_retire,
+    input  chan_evt_t                   i_code_retire,
+    input  chan_evt_t                   i_prime_take,   // prime read for sending
+    input  chan_evt_t                   i_prime_done,
+    input  chan_evt_t                   i_overrun,
+    input  dump_evt_t                   i_dump_evt,
+    output chan_view_t [  CHANNELS-1:0] o_view,
+    output sidx_t      [  CHANNELS-1:0] o_prog,
+    output logic       [  CHANNELS-1:0] o_prime_pend,
+    output logic       [  CHANNELS-1:0] o_overrun_set,
+    output logic       [  CHANNELS-1:0] o_break_set
 );
 
   // STATE
@@ -68,7 +72,7 @@ module chb_sched_ctx
   logic [CHANNELS-1:0] overrun_stop;
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      overrun_stop[c] = (i_commit.vld && i_commit.overrun && i_commit.chan == chan_t'(c))
+      overrun_stop[c] = (i_commit.vld && i_commit.overrun && i_commit_chan == CHAN_IDX_W'(c))
           || (i_overrun.vld && i_overrun.chan == chan_t'(c) && st_r[c] == CH_ACTIVE);
     end
   end
@@ -78,7 +82,7 @@ module chb_sched_ctx
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       o_break_set[c] = i_break && (st_r[c] != CH_IDLE
-          || (i_judge.vld && i_judge.start && i_judge.chan == chan_t'(c)));
+          || (i_judge.vld && i_judge.start && i_judge_chan == CHAN_IDX_W'(c)));
     end
   end
 
@@ -111,9 +115,9 @@ module chb_sched_ctx
       code_busy_r    <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
-        automatic logic judge_here = i_judge.vld && i_judge.chan == chan_t'(c);
-        automatic logic commit_here = i_commit.vld && i_commit.chan == chan_t'(c);
-        automatic logic apply_here = i_apply.vld && i_apply.chan == chan_t'(c);
+        automatic logic judge_here = i_judge.vld && i_judge_chan == CHAN_IDX_W'(c);
+        automatic logic commit_here = i_commit.vld && i_commit_chan == CHAN_IDX_W'(c);
+        automatic logic apply_here = i_apply.vld && i_apply_chan == CHAN_IDX_W'(c);
         automatic logic judge_start = judge_here && i_judge.start;
         // A start judged on a stopping channel takes it over, so the old run's stop and an
         // overrun stop of the old run in the same cycle leave the new start alone.
@@ -269,10 +273,10 @@ module chb_sched_ctx
         i_code_retire.vld && i_code_retire.chan == chan_t'(c) |-> code_busy_r[c]);
     commit_not_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_commit.vld && i_commit.chan == chan_t'(c) |-> !corr_busy_r[c] && !code_busy_r[c]);
+        i_commit.vld && i_commit_chan == CHAN_IDX_W'(c) |-> !corr_busy_r[c] && !code_busy_r[c]);
     positions_advance :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_commit.vld && !i_commit.overrun && i_commit.chan == chan_t'(c)
+        i_commit.vld && !i_commit.overrun && i_commit_chan == CHAN_IDX_W'(c)
         |-> i_commit.pos > pos_r[c]);
     prime_count_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -287,14 +291,14 @@ module chb_sched_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) q_vld_r[c] != (2'b01 << ~q_head_r[c]));
     start_applied_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.start |-> start_chosen_r[c]);
+        i_apply.vld && i_apply_chan == CHAN_IDX_W'(c) && i_apply.start |-> start_chosen_r[c]);
     stop_applied_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop
+        i_apply.vld && i_apply_chan == CHAN_IDX_W'(c) && i_apply.stop
         |-> stop_chosen_r[c] || st_r[c] != CH_ACTIVE);
     stop_finds_no_pending_update :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_apply.vld && i_apply.chan == chan_t'(c) && i_apply.stop && stop_chosen_r[c]
+        i_apply.vld && i_apply_chan == CHAN_IDX_W'(c) && i_apply.stop && stop_chosen_r[c]
         |-> (q_vld_r[c] & ~q_chosen_r[c]) == '0);
     chosen_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -302,18 +306,18 @@ module chb_sched_ctx
         && !(stop_chosen_r[c] && st_r[c] != CH_ACTIVE));
     slot_freed_by_choice :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_commit.vld && i_commit.chan == chan_t'(c) && (i_commit.start_chosen || i_commit.stop_chosen)
+        i_commit.vld && i_commit_chan == CHAN_IDX_W'(c) && (i_commit.start_chosen || i_commit.stop_chosen)
         |=> slot_op_r[c] == SLOT_NONE);
     for (genvar e = 0; e < 2; e++) begin : g_entry
       chosen_update_leaves_by_issue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          q_chosen_r[c][e] && !(i_apply.vld && i_apply.chan == chan_t'(c)
+          q_chosen_r[c][e] && !(i_apply.vld && i_apply_chan == CHAN_IDX_W'(c)
           && (i_apply.q_clear[e] || i_apply.stop)) && !i_break && !overrun_stop[c]
-          && !(i_judge.vld && i_judge.chan == chan_t'(c) && i_judge.start)
+          && !(i_judge.vld && i_judge_chan == CHAN_IDX_W'(c) && i_judge.start)
           |=> q_chosen_r[c][e] && q_vld_r[c][e]);
       update_kept_until_issue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          q_vld_r[c][e] && !q_chosen_r[c][e] && !(i_judge.vld && i_judge.chan == chan_t'(c)
+          q_vld_r[c][e] && !q_chosen_r[c][e] && !(i_judge.vld && i_judge_chan == CHAN_IDX_W'(c)
           && (i_judge.q_remove[e] || i_judge.cancel_start || i_judge.start)) && !i_break
           && !overrun_stop[c]
           |=> q_vld_r[c][e] && $stable(

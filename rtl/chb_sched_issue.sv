@@ -2,30 +2,35 @@
 module chb_sched_issue
   import chb_pkg::*;
   import chb_sched_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_break,
-    input  logic                       i_run_vld,
-    input  run_t                       i_run,
-    input  ring_run_t                  i_ring_run,    // tag of the blocks issued now
-    output logic                       o_next_free,
+#(
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_break,
+    input  logic                            i_run_vld,
+    input  run_t                            i_run,
+    input  logic      [CHAN_IDX_W-1:0]      i_run_chan,
+    input  ring_run_t                       i_ring_run,    // tag of the blocks issued now
+    output logic                            o_next_free,
     // payload reads, data one cycle after the request
-    output logic                       o_pay_rd,
-    output chan_t                      o_pay_chan,
-    input  start_t                     i_start_pay,
-    input  upd_t      [      1:0]      i_upd_pay,     // by queue entry
+    output logic                            o_pay_rd,
+    output logic      [CHAN_IDX_W-1:0]      o_pay_chan,
+    input  start_t                          i_start_pay,
+    input  upd_t      [           1:0]      i_upd_pay,     // by queue entry
     // credit and epochs
-    input  logic      [      6:0]      i_dump_free,
-    input  logic      [      1:0]      i_epoch_vld,
-    input  sidx_t     [      1:0]      i_epoch_idx,
-    input  logic      [      1:0]      i_epoch_open,
+    input  logic      [           6:0]      i_dump_free,
+    input  logic      [           1:0]      i_epoch_vld,
+    input  sidx_t     [           1:0]      i_epoch_idx,
+    input  logic      [           1:0]      i_epoch_open,
     // outputs
-    output blk_t                       o_blk,
-    output apply_t                     o_apply,
-    output logic      [      1:0][6:0] o_latch_cnt,
-    output logic                       o_run_start,
-    output logic      [RUN_W-1:0]      o_run_len
+    output blk_t                            o_blk,
+    output apply_t                          o_apply,
+    output logic      [CHAN_IDX_W-1:0]      o_apply_chan,
+    output logic      [           1:0][6:0] o_latch_cnt,
+    output logic                            o_run_start,
+    output logic      [     RUN_W-1:0]      o_run_len
 );
 
   localparam int WAIT_W = 3;
@@ -36,12 +41,14 @@ module chb_sched_issue
   logic nx_vld_r, nx_fill_r;
   logic [WAIT_W-1:0] nx_wait_r;
   run_t nx_r;
+  logic [CHAN_IDX_W-1:0] nx_chan_r;
   start_t nx_start_r;
   upd_t [1:0] nx_upd_r;
 
   // CURRENT RUN
   logic cur_vld_r;
   run_t cur_r;
+  logic [CHAN_IDX_W-1:0] cur_chan_r;
   start_t cur_start_r;
   upd_t [1:0] cur_upd_r;
   logic [OFS_W6-1:0] cur_b_r;
@@ -89,7 +96,7 @@ module chb_sched_issue
     blk_nxt.vld = emit;
     blk_nxt.first = first;
     blk_nxt.last = last;
-    blk_nxt.chan = cur_r.chan;
+    blk_nxt.chan = chan_t'(cur_chan_r);
     blk_nxt.stream = cur_r.stream;
     blk_nxt.ring_run = i_ring_run;
     blk_nxt.word = cur_r.word;
@@ -117,7 +124,6 @@ module chb_sched_issue
   always_comb begin
     o_apply = '0;
     o_apply.vld = emit && !brk;
-    o_apply.chan = cur_r.chan;
     o_apply.start = start_here;
     o_apply.stop = stop_here;
     for (int k = 0; k < 2; k++) if (upd_here[k]) o_apply.q_clear[cur_r.upd_entry[k]] = 1'b1;
@@ -133,7 +139,8 @@ module chb_sched_issue
       && i_dump_free > CREDIT_MIN;
   assign o_next_free = !nx_vld_r && !i_break && !brk_mode_r;
   assign o_pay_rd = i_run_vld;
-  assign o_pay_chan = i_run.chan;
+  assign o_pay_chan = i_run_chan;
+  assign o_apply_chan = cur_chan_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,10 +172,12 @@ module chb_sched_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_r          <= '0;
+      cur_chan_r     <= '0;
       cur_b_r        <= '0;
       cur_word_inc_r <= '0;
     end else if (load) begin
       cur_r          <= nx_r;
+      cur_chan_r     <= nx_chan_r;
       cur_b_r        <= '0;
       cur_word_inc_r <= nx_r.word + 1'b1;
     end else if (emit) begin
@@ -181,7 +190,10 @@ module chb_sched_issue
 
   // run payloads
   always_ff @(posedge i_clk) begin
-    if (i_run_vld) nx_r <= i_run;
+    if (i_run_vld) begin
+      nx_r      <= i_run;
+      nx_chan_r <= i_run_chan;
+    end
     if (nx_fill_r) begin
       nx_start_r  <= i_start_pay;
       nx_upd_r[0] <= i_upd_pay[nx_r.upd_entry[0]];

@@ -3,49 +3,51 @@ module chb_sched_judge
   import chb_pkg::*;
   import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = NUM_CHAN
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_break,
-    input  logic        [CHANNELS-1:0] i_stopped,         // overrun stops this cycle
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_break,
+    input  logic        [  CHANNELS-1:0] i_stopped,         // overrun stops this cycle
     // arm sources
-    input  logic                       i_host_vld,
-    input  arm_t                       i_host,
-    output logic                       o_host_take,
-    input  logic                       i_hand_vld,
-    input  arm_t                       i_hand,
-    output logic                       o_hand_ready,
-    input  logic                       i_loop_vld,
-    input  arm_t                       i_loop,
-    output logic                       o_loop_ready,
+    input  logic                         i_host_vld,
+    input  arm_t                         i_host,
+    output logic                         o_host_take,
+    input  logic                         i_hand_vld,
+    input  arm_t                         i_hand,
+    output logic                         o_hand_ready,
+    input  logic                         i_loop_vld,
+    input  arm_t                         i_loop,
+    output logic                         o_loop_ready,
     // channel state and environment
-    input  chan_view_t  [CHANNELS-1:0] i_view,
-    input  logic        [CHANNELS-1:0] i_owner,
-    input  logic                       i_has_loop,
-    input  logic        [        15:0] i_loop_delay,
-    input  logic                       i_fe_running,
-    input  logic                       i_time_valid,
-    input  logic        [         1:0] i_num_streams,
-    input  widx_t                      i_wr_word,
-    input  sidx_t                      i_epoch_done,
-    input  logic                       i_epoch_done_vld,
+    input  chan_view_t  [  CHANNELS-1:0] i_view,
+    input  logic        [  CHANNELS-1:0] i_owner,
+    input  logic                         i_has_loop,
+    input  logic        [          15:0] i_loop_delay,
+    input  logic                         i_fe_running,
+    input  logic                         i_time_valid,
+    input  logic        [           1:0] i_num_streams,
+    input  widx_t                        i_wr_word,
+    input  sidx_t                        i_epoch_done,
+    input  logic                         i_epoch_done_vld,
     // exclusion with the run builder
-    input  logic                       i_lock_vld,
-    input  chan_t                      i_lock_chan,
-    output logic                       o_busy,
-    output chan_t                      o_busy_chan,
-    output logic        [CHANNELS-1:0] o_arm_mask,        // channels with an arm waiting
+    input  logic                         i_lock_vld,
+    input  logic        [CHAN_IDX_W-1:0] i_lock_chan,
+    output logic                         o_busy,
+    output logic        [CHAN_IDX_W-1:0] o_busy_chan,
+    output logic        [  CHANNELS-1:0] o_arm_mask,        // channels with an arm waiting
     // outcome
-    output judge_wr_t                  o_wr,
-    output arm_result_t                o_result,
-    output logic        [         1:0] o_result_src,      // 0 host, 1 handoff, 2 loop
-    output logic                       o_start_wr,
-    output chan_t                      o_start_addr,
-    output start_t                     o_start_data,
-    output logic        [         1:0] o_upd_wr,          // one per queue entry
-    output chan_t                      o_upd_addr,
-    output upd_t                       o_upd_data
+    output judge_wr_t                    o_wr,
+    output logic        [CHAN_IDX_W-1:0] o_wr_chan,
+    output arm_result_t                  o_result,
+    output logic        [           1:0] o_result_src,      // 0 host, 1 handoff, 2 loop
+    output logic                         o_start_wr,
+    output logic        [CHAN_IDX_W-1:0] o_start_addr,
+    output start_t                       o_start_data,
+    output logic        [           1:0] o_upd_wr,          // one per queue entry
+    output logic        [CHAN_IDX_W-1:0] o_upd_addr,
+    output upd_t                         o_upd_data
 );
 
   // STAGE VALIDS
@@ -54,6 +56,8 @@ module chb_sched_judge
   logic s3_r;
   logic [1:0] src_r;
   arm_t arm_r;
+  logic [CHAN_IDX_W-1:0] arm_chan;
+  assign arm_chan = arm_r.chan[CHAN_IDX_W-1:0];
 
   // ARBITRATION, loop first because its updates hold a channel
   logic free;
@@ -61,16 +65,17 @@ module chb_sched_judge
   logic take_hand;
   logic take_host;
   assign free = !s1_r && !s2_r && !s3_r;
-  assign take_loop = free && i_loop_vld && !(i_lock_vld && i_lock_chan == i_loop.chan);
+  assign take_loop = free && i_loop_vld
+      && !(i_lock_vld && i_lock_chan == i_loop.chan[CHAN_IDX_W-1:0]);
   assign take_hand = free && !take_loop && i_hand_vld
-      && !(i_lock_vld && i_lock_chan == i_hand.chan);
+      && !(i_lock_vld && i_lock_chan == i_hand.chan[CHAN_IDX_W-1:0]);
   assign take_host = free && !take_loop && !take_hand && i_host_vld
-      && !(i_lock_vld && i_lock_chan == i_host.chan);
+      && !(i_lock_vld && i_lock_chan == i_host.chan[CHAN_IDX_W-1:0]);
   always_comb begin
     o_arm_mask = '0;
-    if (i_loop_vld) o_arm_mask[i_loop.chan] = 1'b1;
-    if (i_hand_vld) o_arm_mask[i_hand.chan] = 1'b1;
-    if (i_host_vld) o_arm_mask[i_host.chan] = 1'b1;
+    if (i_loop_vld) o_arm_mask[i_loop.chan[CHAN_IDX_W-1:0]] = 1'b1;
+    if (i_hand_vld) o_arm_mask[i_hand.chan[CHAN_IDX_W-1:0]] = 1'b1;
+    if (i_host_vld) o_arm_mask[i_host.chan[CHAN_IDX_W-1:0]] = 1'b1;
   end
 
   assign o_loop_ready = take_loop;
@@ -147,21 +152,21 @@ module chb_sched_judge
   logic  old_limit_vld_r;
   always_ff @(posedge i_clk) begin
     view_r <= '{
-        st: i_view[arm_r.chan].st,
-        pos: i_view[arm_r.chan].pos,
-        any_chosen: i_view[arm_r.chan].any_chosen,
-        slot_op: i_view[arm_r.chan].slot_op,
-        slot_idx: i_view[arm_r.chan].slot_idx,
-        stopping: i_view[arm_r.chan].stopping,
-        q_vld: i_view[arm_r.chan].q_vld,
-        q_idx: i_view[arm_r.chan].q_idx,
-        q_head: i_view[arm_r.chan].q_head,
-        gen: i_view[arm_r.chan].gen,
-        stream: i_view[arm_r.chan].stream,
-        code_len: i_view[arm_r.chan].code_len,
-        int_len: i_view[arm_r.chan].int_len
+        st: i_view[arm_chan].st,
+        pos: i_view[arm_chan].pos,
+        any_chosen: i_view[arm_chan].any_chosen,
+        slot_op: i_view[arm_chan].slot_op,
+        slot_idx: i_view[arm_chan].slot_idx,
+        stopping: i_view[arm_chan].stopping,
+        q_vld: i_view[arm_chan].q_vld,
+        q_idx: i_view[arm_chan].q_idx,
+        q_head: i_view[arm_chan].q_head,
+        gen: i_view[arm_chan].gen,
+        stream: i_view[arm_chan].stream,
+        code_len: i_view[arm_chan].code_len,
+        int_len: i_view[arm_chan].int_len
     };
-    owner_loop_r <= i_has_loop && i_owner[arm_r.chan];
+    owner_loop_r <= i_has_loop && i_owner[arm_chan];
     old_limit_r <= i_wr_word - WIDX_W'(START_OLD_LAG);
     old_limit_vld_r <= i_wr_word >= WIDX_W'(START_OLD_LAG);
   end
@@ -288,7 +293,7 @@ module chb_sched_judge
   kill_t kill_r;
   kill_t kill_now;
   logic  kill;
-  assign kill_now = '{by_break: i_break, by_stop: i_stopped[arm_r.chan] && arm_r.op != OP_START};
+  assign kill_now = '{by_break: i_break, by_stop: i_stopped[arm_chan] && arm_r.op != OP_START};
   assign kill = |(kill_r | kill_now);
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,7 +379,6 @@ module chb_sched_judge
     wr_nxt = '0;
     disc = '0;
     wr_nxt.vld = s3_r && !kill;
-    wr_nxt.chan = arm2_r.chan;
     wr_nxt.idx = arm2_r.idx;
     wr_nxt.stream = arm2_r.start.stream;
     wr_nxt.code_len = arm2_r.start.code_len;
@@ -403,6 +407,7 @@ module chb_sched_judge
 
   // STAGE 4: WRITE
   judge_wr_t wr_r;
+  logic [CHAN_IDX_W-1:0] wr_chan_r;
   arm_result_t result_r;
   logic [1:0] result_src_r;
   start_t start_data_r;
@@ -411,11 +416,13 @@ module chb_sched_judge
     if (!i_rst_n) begin
       s3_r         <= 1'b0;
       wr_r         <= '0;
+      wr_chan_r    <= '0;
       result_r     <= '0;
       result_src_r <= SRC_HOST;
     end else begin
       s3_r <= s2_r;
       wr_r <= wr_nxt;
+      wr_chan_r <= arm2_r.chan[CHAN_IDX_W-1:0];
       result_r <= '{
           vld: s3_r,
           chan: arm2_r.chan,
@@ -434,17 +441,18 @@ module chb_sched_judge
   end
 
   assign o_wr = wr_r;
+  assign o_wr_chan = wr_chan_r;
   assign o_result = result_r;
   assign o_result_src = result_src_r;
   assign o_start_wr = o_wr.vld && o_wr.start;
-  assign o_start_addr = wr_r.chan;
+  assign o_start_addr = wr_chan_r;
   assign o_start_data = start_data_r;
   assign o_upd_wr = (o_wr.vld && o_wr.update) ? (2'b01 << wr_r.upd_entry) : 2'b00;
-  assign o_upd_addr = wr_r.chan;
+  assign o_upd_addr = wr_chan_r;
   assign o_upd_data = upd_data_r;
 
   assign o_busy = s1_r || s2_r || s3_r || wr_r.vld;
-  assign o_busy_chan = arm_r.chan;
+  assign o_busy_chan = arm_chan;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

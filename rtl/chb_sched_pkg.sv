@@ -51,10 +51,9 @@ package chb_sched_pkg;
     logic                  busy;        // chosen and not retired by both units
   } chan_view_t;
 
-  // Judge write-back of one accepted command
+  // Judge write-back of one accepted command, its channel beside it
   typedef struct packed {
     logic                  vld;
-    chan_t                 chan;
     logic                  start;
     logic                  stop;
     logic                  update;
@@ -70,21 +69,19 @@ package chb_sched_pkg;
     logic [INT_LEN_W-1:0]  int_len;
   } judge_wr_t;
 
-  // Run builder commit
+  // Run builder commit, its channel beside it
   typedef struct packed {
     logic       vld;
     logic       overrun;       // stop the channel instead of running it
-    chan_t      chan;
     widx_t      pos;           // new position
     logic       start_chosen;
     logic       stop_chosen;
     logic [1:0] q_chosen;
   } commit_t;
 
-  // Events applied when a block issues
+  // Events applied when a block issues, their channel beside them
   typedef struct packed {
     logic       vld;
-    chan_t      chan;
     logic       start;
     logic       stop;
     logic [1:0] q_clear;
@@ -92,9 +89,8 @@ package chb_sched_pkg;
     sidx_t      prog;
   } apply_t;
 
-  // A chosen run
+  // A chosen run, its channel beside it
   typedef struct packed {
-    chan_t                  chan;
     logic                   stream;
     widx_t                  word;
     logic [RUN_W-1:0]       len;

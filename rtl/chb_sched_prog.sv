@@ -14,6 +14,7 @@ module chb_sched_prog
 );
 
   localparam int LEVELS = $clog2(CHANNELS);
+  localparam int LEAVES = 1 << LEVELS;
   localparam int HOLD_W = 4;
   localparam logic [HOLD_W-1:0] HOLD = HOLD_W'(LEVELS + 4);
 
@@ -22,16 +23,23 @@ module chb_sched_prog
   endfunction
 
   // MINIMUM TREE, one compare per stage
-  sidx_t lvl_r[LEVELS][CHANNELS/2];
+  // Leaves past the last channel hold the largest index, so they never win.
+  sidx_t [LEAVES-1:0] leaf;
+  always_comb begin
+    leaf = '1;
+    leaf[CHANNELS-1:0] = i_prog;
+  end
+
+  sidx_t lvl_r[LEVELS][LEAVES/2];
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < LEVELS; l++) begin
-        for (int n = 0; n < CHANNELS / 2; n++) lvl_r[l][n] <= '0;
+        for (int n = 0; n < LEAVES / 2; n++) lvl_r[l][n] <= '0;
       end
     end else begin
-      for (int n = 0; n < CHANNELS / 2; n++) lvl_r[0][n] <= min2(i_prog[2*n], i_prog[2*n+1]);
+      for (int n = 0; n < LEAVES / 2; n++) lvl_r[0][n] <= min2(leaf[2*n], leaf[2*n+1]);
       for (int l = 1; l < LEVELS; l++) begin
-        for (int n = 0; n < (CHANNELS >> (l + 1)); n++) begin
+        for (int n = 0; n < (LEAVES >> (l + 1)); n++) begin
           lvl_r[l][n] <= min2(lvl_r[l-1][2*n], lvl_r[l-1][2*n+1]);
         end
       end

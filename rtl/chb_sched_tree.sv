@@ -3,23 +3,28 @@ module chb_sched_tree
   import chb_pkg::*;
   import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = NUM_CHAN
+    parameter  int CHANNELS   = NUM_CHAN,
+    localparam int CHAN_IDX_W = $clog2(CHANNELS)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  chan_view_t [CHANNELS-1:0] i_view,
-    input  logic       [CHANNELS-1:0] i_loop_owned,
-    input  widx_t                     i_wr_word,
-    input  logic       [   RUN_W-1:0] i_min_run,
-    input  logic       [   RUN_W-1:0] i_loop_cap,    // LOOP_DELAY / 16, at most RUN_MAX
-    output logic                      o_cand_vld,
-    output chan_t                     o_cand_chan
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  chan_view_t [  CHANNELS-1:0] i_view,
+    input  logic       [  CHANNELS-1:0] i_loop_owned,
+    input  widx_t                       i_wr_word,
+    input  logic       [     RUN_W-1:0] i_min_run,
+    input  logic       [     RUN_W-1:0] i_loop_cap,    // LOOP_DELAY / 16, at most RUN_MAX
+    output logic                        o_cand_vld,
+    output logic       [CHAN_IDX_W-1:0] o_cand_chan
 );
 
+  // Every stage takes the maximum of four, over leaves padded to a power of four.
+  localparam int LEVELS = (CHAN_IDX_W + 1) / 2;
+  localparam int LEAVES = 1 << (2 * LEVELS);
+
   typedef struct packed {
-    logic             vld;
-    logic [LAG_W-1:0] key;
-    chan_t            chan;
+    logic                  vld;
+    logic [LAG_W-1:0]      key;
+    logic [CHAN_IDX_W-1:0] chan;
   } node_t;
 
   function automatic node_t pick(input node_t a, input node_t b);
@@ -52,7 +57,7 @@ module chb_sched_tree
   end
 
   // STAGE B: SATURATION AND ELIGIBILITY
-  node_t [CHANNELS-1:0] leaf_r;
+  node_t [LEAVES-1:0] leaf_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leaf_r <= '0;
@@ -74,38 +79,41 @@ module chb_sched_tree
         leaf_r[c].vld <= ok_r[c]
             && (overrun || (avail != '0 && (lag >= LAG_W'(i_min_run) || stop_in_lag)));
         leaf_r[c].key <= lag;
-        leaf_r[c].chan <= chan_t'(c);
+        leaf_r[c].chan <= CHAN_IDX_W'(c);
       end
     end
   end
 
   // MAXIMUM TREE, two levels per stage
-  node_t [15:0] t1_r;
-  node_t [ 3:0] t2_r;
-  node_t        t3_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t1_r <= '0;
-      t2_r <= '0;
-      t3_r <= '0;
-    end else begin
-      for (int g = 0; g < 16; g++) begin
-        t1_r[g] <= pick(pick(leaf_r[4*g], leaf_r[4*g+1]), pick(leaf_r[4*g+2], leaf_r[4*g+3]));
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int NODES = LEAVES >> (2 * (l + 1));
+    node_t [  NODES-1:0] node_r;
+    node_t [4*NODES-1:0] below;
+    if (l == 0) begin : g_leaves
+      assign below = leaf_r;
+    end else begin : g_nodes
+      assign below = g_level[l-1].node_r;
+    end
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        node_r <= '0;
+      end else begin
+        for (int g = 0; g < NODES; g++) begin
+          node_r[g] <= pick(pick(below[4*g], below[4*g+1]), pick(below[4*g+2], below[4*g+3]));
+        end
       end
-      for (int g = 0; g < 4; g++) begin
-        t2_r[g] <= pick(pick(t1_r[4*g], t1_r[4*g+1]), pick(t1_r[4*g+2], t1_r[4*g+3]));
-      end
-      t3_r <= pick(pick(t2_r[0], t2_r[1]), pick(t2_r[2], t2_r[3]));
     end
   end
 
-  assign o_cand_vld  = t3_r.vld;
-  assign o_cand_chan = t3_r.chan;
+  node_t top;
+  assign top = g_level[LEVELS-1].node_r[0];
+  assign o_cand_vld = top.vld;
+  assign o_cand_chan = top.chan;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   cand_runnable_when_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t3_r.vld |-> t3_r.key != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) top.vld |-> top.key != '0);
 `endif
 
 endmodule
