@@ -167,11 +167,16 @@ module chb_ram_1r1w #(
 
   // ASSERTIONS
   if (DEPTH < 1 << ADDR_W) begin : g_range_check
-    write_address_in_range :
-    assert property (@(posedge i_clk) i_wr_en |-> i_wr_addr <= ADDR_W'(DEPTH - 1));
-
-    read_address_in_range :
-    assert property (@(posedge i_clk) i_rd_en |-> i_rd_addr <= ADDR_W'(DEPTH - 1));
+    // The checks sit under an if, so an unknown enable before reset passes as it would in an
+    // implication, which the formal reader does not take.
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        write_address_in_range : assert (i_wr_addr <= ADDR_W'(DEPTH - 1));
+      end
+      if (i_rd_en) begin
+        read_address_in_range : assert (i_rd_addr <= ADDR_W'(DEPTH - 1));
+      end
+    end
   end
 
   // A read of the address written in the same cycle returns the old word. Callers that see this
