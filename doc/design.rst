@@ -166,10 +166,17 @@ negative and fits flags, then saturation), so no stage holds a wide subtract
 in front of a compare. The progress minimum towards the time base holds back
 freshly armed starts so that it never runs ahead of the latch counts.
 
-The channel-state unit, the judge, the candidate tree, the run builder and
-the progress tree take the channel count as a parameter (``CHANNELS``,
-the package's 64 by default), so the queue and slot proof can run at a few
-channels. Channel and sample indices keep the package's widths.
+The scheduler and every sub-module that indexes channels take the channel count as a
+parameter (``CHANNELS``, the package's 64 by default), so the proofs can run
+at a few channels. Inside the scheduler a channel index is
+``$clog2(CHANNELS)`` bits wide. The judge's write-back, the commit, the
+applied events and the chosen run carry their channel beside the record at
+that width, the candidate tree pads its leaves to a power of four and the
+progress tree to a power of two. The ports to the rest of the chip keep the
+package's 6-bit channel fields, which must then name a channel below
+``CHANNELS``, and a channel status address past the last channel reads as
+zero. Sample and word indices keep the package's widths, and at 64 channels
+every width equals the package's.
 
 Loop engine
 -----------

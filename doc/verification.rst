@@ -633,8 +633,8 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the scheduler's channel state and the loop engine's dump
-queue with SymbiYosys, each through a formal wrapper in dv/formal
+spectrum cache, the scheduler (its channel state alone and the whole unit)
+and the loop engine's dump queue with SymbiYosys, each through a formal wrapper in dv/formal
 that counts what goes in and out, follows one freely chosen word or record,
 or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
 ends undecided fails.
@@ -695,6 +695,17 @@ ends undecided fails.
        slot holds exactly the one start or stop that took it until that
        command is chosen, cancelled or swept away by a break or overrun stop
      - Proved
+   * - ``chb_sched``
+     - 2, 3 and 4 channels, commands at samples 0 to 255 (words 0 to 15)
+     - Every accepted rate update is applied once, in the block and lane of
+       its own sample, and never after it was refused or discarded. An
+       update is never passed over by a block of its channel, and a second
+       update of a channel is not applied while the first is still queued.
+       A start or stop is accepted only into a free control slot, a run
+       chooses only a command that holds the slot, and a chosen start or stop
+       is applied once at its sample. Blocks stay below the ring writer and
+       runs are at most 64 blocks long.
+     - Bounded, 28, 27 and 26 cycles
    * - ``chb_loop_queue``
      - 3 and 4 entries of 2 bits
      - One issue per accepted dump, in order and unchanged, the free count
@@ -729,7 +740,8 @@ cycles from reset, so the depth is 22. A planted fault that leaves a
 reserved slot valid was found at 21 cycles. Covers show an invalidation by a
 code RAM write, a hit and a slot reserved a second time at cycles 5, 6 and 19.
 
-The scheduler proof takes the channel-state unit at a few channels (its
+The channel-state proof (tasks ``queue2`` to ``queue4`` of
+dv/formal/sched.sby) takes the channel-state unit at a few channels (its
 ``CHANNELS`` parameter) and drives its write-back ports from a wrapper that
 plays the judge, the run builder and the issue stage by their rules. The judge
 takes a start or stop only into a free slot, queues an update only behind
@@ -739,16 +751,75 @@ channel, takes queued updates oldest first and every one of them with a stop.
 The issue stage applies chosen updates oldest first and the stop after them,
 and a run retires once everything it chose was applied. The proof therefore
 covers the queue and slot bookkeeping, not the judge, builder or issue logic,
-and whether an update is applied at its own sample is left to the scheduler's
-testbench. The sample indices are 48 bits wide with only the low 3 free.
+which the whole-scheduler proof below takes in. The sample indices are 48 bits
+wide with only the low 3 free.
 
-The four tasks take about 15 seconds together. Planted faults that keep the
+The four channel-state tasks take about 15 seconds together. Planted faults that keep the
 head in place, overwrite a queued sample, free the slot only for a chosen
 start, or keep an applied update valid were each found within 10 seconds at
 two channels. Covers reach an update applied behind an older one and a stop
 chosen with two updates at cycle 8. The simulator runs the same wrapper at
 three channels, where the unit's own concurrent assertions on the queue and
 slot are live too.
+
+The whole-scheduler proof (tasks ``whole2`` to ``whole4``) takes ``chb_sched`` with its judge, candidate
+tree, run builder, issue stage, channel state and payload RAMs at 2, 3 and 4
+channels, and drives every port within the interface's rules:
+
+* The host makes one register access at a time. It writes the command
+  registers with legal start values and a free sample, issues any operation
+  on any channel, writes ``SCHED_MIN_RUN`` and ``LOOP_DELAY`` and reads
+  ``CMD_RESULT``.
+* The handoff arms starts and the loop engine arms updates, each with any
+  channel and sample, the loop engine with any generation. An arm may be
+  withdrawn before the judge takes it.
+* The front end and the time base come and go, breaks and overrun reports
+  come at any time, the ring writer advances by at most one word a cycle and
+  the dump credit is free.
+* The correlator and the code generator retire a run only after its last
+  block, a dump closes only while a run of its channel is in the correlator,
+  and a prime is reported done only after it was sent.
+* Whether the loop engine exists and which channels it owns are chosen in
+  reset and held.
+
+Updates are followed by a tag in the two low bits of their carrier rate.
+One update carries tag A and one update judged after it carries tag B, and a
+refused update gives its tag back. The wrapper follows each tagged update
+from the judge's take to its application and discards it by the
+specification's rules: an accepted stop at or before its sample, an accepted
+cancel of a pending start, or a break. After an overrun stop a run that was
+already chosen may still apply it once. A block of the channel past its
+sample, or a stop applied before it, counts as a lost update, except for
+blocks of a run left behind by a break, an overrun stop or a start that took
+a stopping channel over. The wrapper reads four signals inside the unit: the
+judge's take of the host arm and the judge's result, which the host sees
+only through ``CMD_RESULT``, the builder's commit, which is the choice of a
+run that frees the control slot, and the issue stage's break flag, which
+tells the closing block of a break from a stop.
+
+The properties are checked with bounded model checking (abc bmc3) to 28, 27
+and 26 cycles from reset at 2, 3 and 4 channels. The first block of a run,
+with a tagged update applied in it, leaves the scheduler at cycle 25 at the
+earliest (found by turning the property into a cover), so the depth covers
+the first run of a channel and its updates, but not a second run or a second
+generation. Each further cycle takes about three times as long as the one
+before, and the three tasks took about 4, 4.5 and 2 minutes on a shared machine. Flops without a reset
+(judge and builder snapshots, run payloads and the payload RAMs) start at zero
+in this proof, which cut the solver's variables to a quarter, so a fault that
+needs an unknown start value of such a flop is not found here. The sample
+indices are 48 bits wide with the low 8 free. IC3 was not tried on the whole
+unit for lack of time, so these properties are not proved unbounded. Two
+planted faults, each on a copy of the unit, were found at two channels: an
+update applied one block early (the sample check, at cycle 25, in under a
+minute) and a stop accepted while a start holds the slot (the slot check, at
+cycle 11).
+
+The proof reads the unit with its own concurrent assertions left out (they
+sit under ``SYNTHESIS``), but the payload RAMs' checks of the address range
+and of a read of the word written in the same cycle stay in and are checked
+from the third cycle, since the RAMs have no reset. The simulator runs the
+same wrapper at three channels with one channel loop-owned or two, where the
+unit's own assertions are live as well.
 
 The loop engine's dump queue is proved on its own module, whose concurrent
 assertions state the same properties and run in its unit testbench

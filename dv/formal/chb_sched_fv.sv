@@ -1,41 +1,62 @@
-// Formal wrapper of the scheduler's channel state that follows rate updates and control slots.
+// Formal wrapper of the whole scheduler with its host, handoff, loop engine and correlator free.
 module chb_sched_fv
   import chb_pkg::*;
   import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = 2,
-    parameter int IDX_W = 3,  // free low bits of a command's sample index
-    localparam int SEL_W = $clog2(CHANNELS)
+    parameter  int CHANNELS = 2,
+    parameter  int IDX_W    = 8,                 // free low bits of a sample index
+    localparam int SEL_W    = $clog2(CHANNELS),
+    localparam int WORDS_W  = IDX_W - LANE_W
 ) (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic             i_break,
-    input logic             i_judge_vld,
-    input logic [SEL_W-1:0] i_judge_chan,
-    input logic [      1:0] i_judge_op,
-    input logic [IDX_W-1:0] i_judge_idx,
-    input logic [      1:0] i_judge_remove,
-    input logic             i_commit_vld,
-    input logic [SEL_W-1:0] i_commit_chan,
-    input logic [      1:0] i_commit_take,
-    input logic             i_commit_slot,
-    input logic             i_commit_overrun,
-    input logic             i_apply_vld,
-    input logic [SEL_W-1:0] i_apply_chan,
-    input logic [      1:0] i_apply_take,
-    input logic             i_apply_start,
-    input logic             i_apply_stop,
-    input logic             i_retire_vld,
-    input logic [SEL_W-1:0] i_retire_chan,
-    input logic             i_overrun_vld,
-    input logic [SEL_W-1:0] i_overrun_chan,
-    input logic             i_pick
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_break,
+    input logic               i_fe_running,
+    input logic               i_time_valid,
+    input logic               i_has_loop,
+    input logic [CHANNELS-1:0] i_owner,
+    input logic               i_wr_step,
+    // host register accesses
+    input logic               i_host_vld,
+    input logic [        2:0] i_host_sel,
+    input logic [  IDX_W-1:0] i_host_data,
+    // handoff starts and loop engine updates
+    input logic               i_hand_vld,
+    input logic [  SEL_W-1:0] i_hand_chan,
+    input logic [  IDX_W-1:0] i_hand_idx,
+    input logic               i_hand_stream,
+    input logic               i_loop_vld,
+    input logic [  SEL_W-1:0] i_loop_chan,
+    input logic [  IDX_W-1:0] i_loop_idx,
+    input logic [        1:0] i_loop_tag,
+    input logic [  GEN_W-1:0] i_loop_gen,
+    // correlator and code generator
+    input logic               i_prime_ready,
+    input logic               i_prime_done_vld,
+    input logic [  SEL_W-1:0] i_prime_done_chan,
+    input logic               i_corr_retire_vld,
+    input logic [  SEL_W-1:0] i_corr_retire_chan,
+    input logic               i_code_retire_vld,
+    input logic [  SEL_W-1:0] i_code_retire_chan,
+    input logic               i_overrun_vld,
+    input logic [  SEL_W-1:0] i_overrun_chan,
+    input logic               i_dump_vld,
+    input logic [  SEL_W-1:0] i_dump_chan,
+    input logic [  GEN_W-1:0] i_dump_gen,
+    input logic [  IDX_W-1:0] i_dump_idx,
+    input logic [        6:0] i_dump_free,
+    // epochs
+    input logic [        1:0] i_epoch_vld,
+    input logic [  IDX_W-1:0] i_epoch_idx,
+    input logic [        1:0] i_epoch_open,
+    input logic               i_epoch_done_vld,
+    input logic [  IDX_W-1:0] i_epoch_done
 );
 
-  localparam logic [1:0] OP_START_CMD = 2'd0;
-  localparam logic [1:0] OP_STOP_CMD = 2'd1;
-  localparam logic [1:0] OP_UPDATE_CMD = 2'd2;
-  localparam logic [1:0] OP_CANCEL_CMD = 2'd3;
+  // Tracked updates carry a tag in the two low bits of their carrier rate.
+  localparam logic [1:0] TAG_A = 2'b01;
+  localparam logic [1:0] TAG_B = 2'b10;
+  localparam int TRACKED = 2;
 
   // RESET
   // The first two cycles are a reset, so the unit never leaves reset from an unknown state.
@@ -47,319 +68,537 @@ module chb_sched_fv
 
   assign rst_n = reset_edges_r[1] && i_rst_n;
 
+  // BUILD CHOICES
+  // Whether the loop engine exists and which channels it owns are chosen in reset and then held,
+  // since the owner of a channel may change only while it is idle.
+  logic                has_loop_r;
+  logic [CHANNELS-1:0] owner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      has_loop_r <= i_has_loop;
+      owner_r    <= i_owner;
+    end
+  end
+
+  // RING WRITER
+  logic [WORDS_W-1:0] wr_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) wr_word_r <= '0;
+    else if (i_wr_step && wr_word_r != '1) wr_word_r <= wr_word_r + 1'b1;
+  end
+
   // UNIT
-  judge_wr_t                 judge;
-  commit_t                   commit;
-  apply_t                    apply;
-  chan_evt_t                 retire;
-  chan_evt_t                 overrun;
-  chan_view_t [CHANNELS-1:0] view;
-  sidx_t      [CHANNELS-1:0] prog;
-  logic       [CHANNELS-1:0] prime_pend;
-  logic       [CHANNELS-1:0] overrun_set;
-  logic       [CHANNELS-1:0] break_set;
+  reg_req_t            reg_req;
+  reg_rsp_t            reg_rsp;
+  logic [CHANNELS-1:0] chan_idle;
+  chan_evt_t           pf;
+  blk_t                blk;
+  logic                prime_vld;
+  prime_t              prime;
+  chan_evt_t           prime_done;
+  chan_evt_t           corr_retire;
+  chan_evt_t           code_retire;
+  chan_evt_t           overrun;
+  dump_evt_t           dump_evt;
+  logic [1:0]          epoch_vld;
+  sidx_t [1:0]         epoch_idx;
+  sidx_t               progress_min;
+  logic [1:0][6:0]     latch_cnt;
+  logic                hand_vld;
+  arm_t                hand;
+  logic                hand_ready;
+  arm_result_t         hand_result;
+  logic                loop_vld;
+  arm_t                loop;
+  logic                loop_ready;
+  arm_result_t         loop_result;
+  logic [15:0]         loop_delay;
+  logic [CHANNELS-1:0] overrun_stop;
+  logic                irq_refused;
+  logic                irq_overrun;
 
-  // The proof script elaborates the unit at this size, where parameters cannot be passed.
-`ifdef CHB_FV_ELABORATED
-  chb_sched_ctx u_ctx (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_break      (i_break),
-      .i_has_loop   (1'b0),
-      .i_owner      ('0),
-      .i_loop_delay (16'd128),
-      .i_judge      (judge),
-      .i_commit     (commit),
-      .i_apply      (apply),
-      .i_corr_retire(retire),
-      .i_code_retire(retire),
-      .i_prime_take ('0),
-      .i_prime_done ('0),
-      .i_overrun    (overrun),
-      .i_dump_evt   ('0),
-      .o_view       (view),
-      .o_prog       (prog),
-      .o_prime_pend (prime_pend),
-      .o_overrun_set(overrun_set),
-      .o_break_set  (break_set)
-  );
-`else
-  chb_sched_ctx #(
+  chb_sched #(
       .CHANNELS(CHANNELS)
-  ) u_ctx (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_break      (i_break),
-      .i_has_loop   (1'b0),
-      .i_owner      ('0),
-      .i_loop_delay (16'd128),
-      .i_judge      (judge),
-      .i_commit     (commit),
-      .i_apply      (apply),
-      .i_corr_retire(retire),
-      .i_code_retire(retire),
-      .i_prime_take ('0),
-      .i_prime_done ('0),
-      .i_overrun    (overrun),
-      .i_dump_evt   ('0),
-      .o_view       (view),
-      .o_prog       (prog),
-      .o_prime_pend (prime_pend),
-      .o_overrun_set(overrun_set),
-      .o_break_set  (break_set)
+  ) u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_reg           (reg_req),
+      .o_reg           (reg_rsp),
+      .i_fe_running    (i_fe_running),
+      .i_break         (i_break),
+      .i_time_valid    (i_time_valid),
+      .i_num_streams   (2'd2),
+      .i_has_loop      (has_loop_r),
+      .i_wr_word       (widx_t'(wr_word_r)),
+      .i_ring_run      ('0),
+      .i_owner         (owner_r),
+      .i_cfg_ignored   ('0),
+      .o_chan_idle     (chan_idle),
+      .o_pf            (pf),
+      .o_blk           (blk),
+      .o_prime_vld     (prime_vld),
+      .o_prime         (prime),
+      .i_prime_ready   (i_prime_ready),
+      .i_prime_done    (prime_done),
+      .i_corr_retire   (corr_retire),
+      .i_code_retire   (code_retire),
+      .i_overrun       (overrun),
+      .i_dump_evt      (dump_evt),
+      .i_dump_free     (i_dump_free),
+      .i_epoch_vld     (epoch_vld),
+      .i_epoch_idx     (epoch_idx),
+      .i_epoch_open    (i_epoch_open),
+      .i_epoch_done    (sidx_t'(i_epoch_done)),
+      .i_epoch_done_vld(i_epoch_done_vld),
+      .o_progress_min  (progress_min),
+      .o_latch_cnt     (latch_cnt),
+      .i_hand_vld      (hand_vld),
+      .i_hand          (hand),
+      .o_hand_ready    (hand_ready),
+      .o_hand_result   (hand_result),
+      .i_loop_vld      (loop_vld),
+      .i_loop          (loop),
+      .o_loop_ready    (loop_ready),
+      .o_loop_result   (loop_result),
+      .o_loop_delay    (loop_delay),
+      .o_overrun_stop  (overrun_stop),
+      .o_irq_refused   (irq_refused),
+      .o_irq_overrun   (irq_overrun)
   );
-`endif
 
-  // JUDGE
-  // Commands are written back as the judge accepts them. A start or stop takes a free slot, an
-  // update goes behind the newest queued one with a later sample, and removals take the newest
-  // update or, with nothing chosen, all of them.
-  chan_view_t judge_view;
-  logic       judge_newest;
-  logic       judge_legal;
+  // A latch slot is opened only while it holds no epoch, and the second slot sits one block
+  // after the first.
+  assign epoch_vld = i_epoch_vld & ~i_epoch_open;
+  assign epoch_idx[0] = sidx_t'(i_epoch_idx);
+  assign epoch_idx[1] = sidx_t'(i_epoch_idx) + sidx_t'(LANES);
 
-  assign judge_view   = view[i_judge_chan];
-  assign judge_newest = judge_view.q_vld == 2'b11 ? ~judge_view.q_head : judge_view.q_head;
+  // TAG RESERVATION
+  // Tag A goes to one update and tag B to one update judged after it, so every tracked update
+  // is unique. A tag is reserved when the host issues its update or when a port arm carrying it
+  // is taken, and tag B only once the judge has taken A. A refused update never enters the
+  // queue, so its tag is given out again, tag A only while tag B is unused.
+  logic [TRACKED-1:0] tag_used_r;
+  logic [TRACKED-1:0] tag_take;
+  logic [TRACKED-1:0] tag_release;
+  logic               first_taken;
+
+  function automatic logic tag_free(input logic [1:0] tag, input logic [TRACKED-1:0] used,
+                                    input logic older_taken);
+    return tag != 2'b11 && !(tag[0] && used[0]) && !(tag[1] && (used[1] || !older_taken));
+  endfunction
+
+  // HOST
+  // One access at a time. Payload registers get legal start values, so starts from the host can
+  // be accepted, and the carrier rate carries the tag.
+  logic              host_wait_r;
+  logic              host_req;
+  logic [1:0]        host_tag_r;
+  logic [IDX_W-1:0]  host_idx_r;
+  logic [SEL_W-1:0]  host_chan;
+  cmd_op_e           host_op;
+  logic              host_issue;
+  logic              host_issue_ok;
+  logic [1:0]        host_reserve;
+
+  assign host_chan = i_host_data[3+:SEL_W];
+  assign host_op = cmd_op_e'(3'(i_host_data[1:0]) + 3'd1);
+  assign host_issue = i_host_sel == 3'd4;
+  assign host_issue_ok = int'(host_chan) < CHANNELS
+      && (host_op != OP_UPDATE || tag_free(host_tag_r, tag_used_r, first_taken));
+  assign host_req = i_host_vld && !host_wait_r && (!host_issue || host_issue_ok);
+  assign host_reserve = host_req && host_issue && host_op == OP_UPDATE ? host_tag_r : 2'b00;
 
   always_comb begin
-    unique case (i_judge_op)
-      OP_START_CMD: judge_legal = judge_view.slot_op == SLOT_NONE;
-      OP_STOP_CMD: judge_legal = judge_view.slot_op == SLOT_NONE && judge_view.st != CH_IDLE;
-      OP_UPDATE_CMD: begin
-        judge_legal = judge_view.st != CH_IDLE && judge_view.q_vld != 2'b11
-            && !judge_view.stopping
-            && !(judge_view.slot_op == SLOT_STOP && sidx_t'(i_judge_idx) >= judge_view.slot_idx);
-        for (int e = 0; e < 2; e++) begin
-          if (judge_view.q_vld[e] && judge_view.q_idx[e] >= sidx_t'(i_judge_idx)) begin
-            judge_legal = 1'b0;
-          end
-        end
+    reg_req = '0;
+    reg_req.vld = host_req;
+    reg_req.we = 1'b1;
+    unique case (i_host_sel)
+      3'd0: begin
+        reg_req.addr  = REG_CMD_IDX_LO;
+        reg_req.wdata = 32'(i_host_data);
       end
-      default: judge_legal = judge_view.slot_op != SLOT_NONE;
+      3'd1: begin
+        reg_req.addr  = REG_CMD_CARR_RATE;
+        reg_req.wdata = 32'(i_host_data[1:0]);
+      end
+      3'd2: begin
+        reg_req.addr = REG_CMD_CODE;
+        reg_req.wdata = {15'd0, i_host_data[0], 16'(CODE_LEN_MIN)};
+      end
+      3'd3: begin
+        reg_req.addr  = REG_CMD_INT;
+        reg_req.wdata = {22'd0, i_host_data[1:0], 8'd1};
+      end
+      3'd4: begin
+        reg_req.addr  = REG_CMD_ISSUE;
+        reg_req.wdata = {21'd0, host_op, 2'd0, CHAN_W'(host_chan)};
+      end
+      3'd5: begin
+        reg_req.addr  = REG_SCHED_MIN_RUN;
+        reg_req.wdata = 32'(i_host_data[2:0]);
+      end
+      3'd6: begin
+        reg_req.addr  = REG_LOOP_DELAY;
+        reg_req.wdata = 32'(i_host_data);
+      end
+      default: begin
+        reg_req.addr = REG_CMD_RESULT;
+        reg_req.we   = 1'b0;
+      end
     endcase
   end
 
-  always_comb begin
-    judge = '0;
-    judge.vld = i_judge_vld && judge_legal && CHANNELS > int'(i_judge_chan);
-    judge.chan = chan_t'(i_judge_chan);
-    judge.idx = sidx_t'(i_judge_idx);
-    judge.start = i_judge_op == OP_START_CMD;
-    judge.stop = i_judge_op == OP_STOP_CMD;
-    judge.update = i_judge_op == OP_UPDATE_CMD;
-    judge.upd_entry = judge_view.q_vld == 2'b00 ? judge_view.q_head : ~judge_view.q_head;
-    judge.cancel = i_judge_op == OP_CANCEL_CMD;
-    judge.cancel_start = judge.cancel && judge_view.slot_op == SLOT_START;
-    if (judge.stop) begin
-      if (i_judge_remove[0] && judge_view.q_vld[judge_newest]
-          && !judge_view.q_chosen[judge_newest]) begin
-        judge.q_remove[judge_newest] = 1'b1;
-      end
-      if (i_judge_remove[1] && judge_view.q_chosen == 2'b00) judge.q_remove = judge_view.q_vld;
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      host_wait_r <= 1'b0;
+      host_tag_r  <= '0;
+      host_idx_r  <= '0;
+    end else begin
+      if (host_req) host_wait_r <= 1'b1;
+      else if (reg_rsp.vld) host_wait_r <= 1'b0;
+      if (host_req && i_host_sel == 3'd0) host_idx_r <= i_host_data;
+      if (host_req && i_host_sel == 3'd1) host_tag_r <= i_host_data[1:0];
     end
   end
 
-  // SHADOW START CHOICE
-  // The view shows a chosen stop but not a chosen start, so the wrapper follows the start.
+  // HANDOFF AND LOOP ENGINE
+  // The handoff arms starts with legal payloads, the loop engine arms updates.
+  logic loop_tag_ok;
+
+  assign loop_tag_ok = tag_free(i_loop_tag, tag_used_r | host_reserve, first_taken);
+  assign hand_vld = i_hand_vld && int'(i_hand_chan) < CHANNELS;
+  assign loop_vld = i_loop_vld && int'(i_loop_chan) < CHANNELS && loop_tag_ok;
+
+  always_comb begin
+    hand = '0;
+    hand.chan = CHAN_W'(i_hand_chan);
+    hand.op = OP_START;
+    hand.idx = sidx_t'(i_hand_idx);
+    hand.start.code_len = CODE_INT_W'(CODE_LEN_MIN);
+    hand.start.int_len = INT_LEN_W'(1);
+    hand.start.stream = i_hand_stream;
+
+    loop = '0;
+    loop.chan = CHAN_W'(i_loop_chan);
+    loop.op = OP_UPDATE;
+    loop.idx = sidx_t'(i_loop_idx);
+    loop.upd.carr_rate = CARR_W'(i_loop_tag);
+    loop.gen = i_loop_gen;
+  end
+
+  // CORRELATOR AND CODE GENERATOR
+  // A run retires in each unit only after its last block left the scheduler, a dump closes only
+  // while a run of its channel is in the correlator, and a prime is reported done only after it
+  // was sent.
+  logic [CHANNELS-1:0] corr_run_r;
+  logic [CHANNELS-1:0] corr_due_r;
+  logic [CHANNELS-1:0] code_due_r;
+  logic [CHANNELS-1:0][PRIME_OUT_W-1:0] primes_out_r;
+  logic prime_sent;
+
+  assign prime_sent = prime_vld && i_prime_ready;
+  assign corr_retire.vld = i_corr_retire_vld && int'(i_corr_retire_chan) < CHANNELS
+      && corr_due_r[i_corr_retire_chan];
+  assign corr_retire.chan = CHAN_W'(i_corr_retire_chan);
+  assign code_retire.vld = i_code_retire_vld && int'(i_code_retire_chan) < CHANNELS
+      && code_due_r[i_code_retire_chan];
+  assign code_retire.chan = CHAN_W'(i_code_retire_chan);
+  assign prime_done.vld = i_prime_done_vld && int'(i_prime_done_chan) < CHANNELS
+      && primes_out_r[i_prime_done_chan] != '0;
+  assign prime_done.chan = CHAN_W'(i_prime_done_chan);
+  assign overrun.vld = i_overrun_vld && int'(i_overrun_chan) < CHANNELS;
+  assign overrun.chan = CHAN_W'(i_overrun_chan);
+  assign dump_evt.vld = i_dump_vld && int'(i_dump_chan) < CHANNELS && corr_run_r[i_dump_chan];
+  assign dump_evt.chan = CHAN_W'(i_dump_chan);
+  assign dump_evt.gen = i_dump_gen;
+  assign dump_evt.epoch_idx = sidx_t'(i_dump_idx);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      corr_run_r   <= '0;
+      corr_due_r   <= '0;
+      code_due_r   <= '0;
+      primes_out_r <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        automatic logic last_here = blk.vld && blk.last && blk.chan == CHAN_W'(c);
+        if (blk.vld && blk.chan == CHAN_W'(c)) corr_run_r[c] <= 1'b1;
+        else if (corr_retire.vld && corr_retire.chan == CHAN_W'(c)) corr_run_r[c] <= 1'b0;
+        if (last_here) corr_due_r[c] <= 1'b1;
+        else if (corr_retire.vld && corr_retire.chan == CHAN_W'(c)) corr_due_r[c] <= 1'b0;
+        if (last_here) code_due_r[c] <= 1'b1;
+        else if (code_retire.vld && code_retire.chan == CHAN_W'(c)) code_due_r[c] <= 1'b0;
+        primes_out_r[c] <= primes_out_r[c]
+            + PRIME_OUT_W'(prime_sent && prime.chan == CHAN_W'(c))
+            - PRIME_OUT_W'(prime_done.vld && prime_done.chan == CHAN_W'(c));
+      end
+    end
+  end
+
+  // JUDGED COMMANDS
+  // The judge takes one arm at a time, so the taken arm's sample and tag are kept until its
+  // result. The host's take and result are read inside the unit, since the host sees them only
+  // through CMD_RESULT.
+  logic             take;
+  logic [1:0]       take_tag;
+  logic [IDX_W-1:0] take_idx;
+  logic [1:0]       judged_tag_r;
+  logic [IDX_W-1:0] judged_idx_r;
+  arm_result_t      result;
+  logic             accepted;
+  logic [SEL_W-1:0] result_chan;
+
+  assign take = u_sched.host_take || (hand_vld && hand_ready) || (loop_vld && loop_ready);
+  assign result = u_sched.result;
+  assign accepted = result.vld && result.result == RES_ACCEPTED;
+  assign result_chan = result.chan[SEL_W-1:0];
+
+  always_comb begin
+    take_tag = '0;
+    take_idx = host_idx_r;
+    if (loop_vld && loop_ready) begin
+      take_tag = i_loop_tag;
+      take_idx = i_loop_idx;
+    end else if (hand_vld && hand_ready) begin
+      take_idx = i_hand_idx;
+    end else if (u_sched.host_take && u_sched.host_op_r == OP_UPDATE) begin
+      take_tag = host_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      tag_used_r   <= '0;
+      judged_tag_r <= '0;
+      judged_idx_r <= '0;
+    end else begin
+      if (take) begin
+        judged_tag_r <= take_tag;
+        judged_idx_r <= take_idx;
+      end
+      tag_used_r <= (tag_used_r & ~tag_release) | tag_take | host_reserve;
+    end
+  end
+
+  assign tag_take = loop_vld && loop_ready ? i_loop_tag : 2'b00;
+
+  // STOPS AND STARTS OF EARLIER RUNS
+  // Blocks of a run that a break, an overrun stop or a new start left behind can still issue.
+  // Until the first block of the next start, blocks of that channel are not held against its
+  // updates.
+  logic [CHANNELS-1:0] old_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      old_run_r <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (i_break || overrun_stop[c] || (accepted && result.op == OP_START
+            && result_chan == SEL_W'(c) && !chan_idle[c])) begin
+          old_run_r[c] <= 1'b1;
+        end else if (blk.vld && blk.start_vld && blk.chan == CHAN_W'(c)) begin
+          old_run_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // TRACKED UPDATES
+  // Each tracked update is followed from its take to its application or discard. A stop at or
+  // before its sample and a cancelled start discard it, a break discards it at once, and after an
+  // overrun stop it may still be applied once by a run already chosen.
+  typedef enum logic [2:0] {
+    UPD_IDLE,
+    UPD_TAKEN,
+    UPD_PENDING,
+    UPD_LOOSE,
+    UPD_DONE,
+    UPD_REFUSED,
+    UPD_DEAD
+  } upd_state_e;
+
+  upd_state_e [TRACKED-1:0] upd_st_r;
+  logic [TRACKED-1:0][SEL_W-1:0] upd_chan_r;
+  logic [TRACKED-1:0][IDX_W-1:0] upd_idx_r;
+  logic [TRACKED-1:0] upd_hit;
+  logic [TRACKED-1:0] upd_slot;  // second update of the block
+  logic [TRACKED-1:0] upd_twice;
+  logic [TRACKED-1:0] upd_at_sample;
+  logic [TRACKED-1:0] upd_passed;
+  logic [TRACKED-1:0] upd_waiting;
+  logic brk_blk_r;
+
+  assign tag_release[0] = upd_st_r[0] == UPD_REFUSED && !tag_used_r[1];
+  assign tag_release[1] = upd_st_r[1] == UPD_REFUSED;
+  assign first_taken = upd_st_r[0] != UPD_IDLE && !tag_release[0];
+
+  always_comb begin
+    for (int t = 0; t < TRACKED; t++) begin
+      automatic logic [1:0] tag = 2'b01 << t;
+      automatic logic [1:0] hit_k;
+      for (int k = 0; k < 2; k++) hit_k[k] = blk.upd_vld[k] && blk.upd[k].carr_rate[1:0] == tag;
+      upd_hit[t] = blk.vld && |hit_k;
+      upd_slot[t] = !hit_k[0];
+      upd_twice[t] = blk.vld && &hit_k;
+      upd_at_sample[t] = blk.chan == CHAN_W'(upd_chan_r[t])
+          && {blk.word, blk.upd_lane[upd_slot[t]]} == sidx_t'(upd_idx_r[t]);
+      upd_waiting[t] = upd_st_r[t] == UPD_PENDING && !old_run_r[upd_chan_r[t]];
+      upd_passed[t] = upd_waiting[t] && blk.vld && blk.chan == CHAN_W'(upd_chan_r[t])
+          && (blk.word > widx_t'(upd_idx_r[t][IDX_W-1:LANE_W])
+          || (blk.stop_vld && !brk_blk_r && !upd_hit[t]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      upd_st_r   <= '{default: UPD_IDLE};
+      upd_chan_r <= '0;
+      upd_idx_r  <= '0;
+    end else begin
+      for (int t = 0; t < TRACKED; t++) begin
+        automatic upd_state_e st = upd_st_r[t];
+        automatic logic here = upd_chan_r[t] == result_chan;
+        if (tag_release[t]) st = UPD_IDLE;
+        if (result.vld && judged_tag_r[t] && st == UPD_TAKEN) begin
+          st = accepted ? UPD_PENDING : UPD_REFUSED;
+        end
+        if (take && take_tag[t] && st == UPD_IDLE) begin
+          st = UPD_TAKEN;
+          upd_chan_r[t] <= loop_vld && loop_ready ? i_loop_chan : SEL_W'(u_sched.host_chan_r);
+          upd_idx_r[t] <= take_idx;
+        end
+        if (upd_hit[t]) begin
+          st = UPD_DONE;
+        end else if (st == UPD_PENDING || st == UPD_LOOSE) begin
+          if (i_break) st = UPD_DEAD;
+          else if (accepted && here && result.op == OP_STOP && judged_idx_r <= upd_idx_r[t])
+            st = UPD_DEAD;
+          else if (accepted && here && result.op == OP_CANCEL && result.discarded != '0)
+            st = UPD_DEAD;
+          else if (overrun_stop[upd_chan_r[t]]) st = UPD_LOOSE;
+        end
+        upd_st_r[t] <= st;
+      end
+    end
+  end
+
+  // CONTROL SLOTS
+  // An accepted start or stop holds the slot until its run is chosen, it is cancelled, or a
+  // break or an overrun stop clears it. A chosen start or stop is applied once at its sample.
+  logic [CHANNELS-1:0] slot_vld_r;
+  logic [CHANNELS-1:0][IDX_W-1:0] slot_idx_r;
   logic [CHANNELS-1:0] start_chosen_r;
-  logic [CHANNELS-1:0] stop_all;
+  logic [CHANNELS-1:0] stop_chosen_r;
+  logic [CHANNELS-1:0][IDX_W-1:0] chosen_idx_r;
+  logic [CHANNELS-1:0] slot_taken;
+  logic [CHANNELS-1:0] slot_chosen;
+  logic [SEL_W-1:0] blk_chan;
+
+  assign blk_chan = blk.chan[SEL_W-1:0];
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      stop_all[c] = i_break || (((commit.vld && commit.overrun && commit.chan == chan_t'(c))
-          || (overrun.vld && overrun.chan == chan_t'(c) && view[c].st == CH_ACTIVE))
-          && !(judge.vld && judge.start && judge.chan == chan_t'(c)));
+      slot_taken[c] = accepted && result_chan == SEL_W'(c)
+          && (result.op == OP_START || result.op == OP_STOP);
+      slot_chosen[c] = u_sched.commit.vld && !u_sched.commit.overrun
+          && u_sched.commit_chan == SEL_W'(c)
+          && (u_sched.commit.start_chosen || u_sched.commit.stop_chosen);
     end
   end
-
-  // BUILDER
-  // A run is chosen for a retired channel and takes the oldest updates in order. The first run
-  // of an armed channel carries its start. A chosen stop takes every queued update, because the
-  // judge removes those at or after the stop.
-  chan_view_t commit_view;
-  logic       commit_legal;
-
-  assign commit_view = view[i_commit_chan];
-  assign commit_legal = CHANNELS > int'(i_commit_chan) && !commit_view.busy
-      && (commit_view.st == CH_ACTIVE || (commit_view.st == CH_ARMED
-      && (i_commit_overrun || (commit_view.slot_op == SLOT_START && i_commit_slot))))
-      && !(judge.vld && judge.chan == chan_t'(i_commit_chan));
-
-  always_comb begin
-    commit = '0;
-    commit.vld = i_commit_vld && commit_legal;
-    commit.chan = chan_t'(i_commit_chan);
-    commit.overrun = i_commit_overrun;
-    commit.pos = commit_view.pos + 1'b1;
-    if (!i_commit_overrun) begin
-      commit.start_chosen = i_commit_slot && commit_view.slot_op == SLOT_START
-          && commit_view.st == CH_ARMED;
-      commit.stop_chosen = i_commit_slot && commit_view.slot_op == SLOT_STOP
-          && commit_view.st == CH_ACTIVE;
-      if (i_commit_take != 2'd0 || commit.stop_chosen) begin
-        commit.q_chosen[commit_view.q_head] = commit_view.q_vld[commit_view.q_head];
-      end
-      if (i_commit_take == 2'd2 || commit.stop_chosen) commit.q_chosen = commit_view.q_vld;
-    end
-  end
-
-  // ISSUE
-  // Blocks issue while the run is out and apply chosen updates oldest first. The stop comes
-  // after every chosen update.
-  chan_view_t apply_view;
-  logic [1:0] apply_clear;
-
-  assign apply_view = view[i_apply_chan];
-
-  always_comb begin
-    apply_clear = '0;
-    if (i_apply_take != 2'd0 && apply_view.q_chosen[apply_view.q_head]) begin
-      apply_clear[apply_view.q_head] = 1'b1;
-    end
-    if (i_apply_take == 2'd2 && apply_view.q_chosen == 2'b11) apply_clear = 2'b11;
-
-    apply = '0;
-    apply.vld = i_apply_vld && CHANNELS > int'(i_apply_chan) && apply_view.busy;
-    apply.chan = chan_t'(i_apply_chan);
-    apply.q_clear = apply_clear;
-    apply.q_toggle = ^apply_clear;
-    apply.start = i_apply_start && start_chosen_r[i_apply_chan];
-    apply.stop = i_apply_stop && apply_view.stopping && (apply_view.q_chosen & ~apply_clear) == '0;
-  end
-
-  // RETIRE AND OVERRUN
-  // A run retires once all it chose was applied.
-  chan_view_t retire_view;
-
-  assign retire_view = view[i_retire_chan];
-  assign retire.vld = i_retire_vld && CHANNELS > int'(i_retire_chan) && retire_view.busy
-      && retire_view.q_chosen == 2'b00 && !retire_view.stopping && !start_chosen_r[i_retire_chan]
-      && !(apply.vld && apply.chan == chan_t'(i_retire_chan));
-  assign retire.chan = chan_t'(i_retire_chan);
-  assign overrun.vld = i_overrun_vld && CHANNELS > int'(i_overrun_chan);
-  assign overrun.chan = chan_t'(i_overrun_chan);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
+      slot_vld_r     <= '0;
+      slot_idx_r     <= '0;
       start_chosen_r <= '0;
+      stop_chosen_r  <= '0;
+      chosen_idx_r   <= '0;
+      brk_blk_r      <= 1'b0;
     end else begin
+      brk_blk_r <= u_sched.u_issue.brk;
       for (int c = 0; c < CHANNELS; c++) begin
-        if (commit.vld && commit.chan == chan_t'(c) && commit.start_chosen) begin
-          start_chosen_r[c] <= 1'b1;
+        if (slot_chosen[c]) begin
+          start_chosen_r[c] <= u_sched.commit.start_chosen;
+          stop_chosen_r[c]  <= u_sched.commit.stop_chosen;
+          chosen_idx_r[c]   <= slot_idx_r[c];
         end
-        if ((apply.vld && apply.chan == chan_t'(c) && apply.start) || stop_all[c]
-            || (judge.vld && judge.start && judge.chan == chan_t'(c))) begin
+        if (blk.vld && blk_chan == SEL_W'(c) && blk.start_vld) start_chosen_r[c] <= 1'b0;
+        if (blk.vld && blk_chan == SEL_W'(c) && blk.stop_vld && !brk_blk_r)
+          stop_chosen_r[c] <= 1'b0;
+        if (slot_taken[c]) begin
+          slot_vld_r[c] <= 1'b1;
+          slot_idx_r[c] <= judged_idx_r;
+        end
+        if (slot_chosen[c] || (accepted && result_chan == SEL_W'(c) && result.op == OP_CANCEL)
+            || i_break || overrun_stop[c]) begin
+          slot_vld_r[c] <= 1'b0;
+        end
+        if (i_break) begin
           start_chosen_r[c] <= 1'b0;
+          stop_chosen_r[c]  <= 1'b0;
         end
       end
     end
   end
 
-  // SHADOW SLOTS
-  // A slot is taken by one accepted start or stop and given up only when that command is in a
-  // chosen run, is cancelled or is swept away by a break or an overrun.
-  slot_op_e [CHANNELS-1:0] slot_op_r;
-  sidx_t    [CHANNELS-1:0] slot_idx_r;
+  // RUN LENGTH
+  logic [RUN_W:0] run_blocks_r;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      slot_op_r  <= '0;
-      slot_idx_r <= '0;
-    end else begin
-      for (int c = 0; c < CHANNELS; c++) begin
-        if (judge.vld && judge.chan == chan_t'(c) && (judge.start || judge.stop)) begin
-          slot_op_r[c]  <= judge.start ? SLOT_START : SLOT_STOP;
-          slot_idx_r[c] <= judge.idx;
-        end
-        if ((judge.vld && judge.chan == chan_t'(c) && judge.cancel) || stop_all[c]
-            || (commit.vld && commit.chan == chan_t'(c)
-            && (commit.start_chosen || commit.stop_chosen))) begin
-          slot_op_r[c] <= SLOT_NONE;
-        end
-      end
-    end
-  end
-
-  // TRACKED UPDATE
-  // Any accepted update may be picked while no other is tracked. It must stay queued with its sample until it is
-  // applied or discarded, and leave the queue at its application. A stop is not a discard,
-  // because every update before it must be applied first. A break or overrun stop in the
-  // cycle of its write discards it at once.
-  logic       pick_pending_r;
-  logic       pick_applied_r;
-  logic       pick_behind_r;  // written behind an older update
-  chan_t      pick_chan_r;
-  logic       pick_entry_r;
-  sidx_t      pick_idx_r;
-  chan_view_t pick_view;
-  logic       pick_other;
-  logic       pick_apply;
-  logic       pick_discard;
-
-  assign pick_view = view[pick_chan_r[SEL_W-1:0]];
-  assign pick_other = !pick_entry_r;
-  assign pick_apply = apply.vld && apply.chan == pick_chan_r && apply.q_clear[pick_entry_r];
-  assign pick_discard = stop_all[pick_chan_r[SEL_W-1:0]]
-      || (judge.vld && judge.chan == pick_chan_r
-      && (judge.q_remove[pick_entry_r] || judge.cancel_start || judge.start));
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      pick_pending_r <= 1'b0;
-      pick_applied_r <= 1'b0;
-      pick_behind_r  <= 1'b0;
-      pick_chan_r    <= '0;
-      pick_entry_r   <= 1'b0;
-      pick_idx_r     <= '0;
-    end else begin
-      pick_applied_r <= 1'b0;
-      if (judge.vld && judge.update && i_pick && !pick_pending_r) begin
-        pick_pending_r <= !stop_all[judge.chan[SEL_W-1:0]];
-        pick_chan_r    <= judge.chan;
-        pick_entry_r   <= judge.upd_entry;
-        pick_idx_r     <= judge.idx;
-        pick_behind_r  <= judge_view.q_vld != 2'b00;
-      end
-      if (pick_pending_r && (pick_apply || pick_discard)) begin
-        pick_pending_r <= 1'b0;
-        pick_applied_r <= pick_apply && !pick_discard;
-      end
-    end
+    if (!rst_n) run_blocks_r <= '0;
+    else if (blk.vld) run_blocks_r <= blk.last ? '0 : run_blocks_r + 1'b1;
   end
 
   // ASSERTIONS
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_slot
-    slot_one_owner :
-    assert property (@(posedge i_clk) !rst_n || view[c].slot_op == slot_op_r[c]);
+  for (genvar t = 0; t < TRACKED; t++) begin : g_update
+    update_applied_once_at_sample :
+    assert property (@(posedge i_clk) !(rst_n && upd_hit[t])
+        || ((upd_st_r[t] == UPD_PENDING || upd_st_r[t] == UPD_LOOSE) && upd_at_sample[t]
+        && !upd_twice[t]));
 
-    slot_keeps_sample :
-    assert property (@(posedge i_clk)
-        !rst_n || view[c].slot_op == SLOT_NONE || view[c].slot_idx == slot_idx_r[c]);
-
-    queue_head_oldest :
-    assert property (@(posedge i_clk) !rst_n || view[c].q_vld != (2'b01 << !view[c].q_head));
+    update_not_passed :
+    assert property (@(posedge i_clk) !(rst_n && upd_passed[t]));
   end
 
-  update_not_lost :
-  assert property (@(posedge i_clk) !(rst_n && pick_pending_r)
-      || (pick_view.q_vld[pick_entry_r] && pick_view.q_idx[pick_entry_r] == pick_idx_r));
+  updates_in_order :
+  assert property (@(posedge i_clk) !(rst_n && upd_hit[1] && upd_st_r[0] == UPD_PENDING
+      && upd_chan_r[0] == upd_chan_r[1]) || (upd_hit[0] && !upd_slot[0] && upd_slot[1]));
 
-  update_in_order :
-  assert property (@(posedge i_clk) !(rst_n && pick_pending_r && pick_view.q_vld[pick_other])
-      || ((pick_view.q_head == pick_entry_r) == (pick_view.q_idx[pick_other] > pick_idx_r)));
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_slot
+    slot_one_owner :
+    assert property (@(posedge i_clk) !(rst_n && slot_taken[c]) || !slot_vld_r[c]);
 
-  update_applied_once :
-  assert property (@(posedge i_clk) !(rst_n && pick_applied_r)
-      || (!pick_view.q_vld[pick_entry_r] && !pick_view.q_chosen[pick_entry_r]));
+    slot_chosen_once :
+    assert property (@(posedge i_clk) !(rst_n && slot_chosen[c]) || slot_vld_r[c]);
+
+    start_applied_once_at_sample :
+    assert property (@(posedge i_clk)
+        !(rst_n && blk.vld && blk_chan == SEL_W'(c) && blk.start_vld)
+        || (start_chosen_r[c] && {blk.word, blk.start_lane} == sidx_t'(chosen_idx_r[c])));
+
+    stop_applied_once_at_sample :
+    assert property (@(posedge i_clk)
+        !(rst_n && blk.vld && blk_chan == SEL_W'(c) && blk.stop_vld && !brk_blk_r)
+        || (stop_chosen_r[c] && {blk.word, blk.stop_lane} == sidx_t'(chosen_idx_r[c])));
+  end
+
+  blocks_only_written :
+  assert property (@(posedge i_clk) !(rst_n && blk.vld) || blk.word < widx_t'(wr_word_r));
+
+  run_length_bounded :
+  assert property (@(posedge i_clk) !(rst_n && blk.vld) || run_blocks_r < (RUN_W + 1)'(RUN_MAX));
 
   // COVERS
-  pick_applied_behind_other :
-  cover property (@(posedge i_clk) rst_n && pick_applied_r && pick_behind_r);
+  update_applied :
+  cover property (@(posedge i_clk) rst_n && upd_hit[0]);
 
-  pick_applied_with_stop :
-  cover property (@(posedge i_clk) rst_n && pick_pending_r && pick_apply && apply.stop);
+  updates_applied_in_turn :
+  cover property (@(posedge i_clk) rst_n && upd_hit[1] && upd_st_r[0] == UPD_DONE
+      && upd_chan_r[0] == upd_chan_r[1]);
 
-  stop_chosen_with_updates :
-  cover property (@(posedge i_clk) rst_n && commit.vld && commit.stop_chosen && commit.q_chosen == 2'b11);
+  stop_applied :
+  cover property (@(posedge i_clk) rst_n && blk.vld && blk.stop_vld && !brk_blk_r);
 
 endmodule

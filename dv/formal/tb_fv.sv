@@ -47,13 +47,34 @@ module tb;
   logic [ 2:0] cram_sel;
   logic        fill;
   logic [ 2:0] fill_slot;
+  logic        ctx_rst_n;
+  logic        ctx_break;
+  logic [ 8:0] ctx_judge;
+  logic [ 5:0] ctx_commit;
+  logic [ 7:0] ctx_apply;
+  logic [ 5:0] ctx_event;
+  logic        ctx_pick;
   logic        sched_rst_n;
   logic        sched_break;
-  logic [ 8:0] sched_judge;
-  logic [ 5:0] sched_commit;
-  logic [ 7:0] sched_apply;
-  logic [ 5:0] sched_event;
-  logic        sched_pick;
+  logic        sched_running;
+  logic        sched_step;
+  logic        sched_host;
+  logic [ 2:0] sched_host_sel;
+  logic [ 7:0] sched_host_data;
+  logic        sched_hand;
+  logic [ 1:0] sched_hand_chan;
+  logic [ 7:0] sched_hand_idx;
+  logic        sched_loop;
+  logic [ 1:0] sched_loop_chan;
+  logic [ 7:0] sched_loop_idx;
+  logic [ 1:0] sched_loop_tag;
+  logic [ 3:0] sched_loop_gen;
+  logic [ 4:0] sched_corr;
+  logic [ 5:0] sched_chan;
+  logic        sched_overrun;
+  logic        sched_dump;
+  logic [ 6:0] sched_dump_free;
+  logic [ 1:0] sched_epoch;
 
   initial begin
     #0.5;
@@ -84,14 +105,43 @@ module tb;
       cram_sel    = 3'($urandom);
       fill        = $urandom_range(7) == 0;
       fill_slot   = 3'($urandom);
-      sched_rst_n = $urandom_range(999) != 0;
-      sched_break = $urandom_range(499) == 0;
-      sched_judge = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
-      if ($urandom_range(3) != 0) sched_judge[5:4] = 2'd2;  // mostly rate updates
-      sched_commit = {$urandom_range(2) == 0, 5'($urandom)};
-      sched_apply  = {$urandom_range(1) == 0, 7'($urandom)};
-      sched_event  = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
-      sched_pick   = $urandom_range(7) == 0;
+      ctx_rst_n   = $urandom_range(999) != 0;
+      ctx_break   = $urandom_range(499) == 0;
+      ctx_judge   = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
+      if ($urandom_range(3) != 0) ctx_judge[5:4] = 2'd2;  // mostly rate updates
+      ctx_commit  = {$urandom_range(2) == 0, 5'($urandom)};
+      ctx_apply   = {$urandom_range(1) == 0, 7'($urandom)};
+      ctx_event   = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
+      ctx_pick    = $urandom_range(7) == 0;
+      sched_rst_n = $urandom_range(799) != 0;
+      sched_break = $urandom_range(1999) == 0;
+      sched_running = $urandom_range(99) != 0;
+      sched_step = $urandom_range(39) == 0;
+      sched_host = $urandom_range(3) == 0;
+      sched_host_sel = 3'($urandom);
+      sched_host_data = 8'($urandom);
+      if (sched_host_sel == 3'd0 && $urandom_range(3) != 0) begin
+        sched_host_data = {4'(u_sched.wr_word_r + $urandom_range(2)), 4'($urandom)};
+      end
+      sched_hand = $urandom_range(15) == 0;
+      sched_hand_chan = 2'($urandom);
+      sched_hand_idx = 8'($urandom);
+      sched_loop = $urandom_range(3) == 0;
+      sched_loop_chan = 2'($urandom_range(2));
+      sched_loop_tag = 2'($urandom);
+      // Loop updates mostly carry the channel's generation and fall a few words ahead of its
+      // position, so that many are accepted.
+      sched_loop_idx = {4'(u_sched.u_sched.view[sched_loop_chan].pos + $urandom_range(3)),
+                        4'($urandom)};
+      sched_loop_gen = u_sched.u_sched.view[sched_loop_chan].gen;
+      if ($urandom_range(7) == 0) sched_loop_idx = 8'($urandom);
+      if ($urandom_range(7) == 0) sched_loop_gen = 4'($urandom);
+      sched_corr = 5'($urandom);
+      sched_chan = 6'($urandom);
+      sched_overrun = $urandom_range(999) == 0;
+      sched_dump = $urandom_range(49) == 0;
+      sched_dump_free = 7'($urandom_range(127, 20));
+      sched_epoch = 2'($urandom);
       #1;
     end
   end
@@ -197,32 +247,79 @@ module tb;
       .i_fill_slot  (fill_slot)
   );
 
+  chb_sched_ctx_fv #(
+      .CHANNELS(3)
+  ) u_sched_ctx (
+      .i_clk           (clk[11]),
+      .i_rst_n         (ctx_rst_n),
+      .i_break         (ctx_break),
+      .i_judge_vld     (ctx_judge[8]),
+      .i_judge_chan    (ctx_judge[7:6]),
+      .i_judge_op      (ctx_judge[5:4]),
+      .i_judge_idx     (ctx_judge[3:1]),
+      .i_judge_remove  ({ctx_judge[0], ctx_judge[1]}),
+      .i_commit_vld    (ctx_commit[5]),
+      .i_commit_chan   (ctx_commit[4:3]),
+      .i_commit_take   (ctx_commit[2:1]),
+      .i_commit_slot   (ctx_commit[0]),
+      .i_commit_overrun(ctx_event[2] && ctx_commit[0]),
+      .i_apply_vld     (ctx_apply[7]),
+      .i_apply_chan    (ctx_apply[6:5]),
+      .i_apply_take    (ctx_apply[4:3]),
+      .i_apply_start   (ctx_apply[2]),
+      .i_apply_stop    (ctx_apply[1]),
+      .i_retire_vld    (ctx_event[5]),
+      .i_retire_chan   (ctx_event[4:3]),
+      .i_overrun_vld   (ctx_event[2]),
+      .i_overrun_chan  (ctx_event[1:0]),
+      .i_pick          (ctx_pick)
+  );
+
+  // The owners are drawn once, so both kinds of channel are seen on every seed.
+  logic [2:0] sched_owner = 3'b010 ^ 3'($urandom_range(1));
+
   chb_sched_fv #(
       .CHANNELS(3)
   ) u_sched (
-      .i_clk           (clk[11]),
-      .i_rst_n         (sched_rst_n),
-      .i_break         (sched_break),
-      .i_judge_vld     (sched_judge[8]),
-      .i_judge_chan    (sched_judge[7:6]),
-      .i_judge_op      (sched_judge[5:4]),
-      .i_judge_idx     (sched_judge[3:1]),
-      .i_judge_remove  ({sched_judge[0], sched_judge[1]}),
-      .i_commit_vld    (sched_commit[5]),
-      .i_commit_chan   (sched_commit[4:3]),
-      .i_commit_take   (sched_commit[2:1]),
-      .i_commit_slot   (sched_commit[0]),
-      .i_commit_overrun(sched_event[2] && sched_commit[0]),
-      .i_apply_vld     (sched_apply[7]),
-      .i_apply_chan    (sched_apply[6:5]),
-      .i_apply_take    (sched_apply[4:3]),
-      .i_apply_start   (sched_apply[2]),
-      .i_apply_stop    (sched_apply[1]),
-      .i_retire_vld    (sched_event[5]),
-      .i_retire_chan   (sched_event[4:3]),
-      .i_overrun_vld   (sched_event[2]),
-      .i_overrun_chan  (sched_event[1:0]),
-      .i_pick          (sched_pick)
+      .i_clk             (clk[11]),
+      .i_rst_n           (sched_rst_n),
+      .i_break           (sched_break),
+      .i_fe_running      (sched_running),
+      .i_time_valid      (1'b1),
+      .i_has_loop        (1'b1),
+      .i_owner           (sched_owner),
+      .i_wr_step         (sched_step),
+      .i_host_vld        (sched_host),
+      .i_host_sel        (sched_host_sel),
+      .i_host_data       (sched_host_data),
+      .i_hand_vld        (sched_hand),
+      .i_hand_chan       (sched_hand_chan),
+      .i_hand_idx        (sched_hand_idx),
+      .i_hand_stream     (sched_chan[0]),
+      .i_loop_vld        (sched_loop),
+      .i_loop_chan       (sched_loop_chan),
+      .i_loop_idx        (sched_loop_idx),
+      .i_loop_tag        (sched_loop_tag),
+      .i_loop_gen        (sched_loop_gen),
+      .i_prime_ready     (sched_corr[0]),
+      .i_prime_done_vld  (sched_corr[1]),
+      .i_prime_done_chan (sched_chan[1:0]),
+      .i_corr_retire_vld (sched_corr[2]),
+      .i_corr_retire_chan(sched_chan[3:2]),
+      .i_code_retire_vld (sched_corr[3]),
+      .i_code_retire_chan(sched_chan[5:4]),
+      .i_overrun_vld     (sched_overrun),
+      .i_overrun_chan    (sched_chan[1:0]),
+      .i_dump_vld        (sched_dump),
+      .i_dump_chan       (sched_chan[3:2]),
+      .i_dump_gen        (sched_loop_gen),
+      .i_dump_idx        (sched_loop_idx),
+      .i_dump_free       (sched_dump_free),
+      .i_epoch_vld       (sched_epoch),
+      .i_epoch_idx       (sched_hand_idx),
+      .i_epoch_open      (2'(sched_corr[4])),
+      .i_epoch_done_vld  (1'b0),
+      .i_epoch_done      ('0)
   );
 
   // END
@@ -234,8 +331,11 @@ module tb;
   int meas_published = 0;
   int cache_hits = 0;
   int cache_fills = 0;
+  int queue_applied = 0;
+  int queue_behind = 0;
   int updates_applied = 0;
-  int updates_behind = 0;
+  int updates_in_turn = 0;
+  int stops_applied = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -268,11 +368,21 @@ module tb;
   end
 
   always @(posedge clk[11]) begin
-    if (u_sched.rst_n && u_sched.pick_applied_r) begin
-      updates_applied++;
-      if (u_sched.pick_behind_r) begin
-        updates_behind++;
+    if (u_sched_ctx.rst_n && u_sched_ctx.pick_applied_r) begin
+      queue_applied++;
+      if (u_sched_ctx.pick_behind_r) begin
+        queue_behind++;
       end
+    end
+    if (u_sched.rst_n && u_sched.upd_hit != '0) begin
+      updates_applied++;
+      if (u_sched.upd_hit[1] && u_sched.upd_st_r[0] == u_sched.UPD_DONE
+          && u_sched.upd_chan_r[0] == u_sched.upd_chan_r[1]) begin
+        updates_in_turn++;
+      end
+    end
+    if (u_sched.rst_n && u_sched.blk.vld && u_sched.blk.stop_vld && !u_sched.brk_blk_r) begin
+      stops_applied++;
     end
   end
 
@@ -289,15 +399,21 @@ module tb;
       $error("no measurement record was published");
     end else if (cache_hits == 0 || cache_fills == 0) begin
       $error("the spectrum cache had no fill or no hit");
-    end else if (updates_behind == 0) begin
-      $error("no tracked rate update was applied behind an older one");
+    end else if (queue_behind == 0) begin
+      $error("no tracked rate update left the channel state behind an older one");
+    end else if (updates_in_turn == 0 || stops_applied == 0) begin
+      $display("%0d tracked rate updates applied, %0d in turn on one channel, %0d stops",
+               updates_applied, updates_in_turn, stops_applied);
+      $error("no two tracked rate updates were applied in turn, or no stop was applied");
     end else begin
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
       $display("%0d measurement records published", meas_published);
       $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
-      $display("%0d tracked rate updates applied, %0d behind an older one", updates_applied,
-               updates_behind);
+      $display("%0d tracked updates left the channel state, %0d behind an older one",
+               queue_applied, queue_behind);
+      $display("%0d tracked rate updates applied, %0d in turn on one channel, %0d stops",
+               updates_applied, updates_in_turn, stops_applied);
       $display("PASS");
     end
     $finish;
