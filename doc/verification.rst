@@ -703,8 +703,7 @@ ends undecided fails.
        update of a channel is not applied while the first is still queued.
        A start or stop is accepted only into a free control slot, a run
        chooses only a command that holds the slot, and a chosen start or stop
-       is applied once at its sample. Blocks stay below the ring writer and
-       runs are at most 64 blocks long.
+       is applied once at its sample. Blocks stay below the ring writer.
      - Bounded, 28, 27 and 26 cycles
    * - ``chb_loop_queue``
      - 3 and 4 entries of 2 bits
@@ -762,9 +761,10 @@ chosen with two updates at cycle 8. The simulator runs the same wrapper at
 three channels, where the unit's own concurrent assertions on the queue and
 slot are live too.
 
-The whole-scheduler proof (tasks ``whole2`` to ``whole4``) takes ``chb_sched`` with its judge, candidate
-tree, run builder, issue stage, channel state and payload RAMs at 2, 3 and 4
-channels, and drives every port within the interface's rules:
+The whole-scheduler proof (tasks ``whole2`` to ``whole4``) takes
+``chb_sched`` with its judge, candidate tree, run builder, issue stage,
+channel state and payload RAMs at 2, 3 and 4 channels, and drives every port
+within the interface's rules:
 
 * The host makes one register access at a time. It writes the command
   registers with legal start values and a free sample, issues any operation
@@ -802,11 +802,14 @@ and 26 cycles from reset at 2, 3 and 4 channels. The first block of a run,
 with a tagged update applied in it, leaves the scheduler at cycle 25 at the
 earliest (found by turning the property into a cover), so the depth covers
 the first run of a channel and its updates, but not a second run or a second
-generation. Each further cycle takes about three times as long as the one
-before, and the three tasks took about 4, 4.5 and 2 minutes on a shared machine. Flops without a reset
-(judge and builder snapshots, run payloads and the payload RAMs) start at zero
-in this proof, which cut the solver's variables to a quarter, so a fault that
-needs an unknown start value of such a flop is not found here. The sample
+generation. The run length limits (64 blocks, and ``LOOP_DELAY / 16`` on a
+loop-owned channel) and the hold of a loop-owned channel lie beyond this
+depth and are left to the scheduler's testbench. Each further cycle takes
+about three times as long as the one before, and the three tasks took about
+4, 4.5 and 2 minutes on a shared machine. Flops without a reset (judge and
+builder snapshots, run payloads and the payload RAMs) start at zero in this
+proof, which cut the solver's variables to a quarter, so a fault that needs an
+unknown start value of such a flop is not found here. The sample
 indices are 48 bits wide with the low 8 free. IC3 was not tried on the whole
 unit for lack of time, so these properties are not proved unbounded. Two
 planted faults, each on a copy of the unit, were found at two channels: an

@@ -8,49 +8,49 @@ module chb_sched_fv
     localparam int SEL_W    = $clog2(CHANNELS),
     localparam int WORDS_W  = IDX_W - LANE_W
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic               i_break,
-    input logic               i_fe_running,
-    input logic               i_time_valid,
-    input logic               i_has_loop,
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                i_break,
+    input logic                i_fe_running,
+    input logic                i_time_valid,
+    input logic                i_has_loop,
     input logic [CHANNELS-1:0] i_owner,
-    input logic               i_wr_step,
+    input logic                i_wr_step,
     // host register accesses
-    input logic               i_host_vld,
-    input logic [        2:0] i_host_sel,
-    input logic [  IDX_W-1:0] i_host_data,
+    input logic                i_host_vld,
+    input logic [         2:0] i_host_sel,
+    input logic [   IDX_W-1:0] i_host_data,
     // handoff starts and loop engine updates
-    input logic               i_hand_vld,
-    input logic [  SEL_W-1:0] i_hand_chan,
-    input logic [  IDX_W-1:0] i_hand_idx,
-    input logic               i_hand_stream,
-    input logic               i_loop_vld,
-    input logic [  SEL_W-1:0] i_loop_chan,
-    input logic [  IDX_W-1:0] i_loop_idx,
-    input logic [        1:0] i_loop_tag,
-    input logic [  GEN_W-1:0] i_loop_gen,
+    input logic                i_hand_vld,
+    input logic [   SEL_W-1:0] i_hand_chan,
+    input logic [   IDX_W-1:0] i_hand_idx,
+    input logic                i_hand_stream,
+    input logic                i_loop_vld,
+    input logic [   SEL_W-1:0] i_loop_chan,
+    input logic [   IDX_W-1:0] i_loop_idx,
+    input logic [         1:0] i_loop_tag,
+    input logic [   GEN_W-1:0] i_loop_gen,
     // correlator and code generator
-    input logic               i_prime_ready,
-    input logic               i_prime_done_vld,
-    input logic [  SEL_W-1:0] i_prime_done_chan,
-    input logic               i_corr_retire_vld,
-    input logic [  SEL_W-1:0] i_corr_retire_chan,
-    input logic               i_code_retire_vld,
-    input logic [  SEL_W-1:0] i_code_retire_chan,
-    input logic               i_overrun_vld,
-    input logic [  SEL_W-1:0] i_overrun_chan,
-    input logic               i_dump_vld,
-    input logic [  SEL_W-1:0] i_dump_chan,
-    input logic [  GEN_W-1:0] i_dump_gen,
-    input logic [  IDX_W-1:0] i_dump_idx,
-    input logic [        6:0] i_dump_free,
+    input logic                i_prime_ready,
+    input logic                i_prime_done_vld,
+    input logic [   SEL_W-1:0] i_prime_done_chan,
+    input logic                i_corr_retire_vld,
+    input logic [   SEL_W-1:0] i_corr_retire_chan,
+    input logic                i_code_retire_vld,
+    input logic [   SEL_W-1:0] i_code_retire_chan,
+    input logic                i_overrun_vld,
+    input logic [   SEL_W-1:0] i_overrun_chan,
+    input logic                i_dump_vld,
+    input logic [   SEL_W-1:0] i_dump_chan,
+    input logic [   GEN_W-1:0] i_dump_gen,
+    input logic [   IDX_W-1:0] i_dump_idx,
+    input logic [         6:0] i_dump_free,
     // epochs
-    input logic [        1:0] i_epoch_vld,
-    input logic [  IDX_W-1:0] i_epoch_idx,
-    input logic [        1:0] i_epoch_open,
-    input logic               i_epoch_done_vld,
-    input logic [  IDX_W-1:0] i_epoch_done
+    input logic [         1:0] i_epoch_vld,
+    input logic [   IDX_W-1:0] i_epoch_idx,
+    input logic [         1:0] i_epoch_open,
+    input logic                i_epoch_done_vld,
+    input logic [   IDX_W-1:0] i_epoch_done
 );
 
   // Tracked updates carry a tag in the two low bits of their carrier rate.
@@ -90,34 +90,34 @@ module chb_sched_fv
   end
 
   // UNIT
-  reg_req_t            reg_req;
-  reg_rsp_t            reg_rsp;
-  logic [CHANNELS-1:0] chan_idle;
-  chan_evt_t           pf;
-  blk_t                blk;
-  logic                prime_vld;
-  prime_t              prime;
-  chan_evt_t           prime_done;
-  chan_evt_t           corr_retire;
-  chan_evt_t           code_retire;
-  chan_evt_t           overrun;
-  dump_evt_t           dump_evt;
-  logic [1:0]          epoch_vld;
-  sidx_t [1:0]         epoch_idx;
-  sidx_t               progress_min;
-  logic [1:0][6:0]     latch_cnt;
-  logic                hand_vld;
-  arm_t                hand;
-  logic                hand_ready;
-  arm_result_t         hand_result;
-  logic                loop_vld;
-  arm_t                loop;
-  logic                loop_ready;
-  arm_result_t         loop_result;
-  logic [15:0]         loop_delay;
-  logic [CHANNELS-1:0] overrun_stop;
-  logic                irq_refused;
-  logic                irq_overrun;
+  reg_req_t                        reg_req;
+  reg_rsp_t                        reg_rsp;
+  logic        [CHANNELS-1:0]      chan_idle;
+  chan_evt_t                       pf;
+  blk_t                            blk;
+  logic                            prime_vld;
+  prime_t                          prime;
+  chan_evt_t                       prime_done;
+  chan_evt_t                       corr_retire;
+  chan_evt_t                       code_retire;
+  chan_evt_t                       overrun;
+  dump_evt_t                       dump_evt;
+  logic        [         1:0]      epoch_vld;
+  sidx_t       [         1:0]      epoch_idx;
+  sidx_t                           progress_min;
+  logic        [         1:0][6:0] latch_cnt;
+  logic                            hand_vld;
+  arm_t                            hand;
+  logic                            hand_ready;
+  arm_result_t                     hand_result;
+  logic                            loop_vld;
+  arm_t                            loop;
+  logic                            loop_ready;
+  arm_result_t                     loop_result;
+  logic        [        15:0]      loop_delay;
+  logic        [CHANNELS-1:0]      overrun_stop;
+  logic                            irq_refused;
+  logic                            irq_overrun;
 
   chb_sched #(
       .CHANNELS(CHANNELS)
@@ -192,21 +192,22 @@ module chb_sched_fv
   // HOST
   // One access at a time. Payload registers get legal start values, so starts from the host can
   // be accepted, and the carrier rate carries the tag.
-  logic              host_wait_r;
-  logic              host_req;
-  logic [1:0]        host_tag_r;
-  logic [IDX_W-1:0]  host_idx_r;
-  logic [SEL_W-1:0]  host_chan;
-  cmd_op_e           host_op;
-  logic              host_issue;
-  logic              host_issue_ok;
-  logic [1:0]        host_reserve;
+  logic                host_wait_r;
+  logic                host_req;
+  logic    [      1:0] host_tag_r;
+  logic    [IDX_W-1:0] host_idx_r;
+  logic    [SEL_W-1:0] host_chan;
+  cmd_op_e             host_op;
+  logic                host_issue;
+  logic                host_issue_ok;
+  logic    [      1:0] host_reserve;
 
   assign host_chan = i_host_data[3+:SEL_W];
   assign host_op = cmd_op_e'(3'(i_host_data[1:0]) + 3'd1);
   assign host_issue = i_host_sel == 3'd4;
-  assign host_issue_ok = int'(host_chan) < CHANNELS
-      && (host_op != OP_UPDATE || tag_free(host_tag_r, tag_used_r, first_taken));
+  assign host_issue_ok = int'(host_chan) < CHANNELS && (host_op != OP_UPDATE || tag_free(
+      host_tag_r, tag_used_r, first_taken
+  ));
   assign host_req = i_host_vld && !host_wait_r && (!host_issue || host_issue_ok);
   assign host_reserve = host_req && host_issue && host_op == OP_UPDATE ? host_tag_r : 2'b00;
 
@@ -224,7 +225,7 @@ module chb_sched_fv
         reg_req.wdata = 32'(i_host_data[1:0]);
       end
       3'd2: begin
-        reg_req.addr = REG_CMD_CODE;
+        reg_req.addr  = REG_CMD_CODE;
         reg_req.wdata = {15'd0, i_host_data[0], 16'(CODE_LEN_MIN)};
       end
       3'd3: begin
@@ -341,14 +342,14 @@ module chb_sched_fv
   // The judge takes one arm at a time, so the taken arm's sample and tag are kept until its
   // result. The host's take and result are read inside the unit, since the host sees them only
   // through CMD_RESULT.
-  logic             take;
-  logic [1:0]       take_tag;
-  logic [IDX_W-1:0] take_idx;
-  logic [1:0]       judged_tag_r;
-  logic [IDX_W-1:0] judged_idx_r;
-  arm_result_t      result;
-  logic             accepted;
-  logic [SEL_W-1:0] result_chan;
+  logic                    take;
+  logic        [      1:0] take_tag;
+  logic        [IDX_W-1:0] take_idx;
+  logic        [      1:0] judged_tag_r;
+  logic        [IDX_W-1:0] judged_idx_r;
+  arm_result_t             result;
+  logic                    accepted;
+  logic        [SEL_W-1:0] result_chan;
 
   assign take = u_sched.host_take || (hand_vld && hand_ready) || (loop_vld && loop_ready);
   assign result = u_sched.result;
@@ -467,7 +468,7 @@ module chb_sched_fv
         if (take && take_tag[t] && st == UPD_IDLE) begin
           st = UPD_TAKEN;
           upd_chan_r[t] <= loop_vld && loop_ready ? i_loop_chan : SEL_W'(u_sched.host_chan_r);
-          upd_idx_r[t] <= take_idx;
+          upd_idx_r[t]  <= take_idx;
         end
         if (upd_hit[t]) begin
           st = UPD_DONE;
@@ -543,14 +544,6 @@ module chb_sched_fv
     end
   end
 
-  // RUN LENGTH
-  logic [RUN_W:0] run_blocks_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) run_blocks_r <= '0;
-    else if (blk.vld) run_blocks_r <= blk.last ? '0 : run_blocks_r + 1'b1;
-  end
-
   // ASSERTIONS
   for (genvar t = 0; t < TRACKED; t++) begin : g_update
     update_applied_once_at_sample :
@@ -586,9 +579,6 @@ module chb_sched_fv
 
   blocks_only_written :
   assert property (@(posedge i_clk) !(rst_n && blk.vld) || blk.word < widx_t'(wr_word_r));
-
-  run_length_bounded :
-  assert property (@(posedge i_clk) !(rst_n && blk.vld) || run_blocks_r < (RUN_W + 1)'(RUN_MAX));
 
   // COVERS
   update_applied :

@@ -109,10 +109,10 @@ module tb;
       ctx_break   = $urandom_range(499) == 0;
       ctx_judge   = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
       if ($urandom_range(3) != 0) ctx_judge[5:4] = 2'd2;  // mostly rate updates
-      ctx_commit  = {$urandom_range(2) == 0, 5'($urandom)};
-      ctx_apply   = {$urandom_range(1) == 0, 7'($urandom)};
-      ctx_event   = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
-      ctx_pick    = $urandom_range(7) == 0;
+      ctx_commit = {$urandom_range(2) == 0, 5'($urandom)};
+      ctx_apply = {$urandom_range(1) == 0, 7'($urandom)};
+      ctx_event = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
+      ctx_pick = $urandom_range(7) == 0;
       sched_rst_n = $urandom_range(799) != 0;
       sched_break = $urandom_range(1999) == 0;
       sched_running = $urandom_range(99) != 0;
@@ -131,8 +131,9 @@ module tb;
       sched_loop_tag = 2'($urandom);
       // Loop updates mostly carry the channel's generation and fall a few words ahead of its
       // position, so that many are accepted.
-      sched_loop_idx = {4'(u_sched.u_sched.view[sched_loop_chan].pos + $urandom_range(3)),
-                        4'($urandom)};
+      sched_loop_idx = {
+        4'(u_sched.u_sched.view[sched_loop_chan].pos + $urandom_range(3)), 4'($urandom)
+      };
       sched_loop_gen = u_sched.u_sched.view[sched_loop_chan].gen;
       if ($urandom_range(7) == 0) sched_loop_idx = 8'($urandom);
       if ($urandom_range(7) == 0) sched_loop_gen = 4'($urandom);
