@@ -800,22 +800,23 @@ tells the closing block of a break from a stop.
 The properties are checked with bounded model checking (abc bmc3) to 28, 27
 and 26 cycles from reset at 2, 3 and 4 channels. The first block of a run,
 with a tagged update applied in it, leaves the scheduler at cycle 25 at the
-earliest (found by turning the property into a cover), so the depth covers
-the first run of a channel and its updates, but not a second run or a second
-generation. The run length limits (64 blocks, and ``LOOP_DELAY / 16`` on a
-loop-owned channel) and the hold of a loop-owned channel lie beyond this
-depth and are left to the scheduler's testbench. Each further cycle takes
-about three times as long as the one before, and the three tasks took about
-4, 4.5 and 2 minutes on a shared machine. Flops without a reset (judge and
-builder snapshots, run payloads and the payload RAMs) start at zero in this
-proof, which cut the solver's variables to a quarter, so a fault that needs an
-unknown start value of such a flop is not found here. The sample
-indices are 48 bits wide with the low 8 free. IC3 was not tried on the whole
-unit for lack of time, so these properties are not proved unbounded. Two
-planted faults, each on a copy of the unit, were found at two channels: an
-update applied one block early (the sample check, at cycle 25, in under a
-minute) and a stop accepted while a start holds the slot (the slot check, at
-cycle 11).
+earliest (found with a temporary assertion that no tagged update is applied),
+so the depth covers the first run of a channel and its updates, but not a
+second run or a second generation. The run length limits (64 blocks, and
+``LOOP_DELAY / 16`` on a loop-owned channel) and the hold of a loop-owned
+channel lie beyond this depth and are left to the scheduler's testbench. Each
+further cycle takes about three times as long as the one before. Alone on a
+shared machine the three tasks took about 4, 4.5 and 2 minutes, and the seven
+tasks of the file took 10 minutes together under a heavy load. Flops without a
+reset (judge and builder snapshots, run payloads and the payload RAMs) start
+at zero in this proof, which cut the solver's variables to a quarter, so a
+fault that needs an unknown start value of such a flop is not found here. The
+sample indices are 48 bits wide with the low 8 free. IC3 (abc pdr) on the
+whole unit at two channels had reached frame 18 without converging after 8
+minutes, so these properties are not proved unbounded. Two planted faults,
+each on a copy of the unit, were found at two channels: an update applied one
+block early (the sample check, at cycle 25, in under a minute) and a stop
+accepted while a start holds the slot (the slot check, at cycle 11).
 
 The proof reads the unit with its own concurrent assertions left out (they
 sit under ``SYNTHESIS``), but the payload RAMs' checks of the address range
