@@ -25,13 +25,13 @@ module chb_fft_cache
   localparam int WORDS_W = CODE_INT_W - 4;  // ceil(L / 32) up to 4,096 chips
   localparam logic [SLOT_W-1:0] LRU_RANK = SLOT_W'(SLOTS - 1);
 
-  acq_code_t              tag_r     [SLOTS];
-  logic      [ SLOTS-1:0] valid_r;
-  logic      [ SLOTS-1:0] filling_r;
-  logic      [SLOT_W-1:0] rank_r    [SLOTS];  // 0 most recently used
+  acq_code_t [SLOTS-1:0]             tag_r;
+  logic      [SLOTS-1:0]             valid_r;
+  logic      [SLOTS-1:0]             filling_r;
+  logic      [SLOTS-1:0][SLOT_W-1:0] rank_r;  // 0 most recently used
 
   // HOST WRITES INTO A MEMORY CODE
-  logic      [ SLOTS-1:0] written;
+  logic      [SLOTS-1:0]             written;
 
   // The region's end comes from the tag alone, so the write address only meets two compares.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_region

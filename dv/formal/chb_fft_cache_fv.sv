@@ -88,10 +88,40 @@ module chb_fft_cache_fv
   assign fill_slot = filling_r != '0 ? filling_slot : i_fill_slot;
 
   // UNIT
-  cache_rsp_t                rsp;
-  logic       [   SLOTS-1:0] valid;
-  logic       [2*FFT_DW-1:0] mem_rdata;
+  cache_rsp_t                            rsp;
+  logic       [   SLOTS-1:0]             valid;
+  logic       [2*FFT_DW-1:0]             mem_rdata;
 
+  acq_code_t  [   SLOTS-1:0]             unit_tag;
+  logic       [   SLOTS-1:0][SLOT_W-1:0] unit_rank;
+  logic       [   SLOTS-1:0]             unit_filling;
+
+`ifdef CHB_FV_EXPOSED
+  // The proof script brings the slot state out, for the invariants that make the proof
+  // inductive.
+  chb_fft_cache u_cache (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (i_clear),
+      .i_req         (req),
+      .o_rsp         (rsp),
+      .i_flush       (i_flush),
+      .o_valid       (valid),
+      .i_cram_wr_vld (i_cram_wr_vld),
+      .i_cram_wr_addr(cram_wr_addr),
+      .i_fill_done   (fill_done),
+      .i_fill_slot   (fill_slot),
+      .i_mem_en      (1'b0),
+      .i_mem_we      (1'b0),
+      .i_mem_slot    ('0),
+      .i_mem_addr    ('0),
+      .i_mem_wdata   ('0),
+      .o_mem_rdata   (mem_rdata),
+      .tag_r         (unit_tag),
+      .rank_r        (unit_rank),
+      .filling_r     (unit_filling)
+  );
+`else
   chb_fft_cache u_cache (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -111,6 +141,11 @@ module chb_fft_cache_fv
       .i_mem_wdata   ('0),
       .o_mem_rdata   (mem_rdata)
   );
+
+  assign unit_tag     = u_cache.tag_r;
+  assign unit_rank    = u_cache.rank_r;
+  assign unit_filling = u_cache.filling_r;
+`endif
 
   // MODEL LOOKUP
   logic [ SLOTS-1:0] written;
@@ -224,6 +259,45 @@ module chb_fft_cache_fv
 
   filling_never_hit :
   assert property (@(posedge i_clk) !(rst_n && rsp.vld && rsp.hit) || !filling_at_req_r[rsp.slot]);
+
+  // INVARIANTS
+  // The unit's ranks, fills and the tags of its live slots equal the model's, the model's ranks
+  // are a permutation, live slots hold different codes and at most one slot fills.
+  logic [SLOTS-1:0] rank_equal;
+  logic [SLOTS-1:0] tag_equal;
+  logic             ranks_distinct;
+  logic             tags_distinct;
+
+  always_comb begin
+    ranks_distinct = 1'b1;
+    tags_distinct  = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      rank_equal[slot] = unit_rank[slot] == rank_r[slot];
+      tag_equal[slot]  = !(valid_r[slot] || filling_r[slot]) || unit_tag[slot] == tag_r[slot];
+      for (int other = slot + 1; other < SLOTS; other++) begin
+        if (rank_r[slot] == rank_r[other]) begin
+          ranks_distinct = 1'b0;
+        end
+        if ((valid_r[slot] || filling_r[slot]) && (valid_r[other] || filling_r[other])
+            && tag_r[slot] == tag_r[other]) begin
+          tags_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  state_exact :
+  assert property (@(posedge i_clk) !rst_n
+      || rank_equal == '1 && tag_equal == '1 && unit_filling == filling_r);
+
+  ranks_permuted :
+  assert property (@(posedge i_clk) !rst_n || ranks_distinct);
+
+  live_tags_distinct :
+  assert property (@(posedge i_clk) !rst_n || tags_distinct);
+
+  one_fill :
+  assert property (@(posedge i_clk) !rst_n || (filling_r & (filling_r - 1'b1)) == '0);
 
   // COVER
   slot_reserved_again :

@@ -1,19 +1,23 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 3
 cover: mode cover
-depth 22
+cover: depth 22
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top chb_fft_cache chb_pkg.sv chb_acq_pkg.sv chb_ram_sp_none.sv chb_fft_cache.sv
-read_slang --top chb_fft_cache_fv chb_pkg.sv chb_acq_pkg.sv chb_fft_cache_fv.sv
+proc
+flatten
+expose chb_fft_cache/w:tag_r chb_fft_cache/w:rank_r chb_fft_cache/w:filling_r
+read_slang -DCHB_FV_EXPOSED --top chb_fft_cache_fv chb_pkg.sv chb_acq_pkg.sv chb_fft_cache_fv.sv
 prep -top chb_fft_cache_fv
 memory_map
 
