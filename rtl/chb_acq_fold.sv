@@ -4,7 +4,8 @@ module chb_acq_fold
   import chb_acq_core_pkg::*;
 #(
     // Cycles from a row start to the write of its bin 0, which the data row source keeps
-    parameter int START_TO_WRITE = 7
+    parameter int START_TO_WRITE = 7,
+    parameter int MIN_FRAME_W    = 10  // bins of the smallest frame, log2
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -302,7 +303,7 @@ module chb_acq_fold
       rd_info_r <= info_r[rd_ptr_r];
       rd_buf_r  <= rd_ptr_r;
       rd_bin_r  <= '0;
-      rd_last_r <= FFT_AW'((1 << (10 + 32'(info_r[rd_ptr_r].size))) - 1);
+      rd_last_r <= FFT_AW'((1 << (MIN_FRAME_W + 32'(info_r[rd_ptr_r].size))) - 1);
     end else if (rd_act_r) begin
       rd_bin_r <= rd_bin_r + 1'b1;
     end
