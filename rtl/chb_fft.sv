@@ -3,7 +3,10 @@ module chb_fft
   import chb_pkg::*;
   import chb_acq_pkg::*;
   import chb_fft_pkg::*;
-(
+#(
+    parameter int MIN_FRAME_W = 10,  // points of the smallest frame, log2
+    parameter int FRAMES      = FRAME_DEPTH  // frames in flight through one pipeline
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_start,
@@ -20,7 +23,7 @@ module chb_fft
 
   localparam int FWD_FRAME_W = $bits(fwd_frame_t);
   localparam int INV_FRAME_W = $bits(inv_frame_t);
-  localparam int FRAME_COUNT_W = $clog2(FRAME_DEPTH + 1);
+  localparam int FRAME_COUNT_W = $clog2(FRAMES + 1);
 
   logic clear;
   logic queue_rst_n;
@@ -31,6 +34,11 @@ module chb_fft
   assign queue_rst_n  = i_rst_n && !clear;
   assign unused_start = i_start;
   assign unused_error = ^i_abort.error;
+
+  // This frame_last hides the package's, so the proofs can run at small frames.
+  function automatic logic [FFT_AW-1:0] frame_last(input logic [FFT_SIZE_W-1:0] size);
+    return FFT_AW'((1 << (MIN_FRAME_W + 32'(size))) - 1);
+  endfunction
 
   // DELAY LINES AT REST
   // The delay lines stop once every entry of every line has been rewritten with an empty point
@@ -98,7 +106,7 @@ module chb_fft
 
   chb_fifo #(
       .WIDTH(FWD_FRAME_W),
-      .DEPTH(FRAME_DEPTH)
+      .DEPTH(FRAMES)
   ) u_fwd_frames (
       .i_clk  (i_clk),
       .i_rst_n(queue_rst_n),
@@ -250,7 +258,7 @@ module chb_fft
 
   chb_fifo #(
       .WIDTH(INV_FRAME_W),
-      .DEPTH(FRAME_DEPTH)
+      .DEPTH(FRAMES)
   ) u_inv_frames (
       .i_clk  (i_clk),
       .i_rst_n(queue_rst_n),
