@@ -1,5 +1,8 @@
 rtl/chb_pkg.sv
 rtl/chb_acq_pkg.sv
+rtl/chb_acq_core_pkg.sv
+rtl/chb_fft_pkg.sv
+rtl/chb_det_pkg.sv
 rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_async_fifo.sv
@@ -8,6 +11,11 @@ rtl/common/chb_sync_pulse.sv
 rtl/common/chb_sync_data.sv
 rtl/chb_host_master.sv
 rtl/chb_fft_cache.sv
+rtl/chb_acq_fold.sv
+rtl/chb_fft_prod.sv
+rtl/chb_fft.sv
+dv/formal/chb_fft_pipe_delay.sv
+rtl/chb_det_power.sv
 rtl/chb_sched_pkg.sv
 rtl/chb_sched_ctx.sv
 dv/formal/chb_async_fifo_fv.sv
@@ -16,5 +24,8 @@ dv/formal/chb_sync_pulse_fv.sv
 dv/formal/chb_sync_data_fv.sv
 dv/formal/chb_host_master_fv.sv
 dv/formal/chb_fft_cache_fv.sv
+dv/formal/chb_fft_fv.sv
+dv/formal/chb_acq_fold_fv.sv
+dv/formal/chb_det_power_fv.sv
 dv/formal/chb_sched_fv.sv
 dv/formal/tb_fv.sv

@@ -4,7 +4,7 @@ module tb;
   import chb_acq_pkg::*;
 
   localparam int RUN_NS = 200_000;
-  localparam int NUM_CLOCKS = 12;
+  localparam int NUM_CLOCKS = 15;
 
   // CLOCKS
   // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
@@ -21,39 +21,64 @@ module tb;
   end
 
   // STIMULUS
-  logic [ 1:0] wr_valid;
-  logic [ 3:0] wr_data;
-  logic [ 1:0] rd_ready;
-  logic [ 1:0] pick;
-  logic        fifo_rst_n;
-  logic [ 1:0] fifo_valid;
-  logic [ 3:0] fifo_data;
-  logic [ 1:0] fifo_ready;
-  logic [ 1:0] fifo_pick;
-  logic        pulse;
-  logic        data_valid;
-  logic [ 1:0] data;
-  logic        data_pick;
-  logic        rec_start;
-  logic [11:0] rec_len;
-  logic [ 2:0] axi_ready;
-  logic [ 1:0] axi_bresp;
-  logic        cache_rst_n;
-  logic        cache_req;
-  logic [ 1:0] cache_code;
-  logic        cache_clear;
-  logic        cache_flush;
-  logic        cram_wr;
-  logic [ 2:0] cram_sel;
-  logic        fill;
-  logic [ 2:0] fill_slot;
-  logic        sched_rst_n;
-  logic        sched_break;
-  logic [ 8:0] sched_judge;
-  logic [ 5:0] sched_commit;
-  logic [ 7:0] sched_apply;
-  logic [ 5:0] sched_event;
-  logic        sched_pick;
+  logic       [ 1:0] wr_valid;
+  logic       [ 3:0] wr_data;
+  logic       [ 1:0] rd_ready;
+  logic       [ 1:0] pick;
+  logic              fifo_rst_n;
+  logic       [ 1:0] fifo_valid;
+  logic       [ 3:0] fifo_data;
+  logic       [ 1:0] fifo_ready;
+  logic       [ 1:0] fifo_pick;
+  logic              pulse;
+  logic              data_valid;
+  logic       [ 1:0] data;
+  logic              data_pick;
+  logic              rec_start;
+  logic       [11:0] rec_len;
+  logic       [ 2:0] axi_ready;
+  logic       [ 1:0] axi_bresp;
+  logic              cache_rst_n;
+  logic              cache_req;
+  logic       [ 1:0] cache_code;
+  logic              cache_clear;
+  logic              cache_flush;
+  logic              cram_wr;
+  logic       [ 2:0] cram_sel;
+  logic              fill;
+  logic       [ 2:0] fill_slot;
+  logic              sched_rst_n;
+  logic              sched_break;
+  logic       [ 8:0] sched_judge;
+  logic       [ 5:0] sched_commit;
+  logic       [ 7:0] sched_apply;
+  logic       [ 5:0] sched_event;
+  logic              sched_pick;
+  logic              frames_rst_n;
+  logic              frames_abort;
+  logic              frames_try;
+  logic       [ 1:0] frames_size;
+  logic              frames_code_row;
+  logic       [ 2:0] frames_slot;
+  frame_exp_t        frames_exp;
+  row_tag_t          frames_tag;
+  logic              frames_pick;
+  logic              fold_rst_n;
+  logic              fold_flush;
+  logic              fold_row;
+  logic              fold_code;
+  logic       [ 1:0] fold_size;
+  logic              fold_two;
+  logic       [ 2:0] fold_slot;
+  row_tag_t          fold_tag;
+  logic              fold_stall;
+  logic              fold_pick;
+  logic              det_rst_n;
+  logic              det_flush;
+  logic              det_try;
+  logic       [ 1:0] det_size;
+  row_tag_t          det_tag;
+  logic              det_pick;
 
   initial begin
     #0.5;
@@ -89,9 +114,34 @@ module tb;
       sched_judge = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
       if ($urandom_range(3) != 0) sched_judge[5:4] = 2'd2;  // mostly rate updates
       sched_commit = {$urandom_range(2) == 0, 5'($urandom)};
-      sched_apply  = {$urandom_range(1) == 0, 7'($urandom)};
-      sched_event  = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
-      sched_pick   = $urandom_range(7) == 0;
+      sched_apply = {$urandom_range(1) == 0, 7'($urandom)};
+      sched_event = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
+      sched_pick = $urandom_range(7) == 0;
+      frames_rst_n = $urandom_range(1999) != 0;
+      frames_abort = $urandom_range(299) == 0;
+      frames_try = $urandom_range(1) == 0;
+      frames_size = 2'($urandom);
+      frames_code_row = $urandom_range(3) == 0;
+      frames_slot = 3'($urandom);
+      frames_exp = frame_exp_t'($urandom);
+      frames_tag = row_tag_t'($urandom);
+      frames_pick = $urandom_range(7) == 0;
+      fold_rst_n = $urandom_range(1999) != 0;
+      fold_flush = $urandom_range(499) == 0;
+      fold_row = $urandom_range(7) == 0;
+      fold_code = $urandom_range(3) == 0;
+      fold_size = 2'($urandom);
+      fold_two = $urandom_range(1) == 0;
+      fold_slot = 3'($urandom);
+      fold_tag = row_tag_t'($urandom);
+      fold_stall = $urandom_range(2) == 0;
+      fold_pick = $urandom_range(7) == 0;
+      det_rst_n = $urandom_range(1999) != 0;
+      det_flush = $urandom_range(299) == 0;
+      det_try = $urandom_range(2) == 0;
+      det_size = 2'($urandom);
+      det_tag = row_tag_t'($urandom);
+      det_pick = $urandom_range(7) == 0;
       #1;
     end
   end
@@ -225,6 +275,52 @@ module tb;
       .i_pick          (sched_pick)
   );
 
+  // The transform runs with the fixed-delay pipelines of dv/formal at frames of 2 to 8 points,
+  // the fold at rows of 4 to 16 bins.
+  chb_fft_fv #(
+      .MIN_FRAME_W(1),
+      .FRAMES     (4)
+  ) u_frames (
+      .i_clk      (clk[12]),
+      .i_rst_n    (frames_rst_n),
+      .i_abort    (frames_abort),
+      .i_frame_try(frames_try),
+      .i_size     (frames_size),
+      .i_code_row (frames_code_row),
+      .i_slot     (frames_slot),
+      .i_exp      (frames_exp),
+      .i_tag      (frames_tag),
+      .i_pick     (frames_pick)
+  );
+
+  chb_acq_fold_fv #(
+      .MIN_FRAME_W(2)
+  ) u_fold (
+      .i_clk       (clk[13]),
+      .i_rst_n     (fold_rst_n),
+      .i_flush     (fold_flush),
+      .i_row_try   (fold_row),
+      .i_code_try  (fold_code),
+      .i_size      (fold_size),
+      .i_two_passes(fold_two),
+      .i_slot      (fold_slot),
+      .i_tag       (fold_tag),
+      .i_stall     (fold_stall),
+      .i_pick      (fold_pick)
+  );
+
+  chb_det_power_fv #(
+      .MIN_FRAME_W(1)
+  ) u_det (
+      .i_clk      (clk[14]),
+      .i_rst_n    (det_rst_n),
+      .i_flush    (det_flush),
+      .i_frame_try(det_try),
+      .i_size     (det_size),
+      .i_tag      (det_tag),
+      .i_pick     (det_pick)
+  );
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
@@ -236,6 +332,14 @@ module tb;
   int cache_fills = 0;
   int updates_applied = 0;
   int updates_behind = 0;
+  int rows_out = 0;
+  int code_rows_filled = 0;
+  int inverse_full = 0;
+  int fold_rows_out = 0;
+  int fold_two_pass_rows = 0;
+  int fold_code_rows = 0;
+  int det_frames_out = 0;
+  int det_frames_late = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -276,6 +380,40 @@ module tb;
     end
   end
 
+  always @(posedge clk[12]) begin
+    if (u_frames.rst_n && u_frames.pick_end && !u_frames.pick_code_row_r) begin
+      rows_out++;
+    end
+    if (u_frames.rst_n && u_frames.pick_at_access && u_frames.pick_code_row_r
+        && u_frames.fill_done) begin
+      code_rows_filled++;
+    end
+    if (u_frames.rst_n && u_frames.inv_frames_r == 4) begin
+      inverse_full++;
+    end
+  end
+
+  always @(posedge clk[13]) begin
+    if (u_fold.rst_n && u_fold.pick_end) begin
+      fold_rows_out++;
+      if (u_fold.pick_two_r) begin
+        fold_two_pass_rows++;
+      end
+      if (u_fold.pick_info_r.code_row) begin
+        fold_code_rows++;
+      end
+    end
+  end
+
+  always @(posedge clk[14]) begin
+    if (u_det.rst_n && u_det.pick_end) begin
+      det_frames_out++;
+      if (u_det.pick_late_r) begin
+        det_frames_late++;
+      end
+    end
+  end
+
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
@@ -291,6 +429,15 @@ module tb;
       $error("the spectrum cache had no fill or no hit");
     end else if (updates_behind == 0) begin
       $error("no tracked rate update was applied behind an older one");
+    end else if (rows_out == 0 || code_rows_filled == 0 || inverse_full == 0) begin
+      $error(
+          "no followed data row left the transform, no code row filled or the queue never filled");
+    end else if (fold_two_pass_rows == 0 || fold_code_rows == 0) begin
+      $error("fold: %0d followed rows out, %0d of two passes, %0d code rows", fold_rows_out,
+             fold_two_pass_rows, fold_code_rows);
+    end else if (det_frames_late == 0 || det_frames_late == det_frames_out) begin
+      $error("detector: %0d followed frames out, %0d of them late", det_frames_out,
+             det_frames_late);
     end else begin
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
@@ -298,6 +445,12 @@ module tb;
       $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
       $display("%0d tracked rate updates applied, %0d behind an older one", updates_applied,
                updates_behind);
+      $display("%0d followed rows out of the transform, %0d code rows filled", rows_out,
+               code_rows_filled);
+      $display("%0d followed rows out of the fold, %0d of two passes, %0d code rows",
+               fold_rows_out, fold_two_pass_rows, fold_code_rows);
+      $display("%0d followed frames out of the detector's realignment, %0d of them late",
+               det_frames_out, det_frames_late);
       $display("PASS");
     end
     $finish;
