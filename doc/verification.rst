@@ -633,8 +633,8 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the scheduler's channel state and the loop engine's dump
-queue with SymbiYosys, each through a formal wrapper in dv/formal
+spectrum cache, the frame queues of the acquisition pipeline, the scheduler's
+channel state and the loop engine's dump queue with SymbiYosys, each through a formal wrapper in dv/formal
 that counts what goes in and out, follows one freely chosen word or record,
 or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
 ends undecided fails.
@@ -686,7 +686,32 @@ ends undecided fails.
        interface note's tags, recency order and invalidation does, the valid
        slots equal the model's, and a slot being filled is never valid and
        never hit
-     - Bounded, 22 cycles
+     - Proved
+   * - ``chb_acq_fold``
+     - Rows of 4, 8 and 16 bins, one or two coherent periods, data rows back
+       to back and code rows with gaps
+     - Every bin is written once per period into its own bank and buffer, no
+       other row writes a row's buffer until its read-out has begun and then
+       only behind the read-out, the read-out starts 2 cycles after the last
+       write, and every row leaves as one frame of its own length with its
+       own tag, slot and kind, in the order the rows started
+     - Bounded, 44 cycles
+   * - ``chb_fft``
+     - Frames of 2, 4 and 8 points, queues of 4 frames, both pipelines
+       replaced by fixed delays of 4 and 2 cycles
+     - Every point keeps the fixed latency, every code row ends in exactly one
+       fill of its own slot and leaves no cell, a data frame reads the
+       spectrum of its own slot at each point's position, and every data row
+       leaves as exactly one frame of cells with its own tag and exponents, in
+       order, also with the inverse queue full
+     - Bounded, 40 cycles
+   * - ``chb_det_power``
+     - Frames of 2, 4 and 8 cells with any gaps
+     - Every cell leaves 8 cycles after it entered or one cycle later, the
+       same for all cells of a frame, a frame leaves whole and in order with
+       its own tag and bin positions, no frame leaves that did not enter, and
+       frames leave at even gaps
+     - Bounded, 50 cycles
    * - ``chb_sched_ctx``
      - 2, 3 and 4 channels, commands at samples 0 to 7
      - A queued rate update keeps its entry and sample until it is applied
@@ -701,7 +726,8 @@ ends undecided fails.
        exact, and the head refilled within two cycles of an issue
      - Proved
 
-The unbounded proofs use IC3 (the abc pdr engine). k-induction does
+The unbounded proofs use IC3 (the abc pdr engine), all but the spectrum
+cache's, which is by k-induction. k-induction does
 not converge on the four wrappers of rtl/common, which see the units only at
 their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
@@ -723,11 +749,65 @@ zero, because the memory holds no control state. One search runs at a time,
 so the wrapper offers a lookup only while no fill is pending and never in
 reset. A row end names the slot being filled, or any slot once the fill was
 cancelled, and aborts, flushes and code RAM writes come at any time. IC3 had
-not converged after five minutes, so the check is bounded (abc bmc3). A slot
-can be reserved a second time only after every slot has been, which takes 19
-cycles from reset, so the depth is 22. A planted fault that leaves a
-reserved slot valid was found at 21 cycles. Covers show an invalidation by a
-code RAM write, a hit and a slot reserved a second time at cycles 5, 6 and 19.
+not converged after 15 minutes, so the proof is by k-induction at depth 3
+(smtbmc with Yices), with the slot state brought out to the wrapper as ports
+and four invariants: the unit's ranks, fills and the tags of its valid or
+filling slots equal the model's, the model's ranks are a permutation, valid
+or filling slots hold different codes, and at most one slot fills. A planted
+fault that leaves a reserved slot valid fails the induction. Covers show an
+invalidation by a code RAM write, a hit and a slot reserved a second time at
+cycles 5, 6 and 19.
+
+The fold's two bin buffers are the first frame queue of the acquisition
+pipeline. Its proof runs ``chb_acq_fold`` with its smallest frame at 4 bins
+(the ``MIN_FRAME_W`` parameter) and buffer memories that read zero, because
+the bin data is not under proof. The proof script brings the memory ports and
+the read-out state out to the wrapper. The wrapper plays both row producers:
+a data row issues one bin a cycle for one or two periods and reaches the fold
+3 cycles after its issue, and the next row may start in the cycle of its last
+issue. The code row starts only into an idle fold, issues with any gaps, and
+no data row starts until it has left the fold. Rows keep the size of the
+first row after an idle fold, as within a search, and flushes come at any
+time. The wrapper follows one freely chosen row from its start to its last
+point, and counts rows in and frames out. The bin data path (sums, exponent
+and gain) is not under proof. The depth of 44 cycles (abc bmc3) takes a row
+of 16 bins and one period, or of 8 bins and two periods, from its start to its
+last point, while a row of 16 bins and two periods reaches its read-out but
+not its end. The check takes about 6 minutes, each further cycle costs about
+a fifth more, and IC3 had not converged after 20 minutes. Covers reach a row started into the buffer
+still being read out, a code row's last point and a two-period row's last
+point.
+
+The transform's frame queues hold each frame's tag, exponents, kind and slot
+beside the pipelines. Their proof runs ``chb_fft`` at frames of 2 to 8
+points and queues of 4 frames (the ``MIN_FRAME_W`` and ``FRAMES``
+parameters), with both pipelines replaced by fixed delays of their valid,
+start and size bits (dv/formal/chb_fft_pipe_delay.sv) and a spectrum memory
+that reads zero. A data frame takes the slot and size of the last code row,
+as within a search. The real pipelines have the same latency for every size,
+which the proof takes as given. The inverse queue holds up to 4 frames at
+these delays, so the proof also runs it full. Frames arrive with any gaps,
+and aborts and resets come at any time. A followed frame reaches its last
+cell 21 cycles after its first point, and the inverse queue is first full at
+cycle 18, so the depth of 40 cycles (abc bmc3) takes a frame through a full
+queue. IC3 had not converged after 15 minutes with delays of 11 and 10
+cycles and 8-frame queues, nor after 2 minutes at this size. Planted faults
+that take the held tag instead of the queue head, or shrink the queues to 3
+frames, fail at cycles 9 and 25. At full size the forward and inverse
+pipelines each hold about 4,150 cycles, at most five frames of 1,024 points,
+and the unit's own assertions check in simulation that the 8-frame queues
+always have room. The simulator runs the same wrapper with the same stand-in
+pipelines, where those assertions are live too.
+
+The detector takes each frame of cells on time or one cycle late, so that
+frames follow each other at even gaps for its row banks. The proof runs
+``chb_det_power`` at frames of 2 to 8 cells with zero cell values, because
+the power data path is not under proof, and with one tag for each frame, as
+the transform sends them. Frames arrive with any gaps, and flushes and resets
+come at any time. The depth of 50 cycles (abc bmc3, 18 seconds) takes several
+frames through the realignment, since a followed frame has left 16 cycles
+after its first cell. IC3 had not converged after 10 minutes. A planted fault
+that never takes a frame late fails at cycle 14.
 
 The scheduler proof takes the channel-state unit at a few channels (its
 ``CHANNELS`` parameter) and drives its write-back ports from a wrapper that
@@ -754,8 +834,7 @@ The loop engine's dump queue is proved on its own module, whose concurrent
 assertions state the same properties and run in its unit testbench
 (tb_loop_queue) under Verilator and the simulator.
 
-The sample ring's readers and the acquisition pipeline's frame queues have
-no proof yet. The ring depth is a
+The sample ring's readers have no proof yet. The ring depth is a
 package constant of 4,096 words and the writer starts at word 0 after every
 break, so an overwrite lies 4,096 writes deep, and a proof of the readers
 needs a smaller ring.
