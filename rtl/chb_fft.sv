@@ -4,7 +4,7 @@ module chb_fft
   import chb_acq_pkg::*;
   import chb_fft_pkg::*;
 #(
-    parameter int MIN_FRAME_W = 10,  // points of the smallest frame, log2
+    parameter int MIN_FRAME_W = 10,          // points of the smallest frame, log2
     parameter int FRAMES      = FRAME_DEPTH  // frames in flight through one pipeline
 ) (
     input  logic                     i_clk,
@@ -35,7 +35,7 @@ module chb_fft
   assign unused_start = i_start;
   assign unused_error = ^i_abort.error;
 
-  // This frame_last hides the package's, so the proofs can run at small frames.
+  // LAST POINT OF A FRAME
   function automatic logic [FFT_AW-1:0] frame_last(input logic [FFT_SIZE_W-1:0] size);
     return FFT_AW'((1 << (MIN_FRAME_W + 32'(size))) - 1);
   endfunction

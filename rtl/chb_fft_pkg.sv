@@ -61,10 +61,6 @@ package chb_fft_pkg;
     return forward ? stage >= FFT_STAGES - frame_stages(size) : stage < frame_stages(size);
   endfunction
 
-  function automatic logic [FFT_AW-1:0] frame_last(input logic [FFT_SIZE_W-1:0] size);
-    return FFT_AW'((1 << frame_stages(size)) - 1);
-  endfunction
-
   // Block floating point keeps every value within FFT_DW bits, so a stage output is only
   // truncated to its width. The assertions check that nothing is lost.
   function automatic logic fits_dw(input logic signed [SAT_IN_W-1:0] value);
