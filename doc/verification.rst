@@ -633,11 +633,11 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the frame queues of the acquisition pipeline, the scheduler's
-channel state and the loop engine's dump queue with SymbiYosys, each through a formal wrapper in dv/formal
-that counts what goes in and out, follows one freely chosen word or record,
-or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
-ends undecided fails.
+spectrum cache, the frame queues of the acquisition pipeline, the
+scheduler's channel state and the loop engine's dump queue with SymbiYosys,
+each through a formal wrapper in dv/formal that counts what goes in and out,
+follows one freely chosen word or record, or keeps a model of the unit's
+state. ``make ci`` runs it, and a proof that ends undecided fails.
 
 .. list-table::
    :header-rows: 1
@@ -750,31 +750,32 @@ so the wrapper offers a lookup only while no fill is pending and never in
 reset. A row end names the slot being filled, or any slot once the fill was
 cancelled, and aborts, flushes and code RAM writes come at any time. IC3 had
 not converged after 15 minutes, so the proof is by k-induction at depth 3
-(smtbmc with Yices), with the slot state brought out to the wrapper as ports
-and four invariants: the unit's ranks, fills and the tags of its valid or
-filling slots equal the model's, the model's ranks are a permutation, valid
-or filling slots hold different codes, and at most one slot fills. A planted
-fault that leaves a reserved slot valid fails the induction. Covers show an
-invalidation by a code RAM write, a hit and a slot reserved a second time at
-cycles 5, 6 and 19.
+(smtbmc with Yices, 54 seconds), with the slot state brought out to the
+wrapper as ports and four invariants: the unit's ranks, fills and the tags
+of its valid or filling slots equal the model's, the model's ranks are a
+permutation, valid or filling slots hold different codes, and at most one
+slot fills. A planted fault that leaves a reserved slot valid fails the
+induction. Covers show an invalidation by a code RAM write, a hit and a slot
+reserved a second time at cycles 5, 6 and 19.
 
 The fold's two bin buffers are the first frame queue of the acquisition
-pipeline. Its proof runs ``chb_acq_fold`` with its smallest frame at 4 bins
-(the ``MIN_FRAME_W`` parameter) and buffer memories that read zero, because
-the bin data is not under proof. The proof script brings the memory ports and
-the read-out state out to the wrapper. The wrapper plays both row producers:
-a data row issues one bin a cycle for one or two periods and reaches the fold
-3 cycles after its issue, and the next row may start in the cycle of its last
-issue. The code row starts only into an idle fold, issues with any gaps, and
-no data row starts until it has left the fold. Rows keep the size of the
-first row after an idle fold, as within a search, and flushes come at any
-time. The wrapper follows one freely chosen row from its start to its last
-point, and counts rows in and frames out. The bin data path (sums, exponent
-and gain) is not under proof. The depth of 44 cycles (abc bmc3) takes a row
-of 16 bins and one period, or of 8 bins and two periods, from its start to its
-last point, while a row of 16 bins and two periods reaches its read-out but
-not its end. The check takes about 6 minutes, each further cycle costs about
-a fifth more, and IC3 had not converged after 20 minutes. Covers reach a row started into the buffer
+pipeline. Their proof runs ``chb_acq_fold`` with its smallest frame at 4
+bins (the ``MIN_FRAME_W`` parameter) and buffer memories that read zero,
+because the bin data is not under proof. The proof script brings the memory
+ports and the read-out state out to the wrapper. The wrapper plays both row
+producers. A data row issues one bin a cycle for one or two periods and
+reaches the fold 3 cycles after its issue, and the next row may start in the
+cycle of its last issue. The code row starts only into an idle fold, issues
+with any gaps, and no data row starts until it has left the fold. Rows keep
+the size of the first row after an idle fold, as within a search, and
+flushes come at any time. The wrapper follows one freely chosen row from its
+start to its last point, and counts rows in and frames out. The bin data
+path (sums, exponent and gain) is not under proof. The depth of 44 cycles
+(abc bmc3) takes a row of 16 bins and one period, or of 8 bins and two
+periods, from its start to its last point, while a row of 16 bins and two
+periods reaches its read-out but not its end. The check took 343 seconds on
+the loaded machine, each further cycle costs about a fifth more, and IC3 had
+not converged after 20 minutes. Covers reach a row started into the buffer
 still being read out, a code row's last point and a two-period row's last
 point.
 
@@ -789,15 +790,15 @@ which the proof takes as given. The inverse queue holds up to 4 frames at
 these delays, so the proof also runs it full. Frames arrive with any gaps,
 and aborts and resets come at any time. A followed frame reaches its last
 cell 21 cycles after its first point, and the inverse queue is first full at
-cycle 18, so the depth of 40 cycles (abc bmc3) takes a frame through a full
-queue. IC3 had not converged after 15 minutes with delays of 11 and 10
-cycles and 8-frame queues, nor after 2 minutes at this size. Planted faults
-that take the held tag instead of the queue head, or shrink the queues to 3
-frames, fail at cycles 9 and 25. At full size the forward and inverse
-pipelines each hold about 4,150 cycles, at most five frames of 1,024 points,
-and the unit's own assertions check in simulation that the 8-frame queues
-always have room. The simulator runs the same wrapper with the same stand-in
-pipelines, where those assertions are live too.
+cycle 18, so the depth of 40 cycles (abc bmc3, 38 seconds) takes a frame
+through a full queue. IC3 had not converged after 15 minutes with delays of
+11 and 10 cycles and 8-frame queues, nor after 2 minutes at this size.
+Planted faults that take the held tag instead of the queue head, or shrink
+the queues to 3 frames, fail at cycles 9 and 25. At full size the forward
+and inverse pipelines each hold about 4,150 cycles, at most five frames of
+1,024 points, and the unit's own assertions check in simulation that the
+8-frame queues always have room. The simulator runs the same wrapper with
+the same stand-in pipelines, where those assertions are live too.
 
 The detector takes each frame of cells on time or one cycle late, so that
 frames follow each other at even gaps for its row banks. The proof runs
