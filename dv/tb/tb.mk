@@ -25,7 +25,11 @@ TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h)
 # the tests share the machine. Alone, it takes every core.
 TB_BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
 
-TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
+# Optimization levels go in OPT_FAST, OPT_SLOW and OPT_GLOBAL, never in the C flags, which come
+# later on the compile line and would override them. The slow files hold the coverage table, which
+# takes minutes per file above -O0 and runs once.
+TB_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+TB_CFLAGS := -std=c++17 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
   -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/sw/include
 
 .PHONY: build test throughput-full
@@ -40,7 +44,7 @@ $(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(TB_SYNC_MODEL)
 	@mkdir -p $(TB_DIR)
 	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
 	  --output-split 5000 --output-split-cfuncs 5000 \
-	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
+	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(TB_OPT)" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
 	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
 	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
