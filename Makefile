@@ -299,14 +299,19 @@ itf-blank-saturation: build/tb_itf_saturate/tb
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
 LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
 LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+LOOP_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
-	@mkdir -p $(@D)
-	@$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-	  --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
-	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/obj \
-	  -o $(CURDIR)/$@ $(addprefix $(CURDIR)/,$(LOOP_SRCS)) > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
+	@mkdir -p $(@D)/obj
+	@{ $(VERILATOR) --cc --exe -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	    --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
+	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/gen \
+	    -o ../tb_loop $(addprefix $(CURDIR)/,$(LOOP_SRCS)) \
+	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
+	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
+	  done \
+	  && $(MAKE) -C $(@D)/obj -f Vtb_loop.mk $(LOOP_OPT) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
 
 build/loop/harness.status: FORCE
 	@mkdir -p $(@D)
