@@ -336,11 +336,21 @@ build/loop/%.result: FORCE | build/loop/harness.status
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # MODEL SELF-TEST
-# It prints its own count and exits 1 on a failure.
-build/model/test_model: dv/model/test_model.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
-  dv/gen/siggen.cpp
+# The model's sources are compiled once for both self-tests.
+MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp))
+MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra
+
+build/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
-	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_model.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+	$(MODEL_CXX) -c -o $@ $<
+
+build/model/obj/siggen.o: dv/gen/siggen.cpp $(wildcard dv/model/*.h dv/gen/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) -c -o $@ $<
+
+# It prints its own count and exits 1 on a failure.
+build/model/test_model: dv/model/test_model.cpp $(MODEL_OBJS)
+	$(MODEL_CXX) -o $@ $^
 
 run-model: build/model/test_model
 	@$< > build/model/run.log 2>&1 \
@@ -355,10 +365,8 @@ build/model/test_model.result: FORCE
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
 # checks in floating point.
-build/model/test_acq: dv/model/test_acq.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
-  dv/gen/siggen.cpp
-	@mkdir -p $(@D)
-	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_acq.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+build/model/test_acq: dv/model/test_acq.cpp $(MODEL_OBJS)
+	$(MODEL_CXX) -o $@ $^
 
 run-acq-model: build/model/test_acq
 	@rm -rf build/model/acq_surfaces && mkdir -p build/model/acq_surfaces
@@ -379,8 +387,9 @@ build/model/test_acq.result: FORCE
 	@if $(MAKE) --no-print-directory run-acq-model > $(@D)/test_acq.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
+# In CI the check reads the surfaces that the run of test_acq.result wrote.
 build/model/acq_numpy.result: build/model/test_acq.result
-	@if $(MAKE) --no-print-directory acq-numpy > $(@D)/acq_numpy.out 2>&1; \
+	@if python3 dv/model/check_acq_numpy.py build/model/acq_surfaces > $(@D)/acq_numpy.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
