@@ -76,14 +76,22 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 
 SIM_TESTS := $(UNIT_TESTS)
 
-# The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_load loop_lowest_rate loop_all64 \
-  loop_phase_lock loop_break_overrun loop_secondary_sync loop_delay_fixed code_epoch_lane15 ring_fill \
-  data_bit_edge multi_channel gain_dc_under_traffic \
-  start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
-  ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
-  same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
-  throughput_short meas_overrun
+# The longest top-level tests start first, as soon as their harness is built, in the order of
+# their run times. A test left off the list starts after them.
+TOP_LONGEST := loop_coherent_rule loop_phase_lock loop_break_overrun acq_confirm acq_handoff code_epoch_lane15 \
+  loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
+  acq_weak_detect acq_exponents_apart code_ram_in_use multi_channel loop_delay_fixed \
+  gain_dc_under_traffic loop_data_bit_edge start_stop_every_lane core_reset_quiesce loop_lock_loss \
+  overrun_lagging loop_restart loop_negative_doppler acq_target_loaded throughput_loaded_short \
+  two_updates_one_block loop_configs ca_one_channel_16m gain_dc_all64 negative_doppler_wrap \
+  all64_random_updates ca_one_channel stop_discards_updates real_if_track itf_latency loop_all64 \
+  same_block_events smp_reset_mid_traffic acq_reader_load acq_target acq_abort_break start_limits \
+  axi_errors acq_overrun pps_edges_16m acq_cache acq_core_reset pps_edges refused_reasons \
+  start_old_margin acq_noncoherent2 cancel_pending itf_apply_traffic_16m acq_gps_detect \
+  itf_apply_traffic acq_noise_only acq_memory_code generation_restart acq_sizes acq_refusals \
+  itf_notch_clamp itf_cw_track power_on_reset_order acq_start_step acq_strong_4096 \
+  loop_min_delay_all64 throughput_short itf_pulses ring_end_bursts epoch_not_ahead itf_moving_tone \
+  itf_two_tones
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
