@@ -76,14 +76,22 @@ TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
 
 SIM_TESTS := $(UNIT_TESTS)
 
-# The longest top-level tests start first, as soon as their harness is built.
-TOP_LONGEST := throughput_loaded_short acq_target_loaded acq_reader_load loop_lowest_rate loop_all64 \
-  loop_phase_lock loop_break_overrun loop_secondary_sync loop_delay_fixed code_epoch_lane15 ring_fill \
-  data_bit_edge multi_channel gain_dc_under_traffic \
-  start_stop_every_lane core_reset_quiesce overrun_lagging two_updates_one_block \
-  ca_one_channel_16m all64_random_updates negative_doppler_wrap real_if_track ca_one_channel \
-  same_block_events smp_reset_mid_traffic axi_errors pps_edges_16m pps_edges refused_reasons \
-  throughput_short meas_overrun
+# The longest top-level tests start first, as soon as their harness is built, in the order of
+# their run times. A test left off the list starts after them.
+TOP_LONGEST := loop_coherent_rule loop_phase_lock loop_break_overrun acq_confirm acq_handoff code_epoch_lane15 \
+  loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
+  acq_weak_detect acq_exponents_apart code_ram_in_use multi_channel loop_delay_fixed \
+  gain_dc_under_traffic loop_data_bit_edge start_stop_every_lane core_reset_quiesce loop_lock_loss \
+  overrun_lagging loop_restart loop_negative_doppler acq_target_loaded throughput_loaded_short \
+  two_updates_one_block loop_configs ca_one_channel_16m gain_dc_all64 negative_doppler_wrap \
+  all64_random_updates ca_one_channel stop_discards_updates real_if_track itf_latency loop_all64 \
+  same_block_events smp_reset_mid_traffic acq_reader_load acq_target acq_abort_break start_limits \
+  axi_errors acq_overrun pps_edges_16m acq_cache acq_core_reset pps_edges refused_reasons \
+  start_old_margin acq_noncoherent2 cancel_pending itf_apply_traffic_16m acq_gps_detect \
+  itf_apply_traffic acq_noise_only acq_memory_code generation_restart acq_sizes acq_refusals \
+  itf_notch_clamp itf_cw_track power_on_reset_order acq_start_step acq_strong_4096 \
+  loop_min_delay_all64 throughput_short itf_pulses ring_end_bursts epoch_not_ahead itf_moving_tone \
+  itf_two_tones
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
@@ -299,14 +307,19 @@ itf-blank-saturation: build/tb_itf_saturate/tb
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
 LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
 LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+LOOP_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
-	@mkdir -p $(@D)
-	@$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-	  --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
-	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/obj \
-	  -o $(CURDIR)/$@ $(addprefix $(CURDIR)/,$(LOOP_SRCS)) > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
+	@mkdir -p $(@D)/obj
+	@{ $(VERILATOR) --cc --exe -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	    --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
+	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/gen \
+	    -o ../tb_loop $(addprefix $(CURDIR)/,$(LOOP_SRCS)) \
+	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
+	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
+	  done \
+	  && $(MAKE) -C $(@D)/obj -f Vtb_loop.mk $(LOOP_OPT) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "loop harness: build failed"; exit 1; }
 
 build/loop/harness.status: FORCE
 	@mkdir -p $(@D)
@@ -331,11 +344,21 @@ build/loop/%.result: FORCE | build/loop/harness.status
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # MODEL SELF-TEST
-# It prints its own count and exits 1 on a failure.
-build/model/test_model: dv/model/test_model.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
-  dv/gen/siggen.cpp
+# The model's sources are compiled once for both self-tests.
+MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp))
+MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra
+
+build/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
-	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_model.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+	$(MODEL_CXX) -c -o $@ $<
+
+build/model/obj/siggen.o: dv/gen/siggen.cpp $(wildcard dv/model/*.h dv/gen/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) -c -o $@ $<
+
+# It prints its own count and exits 1 on a failure.
+build/model/test_model: dv/model/test_model.cpp $(MODEL_OBJS)
+	$(MODEL_CXX) -o $@ $^
 
 run-model: build/model/test_model
 	@$< > build/model/run.log 2>&1 \
@@ -350,10 +373,8 @@ build/model/test_model.result: FORCE
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
 # checks in floating point.
-build/model/test_acq: dv/model/test_acq.cpp $(wildcard dv/model/chb_*.cpp dv/model/*.h dv/gen/*.h) \
-  dv/gen/siggen.cpp
-	@mkdir -p $(@D)
-	g++ -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/test_acq.cpp dv/model/chb_*.cpp dv/gen/siggen.cpp
+build/model/test_acq: dv/model/test_acq.cpp $(MODEL_OBJS)
+	$(MODEL_CXX) -o $@ $^
 
 run-acq-model: build/model/test_acq
 	@rm -rf build/model/acq_surfaces && mkdir -p build/model/acq_surfaces
@@ -374,8 +395,9 @@ build/model/test_acq.result: FORCE
 	@if $(MAKE) --no-print-directory run-acq-model > $(@D)/test_acq.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
+# In CI the check reads the surfaces that the run of test_acq.result wrote.
 build/model/acq_numpy.result: build/model/test_acq.result
-	@if $(MAKE) --no-print-directory acq-numpy > $(@D)/acq_numpy.out 2>&1; \
+	@if python3 dv/model/check_acq_numpy.py build/model/acq_surfaces > $(@D)/acq_numpy.log 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # SUMMARY
