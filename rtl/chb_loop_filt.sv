@@ -278,6 +278,27 @@ module chb_loop_filt
   end
 
   // STAGES 4 TO 12: CARRIER OUTPUT, AIDING, CODE OUTPUT
+  // The two output sums are split in three carry-select parts, because the halves of add_split
+  // ended within a few ps of the clock in synthesis of the whole design.
+  localparam int PART_W = INTEG_W / 3;
+  localparam int TOP_PART_W = INTEG_W - 2 * PART_W;
+
+  function automatic integ_t add_thirds(input integ_t a, input integ_t b);
+    logic [PART_W:0] low;
+    logic [PART_W:0] mid0;
+    logic [PART_W:0] mid1;
+    logic [PART_W:0] mid;
+    logic [TOP_PART_W-1:0] top0;
+    logic [TOP_PART_W-1:0] top1;
+    low  = {1'b0, a[PART_W-1:0]} + {1'b0, b[PART_W-1:0]};
+    mid0 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]};
+    mid1 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]} + 1'b1;
+    top0 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W];
+    top1 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W] + 1'b1;
+    mid  = low[PART_W] ? mid1 : mid0;
+    return {mid[PART_W] ? top1 : top0, mid[PART_W-1:0], low[PART_W-1:0]};
+  endfunction
+
   logic   order3_4;
   integ_t hnew_4;
   assign order3_4 = tok_r.cfg.carr_order == 2'd3;
@@ -334,7 +355,7 @@ module chb_loop_filt
       hp_r[s] <= hp_r[s-1];
     end
     // stage 5: carrier output
-    oc6_r <= add_split(freq_r[5], term_c0_r[5]);
+    oc6_r <= add_thirds(freq_r[5], term_c0_r[5]);
     // stage 6: rate, round half up
     rc_7_r <= (CARR_W + 1)'(($signed(oc6_r[INTEG_W-1:CARR_W-1]) + 34'sd1) >>> 1);
     // stage 7: clamp and aiding difference
@@ -357,7 +378,7 @@ module chb_loop_filt
     // stage 10: aiding shift
     aid11_r <= INTEG_W'(($signed({aid10_r, 32'h0})) >>> coef_r[K_A].s);
     // stage 11: code output
-    op12_r <= add_split(hp_r[11], aid11_r);
+    op12_r <= add_thirds(hp_r[11], aid11_r);
   end
 
   // STAGE 12: CODE RATE, WRITE-BACK
