@@ -628,7 +628,8 @@ Timing at 400 MHz shaped these choices in the acquisition units:
 * Sequencer: the serial multiplier rotates its operands by a digit, so the
   16x16 product has no select in front of it, and a dwell's ``n_s - C0`` is
   registered before it enters the multiplier, which adds one cycle to each
-  dwell.
+  dwell. Each 16x16 partial product is formed as two registered 16x8 halves
+  and joined a cycle later, so a multiplication takes one cycle more.
 
 In ``chb_det`` the read and the write of a row cell are five cycles apart, so
 they fall into different banks within a frame. Across frames this holds only
@@ -760,16 +761,25 @@ Registers added for timing:
      - None. The state is held for the whole dump
    * - ``chb_loop_filt``
      - The frequency error is registered from the CORDIC output
-       (``e_freq1_r``) and its two products are formed at stage 1
-       (``freq_prod2_r``), since they are first used at stage 3. The aiding
-       gain is copied off the held coefficient register (``aid_m_r``)
+       (``e_freq1_r``). Every filter product is formed as two registered
+       16x8 halves that are joined in front of the shift a stage later. The
+       C0, D0, F0 and F1 products take registered copies of their errors a
+       stage late, since their terms are first used at stage 3. The aiding
+       product is split into four slices, each with its own copy of the gain,
+       and summed at stage 9. The output sums (``oc6_r``, ``op12_r``) add in
+       three carry-select parts
      - None. Every filter stage and output keeps its cycle
+   * - ``chb_loop_div``
+     - Each quotient step forms the upper half of its trial subtraction for
+       both borrows of the lower half
+     - None
    * - ``chb_fft_rot``
      - Each of the four products reads its own copy of the point component
        and of the twiddle, kept apart in synthesis, so a flop drives the rows
-       of one multiplier only. The folded table index is registered beside the
-       point count (``table_index_r``), so the table starts at a flop and not
-       at the start flag of the incoming point
+       of one multiplier only. The twiddle table is read a point ahead from a
+       registered entry (``ahead_entry_r``) and its output is registered
+       (``table_cos_r``, ``table_sin_r``), so only the octant fold and the
+       saturation lie in front of the four copies
      - None
 
 Budgets
