@@ -633,11 +633,11 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the scheduler's channel state, the loop engine's dump
-queue and the sample ring's readers with SymbiYosys, each through a formal wrapper in dv/formal
-that counts what goes in and out, follows one freely chosen word or record,
-or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
-ends undecided fails.
+spectrum cache, the scheduler's channel state, the queue behind both dump
+queues and the sample ring's readers with SymbiYosys, each through a formal
+wrapper in dv/formal that counts what goes in and out, follows one freely
+chosen word or record, or keeps a model of the unit's state. ``make ci``
+runs it, and a proof that ends undecided fails.
 
 .. list-table::
    :header-rows: 1
@@ -695,9 +695,9 @@ ends undecided fails.
        slot holds exactly the one start or stop that took it until that
        command is chosen, cancelled or swept away by a break or overrun stop
      - Proved
-   * - ``chb_loop_queue``
+   * - ``chb_ram_queue``
      - 3 and 4 entries of 2 bits
-     - One issue per accepted dump, in order and unchanged, the free count
+     - One issue per accepted entry, in order and unchanged, the free count
        exact, and the head refilled within two cycles of an issue
      - Proved
    * - ``chb_buf``
@@ -762,9 +762,16 @@ chosen with two updates at cycle 8. The simulator runs the same wrapper at
 three channels, where the unit's own concurrent assertions on the queue and
 slot are live too.
 
-The loop engine's dump queue is proved on its own module, whose concurrent
-assertions state the same properties and run in its unit testbench
-(tb_loop_queue) under Verilator and the simulator.
+The loop engine's and the host's dump queues are one module,
+``chb_ram_queue``, so its proof covers both. The wrapper offers an entry
+only while the free count is nonzero and issues only a valid head, which
+both users keep to: the dump credit guards every take, the engine issues
+only a valid head, and the host issues its head with the last word of the
+record. Both users run the queue at 64 entries, and the proof runs at 3 and
+4 entries, so it covers a pointer wrap at a power of two and one that is
+not. The module's own concurrent assertions state the same properties and
+run in its unit testbench (tb_loop_queue) under Verilator and the
+simulator, and in tb_host and the top-level harness with both users.
 
 The ring proof takes ``chb_buf`` at a small depth (its ``DEPTH`` and
 ``BANKS`` parameters, the package's 4,096 words in 16 banks by default)
@@ -795,9 +802,14 @@ counters, so the proof uses k-induction (smtbmc with yices). Helper
 invariants tie the wrapper's count of offered words to the unit's write
 count, stage and held-window registers, and the picked word to its stage
 entry or ring word. The script renames these registers and the RAM words
-and brings them out as ports. The same wrapper runs in the simulator at 8
-words with two streams (dv/formal/tb_fv.sv), where the unit's own
-concurrent assertions are live too.
+and brings them out as ports. Alone, the one-stream task took 4 minutes
+and the two-stream task 9, most of it in the last induction step. Side by
+side under ``make formal`` on a busy machine they took 29 minutes. A planted
+fault that lets the capture pass the word just below the window failed the
+induction within a minute, and a bounded check of the same fault found a
+stale word returned as data at cycle 12. The same wrapper runs in the
+simulator at 8 words with two streams (dv/formal/tb_fv.sv), where the
+unit's own concurrent assertions are live too.
 
 The acquisition pipeline's frame queues have no proof yet.
 
