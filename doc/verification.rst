@@ -731,9 +731,9 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        chooses only a command that holds the slot, and a chosen start or stop
        is applied once at its sample. Blocks stay below the ring writer.
      - Bounded, 28, 27 and 26 cycles
-   * - ``chb_loop_queue``
+   * - ``chb_ram_queue``
      - 3 and 4 entries of 2 bits
-     - One issue per accepted dump, in order and unchanged, the free count
+     - One issue per accepted entry, in order and unchanged, the free count
        exact, and the head refilled within two cycles of an issue
      - Proved
    * - ``chb_buf``
@@ -919,9 +919,16 @@ from the third cycle, since the RAMs have no reset. The simulator runs the
 same wrapper at three channels with one channel loop-owned or two, where the
 unit's own assertions are live as well.
 
-The loop engine's dump queue is proved on its own module, whose concurrent
-assertions state the same properties and run in its unit testbench
-(tb_loop_queue) under Verilator and the simulator.
+The loop engine's and the host's dump queues are one module,
+``chb_ram_queue``, so its proof covers both. The wrapper offers an entry
+only while the free count is nonzero and issues only a valid head, which
+both users keep to: the dump credit guards every take, the engine issues
+only a valid head, and the host issues its head with the last word of the
+record. Both users run the queue at 64 entries, and the proof runs at 3 and
+4 entries, so it covers a pointer wrap at a power of two and one that is
+not. The module's own concurrent assertions state the same properties and
+run in its unit testbench (tb_loop_queue) under Verilator and the
+simulator, and in tb_host and the top-level harness with both users.
 
 The ring proof takes ``chb_buf`` at a small depth (its ``DEPTH`` and
 ``BANKS`` parameters, the package's 4,096 words in 16 banks by default)
@@ -952,9 +959,14 @@ counters, so the proof uses k-induction (smtbmc with yices). Helper
 invariants tie the wrapper's count of offered words to the unit's write
 count, stage and held-window registers, and the picked word to its stage
 entry or ring word. The script renames these registers and the RAM words
-and brings them out as ports. The same wrapper runs in the simulator at 8
-words with two streams (dv/formal/tb_fv.sv), where the unit's own
-concurrent assertions are live too.
+and brings them out as ports. Alone, the one-stream task took 4 minutes
+and the two-stream task 9, most of it in the last induction step. Side by
+side under ``make formal`` on a busy machine they took 29 minutes. A planted
+fault that lets the capture pass the word just below the window failed the
+induction within a minute, and a bounded check of the same fault found a
+stale word returned as data at cycle 12. The same wrapper runs in the
+simulator at 8 words with two streams (dv/formal/tb_fv.sv), where the
+unit's own concurrent assertions are live too.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked
