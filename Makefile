@@ -487,6 +487,19 @@ pnr:
 	$(if $(UNIT),,$(MAKE) --no-print-directory synth gate-test || status=1;) \
 	exit $$status
 
+# GATE-LEVEL CELL MODELS
+# The top-level harness runs the default netlist (make gate-test) on cell models that Yosys
+# writes from the Liberty functions of the slow corner, one assignment or register a cell, and on
+# the macro and clock gate models of syn/models. Yosys writes no model of the clock gate cell.
+YOSYS ?= yosys
+GATE_NETLIST := build/synth/default/$(TOP).v
+GATE_CELLS := build/gate/cells.v
+GATE_TOP_TEST := watermark_irq
+
+$(GATE_CELLS): syn/asap7.mk
+	@mkdir -p $(@D)
+	$(YOSYS) -q -p '$(foreach lib,$(ASAP7_SLOW_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@'
+
 # COVERAGE
 # Line and branch coverage of the RTL and the cover points of dv/cover, read from the data that
 # the runs of make test write, with the exclusions of dv/coverage/exclusions.tsv. A top-level

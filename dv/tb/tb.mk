@@ -19,6 +19,19 @@ endif
 TB_SYNC_MODEL := dv/sim/chb_sync_bit.sv
 TB_SIM_F := $(TB_DIR)/rtl.f
 
+# A gate-level harness takes a synthesized netlist (TB_NETLIST) with its cell and macro models
+# (TB_NETLIST_MODELS) in place of the RTL. The netlist has no parameters, and the synchronizer
+# model and the cover points of dv/cover, which bind to RTL modules, are left out.
+ifneq ($(TB_NETLIST),)
+TB_SIM_F := $(TB_DIR)/netlist.f
+TB_PARAMS :=
+TB_COVERAGE :=
+TB_SYNC_MODEL :=
+TB_DESIGN_SRCS := $(TB_NETLIST_MODELS) $(TB_NETLIST)
+else
+TB_DESIGN_SRCS := $(TB_SYNC_MODEL) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
+endif
+
 TB_SRCS := $(filter-out dv/model/test_%.cpp dv/gen/test_%.cpp,$(wildcard dv/tb/*.cpp) $(wildcard dv/model/*.cpp) $(wildcard dv/gen/*.cpp)) $(TB_EXTRA_SRCS)
 TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h) sw/include/chb_regs.h
 # Under a parallel make the C++ compile takes its jobs from that make, so the two builds and
@@ -31,12 +44,18 @@ TB_CFLAGS := -std=c++17 -O2 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
 .PHONY: build test throughput-full
 build: $(TB_DIR)/tb_top
 
+ifneq ($(TB_NETLIST),)
+$(TB_SIM_F): dv/tb/tb.mk
+	@mkdir -p $(TB_DIR)
+	printf '%s\n' $(TB_DESIGN_SRCS) > $@
+else
 $(TB_SIM_F): $(TB_RTL_F) dv/tb/tb.mk
 	@mkdir -p $(TB_DIR)
 	sed -e 's#^rtl/common/chb_sync_bit.sv$$#$(TB_SYNC_MODEL)#' $(TB_RTL_F) > $@
 	@grep -qx '$(TB_SYNC_MODEL)' $@ || { echo "$(TB_RTL_F) has no rtl/common/chb_sync_bit.sv to replace"; exit 1; }
+endif
 
-$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(TB_SYNC_MODEL) $(filter %.sv,$(TB_COVERAGE)) $(shell sed -e 's/^-[^ ]* //' -e '/^-/d' -e '/^\s*$$/d' -e '/^\/\//d' $(TB_RTL_F) 2>/dev/null)
+$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(filter %.sv,$(TB_COVERAGE)) $(TB_DESIGN_SRCS)
 	@mkdir -p $(TB_DIR)
 	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
 	  --output-split 5000 --output-split-cfuncs 5000 \
