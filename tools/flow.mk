@@ -220,17 +220,54 @@ pnr-unit-%: FORCE
 # GATE-LEVEL TEST
 # The netlist of make synth in poppy, four-state from unknown values, on the kit's cell models
 # without timing and the behavioural macro models. The kit's own model of the clock gate cell
-# stands in for the one in syn/models.
+# stands in for the one in syn/models. This run checks that every control output is known after
+# reset.
 GATE_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
   $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_MACRO_MODELS = $(filter-out syn/models/ICG%,$(MACRO_FILES))
+GATE_TIME := /usr/bin/time -v
+GATE_TOP_JOBS ?= 3
 
-gate-test: FORCE
-	@mkdir -p build/gate
-	@test -s build/synth/default/$(TOP).v || { echo "gate-test: build/synth/default/$(TOP).v is missing, run make synth"; exit 1; }
-	@$(POPPY) sim --timescale $(TIMESCALE) -nospecify rtl/chb_pkg.sv $(GATE_CELL_MODELS) \
-	  $(GATE_MACRO_MODELS) build/synth/default/$(TOP).v dv/gate/tb_gate.sv --top tb --seed $(SEED) \
-	  > build/gate/sim.log 2>&1 \
-	  && grep -qx PASS build/gate/sim.log \
-	  || { tail -20 build/gate/sim.log; echo "gate-test: FAIL (build/gate/sim.log)"; exit 1; }
-	@echo "gate-test: PASS, reset and register test on the synthesized netlist"
+build/gate/reset.result: FORCE
+	@mkdir -p $(@D)
+	@if [ ! -s $(GATE_NETLIST) ]; then \
+	  echo "FAIL reset test: $(GATE_NETLIST) is missing, run make synth" > $@; \
+	elif $(POPPY) sim --timescale $(TIMESCALE) -nospecify rtl/chb_pkg.sv $(GATE_CELL_MODELS) \
+	  $(GATE_MACRO_MODELS) $(GATE_NETLIST) dv/gate/tb_gate.sv --top tb --seed $(SEED) \
+	  > build/gate/sim.log 2>&1 && grep -qx PASS build/gate/sim.log; then \
+	  echo "PASS reset and register test" > $@; \
+	else \
+	  echo "FAIL reset and register test (build/gate/sim.log)" > $@; \
+	fi
+
+# The top-level harness on the same netlist, built by poppy's Verilator front end on the cell
+# models written from the Liberty functions, runs one test from random register and memory
+# contents. Verilator itself had not finished verilating the netlist after 20 minutes, so poppy
+# builds it. GNU time writes the seconds and the peak memory of the build and of the run beside
+# their logs.
+build/gate/top.result: FORCE $(GATE_CELLS)
+	@mkdir -p build/gate/top
+	@if [ ! -s $(GATE_NETLIST) ]; then \
+	  echo "FAIL $(GATE_TOP_TEST): $(GATE_NETLIST) is missing, run make synth" > $@; \
+	elif ! $(GATE_TIME) -o build/gate/top/harness.time $(MAKE) --no-print-directory -f dv/tb/tb.mk \
+	  TB_DIR=build/gate/top VERILATOR='$(POPPY) verilate' TB_NETLIST=$(GATE_NETLIST) \
+	  TB_NETLIST_MODELS='$(GATE_CELLS) $(MACRO_FILES)' \
+	  TB_VERILATOR_FLAGS='--timescale 1ns/1ps --verilate-jobs $(GATE_TOP_JOBS) --build-jobs $(GATE_TOP_JOBS)' \
+	  build > build/gate/top/harness.out 2>&1; then \
+	  echo "FAIL $(GATE_TOP_TEST): harness build failed (build/gate/top/harness.out)" > $@; \
+	elif $(GATE_TIME) -o build/gate/top/run.time build/gate/top/tb_top --test $(GATE_TOP_TEST) \
+	  > build/gate/top/run.log 2>&1 && tail -n 1 build/gate/top/run.log | grep -q '^PASS '; then \
+	  tail -n 1 build/gate/top/run.log > $@; \
+	else \
+	  { tail -n 1 build/gate/top/run.log | grep '^FAIL ' \
+	    || echo "FAIL $(GATE_TOP_TEST): no result line (build/gate/top/run.log)"; } > $@; \
+	fi
+
+gate-test: build/gate/reset.result build/gate/top.result
+	@cat $^
+	@for step in harness run; do \
+	  sed -n -e "s/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): /gate $$step: wall time /p" \
+	    -e "s/^\s*Maximum resident set size (kbytes): /gate $$step: peak kB /p" \
+	    build/gate/top/$$step.time 2>/dev/null; \
+	done
+	@grep -q '^PASS' build/gate/reset.result && grep -q '^PASS' build/gate/top.result
