@@ -468,7 +468,7 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 # Every unit of the default build is laid out alone from syn/config.mk and syn/pnr.sdc, one after
 # the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
 # reports of each and prints the table, and any miss fails the target. Without UNIT the whole
-# default build is synthesized too, and its netlist runs the reset and register test of dv/gate.
+# default build is synthesized too, and its netlist runs the gate-level tests of make gate-test.
 PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
   chb_loop chb_fft
 # The front end is laid out without its interference filters, which are a unit of their own.
@@ -484,7 +484,8 @@ pnr:
 	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-unit-$$unit; done
 	@status=0; \
 	python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN)) || status=1; \
-	$(if $(UNIT),,$(MAKE) --no-print-directory synth gate-test || status=1;) \
+	$(if $(UNIT),,$(MAKE) --no-print-directory synth || status=1; \
+	  $(MAKE) --no-print-directory gate-test || status=1;) \
 	exit $$status
 
 # GATE-LEVEL CELL MODELS

@@ -629,6 +629,72 @@ Verilator, clocked from C++, with every sample blanked from sample 0, and
 checks the count of every window up to two windows past saturation. It takes
 about 36 minutes (2 million cycles a second) and runs outside CI.
 
+Gate-level simulation
+---------------------
+
+``make gate-test`` runs the netlist of the default build, written by
+``make synth-build-default`` to build/synth/default/chb_top.v, in two
+testbenches. The RAM macros run on their models in syn/models.
+
+* The reset and register test of dv/gate runs in four states from unknown
+  values on the kit's cell models without timing. Once both resets have
+  ended, it checks at every core edge that every control output is known
+  (``o_smp_run``, ``o_pps``, ``o_irq``, the AXI4-Lite handshakes and
+  responses, and the AXI write handshakes). It then reads the identity and
+  reset values of six registers and writes one back. A two-state run cannot
+  show an unknown value, so this test carries the check that the design
+  leaves reset with every control output known.
+* The top-level harness of dv/tb is built on the netlist in place of the RTL
+  and runs ``watermark_irq``. Yosys writes the cell models from the Liberty
+  functions of the slow corner, one assignment or register a cell. Every
+  register and memory starts from a seeded random value, as in the RTL runs,
+  and every record in memory is compared word by word with the model. The
+  cover points of dv/cover and the synchronizer model of dv/sim bind to RTL
+  modules, so the gate-level build leaves them out (``TB_NETLIST`` in
+  dv/tb/tb.mk).
+
+``watermark_irq`` brings the chip up, starts two channels on 64-chip codes,
+one on each stream, and asks for a measurement epoch every 700 samples, so
+each channel closes a dump every 256 samples. It then lets both rings fill
+with reading paused until their watermark interrupts rise, and checks
+``o_irq`` against ``IRQ_STATUS`` and ``IRQ_ENABLE`` over three passes. The
+tests on GPS C/A codes need a millisecond of samples or more for each dump,
+which is three to ten times as many cycles.
+
+Verilator itself did not take the netlist. With the kit's cell models it
+had not finished verilating after 28 minutes at 8.8 GB, and with the Liberty
+models after 20 minutes at 9.2 GB, both on a shared machine. Flattening the
+netlist in Yosys first ran out of memory at 14.6 GB. The simulator's
+Verilator front end builds the same harness from the same options instead.
+
+The figures below were measured on the netlist of commit b24ad4b, on eight
+cores shared with other jobs, so the wall times are long against the CPU
+times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Result
+   * - Synthesis of the default build, 4 threads
+     - ``make synth-build-default``
+     - 713,664 cells, 225 s CPU, 2.9 GB peak
+   * - Harness build on the netlist, 3 jobs
+     - ``make gate-test``
+     - 5.5 and 10.5 minutes wall in two builds, 7.5 GB peak
+   * - ``watermark_irq`` on the netlist
+     - ``make gate-test``
+     - PASS, 102 dumps and 16 epoch records, 345.8 us simulated
+       (138,325 core cycles), 389 to 397 s CPU and 10 to 14 minutes wall
+       in three runs, 35 MB peak
+   * - ``watermark_irq`` in RTL
+     - harness of ``make test``, run alone
+     - PASS, the same 102 dumps and 16 epoch records in 345.8 us simulated
+   * - Reset and register test
+     - ``make gate-test``
+     - PASS, 22 s wall, 1.7 GB peak
+
 Formal proofs
 -------------
 
