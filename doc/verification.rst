@@ -691,6 +691,11 @@ times.
    * - ``watermark_irq`` in RTL
      - harness of ``make test``, run alone
      - PASS, the same 102 dumps and 16 epoch records in 345.8 us simulated
+   * - ``quiesce_resume`` on the netlist, eight channels
+     - ``build/gate/top/tb_top --test quiesce_resume`` after ``make gate-test``
+     - PASS, 685 dumps, 20 epoch records and 469 drops as in RTL, 702.7 us
+       simulated (281,071 core cycles), 729 s CPU, 17 minutes wall, 35 MB
+       peak
    * - Reset and register test
      - ``make gate-test``
      - PASS, 22 s wall, 1.7 GB peak
