@@ -490,7 +490,7 @@ formal: $(FORMAL_RESULTS) build/formal/sim.result
 # Every unit of the default build is laid out alone from syn/config.mk and syn/pnr.sdc, one after
 # the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
 # reports of each and prints the table, and any miss fails the target. Without UNIT the whole
-# default build is synthesized too, and its netlist runs the reset and register test of dv/gate.
+# default build is synthesized too, and its netlist runs the gate-level tests of make gate-test.
 PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
   chb_loop chb_fft
 # The front end is laid out without its interference filters, which are a unit of their own.
@@ -506,8 +506,22 @@ pnr:
 	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-unit-$$unit; done
 	@status=0; \
 	python3 syn/pnr_check.py $(addprefix build/pnr/,$(PNR_RUN)) || status=1; \
-	$(if $(UNIT),,$(MAKE) --no-print-directory synth gate-test || status=1;) \
+	$(if $(UNIT),,$(MAKE) --no-print-directory synth || status=1; \
+	  $(MAKE) --no-print-directory gate-test || status=1;) \
 	exit $$status
+
+# GATE-LEVEL CELL MODELS
+# The top-level harness runs the default netlist (make gate-test) on cell models that Yosys
+# writes from the Liberty functions of the slow corner, one assignment or register a cell, and on
+# the macro and clock gate models of syn/models. Yosys writes no model of the clock gate cell.
+YOSYS ?= yosys
+GATE_NETLIST := build/synth/default/$(TOP).v
+GATE_CELLS := build/gate/cells.v
+GATE_TOP_TEST := watermark_irq
+
+$(GATE_CELLS): syn/asap7.mk
+	@mkdir -p $(@D)
+	$(YOSYS) -q -p '$(foreach lib,$(ASAP7_SLOW_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@'
 
 # COVERAGE
 # Line and branch coverage of the RTL and the cover points of dv/cover, read from the data that
