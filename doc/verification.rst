@@ -777,7 +777,11 @@ periods reaches its read-out but not its end. The check took 343 seconds on
 the loaded machine, each further cycle costs about a fifth more, and IC3 had
 not converged after 20 minutes. Covers reach a row started into the buffer
 still being read out, a code row's last point and a two-period row's last
-point.
+point. A planted fault that gives the read-out the tag of the buffer being
+filled fails at cycle 15. Planted faults that drop the start guard on a full
+buffer, or the one on the read-out's bank parity, pass within the depth,
+because with rows of one size and the producers' timing neither guard is
+needed in the first 44 cycles.
 
 The transform's frame queues hold each frame's tag, exponents, kind and slot
 beside the pipelines. Their proof runs ``chb_fft`` at frames of 2 to 8
