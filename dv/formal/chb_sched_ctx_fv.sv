@@ -120,9 +120,9 @@ module chb_sched_ctx_fv
 `endif
 
   // JUDGE
-  // Commands are written back as the judge accepts them. A start or stop takes a free slot, an
-  // update goes behind the newest queued one with a later sample, and removals take the newest
-  // update or, with nothing chosen, all of them.
+  // Commands are written back as the judge accepts them. A start or stop takes a free slot, a
+  // start only on an idle or stopping channel, an update goes behind the newest queued one with a
+  // later sample, and removals take the newest update or, with nothing chosen, all of them.
   chan_view_t judge_view;
   logic       judge_newest;
   logic       judge_legal;
@@ -133,7 +133,9 @@ module chb_sched_ctx_fv
 
   always_comb begin
     unique case (i_judge_op)
-      OP_START_CMD: judge_legal = judge_view.slot_op == SLOT_NONE;
+      OP_START_CMD:
+      judge_legal = judge_view.slot_op == SLOT_NONE
+          && (judge_view.st == CH_IDLE || judge_view.stopping);
       OP_STOP_CMD: judge_legal = judge_view.slot_op == SLOT_NONE && judge_view.st != CH_IDLE;
       OP_UPDATE_CMD: begin
         judge_legal = judge_view.st != CH_IDLE && judge_view.q_vld != 2'b11
