@@ -32,8 +32,8 @@ export TNS_END_PERCENT = 100
 
 # Hold is repaired on the estimated clock tree and wires. After detailed routing the extracted
 # ones took back up to 20.3 ps at the fast corner, most at the data pins of RAM macros, so the
-# repair aims 40 ps above zero.
-export HOLD_SLACK_MARGIN = 40
+# repair aims 30 ps above zero. At 40 ps the correlator's register chains ran out of buffers.
+export HOLD_SLACK_MARGIN = 30
 export POST_CTS_TCL = $(PNR_SYN_DIR)pnr_hold.tcl
 
 # SIGN-OFF
