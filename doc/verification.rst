@@ -633,11 +633,12 @@ Formal proofs
 -------------
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
-spectrum cache, the scheduler's channel state and the loop engine's dump
-queue with SymbiYosys, each through a formal wrapper in dv/formal
-that counts what goes in and out, follows one freely chosen word or record,
-or keeps a model of the unit's state. ``make ci`` runs it, and a proof that
-ends undecided fails.
+spectrum cache, the frame queues of the acquisition pipeline, the scheduler
+(its channel state alone and the whole unit), the dump queue of the loop
+engine and the host, and the sample ring's readers with SymbiYosys, each
+through a formal wrapper in dv/formal that counts what goes in and out,
+follows one freely chosen word or record, or keeps a model of the unit's
+state. ``make ci`` runs it, and a proof that ends undecided fails.
 
 .. list-table::
    :header-rows: 1
@@ -686,7 +687,32 @@ ends undecided fails.
        interface note's tags, recency order and invalidation does, the valid
        slots equal the model's, and a slot being filled is never valid and
        never hit
-     - Bounded, 22 cycles
+     - Proved
+   * - ``chb_acq_fold``
+     - Rows of 4, 8 and 16 bins, one or two coherent periods, data rows back
+       to back and code rows with gaps
+     - Every bin is written once per period into its own bank and buffer, no
+       other row writes a row's buffer until its read-out has begun and then
+       only behind the read-out, the read-out starts 2 cycles after the last
+       write, and every row leaves as one frame of its own length with its
+       own tag, slot and kind, in the order the rows started
+     - Bounded, 44 cycles
+   * - ``chb_fft``
+     - Frames of 2, 4 and 8 points, queues of 4 frames, both pipelines
+       replaced by fixed delays of 4 and 2 cycles
+     - Every point keeps the fixed latency, every code row ends in exactly one
+       fill of its own slot and leaves no cell, a data frame reads the
+       spectrum of its own slot at each point's position, and every data row
+       leaves as exactly one frame of cells with its own tag and exponents, in
+       order, also with the inverse queue full
+     - Bounded, 40 cycles
+   * - ``chb_det_power``
+     - Frames of 2, 4 and 8 cells with any gaps
+     - Every cell leaves 8 cycles after it entered or one cycle later, the
+       same for all cells of a frame, a frame leaves whole and in order with
+       its own tag and bin positions, no frame leaves that did not enter, and
+       frames leave at even gaps
+     - Bounded, 50 cycles
    * - ``chb_sched_ctx``
      - 2, 3 and 4 channels, commands at samples 0 to 7
      - A queued rate update keeps its entry and sample until it is applied
@@ -695,13 +721,36 @@ ends undecided fails.
        slot holds exactly the one start or stop that took it until that
        command is chosen, cancelled or swept away by a break or overrun stop
      - Proved
+   * - ``chb_sched``
+     - 2, 3 and 4 channels, commands at samples 0 to 255 (words 0 to 15)
+     - Every accepted rate update is applied once, in the block and lane of
+       its own sample, and never after it was refused or discarded. An
+       update is never passed over by a block of its channel, and a second
+       update of a channel is not applied while the first is still queued.
+       A start or stop is accepted only into a free control slot, a run
+       chooses only a command that holds the slot, and a chosen start or stop
+       is applied once at its sample. Blocks stay below the ring writer.
+     - Bounded, 28, 27 and 26 cycles
    * - ``chb_loop_queue``
      - 3 and 4 entries of 2 bits
      - One issue per accepted dump, in order and unchanged, the free count
        exact, and the head refilled within two cycles of an issue
      - Proved
+   * - ``chb_buf``
+     - Rings of 8 words in 4 banks with two streams, and of 4 words in 2
+       banks with one stream, at the package's word and index widths
+     - Every read of either reader is answered 3 cycles later. A read fails
+       when it is tagged with an ended run, presented in a break, of an
+       absent stream, of a word not yet offered, or of a word whose
+       overwriting word is counted in ``RING_WR_WORD``. A read in the current
+       run of a word counted in ``RING_WR_WORD`` passes while the word that
+       would overwrite it has not been offered. A failed read returns zeros,
+       a passed read of the tracked word returns exactly that word, and
+       ``RING_OVERRUNS`` counts every failed read.
+     - Proved (k-induction, 6 steps)
 
-The unbounded proofs use IC3 (the abc pdr engine). k-induction does
+The unbounded proofs use IC3 (the abc pdr engine), all but the spectrum
+cache's, which is by k-induction. k-induction does
 not converge on the four wrappers of rtl/common, which see the units only at
 their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
@@ -723,13 +772,69 @@ zero, because the memory holds no control state. One search runs at a time,
 so the wrapper offers a lookup only while no fill is pending and never in
 reset. A row end names the slot being filled, or any slot once the fill was
 cancelled, and aborts, flushes and code RAM writes come at any time. IC3 had
-not converged after five minutes, so the check is bounded (abc bmc3). A slot
-can be reserved a second time only after every slot has been, which takes 19
-cycles from reset, so the depth is 22. A planted fault that leaves a
-reserved slot valid was found at 21 cycles. Covers show an invalidation by a
-code RAM write, a hit and a slot reserved a second time at cycles 5, 6 and 19.
+not converged after 15 minutes, so the proof is by k-induction at depth 3
+(smtbmc with Yices, 54 seconds), with the slot state brought out to the
+wrapper as ports and four invariants: the unit's ranks, fills and the tags
+of its valid or filling slots equal the model's, the model's ranks are a
+permutation, valid or filling slots hold different codes, and at most one
+slot fills. A planted fault that leaves a reserved slot valid fails the
+induction. Covers show an invalidation by a code RAM write, a hit and a slot
+reserved a second time at cycles 5, 6 and 19.
 
-The scheduler proof takes the channel-state unit at a few channels (its
+The fold's two bin buffers are the first frame queue of the acquisition
+pipeline. Their proof runs ``chb_acq_fold`` with its smallest frame at 4
+bins (the ``MIN_FRAME_W`` parameter) and buffer memories that read zero,
+because the bin data is not under proof. The proof script brings the memory
+ports and the read-out state out to the wrapper. The wrapper plays both row
+producers. A data row issues one bin a cycle for one or two periods and
+reaches the fold 3 cycles after its issue, and the next row may start in the
+cycle of its last issue. The code row starts only into an idle fold, issues
+with any gaps, and no data row starts until it has left the fold. Rows keep
+the size of the first row after an idle fold, as within a search, and
+flushes come at any time. The wrapper follows one freely chosen row from its
+start to its last point, and counts rows in and frames out. The bin data
+path (sums, exponent and gain) is not under proof. The depth of 44 cycles
+(abc bmc3) takes a row of 16 bins and one period, or of 8 bins and two
+periods, from its start to its last point, while a row of 16 bins and two
+periods reaches its read-out but not its end. The check took 343 seconds on
+the loaded machine, each further cycle costs about a fifth more, and IC3 had
+not converged after 20 minutes. Covers reach a row started into the buffer
+still being read out, a code row's last point and a two-period row's last
+point.
+
+The transform's frame queues hold each frame's tag, exponents, kind and slot
+beside the pipelines. Their proof runs ``chb_fft`` at frames of 2 to 8
+points and queues of 4 frames (the ``MIN_FRAME_W`` and ``FRAMES``
+parameters), with both pipelines replaced by fixed delays of their valid,
+start and size bits (dv/formal/chb_fft_pipe_delay.sv) and a spectrum memory
+that reads zero. A data frame takes the slot and size of the last code row,
+as within a search. The real pipelines have the same latency for every size,
+which the proof takes as given. The inverse queue holds up to 4 frames at
+these delays, so the proof also runs it full. Frames arrive with any gaps,
+and aborts and resets come at any time. A followed frame reaches its last
+cell 21 cycles after its first point, and the inverse queue is first full at
+cycle 18, so the depth of 40 cycles (abc bmc3, 38 seconds) takes a frame
+through a full queue. IC3 had not converged after 15 minutes with delays of
+11 and 10 cycles and 8-frame queues, nor after 2 minutes at this size.
+Planted faults that take the held tag instead of the queue head, or shrink
+the queues to 3 frames, fail at cycles 9 and 25. At full size the forward
+and inverse pipelines each hold about 4,150 cycles, at most five frames of
+1,024 points, and the unit's own assertions check in simulation that the
+8-frame queues always have room. The simulator runs the same wrapper with
+the same stand-in pipelines, where those assertions are live too.
+
+The detector takes each frame of cells on time or one cycle late, so that
+frames follow each other at even gaps for its row banks. The proof runs
+``chb_det_power`` at frames of 2 to 8 cells with zero cell values, because
+the power data path is not under proof, and with one tag for each frame, as
+the transform sends them. Frames arrive with any gaps, and flushes and resets
+come at any time. The depth of 50 cycles (abc bmc3, 18 seconds) takes several
+frames through the realignment, since a followed frame has left 16 cycles
+after its first cell. IC3 had not converged after 10 minutes. A planted fault
+that never takes a frame late fails at cycle 14.
+
+The channel-state proof (tasks ``queue2`` to ``queue4`` of
+dv/formal/sched.sby) takes the channel-state unit at a few channels (its
 ``CHANNELS`` parameter) and drives its write-back ports from a wrapper that
 plays the judge, the run builder and the issue stage by their rules. The judge
 takes a start or stop only into a free slot, queues an update only behind
@@ -739,10 +844,10 @@ channel, takes queued updates oldest first and every one of them with a stop.
 The issue stage applies chosen updates oldest first and the stop after them,
 and a run retires once everything it chose was applied. The proof therefore
 covers the queue and slot bookkeeping, not the judge, builder or issue logic,
-and whether an update is applied at its own sample is left to the scheduler's
-testbench. The sample indices are 48 bits wide with only the low 3 free.
+which the whole-scheduler proof below takes in. The sample indices are 48 bits
+wide with only the low 3 free.
 
-The four tasks take about 15 seconds together. Planted faults that keep the
+The four channel-state tasks take about 15 seconds together. Planted faults that keep the
 head in place, overwrite a queued sample, free the slot only for a chosen
 start, or keep an applied update valid were each found within 10 seconds at
 two channels. Covers reach an update applied behind an older one and a stop
@@ -750,15 +855,106 @@ chosen with two updates at cycle 8. The simulator runs the same wrapper at
 three channels, where the unit's own concurrent assertions on the queue and
 slot are live too.
 
+The whole-scheduler proof (tasks ``whole2`` to ``whole4``) takes
+``chb_sched`` with its judge, candidate tree, run builder, issue stage,
+channel state and payload RAMs at 2, 3 and 4 channels, and drives every port
+within the interface's rules:
+
+* The host makes one register access at a time. It writes the command
+  registers with legal start values and a free sample, issues any operation
+  on any channel, writes ``SCHED_MIN_RUN`` and ``LOOP_DELAY`` and reads
+  ``CMD_RESULT``.
+* The handoff arms starts and the loop engine arms updates, each with any
+  channel and sample, the loop engine with any generation. An arm may be
+  withdrawn before the judge takes it.
+* The front end and the time base come and go, breaks and overrun reports
+  come at any time, the ring writer advances by at most one word a cycle and
+  the dump credit is free.
+* The correlator and the code generator retire a run only after its last
+  block, a dump closes only while a run of its channel is in the correlator,
+  and a prime is reported done only after it was sent.
+* Whether the loop engine exists and which channels it owns are chosen in
+  reset and held.
+
+Updates are followed by a tag in the two low bits of their carrier rate.
+One update carries tag A and one update judged after it carries tag B, and a
+refused update gives its tag back. The wrapper follows each tagged update
+from the judge's take to its application and discards it by the
+specification's rules: an accepted stop at or before its sample, an accepted
+cancel of a pending start, or a break. After an overrun stop a run that was
+already chosen may still apply it once. A block of the channel past its
+sample, or a stop applied before it, counts as a lost update, except for
+blocks of a run left behind by a break, an overrun stop or a start that took
+a stopping channel over. The wrapper reads four signals inside the unit: the
+judge's take of the host arm and the judge's result, which the host sees
+only through ``CMD_RESULT``, the builder's commit, which is the choice of a
+run that frees the control slot, and the issue stage's break flag, which
+tells the closing block of a break from a stop.
+
+The properties are checked with bounded model checking (abc bmc3) to 28, 27
+and 26 cycles from reset at 2, 3 and 4 channels. The first block of a run,
+with a tagged update applied in it, leaves the scheduler at cycle 25 at the
+earliest (found with a temporary assertion that no tagged update is applied),
+so the depth covers the first run of a channel and its updates, but not a
+second run or a second generation. The run length limits (64 blocks, and
+``LOOP_DELAY / 16`` on a loop-owned channel) and the hold of a loop-owned
+channel lie beyond this depth and are left to the scheduler's testbench. Each
+further cycle takes about three times as long as the one before. Alone on a
+shared machine the three tasks took about 4, 4.5 and 2 minutes, and the seven
+tasks of the file took 10 minutes together under a heavy load. Flops without a
+reset (judge and builder snapshots, run payloads and the payload RAMs) start
+at zero in this proof, which cut the solver's variables to a quarter, so a
+fault that needs an unknown start value of such a flop is not found here. The
+sample indices are 48 bits wide with the low 8 free. IC3 (abc pdr) on the
+whole unit at two channels had reached frame 18 without converging after 8
+minutes, so these properties are not proved unbounded. Two planted faults,
+each on a copy of the unit, were found at two channels: an update applied one
+block early (the sample check, at cycle 25, in under a minute) and a stop
+accepted while a start holds the slot (the slot check, at cycle 11).
+
+The proof reads the unit with its own concurrent assertions left out (they
+sit under ``SYNTHESIS``), but the payload RAMs' checks of the address range
+and of a read of the word written in the same cycle stay in and are checked
+from the third cycle, since the RAMs have no reset. The simulator runs the
+same wrapper at three channels with one channel loop-owned or two, where the
+unit's own assertions are live as well.
+
 The loop engine's dump queue is proved on its own module, whose concurrent
 assertions state the same properties and run in its unit testbench
 (tb_loop_queue) under Verilator and the simulator.
 
-The sample ring's readers and the acquisition pipeline's frame queues have
-no proof yet. The ring depth is a
-package constant of 4,096 words and the writer starts at word 0 after every
-break, so an overwrite lies 4,096 writes deep, and a proof of the readers
-needs a smaller ring.
+The ring proof takes ``chb_buf`` at a small depth (its ``DEPTH`` and
+``BANKS`` parameters, the package's 4,096 words in 16 banks by default)
+with every reader's check in it. The capture only passes the response flag
+on, and the correlator's overrun comes from the same flag, so the proof
+covers the checks of both readers but not what they do with a failed
+read. The wrapper plays the writer and both readers by the port's rules:
+
+* Words are offered in order from word 0 after every reset and break, and
+  the index never wraps.
+* A word is offered only while fewer than 4 words (the stage depth) are
+  ahead of ``RING_WR_WORD``, so the writer's stage never overflows.
+* The correlator reads any word, stream and run in any cycle, but never
+  one bank in three cycles running, because the unit expects its writer to
+  wait at most two cycles.
+* The capture reads any word, stream and run, and holds a refused request
+  unchanged until it is taken.
+* Resets and breaks come in any cycle.
+
+A word of either stream may be picked as it is offered, and every read of
+it in its run is checked against it, which covers every word of every
+stream. A read near either end of the window may go either way: the unit
+checks against the writes granted up to the read, which can be one ahead of
+``RING_WR_WORD``, and a word already offered may be granted in any later
+cycle. Such a read still never returns another word than its own.
+IC3 (abc pdr) had not converged after several minutes on the 44-bit word
+counters, so the proof uses k-induction (smtbmc with yices). Helper
+invariants tie the wrapper's count of offered words to the unit's write
+count, stage and held-window registers, and the picked word to its stage
+entry or ring word. The script renames these registers and the RAM words
+and brings them out as ports. The same wrapper runs in the simulator at 8
+words with two streams (dv/formal/tb_fv.sv), where the unit's own
+concurrent assertions are live too.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked

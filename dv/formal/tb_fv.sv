@@ -4,7 +4,7 @@ module tb;
   import chb_acq_pkg::*;
 
   localparam int RUN_NS = 200_000;
-  localparam int NUM_CLOCKS = 12;
+  localparam int NUM_CLOCKS = 15;
 
   // CLOCKS
   // Every half period is drawn anew from 1 to 7 ns, so edges of any two clocks meet in every
@@ -21,39 +21,85 @@ module tb;
   end
 
   // STIMULUS
-  logic [ 1:0] wr_valid;
-  logic [ 3:0] wr_data;
-  logic [ 1:0] rd_ready;
-  logic [ 1:0] pick;
-  logic        fifo_rst_n;
-  logic [ 1:0] fifo_valid;
-  logic [ 3:0] fifo_data;
-  logic [ 1:0] fifo_ready;
-  logic [ 1:0] fifo_pick;
-  logic        pulse;
-  logic        data_valid;
-  logic [ 1:0] data;
-  logic        data_pick;
-  logic        rec_start;
-  logic [11:0] rec_len;
-  logic [ 2:0] axi_ready;
-  logic [ 1:0] axi_bresp;
-  logic        cache_rst_n;
-  logic        cache_req;
-  logic [ 1:0] cache_code;
-  logic        cache_clear;
-  logic        cache_flush;
-  logic        cram_wr;
-  logic [ 2:0] cram_sel;
-  logic        fill;
-  logic [ 2:0] fill_slot;
-  logic        sched_rst_n;
-  logic        sched_break;
-  logic [ 8:0] sched_judge;
-  logic [ 5:0] sched_commit;
-  logic [ 7:0] sched_apply;
-  logic [ 5:0] sched_event;
-  logic        sched_pick;
+  logic       [ 1:0] wr_valid;
+  logic       [ 3:0] wr_data;
+  logic       [ 1:0] rd_ready;
+  logic       [ 1:0] pick;
+  logic              fifo_rst_n;
+  logic       [ 1:0] fifo_valid;
+  logic       [ 3:0] fifo_data;
+  logic       [ 1:0] fifo_ready;
+  logic       [ 1:0] fifo_pick;
+  logic              pulse;
+  logic              data_valid;
+  logic       [ 1:0] data;
+  logic              data_pick;
+  logic              rec_start;
+  logic       [11:0] rec_len;
+  logic       [ 2:0] axi_ready;
+  logic       [ 1:0] axi_bresp;
+  logic              cache_rst_n;
+  logic              cache_req;
+  logic       [ 1:0] cache_code;
+  logic              cache_clear;
+  logic              cache_flush;
+  logic              cram_wr;
+  logic       [ 2:0] cram_sel;
+  logic              fill;
+  logic       [ 2:0] fill_slot;
+  logic              ctx_rst_n;
+  logic              ctx_break;
+  logic       [ 8:0] ctx_judge;
+  logic       [ 5:0] ctx_commit;
+  logic       [ 7:0] ctx_apply;
+  logic       [ 5:0] ctx_event;
+  logic              ctx_pick;
+  logic              sched_rst_n;
+  logic              sched_break;
+  logic              sched_running;
+  logic              sched_step;
+  logic              sched_host;
+  logic       [ 2:0] sched_host_sel;
+  logic       [ 7:0] sched_host_data;
+  logic              sched_hand;
+  logic       [ 1:0] sched_hand_chan;
+  logic       [ 7:0] sched_hand_idx;
+  logic              sched_loop;
+  logic       [ 1:0] sched_loop_chan;
+  logic       [ 7:0] sched_loop_idx;
+  logic       [ 1:0] sched_loop_tag;
+  logic       [ 3:0] sched_loop_gen;
+  logic       [ 4:0] sched_corr;
+  logic       [ 5:0] sched_chan;
+  logic              sched_overrun;
+  logic              sched_dump;
+  logic       [ 6:0] sched_dump_free;
+  logic       [ 1:0] sched_epoch;
+  logic              frames_rst_n;
+  logic              frames_abort;
+  logic              frames_try;
+  logic       [ 1:0] frames_size;
+  logic              frames_code_row;
+  logic       [ 2:0] frames_slot;
+  frame_exp_t        frames_exp;
+  row_tag_t          frames_tag;
+  logic              frames_pick;
+  logic              fold_rst_n;
+  logic              fold_flush;
+  logic              fold_row;
+  logic              fold_code;
+  logic       [ 1:0] fold_size;
+  logic              fold_two;
+  logic       [ 2:0] fold_slot;
+  row_tag_t          fold_tag;
+  logic              fold_stall;
+  logic              fold_pick;
+  logic              det_rst_n;
+  logic              det_flush;
+  logic              det_try;
+  logic       [ 1:0] det_size;
+  row_tag_t          det_tag;
+  logic              det_pick;
 
   initial begin
     #0.5;
@@ -84,14 +130,112 @@ module tb;
       cram_sel    = 3'($urandom);
       fill        = $urandom_range(7) == 0;
       fill_slot   = 3'($urandom);
-      sched_rst_n = $urandom_range(999) != 0;
-      sched_break = $urandom_range(499) == 0;
-      sched_judge = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
-      if ($urandom_range(3) != 0) sched_judge[5:4] = 2'd2;  // mostly rate updates
-      sched_commit = {$urandom_range(2) == 0, 5'($urandom)};
-      sched_apply  = {$urandom_range(1) == 0, 7'($urandom)};
-      sched_event  = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
-      sched_pick   = $urandom_range(7) == 0;
+      ctx_rst_n   = $urandom_range(999) != 0;
+      ctx_break   = $urandom_range(499) == 0;
+      ctx_judge   = {$urandom_range(1) == 0, 2'($urandom), 6'($urandom)};
+      if ($urandom_range(3) != 0) ctx_judge[5:4] = 2'd2;  // mostly rate updates
+      ctx_commit = {$urandom_range(2) == 0, 5'($urandom)};
+      ctx_apply = {$urandom_range(1) == 0, 7'($urandom)};
+      ctx_event = {$urandom_range(2) == 0, 2'($urandom), $urandom_range(99) == 0, 2'($urandom)};
+      ctx_pick = $urandom_range(7) == 0;
+      sched_rst_n = $urandom_range(799) != 0;
+      sched_break = $urandom_range(1999) == 0;
+      sched_running = $urandom_range(99) != 0;
+      sched_step = $urandom_range(39) == 0;
+      sched_host = $urandom_range(3) == 0;
+      sched_host_sel = 3'($urandom);
+      sched_host_data = 8'($urandom);
+      if (sched_host_sel == 3'd0 && $urandom_range(3) != 0) begin
+        sched_host_data = {4'(u_sched.wr_word_r + $urandom_range(2)), 4'($urandom)};
+      end
+      sched_hand = $urandom_range(15) == 0;
+      sched_hand_chan = 2'($urandom);
+      sched_hand_idx = 8'($urandom);
+      sched_loop = $urandom_range(3) == 0;
+      sched_loop_chan = 2'($urandom_range(2));
+      sched_loop_tag = 2'($urandom);
+      // Loop updates mostly carry the channel's generation and fall a few words ahead of its
+      // position, so that many are accepted.
+      sched_loop_idx = {
+        4'(u_sched.u_sched.view[sched_loop_chan].pos + $urandom_range(3)), 4'($urandom)
+      };
+      sched_loop_gen = u_sched.u_sched.view[sched_loop_chan].gen;
+      if ($urandom_range(7) == 0) sched_loop_idx = 8'($urandom);
+      if ($urandom_range(7) == 0) sched_loop_gen = 4'($urandom);
+      sched_corr = 5'($urandom);
+      sched_chan = 6'($urandom);
+      sched_overrun = $urandom_range(999) == 0;
+      sched_dump = $urandom_range(49) == 0;
+      sched_dump_free = 7'($urandom_range(127, 20));
+      sched_epoch = 2'($urandom);
+      frames_rst_n = $urandom_range(1999) != 0;
+      frames_abort = $urandom_range(299) == 0;
+      frames_try = $urandom_range(1) == 0;
+      frames_size = 2'($urandom);
+      frames_code_row = $urandom_range(3) == 0;
+      frames_slot = 3'($urandom);
+      frames_exp = frame_exp_t'($urandom);
+      frames_tag = row_tag_t'($urandom);
+      frames_pick = $urandom_range(7) == 0;
+      fold_rst_n = $urandom_range(1999) != 0;
+      fold_flush = $urandom_range(499) == 0;
+      fold_row = $urandom_range(7) == 0;
+      fold_code = $urandom_range(3) == 0;
+      fold_size = 2'($urandom);
+      fold_two = $urandom_range(1) == 0;
+      fold_slot = 3'($urandom);
+      fold_tag = row_tag_t'($urandom);
+      fold_stall = $urandom_range(2) == 0;
+      fold_pick = $urandom_range(7) == 0;
+      det_rst_n = $urandom_range(1999) != 0;
+      det_flush = $urandom_range(299) == 0;
+      det_try = $urandom_range(2) == 0;
+      det_size = 2'($urandom);
+      det_tag = row_tag_t'($urandom);
+      det_pick = $urandom_range(7) == 0;
+      #1;
+    end
+  end
+
+  // RING STIMULUS
+  // The ring's clock and inputs are drawn in processes of their own, after all others, so the
+  // stimulus of the other wrappers stays as it was. Reads are mostly of the current run and of
+  // words around the held window.
+  logic ring_clk = 1'b0;
+
+  initial begin
+    forever begin
+      #($urandom_range(7, 1));
+      ring_clk = !ring_clk;
+    end
+  end
+
+  logic                            ring_rst_n;
+  logic                            ring_break;
+  logic                            ring_word_vld;
+  logic      [1:0][    WORD_W-1:0] ring_word;
+  logic      [3:0]                 ring_read;
+  logic      [1:0][RING_RUN_W-1:0] ring_run;
+  logic      [1:0][    WIDX_W-1:0] ring_word_idx;
+  logic      [1:0]                 ring_pick;
+  widx_t                           ring_wr_word;
+  ring_run_t                       ring_run_now;
+
+  initial begin
+    #0.5;
+    forever begin
+      ring_rst_n    = $urandom_range(399) != 0;
+      ring_break    = $urandom_range(599) == 0;
+      ring_word_vld = $urandom_range(1) == 0;
+      for (int part = 0; part < 8; part++) begin
+        ring_word[part/4][part%4*32+:32] = $urandom;
+      end
+      ring_read = 4'($urandom);
+      for (int reader = 0; reader < 2; reader++) begin
+        ring_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : ring_run_now;
+        ring_word_idx[reader] = ring_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
+      end
+      ring_pick = {1'($urandom), $urandom_range(3) == 0};
       #1;
     end
   end
@@ -197,32 +341,151 @@ module tb;
       .i_fill_slot  (fill_slot)
   );
 
+  chb_sched_ctx_fv #(
+      .CHANNELS(3)
+  ) u_sched_ctx (
+      .i_clk           (clk[11]),
+      .i_rst_n         (ctx_rst_n),
+      .i_break         (ctx_break),
+      .i_judge_vld     (ctx_judge[8]),
+      .i_judge_chan    (ctx_judge[7:6]),
+      .i_judge_op      (ctx_judge[5:4]),
+      .i_judge_idx     (ctx_judge[3:1]),
+      .i_judge_remove  ({ctx_judge[0], ctx_judge[1]}),
+      .i_commit_vld    (ctx_commit[5]),
+      .i_commit_chan   (ctx_commit[4:3]),
+      .i_commit_take   (ctx_commit[2:1]),
+      .i_commit_slot   (ctx_commit[0]),
+      .i_commit_overrun(ctx_event[2] && ctx_commit[0]),
+      .i_apply_vld     (ctx_apply[7]),
+      .i_apply_chan    (ctx_apply[6:5]),
+      .i_apply_take    (ctx_apply[4:3]),
+      .i_apply_start   (ctx_apply[2]),
+      .i_apply_stop    (ctx_apply[1]),
+      .i_retire_vld    (ctx_event[5]),
+      .i_retire_chan   (ctx_event[4:3]),
+      .i_overrun_vld   (ctx_event[2]),
+      .i_overrun_chan  (ctx_event[1:0]),
+      .i_pick          (ctx_pick)
+  );
+
+  // The owners are drawn once, so both kinds of channel are seen on every seed.
+  logic [2:0] sched_owner = 3'b010 ^ 3'($urandom_range(1));
+
   chb_sched_fv #(
       .CHANNELS(3)
   ) u_sched (
-      .i_clk           (clk[11]),
-      .i_rst_n         (sched_rst_n),
-      .i_break         (sched_break),
-      .i_judge_vld     (sched_judge[8]),
-      .i_judge_chan    (sched_judge[7:6]),
-      .i_judge_op      (sched_judge[5:4]),
-      .i_judge_idx     (sched_judge[3:1]),
-      .i_judge_remove  ({sched_judge[0], sched_judge[1]}),
-      .i_commit_vld    (sched_commit[5]),
-      .i_commit_chan   (sched_commit[4:3]),
-      .i_commit_take   (sched_commit[2:1]),
-      .i_commit_slot   (sched_commit[0]),
-      .i_commit_overrun(sched_event[2] && sched_commit[0]),
-      .i_apply_vld     (sched_apply[7]),
-      .i_apply_chan    (sched_apply[6:5]),
-      .i_apply_take    (sched_apply[4:3]),
-      .i_apply_start   (sched_apply[2]),
-      .i_apply_stop    (sched_apply[1]),
-      .i_retire_vld    (sched_event[5]),
-      .i_retire_chan   (sched_event[4:3]),
-      .i_overrun_vld   (sched_event[2]),
-      .i_overrun_chan  (sched_event[1:0]),
-      .i_pick          (sched_pick)
+      .i_clk             (clk[11]),
+      .i_rst_n           (sched_rst_n),
+      .i_break           (sched_break),
+      .i_fe_running      (sched_running),
+      .i_time_valid      (1'b1),
+      .i_has_loop        (1'b1),
+      .i_owner           (sched_owner),
+      .i_wr_step         (sched_step),
+      .i_host_vld        (sched_host),
+      .i_host_sel        (sched_host_sel),
+      .i_host_data       (sched_host_data),
+      .i_hand_vld        (sched_hand),
+      .i_hand_chan       (sched_hand_chan),
+      .i_hand_idx        (sched_hand_idx),
+      .i_hand_stream     (sched_chan[0]),
+      .i_loop_vld        (sched_loop),
+      .i_loop_chan       (sched_loop_chan),
+      .i_loop_idx        (sched_loop_idx),
+      .i_loop_tag        (sched_loop_tag),
+      .i_loop_gen        (sched_loop_gen),
+      .i_prime_ready     (sched_corr[0]),
+      .i_prime_done_vld  (sched_corr[1]),
+      .i_prime_done_chan (sched_chan[1:0]),
+      .i_corr_retire_vld (sched_corr[2]),
+      .i_corr_retire_chan(sched_chan[3:2]),
+      .i_code_retire_vld (sched_corr[3]),
+      .i_code_retire_chan(sched_chan[5:4]),
+      .i_overrun_vld     (sched_overrun),
+      .i_overrun_chan    (sched_chan[1:0]),
+      .i_dump_vld        (sched_dump),
+      .i_dump_chan       (sched_chan[3:2]),
+      .i_dump_gen        (sched_loop_gen),
+      .i_dump_idx        (sched_loop_idx),
+      .i_dump_free       (sched_dump_free),
+      .i_epoch_vld       (sched_epoch),
+      .i_epoch_idx       (sched_hand_idx),
+      .i_epoch_open      (2'(sched_corr[4])),
+      .i_epoch_done_vld  (1'b0),
+      .i_epoch_done      ('0)
+  );
+
+  // The ring is 8 words deep in 4 banks, so words are overwritten within a few dozen cycles.
+  chb_buf_fv #(
+      .NUM_STREAMS(2),
+      .DEPTH      (8),
+      .BANKS      (4)
+  ) u_ring (
+      .i_clk        (ring_clk),
+      .i_rst_n      (ring_rst_n),
+      .i_break      (ring_break),
+      .i_word_vld   (ring_word_vld),
+      .i_word       (ring_word),
+      .i_corr_vld   (ring_read[0]),
+      .i_corr_stream(ring_read[1]),
+      .i_corr_run   (ring_run[0]),
+      .i_corr_word  (ring_word_idx[0]),
+      .i_acq_vld    (ring_read[2]),
+      .i_acq_stream (ring_read[3]),
+      .i_acq_run    (ring_run[1]),
+      .i_acq_word   (ring_word_idx[1]),
+      .i_pick       (ring_pick[0]),
+      .i_pick_stream(ring_pick[1])
+  );
+
+  assign ring_wr_word = u_ring.wr_word;
+  assign ring_run_now = u_ring.run;
+
+  // The transform runs with the fixed-delay pipelines of dv/formal at frames of 2 to 8 points,
+  // the fold at rows of 4 to 16 bins.
+  chb_fft_fv #(
+      .MIN_FRAME_W(1),
+      .FRAMES     (4)
+  ) u_frames (
+      .i_clk      (clk[12]),
+      .i_rst_n    (frames_rst_n),
+      .i_abort    (frames_abort),
+      .i_frame_try(frames_try),
+      .i_size     (frames_size),
+      .i_code_row (frames_code_row),
+      .i_slot     (frames_slot),
+      .i_exp      (frames_exp),
+      .i_tag      (frames_tag),
+      .i_pick     (frames_pick)
+  );
+
+  chb_acq_fold_fv #(
+      .MIN_FRAME_W(2)
+  ) u_fold (
+      .i_clk       (clk[13]),
+      .i_rst_n     (fold_rst_n),
+      .i_flush     (fold_flush),
+      .i_row_try   (fold_row),
+      .i_code_try  (fold_code),
+      .i_size      (fold_size),
+      .i_two_passes(fold_two),
+      .i_slot      (fold_slot),
+      .i_tag       (fold_tag),
+      .i_stall     (fold_stall),
+      .i_pick      (fold_pick)
+  );
+
+  chb_det_power_fv #(
+      .MIN_FRAME_W(1)
+  ) u_det (
+      .i_clk      (clk[14]),
+      .i_rst_n    (det_rst_n),
+      .i_flush    (det_flush),
+      .i_frame_try(det_try),
+      .i_size     (det_size),
+      .i_tag      (det_tag),
+      .i_pick     (det_pick)
   );
 
   // END
@@ -234,8 +497,22 @@ module tb;
   int meas_published = 0;
   int cache_hits = 0;
   int cache_fills = 0;
+  int queue_applied = 0;
+  int queue_behind = 0;
   int updates_applied = 0;
-  int updates_behind = 0;
+  int updates_in_turn = 0;
+  int stops_applied = 0;
+  int ring_passed = 0;
+  int ring_lost = 0;
+  int ring_picked = 0;
+  int rows_out = 0;
+  int code_rows_filled = 0;
+  int inverse_full = 0;
+  int fold_rows_out = 0;
+  int fold_two_pass_rows = 0;
+  int fold_code_rows = 0;
+  int det_frames_out = 0;
+  int det_frames_late = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -268,10 +545,67 @@ module tb;
   end
 
   always @(posedge clk[11]) begin
-    if (u_sched.rst_n && u_sched.pick_applied_r) begin
+    if (u_sched_ctx.rst_n && u_sched_ctx.pick_applied_r) begin
+      queue_applied++;
+      if (u_sched_ctx.pick_behind_r) begin
+        queue_behind++;
+      end
+    end
+    if (u_sched.rst_n && u_sched.upd_hit != '0) begin
       updates_applied++;
-      if (u_sched.pick_behind_r) begin
-        updates_behind++;
+      if (u_sched.upd_hit[1] && u_sched.upd_st_r[0] == u_sched.UPD_DONE
+          && u_sched.upd_chan_r[0] == u_sched.upd_chan_r[1]) begin
+        updates_in_turn++;
+      end
+    end
+    if (u_sched.rst_n && u_sched.blk.vld && u_sched.blk.stop_vld && !u_sched.brk_blk_r) begin
+      stops_applied++;
+    end
+  end
+
+  always @(posedge ring_clk) begin
+    if (u_ring.rst_n && u_ring.corr_rsp.vld) begin
+      ring_passed += int'(u_ring.corr_rsp.ok);
+      ring_lost += int'(u_ring.corr_due.lost && !u_ring.corr_rsp.ok);
+      ring_picked += int'(u_ring.corr_due.picked && u_ring.corr_rsp.ok);
+    end
+    if (u_ring.rst_n && u_ring.acq_rsp.vld) begin
+      ring_passed += int'(u_ring.acq_rsp.ok);
+      ring_lost += int'(u_ring.acq_due.lost && !u_ring.acq_rsp.ok);
+      ring_picked += int'(u_ring.acq_due.picked && u_ring.acq_rsp.ok);
+    end
+  end
+
+  always @(posedge clk[12]) begin
+    if (u_frames.rst_n && u_frames.pick_end && !u_frames.pick_code_row_r) begin
+      rows_out++;
+    end
+    if (u_frames.rst_n && u_frames.pick_at_access && u_frames.pick_code_row_r
+        && u_frames.fill_done) begin
+      code_rows_filled++;
+    end
+    if (u_frames.rst_n && u_frames.inv_frames_r == 4) begin
+      inverse_full++;
+    end
+  end
+
+  always @(posedge clk[13]) begin
+    if (u_fold.rst_n && u_fold.pick_end) begin
+      fold_rows_out++;
+      if (u_fold.pick_two_r) begin
+        fold_two_pass_rows++;
+      end
+      if (u_fold.pick_info_r.code_row) begin
+        fold_code_rows++;
+      end
+    end
+  end
+
+  always @(posedge clk[14]) begin
+    if (u_det.rst_n && u_det.pick_end) begin
+      det_frames_out++;
+      if (u_det.pick_late_r) begin
+        det_frames_late++;
       end
     end
   end
@@ -289,15 +623,40 @@ module tb;
       $error("no measurement record was published");
     end else if (cache_hits == 0 || cache_fills == 0) begin
       $error("the spectrum cache had no fill or no hit");
-    end else if (updates_behind == 0) begin
-      $error("no tracked rate update was applied behind an older one");
+    end else if (queue_behind == 0) begin
+      $error("no tracked rate update left the channel state behind an older one");
+    end else if (updates_in_turn == 0 || stops_applied == 0) begin
+      $display("%0d tracked rate updates applied, %0d in turn on one channel, %0d stops",
+               updates_applied, updates_in_turn, stops_applied);
+      $error("no two tracked rate updates were applied in turn, or no stop was applied");
+    end else if (ring_passed == 0 || ring_lost == 0 || ring_picked == 0) begin
+      $error("the ring passed no held word, failed no overwritten word or read no tracked word");
+    end else if (rows_out == 0 || code_rows_filled == 0 || inverse_full == 0) begin
+      $error(
+          "no followed data row left the transform, no code row filled or the queue never filled");
+    end else if (fold_two_pass_rows == 0 || fold_code_rows == 0) begin
+      $error("fold: %0d followed rows out, %0d of two passes, %0d code rows", fold_rows_out,
+             fold_two_pass_rows, fold_code_rows);
+    end else if (det_frames_late == 0 || det_frames_late == det_frames_out) begin
+      $error("detector: %0d followed frames out, %0d of them late", det_frames_out,
+             det_frames_late);
     end else begin
+      $display("%0d ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
+               ring_passed, ring_lost, ring_picked);
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
       $display("%0d measurement records published", meas_published);
       $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
-      $display("%0d tracked rate updates applied, %0d behind an older one", updates_applied,
-               updates_behind);
+      $display("%0d tracked updates left the channel state, %0d behind an older one",
+               queue_applied, queue_behind);
+      $display("%0d tracked rate updates applied, %0d in turn on one channel, %0d stops",
+               updates_applied, updates_in_turn, stops_applied);
+      $display("%0d followed rows out of the transform, %0d code rows filled", rows_out,
+               code_rows_filled);
+      $display("%0d followed rows out of the fold, %0d of two passes, %0d code rows",
+               fold_rows_out, fold_two_pass_rows, fold_code_rows);
+      $display("%0d followed frames out of the detector's realignment, %0d of them late",
+               det_frames_out, det_frames_late);
       $display("PASS");
     end
     $finish;
