@@ -490,8 +490,9 @@ module tb;
     if (i_rst_n && pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
       fork
         begin
-          repeat (30) @(posedge i_clk);
+          // The unit registers the write word, so the jump comes well ahead of the verdict.
           if (period_jump) wr_offset = widx_t'(1) << 27;
+          repeat (30) @(posedge i_clk);
           verdict.vld   <= 1'b1;
           verdict.dwell <= want_dwell && dwells_done == 0;
           verdict.dopp  <= 6'(dwell_dopp);
