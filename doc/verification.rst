@@ -962,6 +962,183 @@ assertion of one expression. The same assertions then run as concurrent
 assertions in the simulator, on the wrappers under random clocks and stimulus
 (dv/formal/tb_fv.sv).
 
+Layout
+------
+
+We lay out each unit of the default build alone on ASAP7, from its own
+synthesized netlist, with one flow configuration (syn/config.mk) and one set
+of constraints (syn/pnr.sdc). ``make pnr UNIT=<unit>`` runs one unit and
+``make pnr`` runs all twelve in turn. The transform is laid out at its full
+size of 4,096 points, and arrays over 4,096 bits are RAM macros behind the
+wrappers of rtl/common.
+
+The constraints carry the timing intent of ``make synth``: 400 MHz for the
+core clock, 65.4704 MHz for the sample clock and 50 ps of uncertainty. Every
+port has a maximum delay of 40% of its clock's period, and a minimum delay
+of 5% on inputs and 0 on outputs. The paths between the two clocks are held
+under one core period and have no hold check, because each of them is a
+synchronizer, a gray pointer or a setting held steady while it crosses. The
+time mark enters through a synchronizer and is not timed.
+
+Timing is repaired and signed off at the slow corner (WC) and the fast corner
+(BC) together, on the wires extracted after routing. The routed netlist is
+then proved equal to the unit's RTL, with the RAM macros compared at their
+pins. syn/pnr_check.py reads the reports of every unit and fails on a missing
+report, an unrouted net, a router DRC violation, a negative setup or hold
+slack at either corner, or an equivalence that did not end proved.
+
+Two rules came out of the runs:
+
+* An input that feeds a long compare is registered at the unit's edge (the
+  ring write word in ``chb_acq``, the spectrum lookup in ``chb_fft``). The
+  minimum input delay is taken against an ideal port clock while the
+  registers see 340 to 420 ps of clock tree, so the layout pads every input
+  path for hold, and behind the port that padding left no room for logic.
+* Hold is repaired 30 ps above zero. Detailed routing took back up to
+  20.3 ps of the hold slack estimated after global routing, most of it at
+  the data pins of RAM macros. A 40 ps margin ran the correlator's register
+  chains out of buffers.
+
+The table gives the last run of each unit. Tree is the commit the run was
+made on, and a unit whose RTL changed after that commit is named below.
+Every run in the table routed every net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tree
+     - Hold margin (ps)
+     - Cells
+     - Area (um2)
+     - WC setup WNS / TNS (ps)
+     - BC hold WNS / TNS (ps)
+     - Nets routed
+     - DRC
+     - Equivalence
+     - Run time (s)
+   * - ``chb_fe``
+     - 562d2c2
+     - 40
+     - 51,717
+     - 5,998
+     - 643.2 / 0
+     - 30.3 / 0
+     - 51,854
+     - 0
+     - Proved
+     - 288
+   * - ``chb_time``
+     - 562d2c2
+     - 40
+     - 21,032
+     - 3,261
+     - 356.7 / 0
+     - 35.7 / 0
+     - 21,014
+     - 0
+     - Proved
+     - 117
+   * - ``chb_code``
+     - 562d2c2
+     - 40
+     - 104,127
+     - 27,019
+     - 76.5 / 0
+     - 20.4 / 0
+     - 97,977
+     - 0
+     - Proved
+     - 1,109
+   * - ``chb_itf``
+     - f173286
+     - 30
+     - 25,149
+     - 2,987
+     - 92.7 / 0
+     - 25.7 / 0
+     - 27,329
+     - 0
+     - Proved
+     - 597
+   * - ``chb_det``
+     - f173286
+     - 30
+     - 43,755
+     - 16,048
+     - 233.7 / 0
+     - 14.0 / 0
+     - 42,547
+     - 0
+     - Proved
+     - 234
+   * - ``chb_acq``
+     - 7ddde59
+     - 30
+     - 48,496
+     - 32,060
+     - 264.4 / 0
+     - 17.5 / 0
+     - 38,192
+     - 0
+     - Proved
+     - 134
+   * - ``chb_fft``
+     - 2911649
+     - 20
+     - 265,456
+     - 100,235
+     - 343.9 / 0
+     - -0.3 / -0.3
+     - 260,877
+     - 0
+     - Proved
+     - 2,365
+   * - ``chb_corr``
+     - 7ddde59
+     - 30
+     - 151,539
+     - 22,726
+     - 286.1 / 0
+     - 19.1 / 0
+     - 156,423
+     - 0
+     - Proved
+     - 409
+   * - ``chb_sched``
+     - 7ddde59
+     - 30
+     - 267,815
+     - 33,429
+     - 34.7 / 0
+     - 18.7 / 0
+     - 266,286
+     - 0
+     - Proved
+     - 863
+
+Notes on the runs:
+
+* ``chb_fft`` misses hold at the fast corner by 0.3 ps, from ``access_r`` to
+  a data pin of a spectrum-cache macro, in its one run after the lookup
+  register was added (20 ps hold margin). That run met setup by 343.9 ps
+  where the run before the register missed it by 28.9 ps. The transform was
+  not laid out again at the 30 ps margin nor on the final tree, which
+  changed its rotators, because one run takes 40 minutes.
+* ``chb_corr`` first ran at a 40 ps hold margin and stopped after the clock
+  tree, with the hold repair out of buffers at 60 percent of the instance
+  count. The run in the table is the second, at 30 ps.
+* ``chb_fe``, ``chb_time`` and ``chb_code`` ran at a 40 ps hold margin
+  with the cap at 60 percent, before the final setting. The final tree
+  changes only assertions in their RTL.
+* The worst setup path of ``chb_code`` runs from input ``i_ss_chan`` to
+  output ``o_ss_sec_base`` without a register, so it holds 40% of the
+  period at each end and meets the rest by 76.5 ps.
+* The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
+  ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
+* ``chb_buf``, ``chb_loop`` and ``chb_host`` were not laid out on the final
+  tree, which changed all three.
+
 Coverage
 --------
 
