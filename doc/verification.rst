@@ -1129,11 +1129,11 @@ Notes on the runs:
   tree, with the hold repair out of buffers at 60 percent of the instance
   count. The run in the table is the second, at 30 ps.
 * ``chb_fe``, ``chb_time`` and ``chb_code`` ran at a 40 ps hold margin
-  with the cap at 60 percent, before the final setting. The final tree
-  changes only assertions in their RTL.
+  with the cap at 60 percent, before the final setting. For them and for
+  ``chb_itf`` and ``chb_det`` the final tree changes only assertions.
 * The worst setup path of ``chb_code`` runs from input ``i_ss_chan`` to
-  output ``o_ss_sec_base`` without a register, so it holds 40% of the
-  period at each end and meets the rest by 76.5 ps.
+  output ``o_ss_sec_base`` without a register, so the port delays take 80%
+  of the period and the logic between them has 76.5 ps to spare.
 * The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
   ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
 * ``chb_buf``, ``chb_loop`` and ``chb_host`` were not laid out on the final
