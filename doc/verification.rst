@@ -1116,6 +1116,17 @@ Every run in the table routed every net.
      - 0
      - Proved
      - 863
+   * - ``chb_buf``
+     - 60502b3
+     - 30
+     - 36,747
+     - 48,183
+     - 32.5 / 0
+     - 5.1 / 0
+     - 30,148
+     - 0
+     - Proved
+     - 139
 
 Notes on the runs:
 
@@ -1134,10 +1145,12 @@ Notes on the runs:
 * The worst setup path of ``chb_code`` runs from input ``i_ss_chan`` to
   output ``o_ss_sec_base`` without a register, so the port delays take 80%
   of the period and the logic between them has 76.5 ps to spare.
+* In ``chb_buf`` the worst setup path is also from port to port, from
+  input ``i_corr_rd`` to output ``o_acq_rd_ready``, 32.5 ps to spare.
 * The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
   ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
-* ``chb_buf``, ``chb_loop`` and ``chb_host`` were not laid out on the final
-  tree, which changed all three.
+* ``chb_loop`` and ``chb_host`` were not laid out on the final tree, which
+  changed both.
 
 Coverage
 --------
