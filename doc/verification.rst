@@ -1127,6 +1127,17 @@ Every run in the table routed every net.
      - 0
      - Proved
      - 139
+   * - ``chb_loop``
+     - 6e4d309
+     - 30
+     - 204,307
+     - 35,110
+     - 42.1 / 0
+     - 17.6 / 0
+     - 203,849
+     - 0
+     - Proved
+     - 371
 
 Notes on the runs:
 
@@ -1149,8 +1160,10 @@ Notes on the runs:
   input ``i_corr_rd`` to output ``o_acq_rd_ready``, 32.5 ps to spare.
 * The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
   ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
-* ``chb_loop`` and ``chb_host`` were not laid out on the final tree, which
-  changed both.
+* The worst setup path of ``chb_loop`` starts at the reset input
+  ``i_rst_n``, 42.1 ps to spare.
+* ``chb_host`` was not laid out on the final tree, which changed its dump
+  queue.
 
 Coverage
 --------
