@@ -1138,6 +1138,17 @@ Every run in the table routed every net.
      - 0
      - Proved
      - 371
+   * - ``chb_host``
+     - Not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
 
 Notes on the runs:
 
