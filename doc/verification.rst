@@ -995,7 +995,7 @@ Two rules came out of the runs:
   registers see 340 to 420 ps of clock tree, so the layout pads every input
   path for hold, and behind the port that padding left no room for logic.
 * Hold is repaired 30 ps above zero. Detailed routing took back up to
-  20.3 ps of the hold slack estimated after global routing, most of it at
+  24.9 ps of the hold slack estimated after global routing, most of it at
   the data pins of RAM macros. A 40 ps margin ran the correlator's register
   chains out of buffers.
 

@@ -31,7 +31,7 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
 # Hold is repaired on the estimated clock tree and wires. After detailed routing the extracted
-# ones took back up to 20.3 ps at the fast corner, most at the data pins of RAM macros, so the
+# ones took back up to 24.9 ps at the fast corner, most at the data pins of RAM macros, so the
 # repair aims 30 ps above zero. At 40 ps the correlator's register chains ran out of buffers.
 export HOLD_SLACK_MARGIN = 30
 export POST_CTS_TCL = $(PNR_SYN_DIR)pnr_hold.tcl
