@@ -437,10 +437,10 @@ namespace chb {
 // The scheduler holds a loop-owned channel before X + D until the update is
 // armed, so the outcome is fixed by the session alone: an update at or after
 // the session's host stop is refused, as is one the range rule refuses. A
-// stream break or an overrun stop drops the updates the judge has not ruled
-// on, which depends on timing, so the model gives the ruling the update
-// would get without the event and the harness takes a dropped record in its
-// place.
+// stream break or an overrun stop drops the update the judge has not ruled
+// on. Only the last dump of the generation can have one, and whether it does
+// is a matter of cycles, so the model gives the ruling that update would get
+// without the event and the harness takes a dropped record in its place.
 void Model::loop_dump(Session& s, const Dump& d) {
   LoopRecord rec = loop_->process(d);
   uint64_t at = rec.update_sample;

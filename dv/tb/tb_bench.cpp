@@ -470,6 +470,29 @@ void Bench::on_trk(const Record& record)
                    (unsigned long long)loop.dump_sample));
     design_loop_q_[loop.channel].push_back(record);
     loop_log_[loop.channel].push_back(loop);
+
+    // The scheduler holds a loop-owned channel before X + LOOP_DELAY until
+    // the update of the dump at X is armed, and the next dump closes more
+    // than LOOP_DELAY after X. Only the update of the last dump of a
+    // generation can therefore still wait for the judge when a break or an
+    // overrun stop ends it, and only that one may be dropped.
+    int ch = loop.channel;
+    if (loop.first) {
+      env.check(!drop_unexplained_[ch],
+                strf("channel %d: update of the dump at %llu dropped without a stream break or overrun stop", ch,
+                     (unsigned long long)drop_sample_[ch]));
+      drop_unexplained_[ch] = false;
+      ended_[ch] = false;
+    } else {
+      env.check(!last_dropped_[ch], strf("channel %d: update of the dump at %llu dropped, but the generation went on "
+                                         "to the dump at %llu", ch, (unsigned long long)drop_sample_[ch],
+                                         (unsigned long long)loop.dump_sample));
+    }
+    last_dropped_[ch] = loop.dropped;
+    if (loop.dropped) {
+      drop_sample_[ch] = loop.dump_sample;
+      drop_unexplained_[ch] = !ended_[ch];
+    }
     // An accepted update joins the phase arithmetic of the channel
     if (!loop.refused && !loop.dropped) {
       Command cmd;
@@ -527,8 +550,10 @@ void Bench::compare_dump(int ch, const Record& record, const chb::Dump& dump)
 
 void Bench::compare_loop(int ch, const Record& record, const chb::LoopRecord& loop)
 {
-  // A stream break or an overrun stop drops the update of a dump still in the
-  // engine, which the model cannot time; the test checks where drops fall
+  // Whether the judge ruled on the last update before the event is a matter
+  // of cycles that the model does not follow, so a drop replaces the model's
+  // outcome there. on_trk checks that it is the last of a generation ended by
+  // a break or an overrun stop.
   chb::LoopRecord expected = loop;
   if (!record.data.empty() && (record.data[0] >> 63) != 0) {
     expected.dropped = true;
@@ -565,6 +590,18 @@ void Bench::set_loop_delay(uint32_t samples)
   env.wr(CHB_LOOP_DELAY, samples);
   loop_delay_ = samples & CHB_LOOP_DELAY_MASK;
   model.loop().set_delay(loop_delay_);
+}
+
+void Bench::note_loop_delay(uint32_t samples)
+{
+  loop_delay_ = samples & CHB_LOOP_DELAY_MASK;
+  model.loop().set_delay(loop_delay_);
+}
+
+void Bench::end_generation(int ch)
+{
+  ended_[ch] = true;
+  drop_unexplained_[ch] = false;
 }
 
 void Bench::check_invariants(int ch, const Record& record)
@@ -723,6 +760,7 @@ void Bench::note_break()
                      (unsigned long long)loop.dump_sample));
     design_loop_q_[ch].clear();
     model_loop_q_[ch].clear();
+    end_generation(ch);
     active_[ch] = false;
     have_k_[ch] = false;
     track_[ch].stop(0);
@@ -748,6 +786,7 @@ void Bench::note_core_reset()
 void Bench::forget_channel(int ch, uint64_t last)
 {
   model.force_stop(ch, last);
+  end_generation(ch);
   track_[ch].stop(last + 1);
   active_[ch] = false;
 }
@@ -789,6 +828,9 @@ void Bench::finish(uint64_t lead)
       env.check(false, strf("channel %d: %zu loop records missing, first for the dump at %llu", ch,
                             model_loop_q_[ch].size(), (unsigned long long)model_loop_q_[ch].front().dump_sample));
     model_loop_q_[ch].clear();
+    env.check(!drop_unexplained_[ch],
+              strf("channel %d: update of the dump at %llu dropped without a stream break or overrun stop", ch,
+                   (unsigned long long)drop_sample_[ch]));
   }
   // With every channel idle, epochs complete as soon as they open, ahead of
   // the samples; such records must hold no valid entry.

@@ -109,6 +109,8 @@ class Bench {
   // Loop engine: registers written to the design and the model alike
   void loop_write(uint32_t addr, uint32_t value);
   void set_loop_delay(uint32_t samples);
+  // LOOP_DELAY as the design holds it, when a write of the test may have been ignored
+  void note_loop_delay(uint32_t samples);
   // A loop register write that the design sees between two dumps: the model
   // takes it once it has processed every sample before cut
   void loop_write_at(uint64_t cut, uint32_t addr, uint32_t value);
@@ -168,6 +170,13 @@ class Bench {
   std::array<std::deque<Record>, chb::kChannels> design_loop_q_;
   std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
   std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
+  // Dropped updates: the last loop record of the channel was dropped, a break
+  // or overrun stop has ended its generation, or a drop still waits for one
+  std::array<bool, chb::kChannels> last_dropped_{};
+  std::array<bool, chb::kChannels> ended_{};
+  std::array<bool, chb::kChannels> drop_unexplained_{};
+  std::array<uint64_t, chb::kChannels> drop_sample_{};
+  void end_generation(int ch);
   uint64_t loops_checked_ = 0;
   struct LoopWrite {
     uint64_t cut;
