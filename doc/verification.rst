@@ -245,12 +245,24 @@ each update for ``X + LOOP_DELAY`` and predicts the loop record, which the
 top-level harness compares word by word with the record in memory. The
 scheduler holds a loop-owned channel until its update is armed, so the model
 judges the update from the channel's own commands: an update at or after the
-channel's host stop is refused, and any other is accepted. A stream break or
-an overrun stop drops the updates the judge has not ruled on yet, which
-depends on timing, so the harness takes a record with the ``dropped`` bit in
-place of the model's, with ``refused`` clear and every other field equal. The
-tests check that drops fall only on the last dumps before the event and
-never set ``LOOP_STATUS.refused`` or ``IRQ_STATUS.loop_refused``.
+channel's host stop is refused, and any other is accepted.
+
+A stream break or an overrun stop drops the update that the judge has not
+ruled on yet. Because the scheduler holds the channel before
+``X + LOOP_DELAY`` until the update of the dump at ``X`` is armed, and the
+next dump closes more than ``LOOP_DELAY`` after ``X``, only the last dump of
+a generation can still wait for the judge when the event comes. Whether it
+does is a matter of core cycles that the interface specification does not
+give: it bounds neither the engine's latency from a dump to the ruling on
+its update nor the cycle at which a break stops the channels, and the
+instant a dump leaves the correlator is not tied to the sample index at the
+pins. The model therefore gives that update the ruling it would get without
+the event, and the harness takes a record with the ``dropped`` bit in its
+place, with ``refused`` clear and every other field equal. A drop must be
+the last loop record of its generation, and a stream break or an overrun
+stop that the test reports must end that generation. Any other drop fails
+the test, and the tests check that drops never set ``LOOP_STATUS.refused``
+or ``IRQ_STATUS.loop_refused``.
 
 The model keeps every prompt sign and secondary index since a channel's
 dump with ``first`` set, so a secondary-code search can be replayed at any
@@ -298,6 +310,46 @@ Three more tests follow the loop engine through its special cases:
   the old delay. A write with host-owned channels alone, and one after the
   loop-owned channels stopped, are taken, and the next run uses the new
   delay.
+
+Four more tests cover the corners of these features:
+
+* ``loop_ss_bounds`` searches codes of 1, 2 and 1,024 chips and the 25-chip
+  code over dumps of four periods. Two chips tie at every offset, so the
+  result must be offset 0 with ``tie`` set and ``valid`` clear. The 1,024-chip
+  code runs under steady data, so a full window must give ``|M(k)|`` of
+  1,024 at the newest dump's chip. The 25-chip code is searched right after
+  its first dump, where one sign ties every offset, and after its third. A
+  second start written while a 1,024-chip search is busy must be ignored.
+  After the closing stops, when nothing else reads the code RAM, searches
+  of 1,024 chips and of one chip must be done within ``SL + 128`` cycles of
+  the start write. Every result is compared with the model at the snapshot
+  that ``LOOP_SS_INFO`` names.
+* ``loop_drop_last`` runs eight loop-owned channels on 64-chip codes, a
+  dump every 4,096 samples, through six stream breaks at random points of
+  the dump interval, every other one with the memory port held for 4,000 to
+  24,000 cycles first. The correlator is held back while dumps wait, so at
+  such a break a channel may trail the pins by up to 8,192 samples, and the
+  model's dumps past the channel's last are not expected. Each channel may
+  drop at most one update per break, at least one update must be dropped in
+  all, ``CH_STATUS.break`` must be set and ``LOOP_STATUS.refused`` and
+  ``IRQ_STATUS.loop_refused`` must stay clear. The channels start again at
+  once after each break.
+* ``loop_delay_stop_edge`` writes ``LOOP_DELAY`` back to back, with a read
+  of it and of both channels' state after each write, while the last of two
+  loop-owned channels reaches its host stop, and again right after a stream
+  break. Every write must read back as taken or as ignored with the delay in
+  force, a write after a read that saw both channels idle must be taken, a
+  write followed by a read that saw one busy must be ignored, and no write
+  may be ignored after one was taken. The next run must track with the delay
+  that was taken.
+* ``loop_irq_causes`` sets ``loop_refused`` with a host stop half a loop
+  delay after a dump, ``epoch_lost`` and ``tmark_lost`` in one hold of the
+  memory port, and ``lock_lost`` by raising the code-lock threshold. With
+  the four set together, and ``cmd_refused`` and ``time_mark`` beside them,
+  each is cleared by writing its own bit alone in a random order. Writing 0
+  must clear nothing, the others must stay set, and ``o_irq`` must follow
+  the one enabled bit. Clearing ``LOOP_STATUS.lock_lost`` and ``refused``
+  must leave ``IRQ_STATUS`` and the other flag as they are.
 
 Every interrupt cause has its own bit. ``meas_overrun`` checks
 ``epoch_lost`` without ``tmark_lost``, ``time_mark_lost`` the reverse,

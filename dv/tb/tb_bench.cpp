@@ -743,7 +743,7 @@ void Bench::note_break()
     // Samples still in flight at the break are never processed, so a dump
     // the model closes near the end of the inputs may be missing.
     for (const chb::Dump& dump : model_q_[ch]) {
-      if (expect.allow_gaps || dump.epoch_sample + 512 >= inputs) {
+      if (expect.allow_gaps || dump.epoch_sample + expect.break_lag >= inputs) {
         skipped_++;
         continue;
       }
@@ -755,7 +755,7 @@ void Bench::note_break()
     env.check(design_loop_q_[ch].empty(), strf("channel %d: %zu loop records before the break that the model does "
                                                "not produce", ch, design_loop_q_[ch].size()));
     for (const chb::LoopRecord& loop : model_loop_q_[ch])
-      env.check(expect.allow_gaps || loop.dump_sample + 512 >= inputs,
+      env.check(expect.allow_gaps || loop.dump_sample + expect.break_lag >= inputs,
                 strf("channel %d: loop record for the dump at %llu before the break is missing", ch,
                      (unsigned long long)loop.dump_sample));
     design_loop_q_[ch].clear();

@@ -57,6 +57,7 @@ struct Expectations {
   bool allow_markers = false; // lost-record markers may appear
   bool allow_gaps = false;    // drops may appear
   bool allow_loop = false;    // loop records may appear
+  uint64_t break_lag = 512;   // samples a channel may trail the pins at a stream break
   // Per channel, dumps closed inside [first, second] have only their first four words compared
   std::map<int, std::pair<uint64_t, uint64_t>> sums_unchecked;
 };

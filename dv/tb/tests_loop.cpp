@@ -1,4 +1,5 @@
 #include <cmath>
+#include <functional>
 
 #include "tb_common.h"
 
@@ -1038,5 +1039,645 @@ TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
   check_loops(env, bench, loop_b, 6);
   env.check(bench.design_loops(loop_a).size() > before + 4, "no loop records after the delay change");
   env.note(strf("%u writes ignored under traffic", writes));
+  report(env, bench);
+}
+
+// SECONDARY-CODE SEARCH AT ITS BOUNDS
+namespace {
+
+constexpr uint64_t seed_loop_ss_bounds = 0x100C'000F;
+constexpr uint64_t seed_loop_drop_last = 0x100C'0010;
+constexpr uint64_t seed_loop_delay_stop_edge = 0x100C'0011;
+constexpr uint64_t seed_loop_irq_causes = 0x100C'0012;
+
+uint32_t ss_metric(uint32_t status)
+{
+  uint32_t field = CHB_FIELD_GET(status, CHB_LOOP_SS_STATUS_METRIC_SHIFT, CHB_LOOP_SS_STATUS_METRIC_MASK);
+  return field;
+}
+
+int ss_score(uint32_t status)
+{
+  uint32_t field = ss_metric(status);
+  return field & 0x800 ? int(field) - 0x1000 : int(field);
+}
+
+uint32_t ss_offset(uint32_t status)
+{
+  return CHB_FIELD_GET(status, CHB_LOOP_SS_STATUS_OFFSET_SHIFT, CHB_LOOP_SS_STATUS_OFFSET_MASK);
+}
+
+uint32_t ss_count(uint32_t info) { return CHB_FIELD_GET(info, CHB_LOOP_SS_INFO_HC_SHIFT, CHB_LOOP_SS_INFO_HC_MASK); }
+
+// Start a search and poll until done. Returns the core cycles from the end of
+// the start write to the start of the last poll that still saw the search
+// running, which bounds the search time from below.
+uint64_t run_search(Env& env, int ch, uint32_t sl, uint32_t& status, uint32_t& info)
+{
+  env.wr(CHB_LOOP_SS_CTRL, uint32_t(ch) | ((sl - 1) << CHB_LOOP_SS_CTRL_LEN_SHIFT) | CHB_LOOP_SS_CTRL_START);
+  uint64_t written = env.sim().core_cycle();
+  uint64_t running = written;
+  for (;;) {
+    uint64_t poll = env.sim().core_cycle();
+    status = env.rd(CHB_LOOP_SS_STATUS);
+    if (status & CHB_LOOP_SS_STATUS_DONE) break;
+    running = poll;
+    if (poll > written + 40000) {
+      env.check(false, strf("channel %d: secondary search of %u chips not done after 40,000 cycles", ch, sl));
+      break;
+    }
+  }
+  info = env.rd(CHB_LOOP_SS_INFO);
+  return running - written;
+}
+
+// A search whose snapshot holds fewer than 1,024 signs names its dump by hc
+void check_short_search(Bench& bench, int ch, uint32_t sl, uint32_t status, uint32_t info, const char* what)
+{
+  Env& env = bench.env;
+  uint32_t hc = ss_count(info);
+  env.check(hc >= 1 && hc < chb::kSignHistory && hc <= bench.model.loop().dumps_since_first(ch),
+            strf("%s: channel %d: LOOP_SS_INFO 0x%08x, the model has %u dumps", what, ch, info,
+                 bench.model.loop().dumps_since_first(ch)));
+  if (hc < 1 || hc >= chb::kSignHistory || hc > bench.model.loop().dumps_since_first(ch)) return;
+  chb::SecondarySearch want = bench.model.loop_search(ch, sl - 1, hc);
+  env.check(status == want.status() && info == want.info(),
+            strf("%s: channel %d, SL %u, dump %u: LOOP_SS_STATUS 0x%08x INFO 0x%08x, model 0x%08x 0x%08x", what, ch, sl,
+                 hc, status, info, want.status(), want.info()));
+  // Rules that hold whatever the signs: W = min(hc, SL) bounds |M|, a
+  // single sign ties every offset of a longer code, and a short history is
+  // never valid
+  uint32_t width = std::min(hc, sl);
+  int score = ss_score(status);
+  env.check(uint32_t(std::abs(score)) <= width && (std::abs(score) % 2) == int(width % 2),
+            strf("%s: channel %d: M %d over %u signs", what, ch, score, width));
+  if (width == 1 && sl > 1)
+    env.check((status & CHB_LOOP_SS_STATUS_TIE) && ss_offset(status) == 0 && std::abs(score) == 1,
+              strf("%s: channel %d: one sign against %u chips gives LOOP_SS_STATUS 0x%08x", what, ch, sl, status));
+  if (hc < sl)
+    env.check(!(status & CHB_LOOP_SS_STATUS_VALID),
+              strf("%s: channel %d: valid with %u signs for %u chips", what, ch, hc, sl));
+}
+
+}  // namespace
+
+TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
+{
+  chb::gen::GenConfig cfg = gen_config(env);
+  Bench bench(env, cfg);
+  const uint32_t length = 64;
+
+  // One chip, two chips (every offset ties), 1,024 chips under steady data,
+  // and the 25-chip code over four periods per dump
+  std::vector<SyncChannel> channels(4);
+  const uint32_t lengths[4] = {1, 2, 1024, 25};
+  const uint32_t periods[4] = {1, 1, 1, 4};
+  for (size_t k = 0; k < channels.size(); k++) {
+    SyncChannel& sc = channels[k];
+    sc.ch = 20 + int(k);
+    sc.sat = k;
+    sc.sl = lengths[k];
+    if (sc.sl == 1) sc.code = {1};
+    else if (sc.sl == 2) sc.code = {0, 1};
+    else if (sc.sl == 25) sc.code = code_bits(kCs25);
+    else
+      for (uint32_t j = 0; j < sc.sl; j++) sc.code.push_back(uint8_t(env.rand(2)));
+    chb::gen::Satellite sat = memory_sat(env, length, 50.0);
+    sat.chip_hz = cfg.fs / 5.0;
+    sat.amplitude = 12.0;
+    sat.doppler_hz = k == 2 ? 0.0 : 700.0 * double(k) - 1100.0;
+    sat.doppler_rate = 0.0;
+    sat.secondary = sc.code;
+    sat.data = {0};
+    sat.bit_periods = 1;
+    sat.data_offset = 0;
+    sc.signal = sat;
+    bench.gen.add(sat);
+  }
+  loop_bring_up(bench, 192);
+  for (size_t k = 0; k < channels.size(); k++) {
+    SyncChannel& sc = channels[k];
+    config_loop_mem(bench, sc.ch, sc.signal.chips, 0x100 + 0x10 * uint32_t(sc.ch));
+    chb::ChannelConfig c = bench.model.channel_config(sc.ch);
+    c.sec_base = 0x800 + 0x40 * uint32_t(sc.sat);
+    for (uint32_t w = 0; w * 32 < sc.sl; w++) {
+      uint32_t word = 0;
+      for (uint32_t b = 0; b < 32 && w * 32 + b < sc.sl; b++) word |= uint32_t(sc.code[w * 32 + b]) << b;
+      bench.write_code_ram(c.sec_base + w, word);
+    }
+    bench.config_channel(sc.ch, c);
+    LoopSetup ls;
+    ls.code_period_s = 5.0 * length / cfg.fs;
+    ls.int_len = periods[k];
+    setup_loop(bench, sc.ch, ls);
+    for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * sc.ch + 4 * n, 0);
+  }
+
+  // The control register reads back without start
+  env.wr(CHB_LOOP_SS_CTRL, 0x2Au | (0x155u << CHB_LOOP_SS_CTRL_LEN_SHIFT));
+  env.check(env.rd(CHB_LOOP_SS_CTRL) == (0x2Au | (0x155u << CHB_LOOP_SS_CTRL_LEN_SHIFT)),
+            strf("LOOP_SS_CTRL reads 0x%08x", env.rd(CHB_LOOP_SS_CTRL)));
+
+  uint64_t start = bench.now() + 3000;
+  bench.hold(start);
+  for (size_t k = 0; k < channels.size(); k++) {
+    SyncChannel& sc = channels[k];
+    chb::Command cmd = start_code(bench, sc.ch, sc.sat, start, periods[k], length);
+    int64_t period = int64_t(std::floor(bench.gen.code_phase(sc.sat, double(start)) / length));
+    sc.first_period = period;
+    cmd.sec_len = sc.sl;
+    cmd.sec_index = uint32_t(period % int64_t(sc.sl));
+    expect_outcome(env, bench.command(cmd), chb::kAccepted, "start");
+  }
+  bench.release(start);
+  env.check((env.rd(CHB_LOOP_SS_CTRL) & CHB_LOOP_SS_CTRL_START) == 0, "LOOP_SS_CTRL.start reads 1");
+
+  // The four-period channel after its first dump and after its third
+  const SyncChannel& wide = channels[3];
+  uint64_t first_dump = start;
+  for (uint32_t epochs = 0; epochs < 4;) {
+    first_dump++;
+    if (bench.track(wide.ch).epoch_at(first_dump)) epochs++;
+  }
+  // The model trails the pins, so results are checked after the closing stops
+  std::vector<std::function<void()>> checks;
+  uint32_t status = 0, info = 0;
+  bench.run_to(first_dump + 900);
+  run_search(env, wide.ch, wide.sl, status, info);
+  env.check(ss_count(info) == 1, strf("search 900 samples after the first dump: LOOP_SS_INFO 0x%08x", info));
+  checks.push_back([&bench, &wide, status, info] {
+    check_short_search(bench, wide.ch, wide.sl, status, info, "first dump");
+  });
+  bench.run_to(first_dump + 2 * 1280 + 900);
+  run_search(env, wide.ch, wide.sl, status, info);
+  checks.push_back([&bench, &wide, status, info] {
+    check_short_search(bench, wide.ch, wide.sl, status, info, "third dump");
+  });
+
+  // One and two chips early in the history, with the generator's signs
+  std::vector<SyncSearch> searches;
+  bench.run_to(start + 320 * 7 + env.rand(320));
+  searches.push_back(start_search(bench, channels, 0));
+  searches.push_back(start_search(bench, channels, 1));
+  for (size_t k = 0; k < 2; k++) {
+    const SyncSearch& search = searches[k];
+    env.check(!(search.status & CHB_LOOP_SS_STATUS_TIE) == (channels[k].sl == 1) &&
+                  ss_offset(search.status) == 0 && bool(search.status & CHB_LOOP_SS_STATUS_VALID) == (channels[k].sl == 1),
+              strf("SL %u: LOOP_SS_STATUS 0x%08x", channels[k].sl, search.status));
+  }
+
+  // 1,024 chips with fewer signs than chips
+  bench.run_to(start + 320 * 600 + env.rand(320));
+  searches.push_back(start_search(bench, channels, 2));
+  env.check(!(searches.back().status & CHB_LOOP_SS_STATUS_VALID), "1,024 chips over about 600 signs is valid");
+
+  // A full history, with a second start written while the search is busy
+  bench.run_to(start + 320 * 1090 + env.rand(320));
+  {
+    const SyncChannel& sc = channels[2];
+    SyncSearch search;
+    search.channel = 2;
+    bench.sync();
+    search.lowest = dumps_since_first(bench, sc.ch);
+    env.wr(CHB_LOOP_SS_CTRL, uint32_t(sc.ch) | ((sc.sl - 1) << CHB_LOOP_SS_CTRL_LEN_SHIFT) | CHB_LOOP_SS_CTRL_START);
+    env.wr(CHB_LOOP_SS_CTRL, uint32_t(channels[0].ch) | CHB_LOOP_SS_CTRL_START);
+    uint32_t busy = env.rd(CHB_LOOP_SS_STATUS);
+    env.check((busy & (CHB_LOOP_SS_STATUS_BUSY | CHB_LOOP_SS_STATUS_DONE | CHB_LOOP_SS_STATUS_VALID |
+                       CHB_LOOP_SS_STATUS_TIE)) == CHB_LOOP_SS_STATUS_BUSY,
+              strf("LOOP_SS_STATUS 0x%08x a few cycles into a search of 1,024 chips", busy));
+    env.sim().wait_until([&] { return (env.rd(CHB_LOOP_SS_STATUS) & CHB_LOOP_SS_STATUS_DONE) != 0; }, 40000,
+                         "LOOP_SS_STATUS.done");
+    search.status = env.rd(CHB_LOOP_SS_STATUS);
+    search.info = env.rd(CHB_LOOP_SS_INFO);
+    bench.sync();
+    search.highest = dumps_since_first(bench, sc.ch) + 4;
+    searches.push_back(search);
+    checks.push_back([&bench, &channels, search] {
+      bool chip = check_search(bench, channels, search);
+      bench.env.check(chip, strf("full search of 1,024 chips: LOOP_SS_STATUS 0x%08x INFO 0x%08x not checked against "
+                                 "the newest dump's chip", search.status, search.info));
+    });
+    // Steady data and clean signs agree at every chip, so |M| is the window
+    env.check(ss_count(search.info) == chb::kSignHistory && std::abs(ss_score(search.status)) == 1024 &&
+                  (search.status & CHB_LOOP_SS_STATUS_VALID),
+              strf("full search of 1,024 chips: LOOP_SS_STATUS 0x%08x INFO 0x%08x", search.status, search.info));
+  }
+  bench.finish();
+  for (size_t k = 0; k + 1 < searches.size(); k++) check_search(bench, channels, searches[k]);
+  for (auto& check : checks) check();
+
+  // With every channel idle nothing else reads the code RAM, so the search
+  // time is within SL + 128 cycles of the start write
+  for (uint32_t sl : {1024u, 1u}) {
+    size_t index = sl == 1 ? 3 : 2;
+    const SyncChannel& sc = channels[index];
+    uint64_t lowest = run_search(env, sc.ch, sl, status, info);
+    env.check(lowest <= sl + 128,
+              strf("channel %d: search of %u chips still running %llu cycles after the start write", sc.ch, sl,
+                   (unsigned long long)lowest));
+    if (sl == 1) {
+      check_short_search(bench, sc.ch, 1, status, info, "one chip of the 25-chip code after the stop");
+    } else {
+      SyncSearch search;
+      search.channel = index;
+      search.status = status;
+      search.info = info;
+      search.lowest = search.highest = dumps_since_first(bench, sc.ch);
+      check_search(bench, channels, search);
+    }
+    env.note(strf("search of %u chips seen running %llu cycles after the start write", sl, (unsigned long long)lowest));
+  }
+  for (const SyncChannel& sc : channels) check_loops(env, bench, sc.ch, 20);
+  env.note(strf("%zu searches of 1, 2 and 1,024 chips", searches.size()));
+  report(env, bench);
+}
+
+// DROPPED UPDATES OVER MANY BREAKS
+// Eight loop-owned channels on 64-chip codes meet six stream breaks at random
+// points of their dump interval, every other one with the memory port held
+// first so that dumps wait in the engine. The harness allows a drop only on
+// the last loop record of a generation that a break ended.
+TB_TEST(loop_drop_last, seed_loop_drop_last, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 64;
+  const int count = 8;
+  std::vector<chb::gen::Satellite> sats;
+  for (int k = 0; k < count; k++) {
+    sats.push_back(memory_sat(env, length, 50.0));
+    sats.back().doppler_hz = -2000.0 + 500.0 * k;
+    bench.gen.add(sats.back());
+  }
+  // The correlator is held back while dumps wait, so at a break the channels
+  // can trail the pins by the hold
+  bench.expect.break_lag = 8192;
+  loop_bring_up(bench, 128 + 64 * uint32_t(env.rand(16)));
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 60.0;
+  ls.dll_hz = 5.0;
+  ls.prescale = 0;
+  std::vector<int> chans;
+  for (int k = 0; k < count; k++) {
+    chans.push_back(8 * k + int(env.rand(8)));
+    config_loop_mem(bench, chans[k], sats[k].chips, 0x200 + 2 * uint32_t(k));
+    setup_loop(bench, chans[k], ls);
+  }
+  std::vector<size_t> fresh(count);
+  auto start_all = [&](const char* what) {
+    for (int k = 0; k < count; k++) fresh[k] = bench.design_loops(chans[k]).size();
+    uint64_t at = bench.now() + 2000;
+    bench.hold(at);
+    for (int k = 0; k < count; k++)
+      expect_outcome(env, bench.command(start_code(bench, chans[k], size_t(k), at + env.rand(4096), 1, length)),
+                     chb::kAccepted, what);
+    bench.release(at);
+  };
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
+  start_all("first start");
+
+  unsigned drops = 0, held_drops = 0;
+  const int breaks = 6;
+  for (int b = 0; b < breaks; b++) {
+    bench.run_to(bench.now() + 24000 + env.rand(4096));
+    bool held = b % 2 == 1;
+    if (held) {
+      env.mem().set_hold(true);
+      bench.run_cycles(4000 + env.rand(20000));
+    } else {
+      bench.run_cycles(env.rand(4000));
+    }
+    env.fe_stop();
+    env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+    env.mem().set_hold(false);
+    bench.run_cycles(20000);
+    bench.note_break();
+    for (int k = 0; k < count; k++) {
+      int ch = chans[k];
+      uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
+      env.check(status & CHB_CH_STATUS_BREAK, strf("break %d: channel %d: CH_STATUS 0x%08x without break", b, ch, status));
+      env.wr(chb_ch_reg(ch, CHB_CH_STATUS), CHB_CH_STATUS_BREAK);
+      auto& loops = bench.design_loops(ch);
+      env.check(loops.size() > fresh[k] + 2, strf("break %d: channel %d: %zu loop records in the run", b, ch,
+                                                  loops.size() - fresh[k]));
+      unsigned dropped = 0;
+      for (size_t n = fresh[k]; n < loops.size(); n++) dropped += loops[n].dropped;
+      env.check(dropped <= 1, strf("break %d: channel %d: %u dropped updates", b, ch, dropped));
+      drops += dropped;
+      held_drops += held ? dropped : 0;
+      uint32_t loop_status = env.rd(chb_loop_reg(ch, 0x8));
+      env.check(!(loop_status & CHB_LOOP_STATUS_REFUSED),
+                strf("break %d: channel %d: LOOP_STATUS 0x%08x with refused", b, ch, loop_status));
+    }
+    env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_LOOP_REFUSED), strf("break %d: IRQ_STATUS.loop_refused set", b));
+
+    // Restart at once in the new run
+    env.fe_start(0);
+    start_all("start after a break");
+    bench.run_to(bench.now() + 12000);
+    for (int k = 0; k < count; k++) {
+      auto& loops = bench.design_loops(chans[k]);
+      env.check(loops.size() > fresh[k] && loops[fresh[k]].first && !loops[fresh[k]].dropped,
+                strf("break %d: channel %d: no fresh loop record after the restart", b, chans[k]));
+    }
+  }
+  bench.run_to(bench.now() + 20000);
+  bench.finish();
+
+  // Every record was compared with the model as it came. Tracking quality is
+  // not checked here, so a freewheeling record is left to that comparison.
+  for (int ch : chans) {
+    uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+    env.check(status == bench.model.loop().status(ch),
+              strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
+    env.check(bench.design_loops(ch).size() >= 20, strf("channel %d: %zu loop records", ch, bench.design_loops(ch).size()));
+  }
+  env.check(drops > 0, strf("no update dropped over %d breaks", breaks));
+  env.note(strf("%u updates dropped over %d breaks, %u of them after a hold of the memory port", drops, breaks,
+                held_drops));
+  report(env, bench);
+}
+
+// LOOP_DELAY WRITES AS THE LAST LOOP-OWNED CHANNEL STOPS
+namespace {
+
+// Writes LOOP_DELAY back to back while the loop-owned channels go idle. A
+// write is ignored while one of them is armed or active, so each write must
+// read back as taken or as ignored with the last taken value, must be taken
+// once a status read before it saw every channel idle, and must be ignored
+// if a status read after it still saw one busy. Returns the delay in force.
+bool loop_channels_busy(Env& env, const std::vector<int>& chans)
+{
+  bool any = false;
+  for (int ch : chans) any |= ch_state(env, ch) != CHB_CH_STATE_IDLE;
+  return any;
+}
+
+uint32_t delay_writes_at_stop(Env& env, const std::vector<int>& chans, uint32_t delay, uint32_t first_value,
+                              uint64_t cycles, const char* what)
+{
+  auto busy = [&] { return loop_channels_busy(env, chans); };
+  bool busy_before = true;
+  bool taken_seen = false;
+  unsigned writes = 0, edge = 0;
+  uint64_t end = env.sim().core_cycle() + cycles;
+  uint32_t value = first_value;
+  while (env.sim().core_cycle() < end || !taken_seen) {
+    env.wr(CHB_LOOP_DELAY, value);
+    uint32_t read = env.rd(CHB_LOOP_DELAY);
+    bool busy_after = busy();
+    writes++;
+    bool taken = read == value;
+    bool ignored = read == (delay | CHB_LOOP_DELAY_IGNORED);
+    env.check(taken || ignored, strf("%s: LOOP_DELAY 0x%08x after writing %u, %u in force", what, read, value, delay));
+    env.check(!(taken_seen && ignored), strf("%s: write of %u ignored after an earlier write was taken", what, value));
+    env.check(!(!busy_before && ignored), strf("%s: write of %u ignored with every loop-owned channel idle", what, value));
+    env.check(!(busy_after && taken), strf("%s: write of %u taken while a loop-owned channel was busy", what, value));
+    if (busy_before && !busy_after) edge++;
+    if (taken) {
+      delay = value;
+      taken_seen = true;
+    }
+    busy_before = busy_after;
+    value = value + 1 == 4096 ? 128 : value + 1;
+    if (writes > 4000) {
+      env.check(false, strf("%s: no write taken in %u", what, writes));
+      break;
+    }
+  }
+  env.check(edge == 1, strf("%s: the channels went idle %u times", what, edge));
+  env.note(strf("%s: %u writes, %u in force", what, writes, delay));
+  return delay;
+}
+
+}  // namespace
+
+TB_TEST(loop_delay_stop_edge, seed_loop_delay_stop_edge, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 64;
+  chb::gen::Satellite a = memory_sat(env, length, 50.0);
+  chb::gen::Satellite b = memory_sat(env, length, 50.0);
+  a.doppler_hz = -1700.0;
+  b.doppler_hz = 2300.0;
+  bench.gen.add(a);
+  bench.gen.add(b);
+  loop_bring_up(bench, 1024);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 40.0;
+  const int loop_a = 27, loop_b = 58;
+  config_loop_mem(bench, loop_a, a.chips, 0x700);
+  config_loop_mem(bench, loop_b, b.chips, 0x780);
+  setup_loop(bench, loop_a, ls);
+  setup_loop(bench, loop_b, ls);
+  const std::vector<int> chans = {loop_a, loop_b};
+  uint32_t delay = 1024;
+
+  auto start_both = [&](const char* what) {
+    uint64_t at = bench.now() + 3000;
+    bench.hold(at);
+    expect_outcome(env, bench.command(start_code(bench, loop_a, 0, at, 1, length)), chb::kAccepted, what);
+    expect_outcome(env, bench.command(start_code(bench, loop_b, 1, at + 37, 1, length)), chb::kAccepted, what);
+    bench.release(at);
+  };
+
+  // Host stops: A first, then B, the last loop-owned channel
+  start_both("first start");
+  bench.run_to(bench.now() + run_samples(env, 0.8));
+  uint64_t stop_a = bench.now() + 2500;
+  expect_outcome(env, issue(bench, Bench::stop_at(loop_a, stop_a)), chb::kAccepted, "stop A");
+  bench.run_to(stop_a + 600);
+  env.sim().wait_until([&] { return ch_state(env, loop_a) == CHB_CH_STATE_IDLE; }, 200000, "channel A idle");
+  env.wr(CHB_LOOP_DELAY, 700);
+  env.check(env.rd(CHB_LOOP_DELAY) == (delay | CHB_LOOP_DELAY_IGNORED),
+            strf("LOOP_DELAY 0x%08x after a write with A idle and B active", env.rd(CHB_LOOP_DELAY)));
+  uint64_t stop_b = bench.now() + 2500;
+  expect_outcome(env, issue(bench, Bench::stop_at(loop_b, stop_b)), chb::kAccepted, "stop B");
+  bench.run_to(stop_b - 200);
+  env.check(loop_channels_busy(env, chans), "B idle before its stop");
+  delay = delay_writes_at_stop(env, chans, delay, 300 + uint32_t(env.rand(200)), 4000, "host stop");
+  bench.finish();
+  bench.note_loop_delay(delay);
+  env.check(env.rd(CHB_LOOP_DELAY) == delay, strf("LOOP_DELAY 0x%08x after the host stops", env.rd(CHB_LOOP_DELAY)));
+
+  // The next run tracks with the delay in force
+  start_both("start after the host stops");
+  bench.run_to(bench.now() + run_samples(env, 0.8));
+
+  // A stream break stops both at once
+  bench.sync();
+  env.check(loop_channels_busy(env, chans), "loop-owned channels idle before the break");
+  env.fe_stop();
+  delay = delay_writes_at_stop(env, chans, delay, 900 + uint32_t(env.rand(200)), 2000, "break");
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  bench.run_cycles(20000);
+  bench.note_break();
+  bench.note_loop_delay(delay);
+  env.fe_start(0);
+  start_both("start after the break");
+  bench.run_to(bench.now() + run_samples(env, 0.8));
+  bench.finish();
+
+  // Records are compared with the model as they come, so only the lock and
+  // the register state are left
+  for (int ch : chans) {
+    uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+    env.check(status == bench.model.loop().status(ch),
+              strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
+    unsigned freewheel = 0;
+    for (const chb::LoopRecord& loop : bench.design_loops(ch)) freewheel += loop.freewheel;
+    env.check(freewheel == 0 && bench.design_loops(ch).size() >= 20,
+              strf("channel %d: %zu loop records, %u in freewheel", ch, bench.design_loops(ch).size(), freewheel));
+  }
+  report(env, bench);
+}
+
+// INTERRUPT CAUSES OF THE LOOP ENGINE AND THE TIME BASE TOGETHER
+// A refused loop update, lost epochs and lost time-mark records in one hold
+// of the memory port, and a lock loss, leave four cause bits set at once.
+// Each must then clear alone by its own write of one, without touching the
+// others, and o_irq must follow.
+TB_TEST(loop_irq_causes, seed_loop_irq_causes, true)
+{
+  Bench bench(env, gen_config(env));
+  const uint32_t length = 256;
+  chb::gen::Satellite a = memory_sat(env, length, 50.0);
+  chb::gen::Satellite b = memory_sat(env, length, 50.0);
+  a.doppler_hz = 1900.0;
+  b.doppler_hz = -800.0;
+  bench.gen.add(a);
+  bench.gen.add(b);
+  loop_bring_up(bench, 1024);
+  const ClockConfig& clocks = env.sim().clocks();
+  env.wr(CHB_TIME_SUB_STEP, uint32_t(std::llround(std::ldexp(double(clocks.core_ps) / double(clocks.smp_ps), 32))));
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  ls.pll_hz = 40.0;
+  const int loop_a = 5, loop_b = 40;
+  config_loop_mem(bench, loop_a, a.chips, 0x900);
+  config_loop_mem(bench, loop_b, b.chips, 0x980);
+  setup_loop(bench, loop_a, ls);
+  setup_loop(bench, loop_b, ls);
+
+  uint64_t start = bench.now() + 3000;
+  chb::EpochConfig epochs;
+  epochs.first = start + 3000;
+  epochs.per_int = 1000;
+  epochs.num = 0;
+  epochs.den = 1;
+  bench.set_epochs(epochs, true);
+  bench.hold(start);
+  expect_outcome(env, bench.command(start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "start A");
+  expect_outcome(env, bench.command(start_code(bench, loop_b, 1, start + 50, 1, length)), chb::kAccepted, "start B");
+  bench.release(start);
+  bench.run_to(start + run_samples(env, 1.5));
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
+
+  // Refused loop update: B stops half a loop delay after its next dump
+  uint64_t x = bench.now() + 2000;
+  while (!bench.track(loop_b).epoch_at(x)) x++;
+  uint64_t stop = x + bench.loop_delay() / 2;
+  expect_outcome(env, issue(bench, Bench::stop_at(loop_b, stop)), chb::kAccepted, "stop B");
+  bench.run_to(stop + 64);
+  env.sim().wait_until([&] { return ch_state(env, loop_b) == CHB_CH_STATE_IDLE; }, 200000, "channel B idle");
+  bench.run_cycles(5000);
+  auto& loops_b = bench.design_loops(loop_b);
+  env.check(!loops_b.empty() && loops_b.back().dump_sample == x && loops_b.back().refused,
+            strf("B: last loop record for the dump at %llu, refused %d, expected the dump at %llu refused",
+                 (unsigned long long)(loops_b.empty() ? 0 : loops_b.back().dump_sample),
+                 int(!loops_b.empty() && loops_b.back().refused), (unsigned long long)x));
+
+  // Lost epochs and lost time-mark records while the memory port is held
+  const unsigned marks = chb::kTimeMarkRecordsWaiting + 6;
+  env.mem().set_hold(true);
+  for (unsigned k = 0; k < marks; k++) {
+    uint64_t at = env.sim().now_ps() + 10000 + env.rand(200000);
+    env.sim().at(at, [&env] { env.top().i_time_mark = 1; });
+    env.sim().at(at + 6 * clocks.core_ps, [&env] { env.top().i_time_mark = 0; });
+    env.sim().wait_until([&] { return env.sim().now_ps() > at + 40 * clocks.core_ps; }, 0, "time mark");
+    env.rd(CHB_TMARK_IDX_LO);
+  }
+  bench.run_cycles(60000);
+  env.mem().set_hold(false);
+  bench.run_to(bench.now() + 20000);
+  env.check(env.rd(CHB_TMARK_LOST) > 0, "TMARK_LOST still zero");
+  env.check((env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK) > 0, "TIME_STATUS.meas_overruns still zero");
+  env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
+
+  // Lock loss of A: the code-lock threshold is raised between two of its dumps
+  auto& loops_a = bench.design_loops(loop_a);
+  env.check(!loops_a.empty() && loops_a.back().code_lock, "A: no code lock before the threshold change");
+  uint64_t last = loops_a.empty() ? start : loops_a.back().dump_sample;
+  for (int tries = 0; tries < 4 && !loops_a.empty() && bench.now() > last + 8000; tries++) {
+    bench.run_to(last + 16384 + 3000);
+    last = loops_a.back().dump_sample;
+  }
+  bench.run_to(last + 4000);
+  env.check(bench.design_loops(loop_a).back().dump_sample == last, "harness: a dump closed during the threshold change");
+  bench.loop_write_at(last + 1, CHB_LOOP_CN0_CFG, (5u << 16) | (60u << 8));
+  bench.run_to(last + run_samples(env, 2.0));
+
+  // Four causes at once, with cmd_refused and time_mark beside them
+  const uint32_t causes[4] = {CHB_IRQ_EPOCH_LOST, CHB_IRQ_LOCK_LOST, CHB_IRQ_TMARK_LOST, CHB_IRQ_LOOP_REFUSED};
+  const uint32_t all = CHB_IRQ_EPOCH_LOST | CHB_IRQ_LOCK_LOST | CHB_IRQ_TMARK_LOST | CHB_IRQ_LOOP_REFUSED;
+  uint32_t irq = env.rd(CHB_IRQ_STATUS);
+  env.check((irq & all) == all, strf("IRQ_STATUS 0x%08x lacks one of 0x%08x", irq, all));
+  env.check((irq & (CHB_IRQ_CMD_REFUSED | CHB_IRQ_TIME_MARK)) == (CHB_IRQ_CMD_REFUSED | CHB_IRQ_TIME_MARK),
+            strf("IRQ_STATUS 0x%08x without cmd_refused and time_mark", irq));
+
+  // The channel flags clear alone and leave IRQ_STATUS as it is
+  uint32_t status_a = env.rd(chb_loop_reg(loop_a, 0x8));
+  uint32_t status_b = env.rd(chb_loop_reg(loop_b, 0x8));
+  env.check((status_a & (CHB_LOOP_STATUS_LOCK_LOST | CHB_LOOP_STATUS_REFUSED | CHB_LOOP_STATUS_FREEWHEEL)) ==
+                (CHB_LOOP_STATUS_LOCK_LOST | CHB_LOOP_STATUS_FREEWHEEL),
+            strf("A: LOOP_STATUS 0x%08x after the lock loss", status_a));
+  env.check((status_b & (CHB_LOOP_STATUS_LOCK_LOST | CHB_LOOP_STATUS_REFUSED)) == CHB_LOOP_STATUS_REFUSED,
+            strf("B: LOOP_STATUS 0x%08x after the refused update", status_b));
+  env.check(env.rd(CHB_LOOP_LOST_LO) == (1u << loop_a) && env.rd(CHB_LOOP_LOST_HI) == 0,
+            strf("LOOP_LOST 0x%08x 0x%08x", env.rd(CHB_LOOP_LOST_LO), env.rd(CHB_LOOP_LOST_HI)));
+  bench.loop_write_at(bench.now(), chb_loop_reg(loop_a, 0x8), CHB_LOOP_STATUS_REFUSED);
+  bench.loop_write_at(bench.now(), chb_loop_reg(loop_b, 0x8), CHB_LOOP_STATUS_LOCK_LOST);
+  env.check(env.rd(chb_loop_reg(loop_a, 0x8)) & CHB_LOOP_STATUS_LOCK_LOST, "A: lock_lost cleared by writing refused");
+  env.check(env.rd(chb_loop_reg(loop_b, 0x8)) & CHB_LOOP_STATUS_REFUSED, "B: refused cleared by writing lock_lost");
+  bench.loop_write_at(bench.now(), chb_loop_reg(loop_a, 0x8), CHB_LOOP_STATUS_LOCK_LOST);
+  bench.loop_write_at(bench.now(), chb_loop_reg(loop_b, 0x8), CHB_LOOP_STATUS_REFUSED);
+  env.check(!(env.rd(chb_loop_reg(loop_a, 0x8)) & CHB_LOOP_STATUS_LOCK_LOST) && env.rd(CHB_LOOP_LOST_LO) == 0,
+            "A: lock_lost not cleared by writing 1");
+  env.check(!(env.rd(chb_loop_reg(loop_b, 0x8)) & CHB_LOOP_STATUS_REFUSED), "B: refused not cleared by writing 1");
+  env.check((env.rd(CHB_IRQ_STATUS) & all) == all, strf("IRQ_STATUS 0x%08x after clearing LOOP_STATUS", env.rd(CHB_IRQ_STATUS)));
+
+  // Each cause alone, in a random order
+  uint32_t left = all;
+  std::vector<uint32_t> order(causes, causes + 4);
+  for (size_t k = order.size(); k > 1; k--) std::swap(order[k - 1], order[env.rand(k)]);
+  for (uint32_t cause : order) {
+    env.wr(CHB_IRQ_ENABLE, cause);
+    env.sim().cycles(3);
+    env.check(env.top().o_irq, strf("o_irq low with IRQ_ENABLE 0x%08x", cause));
+    env.wr(CHB_IRQ_STATUS, 0);
+    env.check((env.rd(CHB_IRQ_STATUS) & left) == left, "writing 0 to IRQ_STATUS cleared a cause");
+    env.wr(CHB_IRQ_STATUS, cause);
+    left &= ~cause;
+    irq = env.rd(CHB_IRQ_STATUS);
+    env.check((irq & all) == left, strf("IRQ_STATUS 0x%08x after clearing 0x%08x, expected causes 0x%08x", irq, cause, left));
+    env.sim().cycles(3);
+    env.check(!env.top().o_irq, strf("o_irq high after clearing 0x%08x, its only enabled bit", cause));
+    if (left) {
+      env.wr(CHB_IRQ_ENABLE, cause | left);
+      env.sim().cycles(3);
+      env.check(env.top().o_irq, strf("o_irq low with causes 0x%08x left and enabled", left));
+    }
+  }
+  env.wr(CHB_IRQ_ENABLE, 0);
+  env.check(!(env.rd(CHB_IRQ_STATUS) & all), strf("IRQ_STATUS 0x%08x after clearing the four", env.rd(CHB_IRQ_STATUS)));
+
+  env.wr(CHB_TIME_CTRL, 0);
+  bench.finish();
+  for (int ch : {loop_a, loop_b}) {
+    uint32_t status = env.rd(chb_loop_reg(ch, 0x8));
+    env.check(status == bench.model.loop().status(ch),
+              strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
+  }
   report(env, bench);
 }
