@@ -57,6 +57,7 @@ struct Expectations {
   bool allow_markers = false; // lost-record markers may appear
   bool allow_gaps = false;    // drops may appear
   bool allow_loop = false;    // loop records may appear
+  uint64_t break_lag = 512;   // samples a channel may trail the pins at a stream break
   // Per channel, dumps closed inside [first, second] have only their first four words compared
   std::map<int, std::pair<uint64_t, uint64_t>> sums_unchecked;
 };
@@ -109,6 +110,8 @@ class Bench {
   // Loop engine: registers written to the design and the model alike
   void loop_write(uint32_t addr, uint32_t value);
   void set_loop_delay(uint32_t samples);
+  // LOOP_DELAY as the design holds it, when a write of the test may have been ignored
+  void note_loop_delay(uint32_t samples);
   // A loop register write that the design sees between two dumps: the model
   // takes it once it has processed every sample before cut
   void loop_write_at(uint64_t cut, uint32_t addr, uint32_t value);
@@ -168,6 +171,13 @@ class Bench {
   std::array<std::deque<Record>, chb::kChannels> design_loop_q_;
   std::array<std::deque<chb::LoopRecord>, chb::kChannels> model_loop_q_;
   std::array<std::vector<chb::LoopRecord>, chb::kChannels> loop_log_;
+  // Dropped updates: the last loop record of the channel was dropped, a break
+  // or overrun stop has ended its generation, or a drop still waits for one
+  std::array<bool, chb::kChannels> last_dropped_{};
+  std::array<bool, chb::kChannels> ended_{};
+  std::array<bool, chb::kChannels> drop_unexplained_{};
+  std::array<uint64_t, chb::kChannels> drop_sample_{};
+  void end_generation(int ch);
   uint64_t loops_checked_ = 0;
   struct LoopWrite {
     uint64_t cut;
