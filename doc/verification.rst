@@ -1278,16 +1278,16 @@ Every run in the table routed every net.
      - Proved
      - 371
    * - ``chb_host``
-     - Not run
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
+     - a11719d
+     - 30
+     - 26,131
+     - 4,852
+     - 99.1 / 0
+     - 26.0 / 0
+     - 26,720
+     - 0
+     - Proved
+     - 84
 
 Notes on the runs:
 
@@ -1312,8 +1312,6 @@ Notes on the runs:
   ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
 * The worst setup path of ``chb_loop`` starts at the reset input
   ``i_rst_n``, 42.1 ps to spare.
-* ``chb_host`` was not laid out on the final tree, which changed its dump
-  queue.
 
 Coverage
 --------
