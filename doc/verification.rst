@@ -1223,16 +1223,16 @@ Every run in the table routed every net.
      - Proved
      - 134
    * - ``chb_fft``
-     - 2911649
-     - 20
-     - 265,456
-     - 100,235
-     - 343.9 / 0
-     - -0.3 / -0.3
-     - 260,877
+     - a11719d
+     - 30
+     - 355,394
+     - 107,807
+     - 70.1 / 0
+     - 5.1 / 0
+     - 355,914
      - 0
      - Proved
-     - 2,365
+     - 1,263
    * - ``chb_corr``
      - 7ddde59
      - 30
@@ -1291,12 +1291,10 @@ Every run in the table routed every net.
 
 Notes on the runs:
 
-* ``chb_fft`` misses hold at the fast corner by 0.3 ps, from ``access_r`` to
-  a data pin of a spectrum-cache macro, in its one run after the lookup
-  register was added (20 ps hold margin). That run met setup by 343.9 ps
-  where the run before the register missed it by 28.9 ps. The transform was
-  not laid out again at the 30 ps margin nor on the final tree, which
-  changed its rotators, because one run takes 40 minutes.
+* ``chb_fft`` met setup by 343.9 ps and missed hold by 0.3 ps in its first
+  run after the lookup register (20 ps hold margin, 265,456 cells). The run
+  in the table is on the final tree, with the rotators' new registers, at
+  the 30 ps margin.
 * ``chb_corr`` first ran at a 40 ps hold margin and stopped after the clock
   tree, with the hold repair out of buffers at 60 percent of the instance
   count. The run in the table is the second, at 30 ps.
