@@ -1267,16 +1267,16 @@ Every run in the table routed every net.
      - Proved
      - 139
    * - ``chb_loop``
-     - 6e4d309
+     - 75047a2
      - 30
-     - 204,307
-     - 35,110
-     - 42.1 / 0
-     - 17.6 / 0
-     - 203,849
+     - 194,110
+     - 34,510
+     - 39.1 / 0
+     - 17.4 / 0
+     - 194,419
      - 0
      - Proved
-     - 371
+     - 499
    * - ``chb_host``
      - a11719d
      - 30
@@ -1308,8 +1308,9 @@ Notes on the runs:
   input ``i_corr_rd`` to output ``o_acq_rd_ready``, 32.5 ps to spare.
 * The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
   ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
-* The worst setup path of ``chb_loop`` starts at the reset input
-  ``i_rst_n``, 42.1 ps to spare.
+* The worst setup path of ``chb_loop`` had 42.1 ps to spare from the reset
+  input ``i_rst_n`` in the run before the last loop-filter change, and
+  39.1 ps on the final tree.
 
 Coverage
 --------
