@@ -1157,38 +1157,38 @@ Every run in the table routed every net.
      - Equivalence
      - Run time (s)
    * - ``chb_fe``
-     - 562d2c2
-     - 40
-     - 51,717
-     - 5,998
-     - 643.2 / 0
-     - 30.3 / 0
-     - 51,854
+     - 4df481d
+     - 30
+     - 44,952
+     - 5,577
+     - 663.7 / 0
+     - 24.9 / 0
+     - 45,089
      - 0
      - Proved
-     - 288
+     - 90
    * - ``chb_time``
-     - 562d2c2
-     - 40
-     - 21,032
-     - 3,261
-     - 356.7 / 0
-     - 35.7 / 0
-     - 21,014
+     - 4df481d
+     - 30
+     - 19,124
+     - 3,112
+     - 394.0 / 0
+     - 25.9 / 0
+     - 19,106
      - 0
      - Proved
-     - 117
+     - 69
    * - ``chb_code``
-     - 562d2c2
-     - 40
-     - 104,127
-     - 27,019
-     - 76.5 / 0
-     - 20.4 / 0
-     - 97,977
+     - 4df481d
+     - 30
+     - 95,303
+     - 26,393
+     - 75.8 / 0
+     - 13.6 / 0
+     - 89,153
      - 0
      - Proved
-     - 1,109
+     - 194
    * - ``chb_itf``
      - f173286
      - 30
@@ -1298,12 +1298,14 @@ Notes on the runs:
 * ``chb_corr`` first ran at a 40 ps hold margin and stopped after the clock
   tree, with the hold repair out of buffers at 60 percent of the instance
   count. The run in the table is the second, at 30 ps.
-* ``chb_fe``, ``chb_time`` and ``chb_code`` ran at a 40 ps hold margin
-  with the cap at 60 percent, before the final setting. For them and for
-  ``chb_itf`` and ``chb_det`` the final tree changes only assertions.
+* ``chb_fe``, ``chb_time`` and ``chb_code`` first ran at a 40 ps hold
+  margin with the cap at 60 percent, and passed. The runs in the table are on
+  the final tree at the final setting. For ``chb_itf`` and ``chb_det`` the
+  final tree changes only assertions of a shared RAM wrapper, and adds a
+  queue module that they do not use.
 * The worst setup path of ``chb_code`` runs from input ``i_ss_chan`` to
   output ``o_ss_sec_base`` without a register, so the port delays take 80%
-  of the period and the logic between them has 76.5 ps to spare.
+  of the period and the logic between them has 75.8 ps to spare.
 * In ``chb_buf`` the worst setup path is also from port to port, from
   input ``i_corr_rd`` to output ``o_acq_rd_ready``, 32.5 ps to spare.
 * The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
