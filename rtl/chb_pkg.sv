@@ -15,6 +15,10 @@ package chb_pkg;
   localparam int WORD_W = LANES * 2 * SMP_W;  // one ring word per stream
   localparam int START_MARGIN_WORDS = 8;
   localparam int RING_RUN_W = 2;  // ring run tag, advanced at every stream break
+  localparam int WRING_WORDS = 8192;  // wide ring
+  localparam int WRING_AW = 13;
+  localparam int STREAM_W = 2;
+  localparam int START_MARGIN_WIDE = 144;  // wide words inside the ring's depth for a start
 
   // NCO AND CODE WIDTHS
   localparam int CARR_W = 32;
@@ -80,6 +84,9 @@ package chb_pkg;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic [WORD_W-1:0] ring_word_t;
   typedef logic [RING_RUN_W-1:0] ring_run_t;
+  typedef logic [STREAM_W-1:0] stream_t;  // 0 and 1 main streams, 2 wide stream
+
+  localparam stream_t STREAM_WIDE = 2'd2;
 
   // TAP ORDER
   typedef enum logic [2:0] {
@@ -131,7 +138,7 @@ package chb_pkg;
     logic [SEC_W-1:0]       sec_idx;
     logic [INT_LEN_W-1:0]   int_len;
     gen_t                   gen;
-    logic                   stream;
+    stream_t                stream;
   } start_t;
 
   typedef struct packed {
@@ -168,7 +175,7 @@ package chb_pkg;
     logic        first;       // first block of a run: take the prefetched context
     logic        last;        // last block of a run: write the context back
     chan_t       chan;
-    logic        stream;
+    stream_t     stream;
     ring_run_t   ring_run;    // ring run the block was issued in
     widx_t       word;
     logic        start_vld;
@@ -213,7 +220,7 @@ package chb_pkg;
   // RING READ
   typedef struct packed {
     logic      vld;
-    logic      stream;
+    stream_t   stream;
     ring_run_t run;     // only a read of the current run can succeed
     widx_t     word;
   } ring_rd_t;
@@ -231,7 +238,7 @@ package chb_pkg;
     gen_t                   gen;
     logic                   first;
     logic                   restarted;
-    logic                   stream;
+    stream_t                stream;
     sidx_t                  epoch_idx;
     logic [SEQ_W-1:0]       seq;
     logic [KCNT_W-1:0]      kcnt;
@@ -250,7 +257,7 @@ package chb_pkg;
     logic              valid;        // 0: the block was lost to a ring overrun
     logic              slot;
     chan_t             chan;
-    logic              stream;
+    stream_t           stream;
     gen_t              gen;
     code_ph_t          code_phase;
     logic [KCNT_W-1:0] kcnt;
