@@ -25,6 +25,10 @@ Builds and parameters
      - 2
      - 1
      - Antenna streams (rings, front-end paths)
+   * - ``HAS_WIDE``
+     - 1
+     - 0
+     - Wide second-band stream (see `Wide stream`_)
    * - ``HAS_ITF``
      - 1
      - 0
@@ -79,6 +83,17 @@ Ports
      - ``NUM_STREAMS`` x 8
      - smp
      - Per stream: Q sample (complex mode) or second real sample (real-IF mode), signed
+   * - ``i_wide_i``
+     - in
+     - 2 x 8
+     - smp
+     - Wide stream I samples, signed. Element 0 is wide sample ``2n``, element
+       1 is ``2n+1`` (see `Wide stream`_). Ignored without ``HAS_WIDE``
+   * - ``i_wide_q``
+     - in
+     - 2 x 8
+     - smp
+     - Wide stream Q samples, in the same order
    * - ``o_smp_run``
      - out
      - 1
@@ -413,7 +428,8 @@ at that sample, as described above. No setting needs a stream break.
 Sample ring
 -----------
 
-Per stream a ring of 4,096 words. Word ``w`` is stored at ring address
+Per main stream a ring of 4,096 words (the wide ring is in `Wide ring`_).
+Word ``w`` is stored at ring address
 ``w mod 4096``. ``RING_WR_WORD`` (read-only) counts the words written since
 the front end started, modulo ``2^44``. Word ``w`` is held while it was
 written in the current run, is at or after ``RING_WR_WORD - 4096`` and is
@@ -436,10 +452,118 @@ with an ended run, gets an overrun even if the new run has written its word
 again, and is counted in ``RING_OVERRUNS`` like every other failed read.
 
 
+Wide stream
+-----------
+
+The default build has a third stream, stream 2, for a second, wider band
+(GPS L5, Galileo E5a, BeiDou B2a) on the main antenna. It takes two complex
+samples per sample clock, so 130.9408 Msps at a 65.4704 MHz sample clock. It
+has no real-IF mode. Streams 0 and 1 are called the main streams below.
+Everything stated for the main streams holds for the wide stream unless this
+section says otherwise. Without ``HAS_WIDE`` the wide pins are ignored, the
+wide registers read 0 and ignore writes, and stream 2 is absent (a command or
+search naming it is refused as ``stream``).
+
+Wide index
+~~~~~~~~~~
+
+The wide stream has its own 48-bit sample index, derived from the main index.
+At the edge at which main sample ``n`` is taken (complex mode) or produced
+(real-IF mode), the front end takes ``i_wide_i[0]``, ``i_wide_q[0]`` as wide
+sample ``2n`` and ``i_wide_i[1]``, ``i_wide_q[1]`` as wide sample ``2n + 1``,
+both modulo ``2^48``. The instant of wide sample ``2n`` is that of main sample
+``n``, and wide sample ``2n + 1`` is taken half a main sample later by the
+source. Wide ring word ``v`` holds wide samples ``16v`` to ``16v + 15``, so
+main word ``w`` and wide words ``2w`` and ``2w + 1`` cover the same time.
+
+Every index that concerns a wide channel or a wide search is a wide index:
+the start, stop and update samples, the scheduled-through index ``T``, the
+dump's epoch sample, the loop engine's update sample ``X + D``, the capture
+start ``C0``, the handoff sample and the ring word counts of the wide ring.
+Wide indices compare modulo ``2^48`` and wide word indices modulo ``2^44``, as
+in `Sample index`_. Measurement epochs, the PPS, the time mark and
+``FE_APPLIED_IDX`` stay in the main index. Main index ``E`` corresponds to
+wide index ``2E`` modulo ``2^48``.
+
+Wide front end
+~~~~~~~~~~~~~~
+
+The wide samples take the complex path of `Front end`_ one after another in
+index order (``2n`` before ``2n + 1``), with ``u = 128 * i_wide``. DC removal
+uses ``k = FE_DC_SHIFT[11:8]`` and its own accumulators, so each accumulator
+takes two steps per sample clock. The gain is ``g = FE_GAIN2``. At every
+start the wide path returns to gain 512 and DC shift 8, like the main paths.
+
+The histogram window of ``2^L`` main samples covers the ``2^(L+1)`` wide
+samples of the same time (wide samples ``2a`` to ``2b + 1`` for main
+samples ``a`` to ``b``). ``FE_HIST2[0..7]`` counts the wide components in
+the same way and is copied at the same window end as ``FE_HIST0``, with the
+same ``FE_HIST_SEQ``. An apply that takes effect at main sample ``A``
+(``FE_APPLIED_IDX``) takes effect at wide sample ``2A`` on the wide stream.
+
+The sample FIFO entry carries main word ``w`` of each main stream and wide
+words ``2w`` and ``2w + 1``, so one word index and one stream-break rule serve
+all three streams. The wide path's latency is fixed, with or without the
+interference unit and in either main-stream mode, and changes no index.
+
+Wide interference path
+~~~~~~~~~~~~~~~~~~~~~~
+
+The default build has a blanker and two notch filters on the wide stream,
+placed as on the main streams and enabled by ``ITF_CTRL`` bits 10:8.
+``ITF_BLANK`` and ``ITF_NOTCH_MU`` are shared with the main streams, and on
+the wide stream the hold ``H`` counts wide samples. The blanker rule and the
+notch rules for ``w``, ``q``, ``s``, ``y`` and ``g`` of `Interference
+mitigation`_ apply to every wide sample in index order, so the state ``s``
+left by sample ``2p`` is the one used by sample ``2p + 1``.
+
+The frequency estimate of a wide notch is held per pair ``p`` of wide
+samples ``2p`` and ``2p + 1``. Both samples of pair ``p`` use ``z`` from
+``F_p``, and
+``F_(p+1) = F_p - 2^m * sign(g[2p - 6] + g[2p - 5])`` modulo 2^32,
+where ``m`` is the step shift in force at wide sample ``2p - 6``, the sum is
+formed at full width, ``sign(0) = 0`` and ``g[i] = 0`` for ``i < 0``.
+``F_0 = 0`` at the start. ``F`` holds while the notch is disabled.
+
+Window ``q`` of a snapshot (`Snapshots and lock`_) covers wide samples
+``8192 (q - 1)`` to ``8192 q - 1``. The wide stream's status in the snapshot
+is ``F_(4096 q)`` of each notch, the blank count over wide samples 0 to
+``8192 q - 1``, and the lock bits from sums over the 8,192 wide samples of
+the window. It is part of the same snapshot as the main streams' status.
+
+Wide ring
+~~~~~~~~~
+
+The wide ring has 8,192 words, so it holds 1.0 ms at 130.9408 Msps like the
+main rings. Word ``v`` is stored at address ``v mod 8192`` in bank
+``v mod 16``. ``RING2_WR_WORD`` counts the wide words written since the front
+end started, modulo ``2^44``. Word ``v`` is held while it was written in the
+current run, is at or after ``RING2_WR_WORD - 8192`` and is earlier than
+``RING2_WR_WORD``. The readers, their priorities, the run tag and the
+overrun rules are those of `Sample ring`_, and ``RING_OVERRUNS`` counts the
+failed reads of every ring.
+
+The ring limits of `Commands`_ and `Start`_ keep the same time on the wide
+stream. Where a main-stream rule names ``RING_WR_WORD - 4096 + 72`` words, a
+wide channel or search uses ``RING2_WR_WORD - 8192 + 144`` wide words.
+
+Load
+~~~~
+
+A block of a wide channel is 16 wide samples, so a wide channel uses the
+correlator twice as often as a main-stream channel. The scheduler compares
+lag in time, counting a main word as two wide words. The block serves any mix
+whose blocks per second stay under the occupancy limit, for example 32
+channels on stream 0 and 16 on the wide stream at a 65.4704 MHz sample clock
+(65.5% of the correlator). A heavier mix is a usage error: channels fall
+behind and are stopped with ``CH_STATUS.overrun``, never silently.
+
+
 Channels
 --------
 
-The block has 64 channels. Each processes one stream and has a code
+The block has 64 channels. Each processes one stream (``CMD_CODE.stream``
+of its start) and has a code
 generator, a carrier NCO, a code NCO and six complex correlators.
 
 Channel states are idle, armed (a start is pending) and active. A channel's
@@ -599,7 +723,8 @@ Measurement latch
 For a measurement epoch at sample ``E``, every channel active at ``E``
 (started at or before ``E`` and not stopped at or before ``E``) latches
 ``p[E]``, ``K[E]``, ``j[E]``, ``c[E]`` as defined above (the values used for
-sample ``E``).
+sample ``E``). A wide channel is latched at wide sample ``E' = 2E`` modulo
+``2^48`` in the same way, with ``E'`` in place of ``E``.
 
 
 Commands
@@ -692,10 +817,12 @@ A command is judged by the first rule that fails, in this order:
    * - 2
      - ``start_old``
      - Start: ``CMD_IDX`` is at or after ``16 * (RING_WR_WORD - 4096 + 72)``
-       modulo ``2^48``.
+       modulo ``2^48``, or on the wide stream at or after
+       ``16 * (RING2_WR_WORD - 8192 + 144)``.
    * - 3
      - ``start_epoch``
-     - Start: ``CMD_IDX`` is later than the last completed measurement epoch.
+     - Start: ``CMD_IDX`` is later than the last completed measurement epoch
+       ``E``, or on the wide stream later than ``2E``.
 
 Outcome code 0 is ``accepted``. The control slot is free again once the
 run that contains its command's sample has been chosen, so a stop armed
@@ -723,6 +850,13 @@ is still unchosen when its sample is more than 4,088 words behind the ring
 writer is stopped with ``CH_STATUS.overrun``. This is a usage limit: the host
 must place the ``k``-th of several pending Gold-code starts at least
 ``42 * k`` words inside the ``start_old`` limit, or arm them one at a time.
+On the wide stream, where a word arrives every 49 core cycles at the top
+rate, the same limits are in wide words: a start still unchosen when its
+sample is more than 8,176 wide words behind the wide writer is stopped with
+``CH_STATUS.overrun``, and the ``k``-th of several pending Gold-code wide
+starts must lie at least ``84 * k`` wide words inside the ``start_old``
+limit (``53 * k`` for codes of at most 10,230 chips). Starts armed ahead of
+the writer are not affected.
 
 * Two updates in one block are both applied at their own samples.
 * A stop wins over pending updates. When a stop is accepted, queued updates at
@@ -751,7 +885,8 @@ judged as on an idle channel.
 Loop-owned channels
 ~~~~~~~~~~~~~~~~~~~
 
-With ``LOOP_DELAY`` = ``D`` samples, the loop engine arms the update computed
+With ``LOOP_DELAY`` = ``D`` samples of the channel's stream (wide samples on
+the wide stream), the loop engine arms the update computed
 from a dump closed at sample ``X`` for sample ``X + D`` (modulo ``2^48``). ``D`` must be at
 least 128 and shorter than the channel's integration, checked when either is
 written (a start or update whose ``int_len`` periods are not longer than
@@ -1084,7 +1219,11 @@ Notation. ``B`` is the number of bins per code period (1,024, 2,048 or 4,096,
 ``ACQ_CODE.size``), ``N_B = log2(B)``, ``L`` the code length in chips, ``C``
 the coherent periods, ``K`` the non-coherent blocks, ``ND`` the Doppler count,
 ``NP`` the number of start phases and ``C0`` the capture's first sample
-(``ACQ_CAP_IDX``). ``W`` is ``RING_WR_WORD`` at the cycle named.
+(``ACQ_CAP_IDX``). ``W`` is the write word count of the searched stream's
+ring at the cycle named, ``RING_WR_WORD`` or, on the wide stream,
+``RING2_WR_WORD``. On the wide stream every ``W - 4096 + 72`` below reads
+``W - 8192 + 144`` (`Wide ring`_), and ``C0``, ``S_h`` and the capture are in
+the wide index.
 
 Start
 ~~~~~
@@ -1461,7 +1600,8 @@ At most two epochs are open. An epoch opens when a slot is free and its
 word is at or after ``RING_WR_WORD``. An epoch completes when
 the ring writer has written the word that holds ``E``, every channel has
 passed it (idle, armed for a later start, or processed ``E``) and every latch
-for it has been written. Until the writer passes ``E`` a start before ``E``
+for it has been written. A wide channel passes the epoch at wide sample
+``2E``. Until the writer passes ``E`` a start before ``E``
 can still be armed, so an epoch never completes ahead of the samples. A complete epoch produces one
 measurement record in the measurement ring, in epoch order. An epoch that
 cannot open because both slots are busy when the ring writer reaches it is
@@ -1606,7 +1746,7 @@ Dump record (type 0x01, 10 words):
      - 59
      - restarted
    * - 0
-     - 60
+     - 61:60
      - stream
    * - 1
      - 47:0
@@ -1655,7 +1795,7 @@ channel, in channel order:
      - valid (channel active at ``E``)
    * - 0
      - 47
-     - stream
+     - stream bit 0
    * - 0
      - 51:48
      - generation
@@ -1672,10 +1812,14 @@ channel, in channel order:
      - 31:0
      - carrier phase fraction ``c[E][31:0]``
    * - 2
-     - 63:32
+     - 32
+     - stream bit 1 (wide stream)
+   * - 2
+     - 63:33
      - reserved, 0
 
-An invalid entry is all zero.
+An invalid entry is all zero. The entry of a wide channel holds its state at
+wide sample ``2E``.
 
 Time-mark record (type 0x04, 2 words): header bit 48 is the overflow flag;
 word 1 bits 47:0 the sample index, 63:48 the fraction.
@@ -1967,7 +2111,7 @@ Global (0x0000)
      - ``BUILD``
      - RO
      - 1:0 ``NUM_STREAMS``, 2 ``HAS_ITF``, 3 ``HAS_LOOP``, 4 acquisition
-       present, 15:8 number of channels (64)
+       present, 5 ``HAS_WIDE``, 15:8 number of channels (64)
    * - 0x00C
      - ``CTRL``
      - RW
@@ -2030,7 +2174,7 @@ Front end (0x0100)
    * - 0x118
      - ``FE_DC_SHIFT``
      - RW
-     - 3:0 stream 0, 7:4 stream 1, reset 0x88
+     - 3:0 stream 0, 7:4 stream 1, 11:8 wide stream, reset 0x888
    * - 0x11C
      - ``FE_HIST_CFG``
      - RW
@@ -2059,6 +2203,10 @@ Front end (0x0100)
      - ``RING_OVERRUNS``
      - RO
      - failed reads of the correlator and acquisition readers, saturating
+   * - 0x138
+     - ``FE_GAIN2``
+     - RW
+     - 11:0 gain of the wide stream, reset 512
    * - 0x140
      - ``FE_HIST0[0..7]``
      - RO
@@ -2067,13 +2215,25 @@ Front end (0x0100)
      - ``FE_HIST1[0..7]``
      - RO
      - 0x160 + 4b: stream 1
+   * - 0x180
+     - ``FE_HIST2[0..7]``
+     - RO
+     - 0x180 + 4b: wide stream
+   * - 0x1A0
+     - ``RING2_WR_WORD_LO``
+     - RO
+     - 31:0 of the wide ring's write word count
+   * - 0x1A4
+     - ``RING2_WR_WORD_HI``
+     - RO
+     - 11:0, bits 43:32
 
 Interference (0x0200, default build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first three are shadow registers taken by ``FE_APPLY``. Stream ``s`` has
-its status at 0x210 + 0x10 * ``s``, from the last snapshot (see
-`Snapshots and lock`_).
+The first three are shadow registers taken by ``FE_APPLY``. Main stream ``s``
+has its status at 0x210 + 0x10 * ``s`` and the wide stream at 0x240, from the
+last snapshot (see `Snapshots and lock`_ and `Wide interference path`_).
 
 .. list-table::
    :header-rows: 1
@@ -2085,8 +2245,8 @@ its status at 0x210 + 0x10 * ``s``, from the last snapshot (see
    * - 0x200
      - ``ITF_CTRL``
      - RW
-     - stream ``s`` at bits ``4s + 2 : 4s``: ``4s`` blanking enable,
-       ``4s + 1`` notch 0 enable, ``4s + 2`` notch 1 enable
+     - stream ``s`` (2 for the wide stream) at bits ``4s + 2 : 4s``: ``4s``
+       blanking enable, ``4s + 1`` notch 0 enable, ``4s + 2`` notch 1 enable
    * - 0x204
      - ``ITF_BLANK``
      - RW
@@ -2345,8 +2505,8 @@ Commands (0x0600)
    * - 0x61C
      - ``CMD_CODE``
      - RW
-     - 13:0 code length ``L``, 16 stream, 29:20 secondary length ``SL``
-       minus 1
+     - 13:0 code length ``L``, 17:16 stream (2 the wide stream), 29:20
+       secondary length ``SL`` minus 1
    * - 0x620
      - ``CMD_INT``
      - RW
@@ -2394,7 +2554,7 @@ Request registers are read-write at any time and are taken at the next start.
    * - 0x710
      - ``ACQ_CODE``
      - RW
-     - 0 ``mode`` (0 Gold, 1 memory), 1 ``boc_en``, 2 ``stream``, 5:4
+     - 0 ``mode`` (0 Gold, 1 memory), 1 ``boc_en``, 3:2 ``stream``, 5:4
        ``size`` (0 1,024, 1 2,048, 2 4,096 bins), 29:16 ``L``
    * - 0x714
      - ``ACQ_G1``
