@@ -10,7 +10,7 @@ module chb_corr_latch
     input  logic                        i_vld,
     input  logic                        i_slot,
     input  chan_t                       i_chan,
-    input  logic                        i_stream,
+    input  stream_t                     i_stream,
     input  gen_t                        i_gen,
     input  code_ph_t                    i_code_phase,
     input  logic                        i_after_epoch,  // the epoch lane is at or before the latch

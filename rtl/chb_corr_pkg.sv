@@ -22,7 +22,7 @@ package chb_corr_pkg;
     logic                   restarted;
     logic [SEQ_W-1:0]       seq;
     gen_t                   gen;
-    logic                   stream;
+    stream_t                stream;
     acc_t [2*NUM_TAPS-1:0]  acc;
   } corr_ctx_t;
 
@@ -37,7 +37,7 @@ package chb_corr_pkg;
     logic                 restarted;
     logic [SEQ_W-1:0]     seq;
     gen_t                 gen;
-    logic                 stream;
+    stream_t              stream;
   } corr_count_t;
 
 endpackage
