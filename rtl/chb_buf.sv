@@ -3,8 +3,9 @@ module chb_buf
   import chb_pkg::*;
 #(
     parameter int NUM_STREAMS = 2,
+    parameter bit HAS_WIDE    = 1'b0,
     parameter int STAGE_DEPTH = 4,
-    parameter int DEPTH       = RING_WORDS,  // ring words per stream
+    parameter int DEPTH       = RING_WORDS,  // ring words per main stream
     parameter int BANKS       = RING_BANKS
 ) (
     input  logic                                    i_clk,
@@ -13,7 +14,9 @@ module chb_buf
     input  logic                                    i_word_vld,
     input  widx_t                                   i_word_idx,
     input  logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
+    input  logic      [            1:0][WORD_W-1:0] i_wide_word,     // wide words 2w and 2w + 1
     output widx_t                                   o_wr_word,
+    output widx_t                                   o_wr_word2,
     output ring_run_t                               o_run,           // readers tag their reads
     input  ring_rd_t                                i_corr_rd,
     output ring_rsp_t                               o_corr_rsp,
@@ -26,15 +29,36 @@ module chb_buf
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int BANK_W = $clog2(BANKS);
   localparam int ROW_W = ADDR_W - BANK_W;
-  localparam int STAGE_W = WIDX_W + NUM_STREAMS * WORD_W;
+  localparam int WIDE_ADDR_W = ADDR_W + 1;  // the wide ring holds the same time, twice the words
+  localparam int WIDE_ROW_W = WIDE_ADDR_W - BANK_W;
+  localparam int STAGE_WORDS = HAS_WIDE ? NUM_STREAMS + 2 : NUM_STREAMS;
+  localparam int STAGE_W = WIDX_W + STAGE_WORDS * WORD_W;
   localparam int COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int BLOCK_MAX = HAS_WIDE ? 4 : 2;  // cycles the correlator can hold the writer off
   localparam widx_t RING_SPAN = widx_t'(DEPTH);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [WIDE_ROW_W-1:0] wide_row_t;
+  typedef logic [2:0] pick_t;  // one-hot ring of an answer, clear when the read failed
 
-  function automatic logic stream_present(input logic stream);
-    return NUM_STREAMS > 1 || !stream;
+  function automatic logic stream_present(input stream_t stream);
+    case (stream)
+      2'd0: return 1'b1;
+      2'd1: return NUM_STREAMS > 1;
+      STREAM_WIDE: return HAS_WIDE;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Entry w goes to bank w mod BANKS of each main ring and to the bank pair 2w, 2w + 1 of the
+  // wide ring, whose first bank is 2w mod BANKS.
+  function automatic logic write_meets(input logic wide, input bank_t read_bank,
+                                       input bank_t entry_bank);
+    if (wide) begin
+      return read_bank[BANK_W-1:1] == entry_bank[BANK_W-2:0];
+    end
+    return read_bank == entry_bank;
   endfunction
 
   // WRITE STAGING
@@ -45,11 +69,18 @@ module chb_buf
   logic  [    STAGE_W-1:0]             stage_out;
   logic  [    COUNT_W-1:0]             stage_count;
   widx_t                               stage_idx;
-  logic  [NUM_STREAMS-1:0][WORD_W-1:0] stage_word;
+  logic  [STAGE_WORDS-1:0][WORD_W-1:0] stage_word;
   logic                                write_go;
 
   assign stage_rst_n = i_rst_n && !i_break;
-  assign stage_in    = {i_word_idx, i_word};
+
+  if (HAS_WIDE) begin : g_stage_wide
+    assign stage_in = {i_word_idx, i_wide_word[1], i_wide_word[0], i_word};
+  end else begin : g_stage_main
+    logic unused_wide_word;
+    assign unused_wide_word = ^i_wide_word;
+    assign stage_in = {i_word_idx, i_word};
+  end
 
   chb_fifo #(
       .WIDTH(STAGE_W),
@@ -70,8 +101,9 @@ module chb_buf
 
   // ARBITRATION
   // Requests are judged one cycle ahead of the RAM access. The correlator
-  // always wins its bank, the writer takes its bank when the correlator leaves
-  // it free, and the acquisition reader gets any bank that is left.
+  // always wins its bank, the writer takes its banks when the correlator leaves
+  // them free, and the acquisition reader gets any bank that is left. One
+  // entry is written to every ring in the same cycle.
   widx_t write_count_r;  // words whose RAM write has been granted
   widx_t oldest_r;  // first word held
   logic  filled_r;  // DEPTH words written in this run
@@ -86,11 +118,14 @@ module chb_buf
   assign corr_bank = i_corr_rd.word[BANK_W-1:0];
   assign acq_bank = i_acq_rd.word[BANK_W-1:0];
   assign write_bank = stage_idx[BANK_W-1:0];
-  assign write_blocked = i_corr_rd.vld && corr_bank == write_bank;
+  assign write_blocked = i_corr_rd.vld && write_meets(i_corr_rd.stream[1], corr_bank, write_bank);
   assign write_go = i_rst_n && !i_break && stage_vld && !write_blocked;
 
   assign acq_blocked = (i_corr_rd.vld && i_corr_rd.stream == i_acq_rd.stream
-                        && corr_bank == acq_bank) || (write_go && write_bank == acq_bank);
+                        && corr_bank == acq_bank)
+                       || (write_go && write_meets(
+      i_acq_rd.stream[1], acq_bank, write_bank
+  ));
   assign o_acq_rd_ready = i_rst_n && !acq_blocked;
   assign acq_take = i_acq_rd.vld && o_acq_rd_ready;
 
@@ -118,37 +153,48 @@ module chb_buf
   // write_count_r - DEPTH after that. It is kept in a register of its own, so
   // the reader's word goes into two compares side by side with no subtract in
   // front. Both bounds start a run equal, so an empty ring holds nothing.
-  logic corr_held;
-  logic acq_held;
+  // Every entry brings two wide words, and the wide ring is twice as deep, so
+  // the wide window is the main one doubled.
+  widx_t wide_count;
+  widx_t wide_oldest;
+  logic  corr_held;
+  logic  acq_held;
 
-  assign corr_held = i_corr_rd.run == run_r && widx_earlier(
-      i_corr_rd.word, write_count_r
-  ) && !widx_earlier(
-      i_corr_rd.word, oldest_r
+  assign wide_count  = {write_count_r[WIDX_W-2:0], 1'b0};
+  assign wide_oldest = {oldest_r[WIDX_W-2:0], 1'b0};
+
+  function automatic logic held(input logic wide, input widx_t word, input widx_t count,
+                                input widx_t oldest, input widx_t count2, input widx_t oldest2);
+    if (wide) begin
+      return widx_earlier(word, count2) && !widx_earlier(word, oldest2);
+    end
+    return widx_earlier(word, count) && !widx_earlier(word, oldest);
+  endfunction
+
+  assign corr_held = i_corr_rd.run == run_r && held(
+      i_corr_rd.stream[1], i_corr_rd.word, write_count_r, oldest_r, wide_count, wide_oldest
   );
-  assign acq_held = i_acq_rd.run == run_r && widx_earlier(
-      i_acq_rd.word, write_count_r
-  ) && !widx_earlier(
-      i_acq_rd.word, oldest_r
+  assign acq_held = i_acq_rd.run == run_r && held(
+      i_acq_rd.stream[1], i_acq_rd.word, write_count_r, oldest_r, wide_count, wide_oldest
   );
 
   // ACCESS STAGE
   // The overrun check uses the count at the access, which is write_count_r
   // here: the RAM write granted in this cycle lands in another bank.
-  logic                                access_corr_r;
-  logic                                access_corr_ok_r;
-  logic                                access_corr_stream_r;
-  bank_t                               access_corr_bank_r;
-  row_t                                access_corr_row_r;
-  logic                                access_acq_r;
-  logic                                access_acq_ok_r;
-  logic                                access_acq_stream_r;
-  bank_t                               access_acq_bank_r;
-  row_t                                access_acq_row_r;
-  logic                                access_wr_r;
-  bank_t                               access_wr_bank_r;
-  row_t                                access_wr_row_r;
-  logic  [NUM_STREAMS-1:0][WORD_W-1:0] access_wr_data_r;
+  logic                                    access_corr_r;
+  logic                                    access_corr_ok_r;
+  stream_t                                 access_corr_stream_r;
+  bank_t                                   access_corr_bank_r;
+  wide_row_t                               access_corr_row_r;
+  logic                                    access_acq_r;
+  logic                                    access_acq_ok_r;
+  stream_t                                 access_acq_stream_r;
+  bank_t                                   access_acq_bank_r;
+  wide_row_t                               access_acq_row_r;
+  logic                                    access_wr_r;
+  bank_t                                   access_wr_bank_r;
+  row_t                                    access_wr_row_r;
+  logic      [STAGE_WORDS-1:0][WORD_W-1:0] access_wr_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -183,11 +229,11 @@ module chb_buf
     access_corr_ok_r <= !i_break && stream_present(i_corr_rd.stream) && corr_held;
     access_corr_stream_r <= i_corr_rd.stream;
     access_corr_bank_r <= corr_bank;
-    access_corr_row_r <= i_corr_rd.word[ADDR_W-1:BANK_W];
+    access_corr_row_r <= i_corr_rd.word[WIDE_ADDR_W-1:BANK_W];
     access_acq_ok_r <= !i_break && stream_present(i_acq_rd.stream) && acq_held;
     access_acq_stream_r <= i_acq_rd.stream;
     access_acq_bank_r <= acq_bank;
-    access_acq_row_r <= i_acq_rd.word[ADDR_W-1:BANK_W];
+    access_acq_row_r <= i_acq_rd.word[WIDE_ADDR_W-1:BANK_W];
     access_wr_bank_r <= write_bank;
     access_wr_row_r <= stage_idx[ADDR_W-1:BANK_W];
     access_wr_data_r <= stage_word;
@@ -196,8 +242,8 @@ module chb_buf
   assign o_wr_word = wr_word_r;
 
   // RINGS
-  ring_word_t corr_data[NUM_STREAMS];
-  ring_word_t acq_data [NUM_STREAMS];
+  ring_word_t corr_data[3];
+  ring_word_t acq_data [3];
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_ring
     chb_buf_ring #(
@@ -206,12 +252,12 @@ module chb_buf
     ) u_ring (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_corr_en  (access_corr_r && access_corr_stream_r == 1'(stream)),
+        .i_corr_en  (access_corr_r && access_corr_stream_r == STREAM_W'(stream)),
         .i_corr_bank(access_corr_bank_r),
-        .i_corr_row (access_corr_row_r),
-        .i_acq_en   (access_acq_r && access_acq_stream_r == 1'(stream)),
+        .i_corr_row (access_corr_row_r[ROW_W-1:0]),
+        .i_acq_en   (access_acq_r && access_acq_stream_r == STREAM_W'(stream)),
         .i_acq_bank (access_acq_bank_r),
-        .i_acq_row  (access_acq_row_r),
+        .i_acq_row  (access_acq_row_r[ROW_W-1:0]),
         .i_wr_en    (access_wr_r),
         .i_wr_bank  (access_wr_bank_r),
         .i_wr_row   (access_wr_row_r),
@@ -221,13 +267,62 @@ module chb_buf
     );
   end
 
+  for (genvar stream = NUM_STREAMS; stream < 2; stream++) begin : g_no_ring
+    assign corr_data[stream] = '0;
+    assign acq_data[stream]  = '0;
+  end
+
+  // The wide ring writes the pair of banks that starts at 2w mod BANKS, both
+  // at row w mod DEPTH / (BANKS / 2).
+  if (HAS_WIDE) begin : g_wide
+    chb_buf_ring #(
+        .BANK_W  (BANK_W),
+        .ROW_W   (WIDE_ROW_W),
+        .WR_WORDS(2)
+    ) u_ring (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_corr_en  (access_corr_r && access_corr_stream_r == STREAM_WIDE),
+        .i_corr_bank(access_corr_bank_r),
+        .i_corr_row (access_corr_row_r),
+        .i_acq_en   (access_acq_r && access_acq_stream_r == STREAM_WIDE),
+        .i_acq_bank (access_acq_bank_r),
+        .i_acq_row  (access_acq_row_r),
+        .i_wr_en    (access_wr_r),
+        .i_wr_bank  ({access_wr_bank_r[BANK_W-2:0], 1'b0}),
+        .i_wr_row   ({access_wr_row_r, access_wr_bank_r[BANK_W-1]}),
+        .i_wr_data  (access_wr_data_r[STAGE_WORDS-1:NUM_STREAMS]),
+        .o_corr_data(corr_data[2]),
+        .o_acq_data (acq_data[2])
+    );
+
+    assign o_wr_word2 = {wr_word_r[WIDX_W-2:0], 1'b0};
+  end else begin : g_no_wide
+    logic unused_wide_rows;
+    assign unused_wide_rows = access_corr_row_r[WIDE_ROW_W-1] ^ access_acq_row_r[WIDE_ROW_W-1];
+    assign corr_data[2] = '0;
+    assign acq_data[2] = '0;
+    assign o_wr_word2 = '0;
+  end
+
   // DATA STAGE
-  logic data_corr_r;
-  logic data_corr_ok_r;
-  logic data_corr_stream_r;
-  logic data_acq_r;
-  logic data_acq_ok_r;
-  logic data_acq_stream_r;
+  // The answer's ring and its check are kept as one-hot picks, so the read
+  // data meets one AND-OR on its way to the response register whichever ring
+  // it comes from.
+  logic  data_corr_r;
+  logic  data_corr_ok_r;
+  pick_t data_corr_pick_r;
+  logic  data_acq_r;
+  logic  data_acq_ok_r;
+  pick_t data_acq_pick_r;
+
+  function automatic pick_t pick_of(input logic ok, input stream_t stream);
+    pick_t pick;
+    for (int ring = 0; ring < 3; ring++) begin
+      pick[ring] = ok && stream == STREAM_W'(ring);
+    end
+    return pick;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,10 +335,10 @@ module chb_buf
   end
 
   always_ff @(posedge i_clk) begin
-    data_corr_ok_r     <= access_corr_ok_r;
-    data_corr_stream_r <= access_corr_stream_r;
-    data_acq_ok_r      <= access_acq_ok_r;
-    data_acq_stream_r  <= access_acq_stream_r;
+    data_corr_ok_r   <= access_corr_ok_r;
+    data_corr_pick_r <= pick_of(access_corr_ok_r, access_corr_stream_r);
+    data_acq_ok_r    <= access_acq_ok_r;
+    data_acq_pick_r  <= pick_of(access_acq_ok_r, access_acq_stream_r);
   end
 
   // RESPONSES
@@ -272,12 +367,18 @@ module chb_buf
   ring_word_t corr_pick;
   ring_word_t acq_pick;
 
-  assign corr_pick = data_corr_stream_r ? corr_data[NUM_STREAMS-1] : corr_data[0];
-  assign acq_pick  = data_acq_stream_r ? acq_data[NUM_STREAMS-1] : acq_data[0];
+  always_comb begin
+    corr_pick = '0;
+    acq_pick  = '0;
+    for (int ring = 0; ring < 3; ring++) begin
+      corr_pick |= {WORD_W{data_corr_pick_r[ring]}} & corr_data[ring];
+      acq_pick |= {WORD_W{data_acq_pick_r[ring]}} & acq_data[ring];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    corr_rsp_r.data <= data_corr_ok_r ? corr_pick : '0;
-    acq_rsp_r.data  <= data_acq_ok_r ? acq_pick : '0;
+    corr_rsp_r.data <= corr_pick;
+    acq_rsp_r.data  <= acq_pick;
   end
 
   assign o_corr_rsp = corr_rsp_r;
@@ -301,13 +402,16 @@ module chb_buf
 
   // ASSERTIONS
   // At most one access per bank: the writer never meets the correlator, and
-  // the acquisition reader meets neither in its own stream.
+  // the acquisition reader meets neither in its own ring.
   one_access_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!access_wr_r || !access_corr_r || access_wr_bank_r != access_corr_bank_r)
-      && (!access_wr_r || !access_acq_r || access_wr_bank_r != access_acq_bank_r)
-      && (!access_corr_r || !access_acq_r || access_corr_stream_r != access_acq_stream_r
-          || access_corr_bank_r != access_acq_bank_r));
+      (!access_wr_r || !access_corr_r
+       || !write_meets(
+      access_corr_stream_r[1], access_corr_bank_r, access_wr_bank_r
+  )) && (!access_wr_r || !access_acq_r || !write_meets(
+      access_acq_stream_r[1], access_acq_bank_r, access_wr_bank_r
+  )) && (!access_corr_r || !access_acq_r || access_corr_stream_r != access_acq_stream_r ||
+         access_corr_bank_r != access_acq_bank_r));
 
   stage_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_vld && !i_break |-> stage_ready);
@@ -318,10 +422,11 @@ module chb_buf
   stage_count_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(stage_count));
 
+  // A bank is read at most twice in a row across a change of run. A wide bank
+  // pair takes two reads of a run, so the writer can wait twice as long.
   write_not_blocked_long :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)
-      i_rst_n && stage_vld && !write_go ##1 i_rst_n && stage_vld && !write_go |=> write_go || i_break
-      || !i_rst_n);
+      (i_rst_n && stage_vld && !write_go) [* BLOCK_MAX] |=> write_go || i_break || !i_rst_n);
 
   acq_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_break)

@@ -2,24 +2,25 @@
 module chb_buf_ring
   import chb_pkg::*;
 #(
-    parameter  int BANK_W = $clog2(RING_BANKS),
-    parameter  int ROW_W  = RING_AW - BANK_W,
-    localparam int BANKS  = 1 << BANK_W
+    parameter  int BANK_W   = $clog2(RING_BANKS),
+    parameter  int ROW_W    = RING_AW - BANK_W,
+    parameter  int WR_WORDS = 1,                   // words a write puts in adjacent banks
+    localparam int BANKS    = 1 << BANK_W
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,  // assertions only
-    input  logic                    i_corr_en,
-    input  logic       [BANK_W-1:0] i_corr_bank,
-    input  logic       [ ROW_W-1:0] i_corr_row,
-    input  logic                    i_acq_en,
-    input  logic       [BANK_W-1:0] i_acq_bank,
-    input  logic       [ ROW_W-1:0] i_acq_row,
-    input  logic                    i_wr_en,
-    input  logic       [BANK_W-1:0] i_wr_bank,
-    input  logic       [ ROW_W-1:0] i_wr_row,
-    input  ring_word_t              i_wr_data,
-    output ring_word_t              o_corr_data,
-    output ring_word_t              o_acq_data
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,      // assertions only
+    input  logic                      i_corr_en,
+    input  logic       [  BANK_W-1:0] i_corr_bank,
+    input  logic       [   ROW_W-1:0] i_corr_row,
+    input  logic                      i_acq_en,
+    input  logic       [  BANK_W-1:0] i_acq_bank,
+    input  logic       [   ROW_W-1:0] i_acq_row,
+    input  logic                      i_wr_en,
+    input  logic       [  BANK_W-1:0] i_wr_bank,    // bank of the first word
+    input  logic       [   ROW_W-1:0] i_wr_row,
+    input  ring_word_t [WR_WORDS-1:0] i_wr_data,
+    output ring_word_t                o_corr_data,
+    output ring_word_t                o_acq_data
 );
 
   ring_word_t              bank_rdata  [BANKS];
@@ -35,7 +36,7 @@ module chb_buf_ring
 
     assign corr_hit[bank] = i_corr_en && i_corr_bank == BANK_W'(bank);
     assign acq_hit[bank]  = i_acq_en && i_acq_bank == BANK_W'(bank);
-    assign wr_hit[bank]   = i_wr_en && i_wr_bank == BANK_W'(bank);
+    assign wr_hit[bank]   = i_wr_en && i_wr_bank == BANK_W'(bank - bank % WR_WORDS);
 
     always_comb begin
       if (wr_hit[bank]) begin
@@ -55,7 +56,7 @@ module chb_buf_ring
         .i_en   (corr_hit[bank] || acq_hit[bank] || wr_hit[bank]),
         .i_we   (wr_hit[bank]),
         .i_addr (addr),
-        .i_wdata(i_wr_data),
+        .i_wdata(i_wr_data[bank%WR_WORDS]),
         .o_rdata(bank_rdata[bank])
     );
   end
@@ -96,6 +97,10 @@ module chb_buf_ring
       && (!i_corr_en || !$isunknown({i_corr_bank, i_corr_row}))
       && (!i_acq_en || !$isunknown({i_acq_bank, i_acq_row}))
       && (!i_wr_en || !$isunknown({i_wr_bank, i_wr_row})));
+
+  write_bank_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> i_wr_bank % BANK_W'(WR_WORDS) == '0);
 `endif
 
 endmodule

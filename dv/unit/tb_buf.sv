@@ -4,6 +4,7 @@ module tb;
   import chb_pkg::*;
 
   parameter int NUM_STREAMS = 2;
+  parameter bit HAS_WIDE = 1'b1;
   localparam longint SEED = 64'h5EED_B0F0_0000_0017;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int WORD_GAP_MIN = 97;  // one word per 16 samples at 65.4704 MHz
@@ -15,7 +16,9 @@ module tb;
   logic i_word_vld = 1'b0;
   widx_t i_word_idx = '0;
   logic [NUM_STREAMS-1:0][WORD_W-1:0] i_word = '0;
+  logic [1:0][WORD_W-1:0] i_wide_word = '0;
   widx_t o_wr_word;
+  widx_t o_wr_word2;
   ring_rd_t i_corr_rd = '0;
   ring_run_t o_run;
   ring_rsp_t o_corr_rsp;
@@ -27,7 +30,8 @@ module tb;
   always #1.25 i_clk = !i_clk;
 
   chb_buf #(
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .HAS_WIDE   (HAS_WIDE)
   ) dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -35,7 +39,9 @@ module tb;
       .i_word_vld    (i_word_vld),
       .i_word_idx    (i_word_idx),
       .i_word        (i_word),
+      .i_wide_word   (i_wide_word),
       .o_wr_word     (o_wr_word),
+      .o_wr_word2    (o_wr_word2),
       .o_run         (o_run),
       .i_corr_rd     (i_corr_rd),
       .o_corr_rsp    (o_corr_rsp),
@@ -43,6 +49,39 @@ module tb;
       .o_acq_rd_ready(o_acq_rd_ready),
       .o_acq_rsp     (o_acq_rsp),
       .o_overruns    (o_overruns)
+  );
+
+  // A build with one main stream and no wide stream, on the same writer. Only directed reads of
+  // its correlator port are made, and only before the first break.
+  ring_rd_t main_corr_rd = '0;
+  ring_rsp_t main_corr_rsp;
+  ring_rsp_t main_acq_rsp;
+  widx_t main_wr_word;
+  widx_t main_wr_word2;
+  ring_run_t main_run;
+  logic main_acq_ready;
+  logic [31:0] main_overruns;
+
+  chb_buf #(
+      .NUM_STREAMS(1),
+      .HAS_WIDE   (1'b0)
+  ) dut_main (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_break       (i_break),
+      .i_word_vld    (i_word_vld),
+      .i_word_idx    (i_word_idx),
+      .i_word        (i_word[0]),
+      .i_wide_word   (i_wide_word),
+      .o_wr_word     (main_wr_word),
+      .o_wr_word2    (main_wr_word2),
+      .o_run         (main_run),
+      .i_corr_rd     (main_corr_rd),
+      .o_corr_rsp    (main_corr_rsp),
+      .i_acq_rd      ('0),
+      .o_acq_rd_ready(main_acq_ready),
+      .o_acq_rsp     (main_acq_rsp),
+      .o_overruns    (main_overruns)
   );
 
   // RANDOM SOURCE
@@ -84,6 +123,9 @@ module tb;
   bit writer_on = 1'b0;
   longint wr_word_seen = 0;
   longint wr_word_prev = 0;
+  longint wide_seen = 0;  // wide words written, from RING2_WR_WORD
+  longint wide_prev = 0;
+  longint deliver_cycle[longint];  // cycle at which each entry of the run was given
   int errors = 0;
   longint expected_overruns = 0;
   longint checked_ok[2] = '{0, 0};
@@ -92,17 +134,17 @@ module tb;
   int acq_waits = 0;
 
   typedef struct {
-    longint    issue;  // cycle in which the request was presented or accepted
-    int        run;
-    logic      stream;
-    longint    word;
-    bit        ok_known;
-    bit        ok;
-    bit        tag_ok; // tagged with the ring's run in the cycle it was presented
+    longint  issue;     // cycle in which the request was presented or accepted
+    int      run;
+    stream_t stream;
+    longint  word;
+    bit      ok_known;
+    bit      ok;
+    bit      tag_ok;    // tagged with the ring's run in the cycle it was presented
   } read_t;
 
   read_t corr_q[$];
-  read_t acq_q[$];
+  read_t acq_q [$];
 
   // Traffic modes
   typedef enum int {
@@ -119,17 +161,42 @@ module tb;
   int corr_left = 0;
   longint corr_word = 0;
   bit corr_started_last = 1'b0;
-  logic corr_stream = 1'b0;
+  stream_t corr_stream = '0;
   longint acq_word = 0;
   bit first_reads = 1'b0;
   bit break_request = 1'b0;
   ring_run_t ring_run = '0;  // run of the ring, advanced by every break
   longint directed_corr[$];  // words read one per cycle while the random reader is off
   ring_run_t directed_tag[$];  // and the run each of them is tagged with
+  stream_t directed_stream[$];  // and its stream, 0 when the queue is empty
   int restart_gap = 2;
 
   function automatic bit held(input longint count, input longint word);
     return word >= 0 && word < count && word >= count - RING_WORDS;
+  endfunction
+
+  // Wide word v is held while it was written in the run, is at or after RING2_WR_WORD - 8192
+  // and is earlier than RING2_WR_WORD.
+  function automatic bit held_wide(input longint count, input longint word);
+    return word >= 0 && word < count && word >= count - WRING_WORDS;
+  endfunction
+
+  function automatic bit present(input stream_t stream);
+    return stream == 0 || (stream == 1 && NUM_STREAMS > 1) || (stream == 2 && HAS_WIDE);
+  endfunction
+
+  function automatic bit read_ok(input stream_t stream, input longint word);
+    return present(stream) && (stream == 2 ? held_wide(wide_seen, word) : held(wr_word_seen, word));
+  endfunction
+
+  // Streams that can be read, with the absent stream 3 once in 64 draws
+  function automatic stream_t pick_stream();
+    int choice;
+    if (pick(64) == 0) begin
+      return 2'd3;
+    end
+    choice = pick(NUM_STREAMS + (HAS_WIDE ? 1 : 0));
+    return choice == NUM_STREAMS ? 2'd2 : stream_t'(choice);
   endfunction
 
   // WORD INDEX BASE
@@ -149,11 +216,29 @@ module tb;
     return ahead[WIDX_W-1] ? longint'(ahead) - (longint'(1) << WIDX_W) : longint'(ahead);
   endfunction
 
+  // Main word w is wide words 2w and 2w + 1, so a run's wide words count from twice its base,
+  // modulo 2^44.
+  function automatic widx_t wide_base();
+    return widx_t'(run_base * 2);
+  endfunction
+
+  function automatic widx_t ring_word_of(input stream_t stream, input longint word);
+    return stream == 2 ? widx_t'(wide_base() + widx_t'(word)) : ring_word(word);
+  endfunction
+
+  function automatic longint run_word_of(input stream_t stream, input widx_t word);
+    widx_t ahead = word - (stream == 2 ? wide_base() : run_base);
+    return ahead[WIDX_W-1] ? longint'(ahead) - (longint'(1) << WIDX_W) : longint'(ahead);
+  endfunction
+
   always @(negedge i_clk) begin
     if (base_pending && i_rst_n && !i_break) begin
       dut.write_count_r = run_base;
       dut.oldest_r = run_base;
       dut.wr_word_r = run_base;
+      dut_main.write_count_r = run_base;
+      dut_main.oldest_r = run_base;
+      dut_main.wr_word_r = run_base;
       base_pending = 1'b0;
     end
   end
@@ -182,8 +267,8 @@ module tb;
                rsp.ok, expect_read.ok);
         errors++;
       end else if (rsp.ok && rsp.data !== word_data(
-                     expect_read.run, int'(expect_read.stream), expect_read.word
-                 )) begin
+              expect_read.run, int'(expect_read.stream), expect_read.word
+          )) begin
         $error("%s: word %0d returned wrong data", name, expect_read.word);
         errors++;
       end else if (!rsp.ok && rsp.data !== '0) begin
@@ -206,24 +291,28 @@ module tb;
   task automatic note_access_count(ref read_t queue[$]);
     foreach (queue[index]) begin
       if (queue[index].issue + 1 == cycle - 1) begin
-        queue[index].ok = held(wr_word_seen, queue[index].word) && queue[index].tag_ok
-                          && (NUM_STREAMS > 1 || !queue[index].stream);
+        queue[index].ok = read_ok(queue[index].stream, queue[index].word) && queue[index].tag_ok;
         queue[index].ok_known = 1'b1;
       end
     end
   endtask
 
-  function automatic longint choose_word(input read_mode_e mode, input int length);
+  function automatic longint choose_word(input read_mode_e mode, input int length,
+                                         input stream_t stream = '0);
     longint low;
     longint high;
+    longint count;
+    longint depth;
     read_mode_e use_mode;
+    count = stream == 2 ? wide_seen : wr_word_seen;
+    depth = stream == 2 ? WRING_WORDS : RING_WORDS;
     use_mode = mode == READ_MIXED ? (pick(4) == 0 ? READ_LAGGING : READ_NORMAL) : mode;
     if (use_mode == READ_NORMAL) begin
-      low  = clamp_low(wr_word_seen - RING_WORDS + 16);
-      high = wr_word_seen - length;
+      low  = clamp_low(count - depth + 16);
+      high = count - length;
     end else begin
-      low  = clamp_low(wr_word_seen - RING_WORDS - 200);
-      high = clamp_low(wr_word_seen - RING_WORDS + 8);
+      low  = clamp_low(count - depth - 200);
+      high = clamp_low(count - depth + 8);
     end
     if (high < low) begin
       return -1;
@@ -241,6 +330,8 @@ module tb;
     corr_left = 0;
     acq_word = 0;
     wr_word_prev = 0;
+    wide_prev = 0;
+    deliver_cycle.delete();
   endtask
 
   always @(posedge i_clk) begin
@@ -251,14 +342,30 @@ module tb;
     // OUTPUTS OF THE CYCLE JUST ENDED
     if (i_rst_n) begin
       wr_word_seen = run_word(o_wr_word);
+      wide_seen = HAS_WIDE ? run_word_of(2'd2, o_wr_word2) : 0;
+      if (!HAS_WIDE && o_wr_word2 != '0) begin
+        $error("wide write count %0d without the wide stream", o_wr_word2);
+        errors++;
+      end
+      if (main_wr_word2 != '0) begin
+        $error("wide write count %0d in the build without the wide stream", main_wr_word2);
+        errors++;
+      end
       note_access_count(corr_q);
       note_access_count(acq_q);
       check_response("corr", 0, corr_q, o_corr_rsp);
       check_response("acq", 1, acq_q, o_acq_rsp);
 
       if (i_acq_rd.vld && o_acq_rd_ready) begin
-        request = '{cycle - 1, run_id, i_acq_rd.stream, run_word(i_acq_rd.word), 1'b0, 1'b0,
-                    i_acq_rd.run == ring_run};
+        request = '{
+            cycle - 1,
+            run_id,
+            i_acq_rd.stream,
+            run_word_of(i_acq_rd.stream, i_acq_rd.word),
+            1'b0,
+            1'b0,
+            i_acq_rd.run == ring_run
+        };
         acq_q.push_back(request);
         acq_accepts++;
       end else if (i_acq_rd.vld) begin
@@ -299,6 +406,32 @@ module tb;
           void'(delivered_at.pop_front());
         end
         wr_word_prev = wr_word_seen;
+
+        // Wide words 2e and 2e + 1 of entry e are written together or one after the other, in
+        // order, and within 8 cycles of the entry's delivery.
+        if (HAS_WIDE) begin
+          if (wide_seen < wide_prev || wide_seen > wide_prev + 2) begin
+            $error("wide write count moved from %0d to %0d", wide_prev, wide_seen);
+            errors++;
+          end
+          if (wide_seen > 2 * delivered) begin
+            $error("wide write count %0d ahead of the %0d wide words delivered", wide_seen,
+                   2 * delivered);
+            errors++;
+          end
+          if (wide_seen / 2 < delivered && deliver_cycle.exists(
+                  wide_seen / 2
+              ) && cycle - deliver_cycle[wide_seen/2] > 8) begin
+            $error("wide words of entry %0d not in the ring 8 cycles after delivery",
+                   wide_seen / 2);
+            errors++;
+            deliver_cycle.delete(wide_seen / 2);
+          end
+          if (wide_seen >= 2 && deliver_cycle.exists(wide_seen / 2 - 1)) begin
+            deliver_cycle.delete(wide_seen / 2 - 1);
+          end
+          wide_prev = wide_seen;
+        end
       end
     end else begin
       corr_q.delete();
@@ -322,6 +455,10 @@ module tb;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         i_word[stream] <= word_data(run_id, stream, delivered);
       end
+      for (int half = 0; half < 2; half++) begin
+        i_wide_word[half] <= word_data(run_id, 2, 2 * delivered + longint'(half));
+      end
+      deliver_cycle[delivered] = cycle;
       delivered_at.push_back(cycle);
       delivered++;
       next_word_cycle = cycle + WORD_GAP_MIN + pick(WORD_GAP_MAX - WORD_GAP_MIN + 1);
@@ -336,22 +473,27 @@ module tb;
       corr_started_last = 1'b1;
     end else if (!corr_on && directed_corr.size() != 0) begin
       ring_run_t tag;
+      stream_t   stream;
       start = directed_corr.pop_front();
       tag = directed_tag.size() != 0 ? directed_tag.pop_front() : ring_run;
-      i_corr_rd <= '{1'b1, 1'b0, tag, ring_word(start)};
-      corr_q.push_back('{cycle, run_id, 1'b0, start, 1'b0, 1'b0, tag == ring_run});
+      stream = directed_stream.size() != 0 ? directed_stream.pop_front() : '0;
+      i_corr_rd <= '{1'b1, stream, tag, ring_word_of(stream, start)};
+      corr_q.push_back('{cycle, run_id, stream, start, 1'b0, 1'b0, tag == ring_run});
     end else if (corr_on && corr_left > 0) begin
-      i_corr_rd <= '{1'b1, corr_stream, ring_run, ring_word(corr_word)};
+      i_corr_rd <= '{1'b1, corr_stream, ring_run, ring_word_of(corr_stream, corr_word)};
       corr_q.push_back('{cycle, run_id, corr_stream, corr_word, 1'b0, 1'b0, 1'b1});
       corr_word++;
       corr_left--;
       corr_started_last = 1'b0;
     end else if (corr_on && !corr_started_last && pick(8) != 0) begin
-      length = 1 + pick(64);
-      start  = choose_word(corr_mode, length);
+      // A wide run reads a bank pair in two cycles, so runs of one or two wide words one after
+      // the other could hold the writer off longer than the unit allows, as the scheduler never
+      // does.
+      corr_stream = pick_stream();
+      length = corr_stream == 2 ? 3 + pick(62) : 1 + pick(64);
+      start = choose_word(corr_mode, length, corr_stream);
       if (start >= 0) begin
-        corr_stream = 1'(pick(NUM_STREAMS));
-        i_corr_rd <= '{1'b1, corr_stream, ring_run, ring_word(start)};
+        i_corr_rd <= '{1'b1, corr_stream, ring_run, ring_word_of(corr_stream, start)};
         corr_q.push_back('{cycle, run_id, corr_stream, start, 1'b0, 1'b0, 1'b1});
         corr_word = start + 1;
         corr_left = length - 1;
@@ -381,7 +523,13 @@ module tb;
           acq_word = clamp_low(wr_word_seen - RING_WORDS + 64 + pick(512));
         end
         if (acq_word < wr_word_seen || acq_future) begin
-          i_acq_rd <= '{1'b1, 1'(pick(NUM_STREAMS)), ring_run, ring_word(acq_word)};
+          stream_t stream;
+          stream = pick_stream();
+          if (stream == 2) begin
+            i_acq_rd <= '{1'b1, stream, ring_run, ring_word_of(stream, 2 * acq_word + pick(2))};
+          end else begin
+            i_acq_rd <= '{1'b1, stream, ring_run, ring_word(acq_word)};
+          end
           acq_word++;
         end
       end
@@ -426,7 +574,7 @@ module tb;
     end
     directed_corr.push_back(count - RING_WORDS - 5);
     directed_corr.push_back(count + 3);
-    count_before = longint'(o_overruns);
+    count_before  = longint'(o_overruns);
     break_request = 1'b1;
     wait_cycles(40);
     if (directed_corr.size() != 0) begin
@@ -473,6 +621,90 @@ module tb;
     acq_on  = 1'b1;
   endtask
 
+  // Wide reads at both ends of the wide window and one word outside each, and a read of the
+  // stream that never exists. The checker judges each from the counts, and the overrun count
+  // must rise by the four that fail.
+  task automatic test_wide_edges(input string where);
+    longint count;
+    longint count_before;
+    longint ok_before;
+    longint words[6];
+    corr_on = 1'b0;
+    acq_on  = 1'b0;
+    wait_cycles(20);
+    do @(posedge i_clk); while (delivered_at.size() != 0 || next_word_cycle < cycle + 20);
+    count = wide_seen;
+    if (count != 2 * delivered || count < WRING_WORDS + 1) begin
+      $error("%s: wide write count %0d, expected %0d and at least %0d", where, count,
+             2 * delivered, WRING_WORDS + 1);
+      errors++;
+    end
+    words = '{
+        count - 1,
+        count,
+        count + 1,
+        count - WRING_WORDS,
+        count - WRING_WORDS - 1,
+        count - WRING_WORDS + 1
+    };
+    foreach (words[index]) begin
+      directed_corr.push_back(words[index]);
+      directed_stream.push_back(2'd2);
+    end
+    directed_corr.push_back(wr_word_seen - 1);
+    directed_stream.push_back(2'd3);
+    count_before = longint'(o_overruns);
+    ok_before = checked_ok[0];
+    wait_cycles(20);
+    if (longint'(o_overruns) - count_before != 4 || checked_ok[0] - ok_before != 3) begin
+      $error("%s: wide window edges gave %0d overruns and %0d good reads, expected 4 and 3", where,
+             longint'(o_overruns) - count_before, checked_ok[0] - ok_before);
+      errors++;
+    end
+    corr_on = 1'b1;
+    acq_on  = 1'b1;
+  endtask
+
+  // The build with one main stream answers a read of stream 0 and fails a read of streams 1, 2
+  // and 3, and counts those three.
+  task automatic test_absent_streams();
+    longint word;
+    longint count_before;
+    do @(posedge i_clk); while (delivered_at.size() != 0 || next_word_cycle < cycle + 20);
+    word = wr_word_seen - 10;
+    if (main_wr_word != o_wr_word) begin
+      $error("one-stream build: write count %0d, expected %0d", main_wr_word, o_wr_word);
+      errors++;
+    end
+    count_before = longint'(main_overruns);
+    for (int stream = 0; stream < 4; stream++) begin
+      main_corr_rd <= '{
+          1'b1,
+          stream_t'(stream),
+          main_run,
+          stream == 2 ? widx_t'(2 * word) : widx_t'(word)
+      };
+      @(posedge i_clk);
+      main_corr_rd <= '0;
+      repeat (BUF_RD_LAT - 1) @(posedge i_clk);
+      @(negedge i_clk);
+      if (!main_corr_rsp.vld || main_corr_rsp.ok != (stream == 0)) begin
+        $error("one-stream build: read of stream %0d answered vld %0b ok %0b", stream,
+               main_corr_rsp.vld, main_corr_rsp.ok);
+        errors++;
+      end else if (stream == 0 && main_corr_rsp.data !== word_data(run_id, 0, word)) begin
+        $error("one-stream build: word %0d returned wrong data", word);
+        errors++;
+      end
+      @(posedge i_clk);
+    end
+    if (longint'(main_overruns) - count_before != 3) begin
+      $error("one-stream build: overrun count rose by %0d, expected 3",
+             longint'(main_overruns) - count_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     $display("tb_buf: seed %h", SEED);
     // First cycle after reset: both readers ask for word 0 before anything is
@@ -482,7 +714,7 @@ module tb;
     first_reads = 1'b1;
     wait_cycles(8);
     corr_on = 1'b1;
-    acq_on = 1'b1;
+    acq_on  = 1'b1;
     if (checked_overrun[0] != 1 || checked_overrun[1] != 1) begin
       $error("first reads after reset were not answered as overruns");
       errors++;
@@ -492,10 +724,15 @@ module tb;
     writer_on = 1'b1;
     wait_cycles(longint'(RING_WORDS + 1200) * WORD_GAP_MIN);
     $display("tb_buf: steady traffic done, %0d words", delivered);
+    test_absent_streams();
+    if (HAS_WIDE) begin
+      test_wide_edges("full ring");
+    end
+    $display("tb_buf: absent streams and wide window edges done");
 
     // Lagging readers past the ring depth
-    corr_mode = READ_MIXED;
-    acq_mode  = READ_MIXED;
+    corr_mode  = READ_MIXED;
+    acq_mode   = READ_MIXED;
     acq_future = 1'b1;
     wait_cycles(600 * WORD_GAP_MIN);
     corr_mode = READ_LAGGING;
@@ -512,8 +749,8 @@ module tb;
     test_old_run_tag();
     wait_cycles(400 * WORD_GAP_MIN);
     $display("tb_buf: reads of an ended run done");
-    corr_mode = READ_MIXED;
-    acq_mode  = READ_MIXED;
+    corr_mode  = READ_MIXED;
+    acq_mode   = READ_MIXED;
     acq_future = 1'b0;
     stream_break();
     wait_cycles(400 * WORD_GAP_MIN);
@@ -538,6 +775,9 @@ module tb;
     corr_on = 1'b1;
     acq_on  = 1'b1;
     wait_cycles(longint'(RING_WORDS + 2000) * WORD_GAP_MIN);
+    if (HAS_WIDE) begin
+      test_wide_edges("across the wrap");
+    end
     if (o_wr_word >= widx_t'(RING_WORDS)) begin
       $error("write count %0d after the run across the wrap", o_wr_word);
       errors++;
