@@ -377,7 +377,7 @@ module tb;
     bit          restarted;
     int          seq;
     gen_t        gen;
-    bit          stream;
+    stream_t     stream;
     int          acc[2*NUM_TAPS];
   } model_s;
 
@@ -789,7 +789,7 @@ module tb;
         end
       end
       if (b.vld) begin
-        b.stream = 1'(stream_of[int'(b.chan)]);
+        b.stream = stream_t'(stream_of[int'(b.chan)]);
         if (b.start_vld) begin
           stream_of[int'(b.chan)] = int'(b.start.stream);
           b.stream = b.start.stream;
@@ -847,7 +847,7 @@ module tb;
     e.start_vld = 1'b1;
     e.start = '{carr_phase: carr_phase, carr_rate: carr_rate, code_phase: code_phase,
                 code_rate: code_rate, code_len: 14'(len), sec_len_m1: 10'(sl - 1),
-                sec_idx: 10'(j0), int_len: 5'(int_len), gen: 4'(gen), stream: 1'(stream)};
+                sec_idx: 10'(j0), int_len: 5'(int_len), gen: 4'(gen), stream: stream_t'(stream)};
     ev[ch][n] = e;
   endfunction
 
