@@ -32,12 +32,12 @@ module chb_time_epoch
     input  logic                  i_rec_ready
 );
 
-  localparam int ENTRY_W = CODE_PH_W + 1 + GEN_W + SEC_W + KCNT_W + CYC_W + CARR_W;
+  localparam int ENTRY_W = CODE_PH_W + STREAM_W + GEN_W + SEC_W + KCNT_W + CYC_W + CARR_W;
   localparam int GUARD_W = $clog2(GUARD + 1);
 
   typedef struct packed {
     code_ph_t          code_phase;
-    logic              stream;
+    stream_t           stream;
     gen_t              gen;
     logic [SEC_W-1:0]  sec_idx;
     logic [KCNT_W-1:0] kcnt;
@@ -163,6 +163,11 @@ module chb_time_epoch
   logic                      completed_vld_r;
   logic                      stream_done;
   logic                      latch_take;
+  sidx_t       [        1:0] slot_time;
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_time
+    assign slot_time[s] = {slot_idx_r[s][SIDX_W-2:0], 1'b0};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,8 +175,9 @@ module chb_time_epoch
     end else begin
       // A slot opened this cycle gets its compare from the next cycle on. Until the ring writer
       // has passed the epoch a start before it can still be armed, even with every channel idle.
+      // The progress comes in time units, the wide index, so it is compared with 2E.
       for (int s = 0; s < 2; s++) begin
-        past_r[s] <= (!i_progress_vld || sidx_later(i_progress_min, slot_idx_r[s])) && widx_later(
+        past_r[s] <= (!i_progress_vld || sidx_later(i_progress_min, slot_time[s])) && widx_later(
             i_wr_word, slot_idx_r[s][SIDX_W-1:LANE_W]) && !(gen_open && free_slot == s[0]);
       end
     end
@@ -386,12 +392,12 @@ module chb_time_epoch
               read_entry.sec_idx,
               2'b00,
               read_entry.gen,
-              read_entry.stream,
+              read_entry.stream[0],
               1'b1,
               read_entry.code_phase
             };
             2'd1: next_data = {read_entry.carr_cycles, read_entry.kcnt};
-            default: next_data = {32'h0000_0000, read_entry.carr_frac};
+            default: next_data = {31'h0000_0000, read_entry.stream[1], read_entry.carr_frac};
           endcase
         end
         next_eop  = word_r == 2'd2 && chan_r == CHAN_W'(NUM_CHAN - 1);

@@ -205,7 +205,7 @@ module tb;
     l.valid = 1'b1;
     l.slot = slot[0];
     l.chan = chan[5:0];
-    l.stream = 1'(rnd());
+    l.stream = 2'(rnd() % 3);
     l.gen = 4'(rnd());
     l.code_phase = {14'(rnd()), 32'(rnd())};
     l.kcnt = rnd();
@@ -225,9 +225,9 @@ module tb;
     for (int c = 0; c < NUM_CHAN; c++) begin
       latch_t l = slot_latch[slot][c];
       if (slot_mask[slot][c]) begin
-        w.push_back({l.sec_idx, 2'b00, l.gen, l.stream, 1'b1, l.code_phase});
+        w.push_back({l.sec_idx, 2'b00, l.gen, l.stream[0], 1'b1, l.code_phase});
         w.push_back({l.carr_cycles, l.kcnt});
-        w.push_back({32'h0, l.carr_frac});
+        w.push_back({31'h0, l.stream[1], l.carr_frac});
       end else begin
         w.push_back('0);
         w.push_back('0);
@@ -244,6 +244,12 @@ module tb;
   always @(posedge clk) if (rst_n && irq_overrun) overrun_irqs++;
   int tmark_lost_irqs = 0;
   always @(posedge clk) if (rst_n && irq_tmark_lost) tmark_lost_irqs++;
+
+  // The scheduler reports progress in time units, the wide index, in which main sample p is
+  // 2p modulo 2^48.
+  function automatic sidx_t time_of(input sidx_t main_index);
+    return sidx_t'(longint'(main_index) * 2);
+  endfunction
 
   // epoch number of sample e under the current settings, -1 when e is no epoch
   longint cfg_first;
@@ -319,7 +325,7 @@ module tb;
       for (int j = 0; j < 2; j++) begin
         if (epoch_vld[j] && !issued[j] && slot_e[j] < pmin) pmin = slot_e[j];
       end
-      progress_min <= pmin;
+      progress_min <= pmin == '1 ? pmin : time_of(pmin);
 
       latch_vld <= 1'b0;
       for (int i = 0; i < pend.size(); i++) begin
@@ -823,16 +829,16 @@ module tb;
     send_latch(lost_latch);
     latch_cnt[s0] <= 7'd3;
     wr_word <= widx_t'(e0 >> 4) + 2'd2;
-    progress_min <= e0 + 100;
+    progress_min <= time_of(e0 + 100);
     wait_record("the epoch with a repeated and a lost latch", got);
     if (got.size() == 194) begin
       if (got[0][63:48] != 16'd1)
         fail($sformatf("epoch record header counts %0d entries, 1 valid", got[0][63:48]));
       if (got[1] != {16'd0, e0}) fail("epoch record index word");
-      if (got[2+3*3] != {second_latch.sec_idx, 2'b00, second_latch.gen, second_latch.stream, 1'b1,
-                         second_latch.code_phase}
+      if (got[2+3*3] != {second_latch.sec_idx, 2'b00, second_latch.gen, second_latch.stream[0],
+                         1'b1, second_latch.code_phase}
           || got[3+3*3] != {second_latch.carr_cycles, second_latch.kcnt}
-          || got[4+3*3] != {32'h0, second_latch.carr_frac})
+          || got[4+3*3] != {31'h0, second_latch.stream[1], second_latch.carr_frac})
         fail("channel 3 entry is not its last latch");
       for (int c = 0; c < NUM_CHAN; c++)
         if (c != 3 && (got[2+3*c] != '0 || got[3+3*c] != '0 || got[4+3*c] != '0))
@@ -846,19 +852,19 @@ module tb;
     // the next epoch looks complete, then a start judged against the older index shows
     latch_cnt <= '0;
     wr_word <= widx_t'(e1 >> 4) + 2'd2;
-    progress_min <= e1 + 100;
+    progress_min <= time_of(e1 + 100);
     begin
       longint start = cycle;
       while (!(epoch_done_vld && epoch_done == e1) && cycle - start < 200) @(posedge clk);
       if (epoch_done != e1) fail("second directed epoch never looked complete");
     end
-    progress_min <= e1 - 16;
+    progress_min <= time_of(e1 - 16);
     repeat (40) @(posedge clk);
     if (rec_done.size() != 0) fail("record for an epoch that did not complete");
     check_epoch_done(longint'(e0), "after a failed guard");
 
     // it completes once the progress passes it for good
-    progress_min <= e1 + 100;
+    progress_min <= time_of(e1 + 100);
     wait_record("the epoch after a failed guard", got);
     if (got.size() == 194 && (got[1] != {16'd1, e1} || got[0][63:48] != 16'd0))
       fail("record of the epoch after a failed guard");
@@ -918,12 +924,59 @@ module tb;
           epoch_idx[1];
       if (epoch_vld != '0 && oldest <= e) begin
         wr_word <= widx_t'(oldest >> 4) + 2'd2;
-        progress_min <= oldest + 100;
+        progress_min <= time_of(oldest + 100);
       end
       @(posedge clk);
     end
     if (!(epoch_done_vld && epoch_done == e)) fail($sformatf("epoch %0d did not complete", e));
     repeat (20) @(posedge clk);
+  endtask
+
+  // An epoch E completes when the progress, in time units, is later than 2E modulo 2^48. A wide
+  // channel at 2E or one sample before it holds the epoch, and so does a progress equal to E + 1,
+  // which is earlier than 2E here. One wide sample past 2E completes it. The second epoch lies
+  // above 2^47, so 2E wraps to a small index.
+  task automatic test_epoch_wide_progress();
+    sidx_t epochs[2];
+    sidx_t e;
+    sidx_t previous;
+    sidx_t held_values[$];
+    directed = 1'b1;
+    rec_ready_pct = 100;
+    epochs = '{sidx_t'(64'h4000_0000_0000 + 1000), sidx_t'(64'h8000_0000_0000 + 5000)};
+    foreach (epochs[index]) begin
+      e = epochs[index];
+      previous = e - 65470;
+      latch_vld <= 1'b0;
+      latch_cnt <= '0;
+      progress_min <= '0;
+      fe_running <= 1'b1;
+      wr_word <= widx_t'((e - 3 * 65470) >> 4);
+      repeat (50) @(posedge clk);
+      rec_done.delete();
+      configure_epochs(longint'(e) - 2 * 65470, 65470, 0, 1);
+      reg_write(REG_TIME_CTRL, 32'h1);
+      complete_through(previous);
+      check_epoch_done(longint'(previous), "epoch before the wide progress cases");
+      wr_word <= widx_t'(e >> 4) + 2'd2;
+      held_values = '{time_of(e), time_of(e) - 1'b1};
+      if (index == 0) held_values.push_back(e + 1'b1);
+      foreach (held_values[value]) begin
+        progress_min <= held_values[value];
+        repeat (60) @(posedge clk);
+        check_epoch_done(longint'(previous), $sformatf(
+                         "epoch %0h held at progress %0h", e, held_values[value]));
+      end
+      progress_min <= time_of(e) + 1'b1;
+      repeat (60) @(posedge clk);
+      check_epoch_done(longint'(e), $sformatf("epoch %0h at progress 2E + 1", e));
+      reg_write(REG_TIME_CTRL, 32'h0);
+      fe_running <= 1'b0;
+      progress_min <= '1;
+      repeat (50) @(posedge clk);
+    end
+    rec_done.delete();
+    directed = 1'b0;
   endtask
 
   // With the record port held, eight time-mark records wait and later ones are lost. Each loss
@@ -1053,6 +1106,7 @@ module tb;
     $display("%0d epoch records checked, %0d epochs lost to overrun", records_checked, lost_seen);
     test_epoch_directed();
     test_epoch_done_split();
+    test_epoch_wide_progress();
 
     start_stream();
     test_time_mark_lost();
