@@ -5,6 +5,7 @@ module chb_host
     parameter int NUM_STREAMS = 2,
     parameter bit HAS_ITF     = 1,
     parameter bit HAS_LOOP    = 1,
+    parameter bit HAS_WIDE    = 1,
     parameter int DUMP_DEPTH  = 64
 ) (
     input  logic                     i_clk,
@@ -168,7 +169,8 @@ module chb_host
       .NUM_STREAMS(NUM_STREAMS),
       .HAS_ITF    (HAS_ITF),
       .HAS_LOOP   (HAS_LOOP),
-      .HAS_ACQ    (1'b1)
+      .HAS_ACQ    (1'b1),
+      .HAS_WIDE   (HAS_WIDE)
   ) u_regs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -51,7 +51,7 @@ module chb_host_dumpq
 
   assign header = '{
           spec: {
-            3'b000,
+            2'b00,
             head_dump.head.stream,
             head_dump.head.restarted,
             head_dump.head.first,

@@ -5,7 +5,8 @@ module chb_host_regs
     parameter int NUM_STREAMS = 2,
     parameter bit HAS_ITF     = 1,
     parameter bit HAS_LOOP    = 1,
-    parameter bit HAS_ACQ     = 1
+    parameter bit HAS_ACQ     = 1,
+    parameter bit HAS_WIDE    = 1
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -21,7 +22,7 @@ module chb_host_regs
 );
 
   localparam logic [31:0] BUILD = {
-    16'h0000, 8'(NUM_CHAN), 3'b000, HAS_ACQ, HAS_LOOP, HAS_ITF, 2'(NUM_STREAMS)
+    16'h0000, 8'(NUM_CHAN), 2'b00, HAS_WIDE, HAS_ACQ, HAS_LOOP, HAS_ITF, 2'(NUM_STREAMS)
   };
 
   logic                 quiesce_r;

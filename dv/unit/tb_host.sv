@@ -76,6 +76,7 @@ module tb;
       .NUM_STREAMS(2),
       .HAS_ITF(1),
       .HAS_LOOP(1),
+      .HAS_WIDE(1),
       .DUMP_DEPTH(DUMP_DEPTH)
   ) dut (
       .i_clk(clk),
@@ -376,7 +377,7 @@ module tb;
   // Dump record as laid out in the interface specification, Memory rings and records
   function automatic record dump_words(input dump_t d);
     record r = new();
-    r.w.push_back(header(8'h01, 10, {3'b000, d.head.stream, d.head.restarted, d.head.first, d.head.gen, d.head.chan}));
+    r.w.push_back(header(8'h01, 10, {2'b00, d.head.stream, d.head.restarted, d.head.first, d.head.gen, d.head.chan}));
     r.w.push_back({d.head.seq, d.head.epoch_idx});
     r.w.push_back({17'h0, d.head.int_len, d.head.sec_idx, d.head.kcnt});
     r.w.push_back({d.head.code_rate, d.head.carr_rate});
@@ -390,7 +391,7 @@ module tb;
     d.head.gen = 4'(rnd());
     d.head.first = 1'(rnd());
     d.head.restarted = 1'(rnd());
-    d.head.stream = 1'(rnd());
+    d.head.stream = 2'(rnd() % 3);
     d.head.epoch_idx = {16'(rnd()), 32'(rnd())};
     d.head.seq = 16'(rnd());
     d.head.kcnt = rnd();
@@ -659,7 +660,7 @@ module tb;
     logic [31:0] status;
     expect_reg(REG_ID, CHB_ID);
     expect_reg(REG_VERSION, CHB_VERSION);
-    expect_reg(REG_BUILD, {16'h0, 8'd64, 3'b000, 1'b1, 1'b1, 1'b1, 2'd2});
+    expect_reg(REG_BUILD, {16'h0, 8'd64, 2'b00, 1'b1, 1'b1, 1'b1, 1'b1, 2'd2});
     expect_reg(REG_CTRL, 0);
     axil_write(REG_CTRL, 32'hFFFF_FFFF);
     expect_reg(REG_CTRL, 1);
