@@ -50,11 +50,14 @@ rtl/chb_det_thresh.sv
 rtl/chb_fe.sv
 rtl/chb_itf.sv
 rtl/chb_itf_notch.sv
+rtl/chb_itf_wide.sv
+rtl/chb_itf_wide_notch.sv
 rtl/chb_itf_regs.sv
 rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv
 rtl/chb_fe_path.sv
 rtl/chb_fe_smp.sv
+rtl/chb_fe_wide.sv
 rtl/chb_host.sv
 rtl/chb_host_axil.sv
 rtl/chb_host_dumpq.sv

@@ -3,50 +3,59 @@ module chb_fe_core
   import chb_pkg::*;
 #(
     parameter  int NUM_STREAMS = 2,
+    parameter  bit HAS_WIDE    = 1'b0,
     parameter  int GAIN_W      = 12,
     parameter  int SHIFT_W     = 4,
     parameter  int LOG2_W      = 5,
     parameter  int HIST_W      = 22,
-    localparam int BINS        = 8
+    parameter  int WIDE_HIST_W = 23,
+    localparam int BINS        = 8,
+    localparam int PAIR        = 2
 ) (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
-    input  reg_req_t                                            i_reg,
-    output reg_rsp_t                                            o_reg,
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  reg_req_t                                                i_reg,
+    output reg_rsp_t                                                o_reg,
     // run handshake with the sample side, both inputs synchronized
-    output logic                                                o_run_req,
-    input  logic                                                i_run_ack,
-    input  logic                                                i_alive,
-    input  logic                                                i_beat,
-    output logic                                                o_mode,
-    output logic     [           31:0]                          o_if_step,
+    output logic                                                    o_run_req,
+    input  logic                                                    i_run_ack,
+    input  logic                                                    i_alive,
+    input  logic                                                    i_beat,
+    output logic                                                    o_mode,
+    output logic     [           31:0]                              o_if_step,
     // settings
-    output logic                                                o_apply_vld,
-    output logic     [NUM_STREAMS-1:0][ GAIN_W-1:0]             o_apply_gain,
-    output logic     [NUM_STREAMS-1:0][SHIFT_W-1:0]             o_apply_shift,
-    output logic     [     LOG2_W-1:0]                          o_apply_log2,
-    input  logic                                                i_apply_busy,
-    input  logic                                                i_applied_vld,
-    input  sidx_t                                               i_applied_idx,
-    input  logic                                                i_hist_vld,
-    input  logic     [NUM_STREAMS-1:0][   BINS-1:0][HIST_W-1:0] i_hist,
+    output logic                                                    o_apply_vld,
+    output logic     [NUM_STREAMS-1:0][     GAIN_W-1:0]             o_apply_gain,
+    output logic     [NUM_STREAMS-1:0][    SHIFT_W-1:0]             o_apply_shift,
+    output logic     [     LOG2_W-1:0]                              o_apply_log2,
+    output logic     [     GAIN_W-1:0]                              o_apply_wide_gain,
+    output logic     [    SHIFT_W-1:0]                              o_apply_wide_shift,
+    input  logic                                                    i_apply_busy,
+    input  logic                                                    i_applied_vld,
+    input  sidx_t                                                   i_applied_idx,
+    input  logic                                                    i_hist_vld,
+    input  logic     [NUM_STREAMS-1:0][       BINS-1:0][HIST_W-1:0] i_hist,
+    input  logic     [       BINS-1:0][WIDE_HIST_W-1:0]             i_wide_hist,
     // sample FIFO read side
-    output logic                                                o_fifo_rst_n,
-    input  logic                                                i_fifo_vld,
-    input  widx_t                                               i_fifo_idx,
-    input  logic     [NUM_STREAMS-1:0][ WORD_W-1:0]             i_fifo_word,
-    output logic                                                o_fifo_ready,
+    output logic                                                    o_fifo_rst_n,
+    input  logic                                                    i_fifo_vld,
+    input  widx_t                                                   i_fifo_idx,
+    input  logic     [NUM_STREAMS-1:0][     WORD_W-1:0]             i_fifo_word,
+    input  logic     [       PAIR-1:0][     WORD_W-1:0]             i_fifo_wide_word,
+    output logic                                                    o_fifo_ready,
     // to the ring and the core
-    output logic                                                o_word_vld,
-    output widx_t                                               o_word_idx,
-    output logic     [NUM_STREAMS-1:0][ WORD_W-1:0]             o_word,
-    output logic                                                o_running,
-    output logic                                                o_ready,
-    output logic                                                o_break,
-    output logic                                                o_irq_applied,
-    output logic                                                o_irq_hist,
-    input  widx_t                                               i_wr_word,
-    input  logic     [           31:0]                          i_ring_overruns
+    output logic                                                    o_word_vld,
+    output widx_t                                                   o_word_idx,
+    output logic     [NUM_STREAMS-1:0][     WORD_W-1:0]             o_word,
+    output logic     [       PAIR-1:0][     WORD_W-1:0]             o_wide_word,
+    output logic                                                    o_running,
+    output logic                                                    o_ready,
+    output logic                                                    o_break,
+    output logic                                                    o_irq_applied,
+    output logic                                                    o_irq_hist,
+    input  widx_t                                                   i_wr_word,
+    input  widx_t                                                   i_wr_word2,
+    input  logic     [           31:0]                              i_ring_overruns
 );
 
   localparam logic [LOG2_W-1:0] LOG2_MIN = 5'd10;
@@ -54,6 +63,7 @@ module chb_fe_core
   localparam logic [GAIN_W-1:0] GAIN_RESET = FE_GAIN_RESET;
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = FE_DC_SHIFT_RESET;
   localparam logic [LOG2_W-1:0] LOG2_RESET = FE_HIST_LOG2_RESET;
+  localparam int WIDE_SHIFT_LSB = 8;  // FE_DC_SHIFT bits 11:8
   localparam int SETTLE_BEATS = 8;
   localparam int SETTLE_W = $clog2(SETTLE_BEATS + 1);
 
@@ -234,6 +244,28 @@ module chb_fe_core
   assign o_word_idx = word_idx_r;
   assign o_word     = word_r;
 
+  // The wide words follow the same two stages.
+  if (HAS_WIDE) begin : g_wide_words
+    logic [PAIR-1:0][WORD_W-1:0] hold_wide_r;
+    logic [PAIR-1:0][WORD_W-1:0] wide_word_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_fifo_vld) begin
+        hold_wide_r <= i_fifo_wide_word;
+      end
+      if (hold_vld_r) begin
+        wide_word_r <= hold_wide_r;
+      end
+    end
+
+    assign o_wide_word = wide_word_r;
+  end else begin : g_no_wide_words
+    logic unused_wide_words;
+
+    assign unused_wide_words = ^i_fifo_wide_word;
+    assign o_wide_word = '0;
+  end
+
   // CONTROL REGISTERS
   logic [NUM_STREAMS-1:0][ GAIN_W-1:0] gain_r;
   logic [NUM_STREAMS-1:0][SHIFT_W-1:0] shift_r;
@@ -278,6 +310,35 @@ module chb_fe_core
     end
   end
 
+  // WIDE STREAM CONTROL REGISTERS
+  logic [ GAIN_W-1:0] wide_gain;
+  logic [SHIFT_W-1:0] wide_shift;
+
+  if (HAS_WIDE) begin : g_wide_regs
+    logic [ GAIN_W-1:0] wide_gain_r;
+    logic [SHIFT_W-1:0] wide_shift_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wide_gain_r  <= GAIN_RESET;
+        wide_shift_r <= SHIFT_RESET;
+      end else if (reg_write) begin
+        if (is_reg(reg_word, REG_FE_GAIN2[7:2])) begin
+          wide_gain_r <= i_reg.wdata[GAIN_W-1:0];
+        end
+        if (is_reg(reg_word, REG_FE_DC_SHIFT[7:2])) begin
+          wide_shift_r <= i_reg.wdata[WIDE_SHIFT_LSB+:SHIFT_W];
+        end
+      end
+    end
+
+    assign wide_gain  = wide_gain_r;
+    assign wide_shift = wide_shift_r;
+  end else begin : g_no_wide_regs
+    assign wide_gain  = '0;
+    assign wide_shift = '0;
+  end
+
   // APPLY
   logic  apply_pending_r;
   sidx_t applied_idx_r;
@@ -290,6 +351,8 @@ module chb_fe_core
   assign o_apply_gain = gain_r;
   assign o_apply_shift = shift_r;
   assign o_apply_log2 = log2_r;
+  assign o_apply_wide_gain = wide_gain;
+  assign o_apply_wide_shift = wide_shift;
   assign applied_seen = i_applied_vld && state_r == ST_RUNNING && apply_pending_r;
 
   always_ff @(posedge i_clk) begin
@@ -342,9 +405,30 @@ module chb_fe_core
 
   assign o_irq_hist = irq_hist_r;
 
+  logic [BINS-1:0][WIDE_HIST_W-1:0] wide_hist;
+
+  if (HAS_WIDE) begin : g_wide_hist
+    logic [BINS-1:0][WIDE_HIST_W-1:0] wide_hist_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wide_hist_r <= '0;
+      end else if (hist_seen) begin
+        wide_hist_r <= i_wide_hist;
+      end
+    end
+
+    assign wide_hist = wide_hist_r;
+  end else begin : g_no_wide_hist
+    logic unused_wide_hist;
+
+    assign unused_wide_hist = ^{i_wide_hist, i_wr_word2};
+    assign wide_hist = '0;
+  end
+
   // READ DATA
   logic [31:0] rdata;
-  logic [ 7:0] shift_field;
+  logic [11:0] shift_field;
   logic [31:0] hist_field;
   logic        hist_stream;
   logic [ 2:0] hist_bin;
@@ -357,6 +441,7 @@ module chb_fe_core
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       shift_field[stream*SHIFT_W+:SHIFT_W] = shift_r[stream];
     end
+    shift_field[WIDE_SHIFT_LSB+:SHIFT_W] = wide_shift;
     if (!hist_stream) begin
       hist_field = 32'(hist_r[0][hist_bin]);
     end else if (NUM_STREAMS > 1) begin
@@ -382,9 +467,14 @@ module chb_fe_core
       REG_RING_WR_WORD_LO[7:2]:   rdata = i_wr_word[31:0];
       REG_RING_WR_WORD_HI[7:2]:   rdata = 32'(i_wr_word[WIDX_W-1:32]);
       REG_RING_OVERRUNS[7:2]:     rdata = i_ring_overruns;
+      REG_FE_GAIN2[7:2]:          rdata = 32'(wide_gain);
+      REG_RING2_WR_WORD_LO[7:2]:  rdata = HAS_WIDE ? i_wr_word2[31:0] : '0;
+      REG_RING2_WR_WORD_HI[7:2]:  rdata = HAS_WIDE ? 32'(i_wr_word2[WIDX_W-1:32]) : '0;
       default: begin
         if (reg_word[5:4] == REG_FE_HIST0[7:6]) begin
           rdata = hist_field;
+        end else if (reg_word[5:3] == REG_FE_HIST2[7:5]) begin
+          rdata = 32'(wide_hist[hist_bin]);
         end
       end
     endcase

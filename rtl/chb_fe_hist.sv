@@ -3,6 +3,7 @@ module chb_fe_hist
   import chb_pkg::*;
 #(
     parameter  int COUNT_W = 22,
+    parameter  int SAMPLES = 1,  // samples a clock, in index order
     localparam int BINS    = 8
 ) (
     input logic i_clk,
@@ -10,8 +11,8 @@ module chb_fe_hist
     input logic i_start,
     input logic i_valid,
     input logic i_window_end,  // the sample is the window's last
-    input logic signed [SMP_W-1:0] i_q_i,
-    input logic signed [SMP_W-1:0] i_q_q,
+    input logic [SAMPLES-1:0][SMP_W-1:0] i_q_i,
+    input logic [SAMPLES-1:0][SMP_W-1:0] i_q_q,
     output logic [BINS-1:0][COUNT_W-1:0] o_counts  // the window's counts, with this sample
 );
 
@@ -19,17 +20,16 @@ module chb_fe_hist
     return level == -SMP_W'(8) ? 3'd7 : 3'(level < 0 ? -level : level);
   endfunction
 
-  logic [2:0] mag_i;
-  logic [2:0] mag_q;
   logic [BINS-1:0][COUNT_W-1:0] count_r;
   logic [BINS-1:0][COUNT_W-1:0] count_nxt;
 
-  assign mag_i = magnitude(i_q_i);
-  assign mag_q = magnitude(i_q_q);
-
   always_comb begin
-    for (int bin = 0; bin < BINS; bin++) begin
-      count_nxt[bin] = count_r[bin] + COUNT_W'(mag_i == 3'(bin)) + COUNT_W'(mag_q == 3'(bin));
+    count_nxt = count_r;
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
+      for (int bin = 0; bin < BINS; bin++) begin
+        count_nxt[bin] = count_nxt[bin] + COUNT_W'(magnitude(i_q_i[sample]) == 3'(bin)) +
+            COUNT_W'(magnitude(i_q_q[sample]) == 3'(bin));
+      end
     end
   end
 

@@ -4,50 +4,61 @@ module chb_fe_smp
 #(
     parameter  int NUM_STREAMS = 2,
     parameter  bit HAS_ITF     = 1'b0,
+    parameter  bit HAS_WIDE    = 1'b0,
     parameter  int GAIN_W      = 12,
     parameter  int SHIFT_W     = 4,
     parameter  int LOG2_W      = 5,
     parameter  int HIST_W      = 22,
-    localparam int BINS        = 8
+    parameter  int WIDE_HIST_W = 23,
+    localparam int BINS        = 8,
+    localparam int PAIR        = 2
 ) (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
-    input  logic  [NUM_STREAMS-1:0][           7:0]             i_smp_i,
-    input  logic  [NUM_STREAMS-1:0][           7:0]             i_smp_q,
-    output logic                                                o_smp_run,
-    output sidx_t                                               o_smp_cnt,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic  [NUM_STREAMS-1:0][            7:0]             i_smp_i,
+    input  logic  [NUM_STREAMS-1:0][            7:0]             i_smp_q,
+    input  logic  [       PAIR-1:0][            7:0]             i_wide_i,
+    input  logic  [       PAIR-1:0][            7:0]             i_wide_q,
+    output logic                                                 o_smp_run,
+    output sidx_t                                                o_smp_cnt,
     // run handshake with the core
-    input  logic                                                i_run_req,
-    output logic                                                o_run_ack,
-    output logic                                                o_alive,
-    output logic                                                o_beat,
-    input  logic                                                i_mode,
-    input  logic  [           31:0]                             i_if_step,
+    input  logic                                                 i_run_req,
+    output logic                                                 o_run_ack,
+    output logic                                                 o_alive,
+    output logic                                                 o_beat,
+    input  logic                                                 i_mode,
+    input  logic  [           31:0]                              i_if_step,
     // settings
-    input  logic                                                i_apply_vld,
-    input  logic  [NUM_STREAMS-1:0][    GAIN_W-1:0]             i_apply_gain,
-    input  logic  [NUM_STREAMS-1:0][   SHIFT_W-1:0]             i_apply_shift,
-    input  logic  [     LOG2_W-1:0]                             i_apply_log2,
-    input  logic  [NUM_STREAMS-1:0][  ITF_EN_W-1:0]             i_apply_itf_en,
-    input  logic  [  ITF_CFG_W-1:0]                             i_apply_itf_cfg,
-    output logic                                                o_applied_vld,
-    output sidx_t                                               o_applied_idx,
-    input  logic                                                i_applied_busy,
+    input  logic                                                 i_apply_vld,
+    input  logic  [NUM_STREAMS-1:0][     GAIN_W-1:0]             i_apply_gain,
+    input  logic  [NUM_STREAMS-1:0][    SHIFT_W-1:0]             i_apply_shift,
+    input  logic  [     LOG2_W-1:0]                              i_apply_log2,
+    input  logic  [NUM_STREAMS-1:0][   ITF_EN_W-1:0]             i_apply_itf_en,
+    input  logic  [  ITF_CFG_W-1:0]                              i_apply_itf_cfg,
+    input  logic  [     GAIN_W-1:0]                              i_apply_wide_gain,
+    input  logic  [    SHIFT_W-1:0]                              i_apply_wide_shift,
+    input  logic  [   ITF_EN_W-1:0]                              i_apply_wide_itf_en,
+    output logic                                                 o_applied_vld,
+    output sidx_t                                                o_applied_idx,
+    input  logic                                                 i_applied_busy,
     // histogram snapshot
-    output logic                                                o_hist_vld,
-    output logic  [NUM_STREAMS-1:0][      BINS-1:0][HIST_W-1:0] o_hist,
-    input  logic                                                i_hist_busy,
+    output logic                                                 o_hist_vld,
+    output logic  [NUM_STREAMS-1:0][       BINS-1:0][HIST_W-1:0] o_hist,
+    output logic  [       BINS-1:0][WIDE_HIST_W-1:0]             o_wide_hist,
+    input  logic                                                 i_hist_busy,
     // interference snapshot
-    output logic                                                o_itf_snap_vld,
-    output logic  [NUM_STREAMS-1:0][ITF_SNAP_W-1:0]             o_itf_snap,
-    output logic  [           31:0]                             o_itf_seq,
-    input  logic                                                i_itf_snap_busy,
+    output logic                                                 o_itf_snap_vld,
+    output logic  [NUM_STREAMS-1:0][ ITF_SNAP_W-1:0]             o_itf_snap,
+    output logic  [ ITF_SNAP_W-1:0]                              o_wide_itf_snap,
+    output logic  [           31:0]                              o_itf_seq,
+    input  logic                                                 i_itf_snap_busy,
     // words into the sample FIFO
-    output logic                                                o_fifo_rst_n,
-    output logic                                                o_fifo_vld,
-    output widx_t                                               o_fifo_idx,
-    output logic  [NUM_STREAMS-1:0][    WORD_W-1:0]             o_fifo_word,
-    input  logic                                                i_fifo_ready
+    output logic                                                 o_fifo_rst_n,
+    output logic                                                 o_fifo_vld,
+    output widx_t                                                o_fifo_idx,
+    output logic  [NUM_STREAMS-1:0][     WORD_W-1:0]             o_fifo_word,
+    output logic  [       PAIR-1:0][     WORD_W-1:0]             o_fifo_wide_word,
+    input  logic                                                 i_fifo_ready
 );
 
   localparam int WINDOW_W = 20;  // largest histogram window
@@ -113,6 +124,9 @@ module chb_fe_smp
   logic  [     LOG2_W-1:0]               new_log2_r;
   logic  [NUM_STREAMS-1:0][ITF_EN_W-1:0] new_itf_en_r;
   logic  [  ITF_CFG_W-1:0]               new_itf_cfg_r;
+  logic  [     GAIN_W-1:0]               new_wide_gain_r;
+  logic  [    SHIFT_W-1:0]               new_wide_shift_r;
+  logic  [   ITF_EN_W-1:0]               new_wide_itf_en_r;
   logic                                  apply_take;
   widx_t                                 apply_word;
 
@@ -137,6 +151,9 @@ module chb_fe_smp
       new_log2_r <= i_apply_log2;
       new_itf_en_r <= i_apply_itf_en;
       new_itf_cfg_r <= i_apply_itf_cfg;
+      new_wide_gain_r <= i_apply_wide_gain;
+      new_wide_shift_r <= i_apply_wide_shift;
+      new_wide_itf_en_r <= i_apply_wide_itf_en;
     end
   end
 
@@ -194,6 +211,68 @@ module chb_fe_smp
 
   assign out_valid = path_valid[0];
   assign out_apply = path_apply[0];
+
+  // WIDE PATH
+  // Its latency equals the main paths', so each pair leaves with the main
+  // sample taken at the same edge and shares its window and word.
+  logic                       wide_valid;
+  logic                       wide_apply;
+  logic                       wide_snap_vld;
+  logic [PAIR-1:0][SMP_W-1:0] wide_q_i;
+  logic [PAIR-1:0][SMP_W-1:0] wide_q_q;
+
+  if (HAS_WIDE) begin : g_wide
+    chb_fe_wide #(
+        .HAS_ITF(HAS_ITF),
+        .GAIN_W (GAIN_W),
+        .SHIFT_W(SHIFT_W)
+    ) u_wide (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (clear),
+        .i_take        (run_r),
+        .i_apply       (apply_take),
+        .i_smp_i       (i_wide_i),
+        .i_smp_q       (i_wide_q),
+        .i_new_gain    (new_wide_gain_r),
+        .i_new_shift   (new_wide_shift_r),
+        .i_new_itf_en  (new_wide_itf_en_r),
+        .i_new_itf_cfg (new_itf_cfg_r),
+        .o_itf_snap_vld(wide_snap_vld),
+        .o_itf_snap    (o_wide_itf_snap),
+        .o_valid       (wide_valid),
+        .o_apply       (wide_apply),
+        .o_q_i         (wide_q_i),
+        .o_q_q         (wide_q_q)
+    );
+
+    chb_fe_hist #(
+        .COUNT_W(WIDE_HIST_W),
+        .SAMPLES(PAIR)
+    ) u_wide_hist (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_start     (clear),
+        .i_valid     (out_valid),
+        .i_window_end(window_end),
+        .i_q_i       (wide_q_i),
+        .i_q_q       (wide_q_q),
+        .o_counts    (o_wide_hist)
+    );
+  end else begin : g_no_wide
+    logic unused_wide;
+
+    assign unused_wide = ^{
+      i_wide_i, i_wide_q, new_wide_gain_r, new_wide_shift_r, new_wide_itf_en_r, wide_q_i, wide_q_q
+    };
+    assign wide_valid = out_valid;
+    assign wide_apply = out_apply;
+    assign wide_snap_vld = itf_snap_vld[0];
+    assign wide_q_i = '0;
+    assign wide_q_q = '0;
+    assign o_wide_itf_snap = '0;
+    assign o_wide_hist = '0;
+  end
 
   // HISTOGRAM WINDOW
   // out_index_r is the low part of the index of the sample leaving the paths.
@@ -290,6 +369,30 @@ module chb_fe_smp
   assign o_fifo_idx  = fifo_idx_r;
   assign o_fifo_word = fifo_word_r;
 
+  // WIDE WORD PACKING
+  // A main word's 16 clocks bring 32 wide samples, so the two wide words fill
+  // together, word 2w in the lower half.
+  if (HAS_WIDE) begin : g_wide_pack
+    logic [PAIR*WORD_W-1:4*SMP_W] wide_pack_r;
+    logic [      PAIR*WORD_W-1:0] wide_packed;
+    logic [      PAIR*WORD_W-1:0] fifo_wide_r;
+
+    assign wide_packed = {wide_q_q[1], wide_q_i[1], wide_q_q[0], wide_q_i[0], wide_pack_r};
+
+    always_ff @(posedge i_clk) begin
+      if (out_valid) begin
+        wide_pack_r <= wide_packed[PAIR*WORD_W-1:4*SMP_W];
+      end
+      if (word_done) begin
+        fifo_wide_r <= wide_packed;
+      end
+    end
+
+    assign o_fifo_wide_word = fifo_wide_r;
+  end else begin : g_no_wide_pack
+    assign o_fifo_wide_word = '0;
+  end
+
   // ASSERTIONS
   fifo_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !run_r) o_fifo_vld |-> i_fifo_ready);
@@ -310,6 +413,11 @@ module chb_fe_smp
   snapshots_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       itf_snap_vld == '0 || itf_snap_vld == '1);
+
+  wide_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wide_valid == out_valid && (!out_valid || wide_apply == out_apply)
+      && wide_snap_vld == itf_snap_vld[0]);
 
   itf_handshake_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_itf_snap_vld |-> !i_itf_snap_busy);

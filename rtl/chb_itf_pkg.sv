@@ -13,6 +13,8 @@ package chb_itf_pkg;
   localparam logic [ITF_SHIFT_W-1:0] ITF_POLE_MIN = 4'd2;
   localparam logic [ITF_SHIFT_W-1:0] ITF_POLE_MAX = 4'd10;
 
+  typedef logic signed [ITF_V_W-1:0] itf_v_t;
+
   // REGISTER OFFSETS
   localparam logic [7:0] REG_ITF_CTRL = 8'h00;
   localparam logic [7:0] REG_ITF_BLANK = 8'h04;
@@ -22,6 +24,7 @@ package chb_itf_pkg;
   localparam logic [7:0] REG_ITF_BLANKED = 8'h18;
   localparam logic [7:0] REG_ITF_LOCK = 8'h1C;
   localparam logic [7:0] REG_ITF_SEQ = 8'h30;
+  localparam logic [7:0] REG_ITF_WIDE_STATUS = 8'h40;  // the wide stream's four status registers
   localparam int ITF_STREAM_STRIDE = 16;
 
   // Per-stream enables

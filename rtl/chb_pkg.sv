@@ -358,8 +358,12 @@ package chb_pkg;
   localparam logic [AXIL_AW-1:0] REG_RING_WR_WORD_LO = 17'h0_012C;
   localparam logic [AXIL_AW-1:0] REG_RING_WR_WORD_HI = 17'h0_0130;
   localparam logic [AXIL_AW-1:0] REG_RING_OVERRUNS = 17'h0_0134;
+  localparam logic [AXIL_AW-1:0] REG_FE_GAIN2 = 17'h0_0138;
   localparam logic [AXIL_AW-1:0] REG_FE_HIST0 = 17'h0_0140;
   localparam logic [AXIL_AW-1:0] REG_FE_HIST1 = 17'h0_0160;
+  localparam logic [AXIL_AW-1:0] REG_FE_HIST2 = 17'h0_0180;
+  localparam logic [AXIL_AW-1:0] REG_RING2_WR_WORD_LO = 17'h0_01A0;
+  localparam logic [AXIL_AW-1:0] REG_RING2_WR_WORD_HI = 17'h0_01A4;
 
   localparam logic [AXIL_AW-1:0] REG_ITF_BASE = 17'h0_0200;
 
