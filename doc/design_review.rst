@@ -337,3 +337,61 @@ Row B5 is the case of a code longer than the bin count, found when codes of
        without a handoff, code rows of 1,024 to 16,383 chips); ``tb_det``
        (exclusion for several ``B``, ``L`` and ``ACQ_EXCL``, handoff at
        ``L = 10,230``); top-level tests on the l5-dv branch
+
+The plan's section on the wide second-band stream was reviewed in the same way
+before its design work, by a reviewer who had no part in it. Rows 15 to 17
+came from that review. Row 18 follows from the usage limit on code primes
+that the specification already stated for the main streams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - Main streams in real-IF mode. If a main sample took two sample clocks,
+       wide sample ``2S`` would lie half the epoch away from main sample
+       ``S``, the epoch would latch wide channels early and a FIFO entry
+       would need four wide words.
+     - high, withdrawn
+     - None needed. The front end takes two real samples per clock in
+       real-IF mode and yields one complex sample per clock, so the ratio of
+       two holds in both modes. The specification says so under
+       `Wide index`.
+     - Top-level ``wide_epoch_real_if`` (one epoch latching channels of all
+       three streams with the main streams in real-IF mode)
+   * - 16
+     - The wide index passes 2^48 after 24.9 days at 130.9408 Msps. An epoch
+       at ``S = 2^47 + 10`` latches at ``2S mod 2^48 = 20``. A wide channel
+       1,000 samples behind has progress ``2^48 - 980``, a plain compare
+       calls the epoch complete, and the record carries a stale entry. The
+       main index has the same hazard after 49.8 days.
+     - medium
+     - Every compare of sample indices is taken modulo 2^48 over a
+       half-range window, for both indices (row R8 for the main index).
+     - Top-level ``wide_index_wrap`` (the count started near 2^48 by the
+       testbench), with commands, dumps and epochs across the wrap
+   * - 17
+     - A 10,230-chip code at 4,096 bins and one start phase. The code-phase
+       grid is 2.5 chips, so the handoff phase can be 1.25 chips off, the
+       prompt sees only noise and the normalized code loop may not pull in.
+       A second-peak exclusion of one chip is 0.4 bin, so a peak split
+       across two bins reports its own neighbour as the second peak.
+     - medium
+     - A handoff request whose grid is coarser than one chip is refused at
+       the start (``grid``), and the second-peak exclusion is one chip or
+       one bin, whichever is wider (row B5).
+     - Top-level ``l5_acq`` on stream 0 and ``wide_acq`` on the wide stream
+   * - 18
+     - Sixteen wide channels with 10,230-chip Gold codes armed together far
+       in the past. Each prime takes about 2,560 cycles, 52 wide words, so
+       the later starts pass the ring limit and are stopped with overrun.
+     - low
+     - The usage limit on starts armed together in the past is restated in
+       wide words. Starts armed ahead of the writer are not affected.
+     - Top-level ``wide_starts_ahead`` (sixteen wide starts armed together
+       1 ms ahead, and the limit at its edge)
