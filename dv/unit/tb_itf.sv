@@ -11,6 +11,8 @@ module tb;
   localparam int WINDOW = 1 << ITF_WINDOW_W;
   localparam real FS = 65.4704e6;
   localparam real PI = 3.14159265358979323846;
+  localparam real FS_WIDE = 2.0 * FS;
+  localparam int PAIR = 2;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -27,6 +29,15 @@ module tb;
   logic signed [ITF_V_W-1:0] e_im;
   logic                      snap_vld;
   itf_snap_t                 snap;
+  itf_v_t    [     PAIR-1:0] wide_d_re = '0;
+  itf_v_t    [     PAIR-1:0] wide_d_im = '0;
+  itf_en_t                   wide_new_en = '0;
+  logic                      wide_out_valid;
+  logic                      wide_out_apply;
+  itf_v_t    [     PAIR-1:0] wide_e_re;
+  itf_v_t    [     PAIR-1:0] wide_e_im;
+  logic                      wide_snap_vld;
+  itf_snap_t                 wide_snap;
 
   always #5 clk = !clk;
 
@@ -48,6 +59,25 @@ module tb;
       .o_snap    (snap)
   );
 
+  // The wide stream's unit takes a pair a clock, with its own enables and the shared settings.
+  chb_itf_wide dut_wide (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_start   (start),
+      .i_valid   (valid),
+      .i_apply   (apply),
+      .i_new_en  (wide_new_en),
+      .i_new_cfg (new_cfg),
+      .i_d_re    (wide_d_re),
+      .i_d_im    (wide_d_im),
+      .o_valid   (wide_out_valid),
+      .o_apply   (wide_out_apply),
+      .o_e_re    (wide_e_re),
+      .o_e_im    (wide_e_im),
+      .o_snap_vld(wide_snap_vld),
+      .o_snap    (wide_snap)
+  );
+
   logic             core_rst_n = 1'b0;
   reg_req_t         reg_req = '0;
   reg_rsp_t         reg_rsp;
@@ -56,20 +86,48 @@ module tb;
   logic             fe_running = 1'b0;
   logic             reg_snap_vld = 1'b0;
   itf_snap_t [ 1:0] reg_snap = '0;
+  itf_snap_t        reg_wide_snap = '0;
   logic      [31:0] reg_seq = '0;
+  itf_en_t          reg_wide_en;
+  reg_rsp_t         plain_rsp;
+  itf_en_t   [ 1:0] plain_en;
+  itf_en_t          plain_wide_en;
+  itf_cfg_t         plain_cfg;
 
   chb_itf_regs #(
-      .NUM_STREAMS(2)
+      .NUM_STREAMS(2),
+      .HAS_WIDE   (1'b1)
   ) u_regs (
       .i_clk       (clk),
       .i_rst_n     (core_rst_n),
       .i_reg       (reg_req),
       .o_reg       (reg_rsp),
       .o_en        (reg_en),
+      .o_wide_en   (reg_wide_en),
       .o_cfg       (reg_cfg),
       .i_fe_running(fe_running),
       .i_snap_vld  (reg_snap_vld),
       .i_snap      (reg_snap),
+      .i_wide_snap (reg_wide_snap),
+      .i_seq       (reg_seq)
+  );
+
+  // The same registers without the wide stream, on the same bus
+  chb_itf_regs #(
+      .NUM_STREAMS(2),
+      .HAS_WIDE   (1'b0)
+  ) u_regs_plain (
+      .i_clk       (clk),
+      .i_rst_n     (core_rst_n),
+      .i_reg       (reg_req),
+      .o_reg       (plain_rsp),
+      .o_en        (plain_en),
+      .o_wide_en   (plain_wide_en),
+      .o_cfg       (plain_cfg),
+      .i_fe_running(fe_running),
+      .i_snap_vld  (reg_snap_vld),
+      .i_snap      (reg_snap),
+      .i_wide_snap (reg_wide_snap),
       .i_seq       (reg_seq)
   );
 
@@ -143,11 +201,68 @@ module tb;
     end
   endfunction
 
+  // Both samples of a pair use the estimate of the pair, and the estimate moves by the sign of
+  // the summed errors of the pair three pairs back.
+  function automatic void wide_notch_pair(
+      ref notch_t n, input bit enable, input int pole, input int step, input longint v_re[PAIR],
+      input longint v_im[PAIR], input bit window_end, output longint y_re[PAIR],
+      output longint y_im[PAIR]);
+    longint a;
+    longint c;
+    longint a_re, a_im, b_re, b_im, z_re, z_im, w_re, w_im, q_re, q_im, g_sum, u;
+    a     = (n.freq >> 24) & 255;
+    c     = (n.freq >> 16) & 255;
+    a_re  = round_away(16384.0 * $cos(2.0 * PI * a / 256.0));
+    a_im  = round_away(16384.0 * $sin(2.0 * PI * a / 256.0));
+    b_re  = round_away(16384.0 * $cos(2.0 * PI * c / 65536.0));
+    b_im  = round_away(16384.0 * $sin(2.0 * PI * c / 65536.0));
+    z_re  = asr(a_re * b_re - a_im * b_im + 8192, 14);
+    z_im  = asr(a_re * b_im + a_im * b_re + 8192, 14);
+    g_sum = 0;
+    for (int e = 0; e < PAIR; e++) begin
+      if (enable) begin
+        w_re = asr(z_re * n.s_re - z_im * n.s_im + 8192, 14);
+        w_im = asr(z_re * n.s_im + z_im * n.s_re + 8192, 14);
+        q_re = asr(w_re + (longint'(1) <<< (pole - 1)), pole);
+        q_im = asr(w_im + (longint'(1) <<< (pole - 1)), pole);
+        n.s_re = clamp(v_re[e] + w_re - q_re, ITF_S_W);
+        n.s_im = clamp(v_im[e] + w_im - q_im, ITF_S_W);
+        y_re[e] = clamp(v_re[e] - q_re, ITF_V_W);
+        y_im[e] = clamp(v_im[e] - q_im, ITF_V_W);
+        g_sum += y_re[e] * q_im - y_im[e] * q_re;
+      end else begin
+        n.s_re  = 0;
+        n.s_im  = 0;
+        y_re[e] = v_re[e];
+        y_im[e] = v_im[e];
+      end
+      n.sum_v += (v_re[e] < 0 ? -v_re[e] : v_re[e]) + (v_im[e] < 0 ? -v_im[e] : v_im[e]);
+      n.sum_y += (y_re[e] < 0 ? -y_re[e] : y_re[e]) + (y_im[e] < 0 ? -y_im[e] : y_im[e]);
+    end
+    u = g_sum > 0 ? longint'(1) <<< step : g_sum < 0 ? -(longint'(1) <<< step) : 0;
+    n.freq     = (n.freq - n.steps[0]) & 64'hFFFF_FFFF;
+    n.steps[0] = n.steps[1];
+    n.steps[1] = n.steps[2];
+    n.steps[2] = u;
+    if (window_end) begin
+      n.lock  = 4 * n.sum_y < 3 * n.sum_v;
+      n.sum_v = 0;
+      n.sum_y = 0;
+    end
+  endfunction
+
   // STIMULUS
   // Two tones, noise, a pulse train with a hold, full-scale corners and
   // applies that switch every function on and off.
   longint   in_re      [TOTAL];
   longint   in_im      [TOTAL];
+  longint   wide_re    [TOTAL] [PAIR];
+  longint   wide_im    [TOTAL] [PAIR];
+  itf_en_t  wide_en_at [TOTAL];
+  longint   wide_expect_re[$] [PAIR];
+  longint   wide_expect_im[$] [PAIR];
+  longint   wide_expect_snap[$] [4];
+  int       wide_snap_end[$];
   bit       apply_at   [TOTAL];
   itf_en_t  en_at      [TOTAL];
   itf_cfg_t cfg_at     [TOTAL];
@@ -241,6 +356,125 @@ module tb;
         pole: {4'd6, 4'd4},
         step: {4'd10, 4'd15}
     };
+
+    // The wide stream: its own tones at twice the rate, pulses that begin and end on either
+    // sample of a pair, and in the third run a strong tone for notch 0. Its enables differ
+    // from the main stream's at two of the applies.
+    for (int n = 0; n < TOTAL; n++) begin
+      wide_en_at[n] = en_at[n];
+      for (int e = 0; e < PAIR; e++) begin
+        longint k;
+        real re;
+        real im;
+        k = 2 * n + e;
+        if (n < RESTART) begin
+          re = 55.0 * $cos(2.0 * PI * 5.1e6 / FS_WIDE * k)
+             + 20.0 * $cos(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
+          im = 55.0 * $sin(2.0 * PI * 5.1e6 / FS_WIDE * k)
+             + 20.0 * $sin(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
+          re += real'($signed($urandom_range(0, 32)) - 16);
+          im += real'($signed($urandom_range(0, 32)) - 16);
+          if (n > 700 && (k + 3) % 5800 < 57) begin
+            re -= 110.0;
+            im += 100.0;
+          end
+          wide_re[n][e] = clamp(round_away(re) * 128 + longint'($urandom_range(0, 127)) - 64,
+                                ITF_V_W);
+          wide_im[n][e] = clamp(round_away(im) * 128 + longint'($urandom_range(0, 127)) - 64,
+                                ITF_V_W);
+        end else begin
+          real phase;
+          phase = 2.0 * PI * TONE * real'(k - 2 * RESTART);
+          wide_re[n][e] = clamp(round_away(18000.0 * $cos(phase))
+                                + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
+          wide_im[n][e] = clamp(round_away(18000.0 * $sin(phase))
+                                + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
+          if ((k - 2 * RESTART) % 9001 == 4001) begin
+            wide_re[n][e] = -50000;
+            wide_im[n][e] = 30000;
+          end
+        end
+      end
+    end
+    wide_re[600][0] = -65536;
+    wide_im[600][0] = -65536;
+    wide_re[600][1] = 65535;
+    wide_im[600][1] = -65536;
+    wide_re[601][1] = -65536;
+    wide_im[601][1] = 65535;
+    wide_en_at[9000] = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0};
+    wide_en_at[15000] = '{blank: 1'b1, notch0: 1'b0, notch1: 1'b1};
+  endtask
+
+  int wide_angle_hits = 0;  // pairs through notch 0 of the wide stream at the coarse angle 154
+  int wide_snap_first[3];
+
+  task automatic run_wide_model();
+    itf_en_t  en;
+    itf_cfg_t cfg;
+    notch_t   notch [2];
+    longint   hold;
+    longint   count;
+    int       first;
+    for (int n = 0; n < TOTAL; n++) begin
+      longint b_re[PAIR], b_im[PAIR], y0_re[PAIR], y0_im[PAIR], y1_re[PAIR], y1_im[PAIR];
+      bit window_end;
+      if (n == 0 || n == CUT || n == RESTART) begin
+        first = n;
+        wide_snap_first[n == 0 ? 0 : n == CUT ? 1 : 2] = wide_expect_snap.size();
+        en    = '0;
+        cfg   = ITF_CFG_RESET;
+        hold  = 0;
+        count = 0;
+        foreach (notch[j]) begin
+          notch[j] = '{
+              freq: 0,
+              s_re: 0,
+              s_im: 0,
+              steps: '{0, 0, 0},
+              sum_v: 0,
+              sum_y: 0,
+              lock: 0
+          };
+        end
+      end
+      if (apply_at[n]) begin
+        en  = wide_en_at[n];
+        cfg = cfg_at[n];
+      end
+      // Blanker, one wide sample after the other
+      for (int e = 0; e < PAIR; e++) begin
+        bit blank;
+        blank = 1'b0;
+        if (!en.blank) begin
+          hold = 0;
+        end else if ((wide_re[n][e] < 0 ? -wide_re[n][e] : wide_re[n][e])
+                     + (wide_im[n][e] < 0 ? -wide_im[n][e] : wide_im[n][e])
+                     > 128 * longint'(cfg.threshold)) begin
+          blank = 1'b1;
+          hold  = cfg.hold;
+        end else if (hold > 0) begin
+          blank = 1'b1;
+          hold--;
+        end
+        b_re[e] = blank ? 0 : wide_re[n][e];
+        b_im[e] = blank ? 0 : wide_im[n][e];
+        if (blank && count < 64'hFFFF_FFFF) count++;
+      end
+      window_end = (n - first + 1) % WINDOW == 0;
+      if (en.notch0 && ((notch[0].freq >> 24) & 255) == 154) wide_angle_hits++;
+      wide_notch_pair(notch[0], en.notch0, int'(cfg.pole[0]), int'(cfg.step[0]), b_re, b_im,
+                      window_end, y0_re, y0_im);
+      wide_notch_pair(notch[1], en.notch1, int'(cfg.pole[1]), int'(cfg.step[1]), y0_re, y0_im,
+                      window_end, y1_re, y1_im);
+      wide_expect_re.push_back(y1_re);
+      wide_expect_im.push_back(y1_im);
+      if (window_end) begin
+        wide_expect_snap.push_back('{notch[0].freq, notch[1].freq, count,
+                                     {notch[1].lock, notch[0].lock}});
+        wide_snap_end.push_back(n);
+      end
+    end
   endtask
 
   int angle_hits = 0;  // samples through notch 0 at the coarse angle 154
@@ -318,6 +552,78 @@ module tb;
   int blanks = 0;
   int runs = 0;
 
+  // The wide unit has the main unit's latency, so its pairs and snapshots come out with the
+  // main unit's samples and snapshots.
+  int wide_outputs = 0;
+  int wide_snaps = 0;
+  int wide_locks = 0;
+  int wide_blanks = 0;
+  int wide_runs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (wide_out_valid != out_valid || wide_snap_vld != snap_vld)) begin
+      $error("wide unit out of step: valid %b/%b, snapshot %b/%b", wide_out_valid, out_valid,
+             wide_snap_vld, snap_vld);
+      errors++;
+    end
+    if (rst_n && wide_out_apply && !wide_out_valid) begin
+      $error("wide apply flag without a pair");
+      errors++;
+    end
+    if (rst_n && wide_out_valid) begin
+      if (wide_outputs >= TOTAL) begin
+        $error("wide output beyond the input");
+        errors++;
+      end else if (wide_out_apply != apply_at[wide_outputs]) begin
+        $error("pair %0d: apply flag %b, expected %b", wide_outputs, wide_out_apply,
+               apply_at[wide_outputs]);
+        errors++;
+      end else begin
+        for (int e = 0; e < PAIR; e++) begin
+          if (longint'(wide_e_re[e]) != wide_expect_re[wide_outputs][e]
+              || longint'(wide_e_im[e]) != wide_expect_im[wide_outputs][e]) begin
+            if (errors < 10) begin
+              $error("wide sample %0d: (%0d, %0d) expected (%0d, %0d)", 2 * wide_outputs + e,
+                     wide_e_re[e], wide_e_im[e], wide_expect_re[wide_outputs][e],
+                     wide_expect_im[wide_outputs][e]);
+            end
+            errors++;
+          end
+        end
+      end
+      wide_outputs++;
+    end
+    if (rst_n && wide_snap_vld) begin
+      if (wide_snaps >= wide_expect_snap.size()
+          || longint'(wide_snap.freq[0]) != wide_expect_snap[wide_snaps][0]
+          || longint'(wide_snap.freq[1]) != wide_expect_snap[wide_snaps][1]
+          || longint'(wide_snap.blanked) != wide_expect_snap[wide_snaps][2]
+          || longint'(wide_snap.lock) != wide_expect_snap[wide_snaps][3]) begin
+        $error("wide snapshot %0d: %h %h %0d %b", wide_snaps, wide_snap.freq[0],
+               wide_snap.freq[1], wide_snap.blanked, wide_snap.lock);
+        if (wide_snaps < wide_expect_snap.size()) begin
+          $display("  expected %h %h %0d %b", wide_expect_snap[wide_snaps][0],
+                   wide_expect_snap[wide_snaps][1], wide_expect_snap[wide_snaps][2],
+                   wide_expect_snap[wide_snaps][3]);
+        end
+        errors++;
+      end else if (wide_outputs - 1 < wide_snap_end[wide_snaps]
+                   || wide_outputs - 1 > wide_snap_end[wide_snaps] + 16) begin
+        $error("wide snapshot %0d after pair %0d, its window ends at %0d", wide_snaps,
+               wide_outputs - 1, wide_snap_end[wide_snaps]);
+        errors++;
+      end
+      wide_locks += $countones(wide_snap.lock);
+      wide_blanks = int'(wide_snap.blanked);
+      wide_snaps++;
+    end
+    if (rst_n && start) begin
+      wide_outputs = run_first[wide_runs];
+      wide_snaps   = wide_snap_first[wide_runs];
+      wide_runs++;
+    end
+  end
+
   // A start drops whatever of the previous run is still inside the unit: at
   // most the three samples of its latency, and their snapshot and apply.
   always @(posedge clk) begin
@@ -373,6 +679,9 @@ module tb;
   // REGISTERS
   localparam logic [AXIL_AW-1:0] ITF_BASE = AXIL_AW'(32'h200);
 
+  // The registers without the wide stream answer in the same cycle, into plain_rdata.
+  logic [31:0] plain_rdata;
+
   task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
                             output logic [31:0] rdata);
     bit answered;
@@ -382,11 +691,13 @@ module tb;
     reg_req <= '0;
     answered = 1'b0;
     rdata = 'x;
+    plain_rdata = 'x;
     for (int wait_cycles = 0; wait_cycles < 8 && !answered; wait_cycles++) begin
       @(negedge clk);
       if (reg_rsp.vld) begin
         answered = 1'b1;
         rdata = reg_rsp.rdata;
+        if (plain_rsp.vld) plain_rdata = plain_rsp.rdata;
       end
     end
     if (!answered) begin
@@ -400,48 +711,69 @@ module tb;
     reg_access(1'b1, offset, wdata, unused);
   endtask
 
-  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected);
+  task automatic reg_expect_both(input logic [7:0] offset, input logic [31:0] expected,
+                                 input logic [31:0] expected_plain);
     logic [31:0] rdata;
     reg_access(1'b0, offset, '0, rdata);
     if (rdata !== expected) begin
       $error("register 0x%03h reads %h, expected %h", 12'h200 + 12'(offset), rdata, expected);
       errors++;
     end
+    if (plain_rdata !== expected_plain) begin
+      $error("register 0x%03h without the wide stream reads %h, expected %h",
+             12'h200 + 12'(offset), plain_rdata, expected_plain);
+      errors++;
+    end
+  endtask
+
+  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected);
+    reg_expect_both(offset, expected, expected);
   endtask
 
   task automatic expect_reset_values();
     reg_expect(8'h00, 32'h0000_0000);
     reg_expect(8'h04, 32'h0000_0000);
     reg_expect(8'h08, 32'h0000_66AA);
-    for (int stream = 0; stream < 2; stream++) begin
+    for (int stream = 0; stream < 3; stream++) begin
       for (int offset = 0; offset < 16; offset += 4) begin
-        reg_expect(8'(32'h10 + 16 * stream + offset), 32'h0);
+        reg_expect(8'(32'h10 + 16 * (stream == 2 ? 3 : stream) + offset), 32'h0);
       end
     end
     reg_expect(8'h30, 32'h0);
+    if (reg_wide_en != '0 || plain_wide_en != '0) begin
+      $error("wide enables not cleared by reset");
+      errors++;
+    end
   endtask
 
-  task automatic expect_snapshot(input itf_snap_t [1:0] taken, input logic [31:0] seq);
+  // Stream 2, the wide stream, has its status at 0x240.
+  task automatic expect_snapshot(input itf_snap_t [2:0] taken, input logic [31:0] seq);
     for (int stream = 0; stream < 2; stream++) begin
       reg_expect(8'(32'h10 + 16 * stream), taken[stream].freq[0]);
       reg_expect(8'(32'h14 + 16 * stream), taken[stream].freq[1]);
       reg_expect(8'(32'h18 + 16 * stream), taken[stream].blanked);
       reg_expect(8'(32'h1C + 16 * stream), 32'(taken[stream].lock));
     end
+    reg_expect_both(8'h40, taken[2].freq[0], 32'h0);
+    reg_expect_both(8'h44, taken[2].freq[1], 32'h0);
+    reg_expect_both(8'h48, taken[2].blanked, 32'h0);
+    reg_expect_both(8'h4C, 32'(taken[2].lock), 32'h0);
     reg_expect(8'h30, seq);
   endtask
 
-  task automatic send_snapshot(input bit running, input itf_snap_t [1:0] taken,
+  task automatic send_snapshot(input bit running, input itf_snap_t [2:0] taken,
                                input logic [31:0] seq);
     @(posedge clk);
-    fe_running   <= running;
-    reg_snap_vld <= 1'b1;
-    reg_snap     <= taken;
-    reg_seq      <= seq;
+    fe_running    <= running;
+    reg_snap_vld  <= 1'b1;
+    reg_snap      <= taken[1:0];
+    reg_wide_snap <= taken[2];
+    reg_seq       <= seq;
     @(posedge clk);
-    reg_snap_vld <= 1'b0;
-    reg_snap     <= '0;
-    reg_seq      <= '0;
+    reg_snap_vld  <= 1'b0;
+    reg_snap      <= '0;
+    reg_wide_snap <= '0;
+    reg_seq       <= '0;
     @(posedge clk);
   endtask
 
@@ -456,14 +788,25 @@ module tb;
   // Reset values, field widths and pole clamping, snapshots taken only while
   // the front end runs, and a core reset that clears every register.
   task automatic register_test();
-    itf_snap_t [1:0] first;
-    itf_snap_t [1:0] dropped;
+    itf_snap_t [2:0] first;
+    itf_snap_t [2:0] dropped;
     core_reset();
     expect_reset_values();
     reg_write(8'h00, 32'hFFFF_FFFF);
-    reg_expect(8'h00, 32'h0000_0077);
-    reg_write(8'h00, 32'h0000_0052);
-    reg_expect(8'h00, 32'h0000_0052);
+    reg_expect_both(8'h00, 32'h0000_0777, 32'h0000_0077);
+    if (reg_wide_en != 3'b111 || plain_wide_en != '0) begin
+      $error("wide enables %b and %b after writing all ones", reg_wide_en, plain_wide_en);
+      errors++;
+    end
+    reg_write(8'h00, 32'h0000_0352);
+    reg_expect_both(8'h00, 32'h0000_0352, 32'h0000_0052);
+    if (reg_wide_en != '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0} || reg_en[0] != 3'b010
+        || reg_en[1] != 3'b101) begin
+      $error("enables %b %b %b after writing 0x352", reg_wide_en, reg_en[1], reg_en[0]);
+      errors++;
+    end
+    reg_write(8'h00, 32'h0000_0452);
+    reg_expect_both(8'h00, 32'h0000_0452, 32'h0000_0052);
     reg_write(8'h04, 32'hFFFF_FFFF);
     reg_expect(8'h04, 32'h00FF_FFFF);
     reg_write(8'h04, 32'h1234_5678);
@@ -474,7 +817,7 @@ module tb;
     reg_expect(8'h08, 32'h0000_A3C5);
     reg_write(8'h08, 32'h0000_7A9E);
     reg_expect(8'h08, 32'h0000_7A9E);
-    reg_expect(8'h00, 32'h0000_0052);
+    reg_expect_both(8'h00, 32'h0000_0452, 32'h0000_0052);
     reg_expect(8'h04, 32'h0034_5678);
     foreach (first[stream]) begin
       first[stream] = '{
@@ -496,6 +839,7 @@ module tb;
     register_test();
     build_stimulus();
     run_model();
+    run_wide_model();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -524,6 +868,11 @@ module tb;
       new_cfg <= apply_at[n] ? cfg_at[n] : ITF_CFG_RESET;
       d_re    <= ITF_V_W'(in_re[n]);
       d_im    <= ITF_V_W'(in_im[n]);
+      wide_new_en <= apply_at[n] ? wide_en_at[n] : '0;
+      for (int e = 0; e < PAIR; e++) begin
+        wide_d_re[e] <= ITF_V_W'(wide_re[n][e]);
+        wide_d_im[e] <= ITF_V_W'(wide_im[n][e]);
+      end
       @(posedge clk);
     end
     valid <= 1'b0;
@@ -538,10 +887,21 @@ module tb;
       $error("no lock, no blanking or no estimate at the coarse angle 154 seen");
       errors++;
     end
+    if (wide_outputs != TOTAL || wide_snaps != wide_expect_snap.size()) begin
+      $error("%0d wide outputs and %0d snapshots, expected %0d and %0d", wide_outputs,
+             wide_snaps, TOTAL, wide_expect_snap.size());
+      errors++;
+    end
+    if (wide_locks == 0 || wide_blanks == 0 || wide_angle_hits == 0) begin
+      $error("wide stream: no lock, no blanking or no estimate at the coarse angle 154 seen");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "tb_itf: %0d errors", errors);
     end
     $display("%0d samples through notch 0 at the coarse angle 154, %0d locks", angle_hits, locks);
+    $display("wide stream: %0d pairs through notch 0 at the coarse angle 154, %0d locks, %0d blanked",
+             wide_angle_hits, wide_locks, wide_blanks);
     $display("PASS");
     $finish;
   end
