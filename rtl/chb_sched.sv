@@ -15,7 +15,9 @@ module chb_sched
     input  logic                            i_time_valid,
     input  logic        [         1:0]      i_num_streams,
     input  logic                            i_has_loop,
+    input  logic                            i_has_wide,
     input  widx_t                           i_wr_word,
+    input  widx_t                           i_wr_word2,        // wide ring
     input  ring_run_t                       i_ring_run,
     input  logic        [CHANNELS-1:0]      i_owner,
     input  chan_evt_t                       i_cfg_ignored,
@@ -36,7 +38,7 @@ module chb_sched
     input  logic        [         1:0]      i_epoch_open,
     input  sidx_t                           i_epoch_done,
     input  logic                            i_epoch_done_vld,
-    output sidx_t                           o_progress_min,
+    output sidx_t                           o_progress_min,    // wide samples
     output logic                            o_progress_vld,
     output logic        [         1:0][6:0] o_latch_cnt,
     input  logic                            i_hand_vld,
@@ -71,13 +73,19 @@ module chb_sched
   logic [CHAN_IDX_W-1:0] apply_chan;
   chan_evt_t prime_take;
   widx_t wr_word_r;
+  widx_t wr_word2_r;
   logic [RUN_W-1:0] min_run;
   logic [RUN_W-1:0] loop_cap;
   logic [15:0] loop_delay_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wr_word_r <= '0;
-    else wr_word_r <= i_wr_word;
+    if (!i_rst_n) begin
+      wr_word_r  <= '0;
+      wr_word2_r <= '0;
+    end else begin
+      wr_word_r  <= i_wr_word;
+      wr_word2_r <= i_wr_word2;
+    end
   end
 
   assign loop_owned = i_has_loop ? i_owner : '0;
@@ -104,7 +112,7 @@ module chb_sched
   logic [SEC_W-1:0] cmd_sec_idx_r;
   logic [31:0] cmd_code_rate_r;
   logic [CODE_INT_W-1:0] cmd_code_len_r;
-  logic cmd_stream_r;
+  stream_t cmd_stream_r;
   logic [SEC_W-1:0] cmd_sec_len_m1_r;
   logic [INT_LEN_W-1:0] cmd_int_len_r;
   logic cmd_set_int_r;
@@ -180,7 +188,9 @@ module chb_sched
       .i_fe_running    (i_fe_running),
       .i_time_valid    (i_time_valid),
       .i_num_streams   (i_num_streams),
+      .i_has_wide      (i_has_wide),
       .i_wr_word       (wr_word_r),
+      .i_wr_word2      (wr_word2_r),
       .i_epoch_done    (i_epoch_done),
       .i_epoch_done_vld(i_epoch_done_vld),
       .i_lock_vld      (lock_vld),
@@ -261,6 +271,7 @@ module chb_sched
       .i_view      (view),
       .i_loop_owned(loop_owned),
       .i_wr_word   (wr_word_r),
+      .i_wr_word2  (wr_word2_r),
       .i_min_run   (min_run),
       .i_loop_cap  (loop_cap),
       .o_cand_vld  (cand_vld),
@@ -278,6 +289,7 @@ module chb_sched
       .i_view       (view),
       .i_loop_owned (loop_owned),
       .i_wr_word    (wr_word_r),
+      .i_wr_word2   (wr_word2_r),
       .i_min_run    (min_run),
       .i_loop_cap   (loop_cap),
       .i_judge_busy (judge_busy),
@@ -361,6 +373,10 @@ module chb_sched
       .o_run_len   (run_len)
   );
 
+  // progress counts in wide samples
+  sidx_t start_time;
+  assign start_time = judge_wr.stream == STREAM_WIDE ? judge_wr.idx : wide_idx(judge_wr.idx);
+
   chb_sched_prog #(
       .CHANNELS(CHANNELS)
   ) u_prog (
@@ -370,7 +386,7 @@ module chb_sched
       .i_prog_vld    (prog_vld),
       .i_armed       (armed),
       .i_start_vld   (judge_wr.vld && judge_wr.start),
-      .i_start_idx   (judge_wr.idx),
+      .i_start_idx   (start_time),
       .o_progress_min(o_progress_min),
       .o_progress_vld(o_progress_vld)
   );
@@ -551,7 +567,7 @@ module chb_sched
         REG_CMD_CODE_PHASE_FRAC: rdata = cmd_code_frac_r;
         REG_CMD_CODE_PHASE_INT: rdata = {6'd0, cmd_sec_idx_r, 2'd0, cmd_code_int_r};
         REG_CMD_CODE_RATE: rdata = cmd_code_rate_r;
-        REG_CMD_CODE: rdata = {2'd0, cmd_sec_len_m1_r, 3'd0, cmd_stream_r, 2'd0, cmd_code_len_r};
+        REG_CMD_CODE: rdata = {2'd0, cmd_sec_len_m1_r, 2'd0, cmd_stream_r, 2'd0, cmd_code_len_r};
         REG_CMD_INT: rdata = {22'd0, cmd_restart_r, cmd_set_int_r, 3'd0, cmd_int_len_r};
         REG_CMD_RESULT: rdata = cmd_result_r;
         default: begin
@@ -582,7 +598,7 @@ module chb_sched
       cmd_sec_idx_r    <= '0;
       cmd_code_rate_r  <= '0;
       cmd_code_len_r   <= '0;
-      cmd_stream_r     <= 1'b0;
+      cmd_stream_r     <= '0;
       cmd_sec_len_m1_r <= '0;
       cmd_int_len_r    <= '0;
       cmd_set_int_r    <= 1'b0;
@@ -638,7 +654,7 @@ module chb_sched
           REG_CMD_CODE_RATE:       cmd_code_rate_r <= req_r.wdata;
           REG_CMD_CODE: begin
             cmd_code_len_r   <= req_r.wdata[CODE_INT_W-1:0];
-            cmd_stream_r     <= req_r.wdata[16];
+            cmd_stream_r     <= req_r.wdata[17:16];
             cmd_sec_len_m1_r <= req_r.wdata[20+:SEC_W];
           end
           REG_CMD_INT: begin

@@ -14,6 +14,7 @@ module chb_sched_build
     input  chan_view_t [  CHANNELS-1:0] i_view,
     input  logic       [  CHANNELS-1:0] i_loop_owned,
     input  widx_t                       i_wr_word,
+    input  widx_t                       i_wr_word2,
     input  logic       [     RUN_W-1:0] i_min_run,
     input  logic       [     RUN_W-1:0] i_loop_cap,
     input  logic                        i_judge_busy,
@@ -52,7 +53,7 @@ module chb_sched_build
     logic [1:0]  q_vld;
     sidx_t [1:0] q_idx;
     logic        q_head;
-    logic        stream;
+    stream_t     stream;
     logic        hold_vld;
     widx_t       hold_word;
     logic        primed;
@@ -90,7 +91,7 @@ module chb_sched_build
           busy: i_view[i_cand_chan].busy
       };
       loop_r <= i_loop_owned[i_cand_chan];
-      wr_r <= i_wr_word;
+      wr_r <= i_view[i_cand_chan].stream == STREAM_WIDE ? i_wr_word2 : i_wr_word;
     end
   end
 
@@ -137,7 +138,8 @@ module chb_sched_build
     if (hold_p && avail > hold_d) avail = hold_d;
     if (stop_p && avail > stop_d) avail = stop_d + 1'b1;
     stop_in_lag = stop_p && stop_d < lag_d;
-    overrun = lag_d > LAG_W'(OVERRUN_LAG);
+    overrun = lag_d > (view_r.stream == STREAM_WIDE ? LAG_W'(OVERRUN_LAG_WIDE)
+        : LAG_W'(OVERRUN_LAG));
     run_ok = avail != '0 && (lag_d >= LAG_W'(i_min_run) || stop_in_lag);
   end
 
@@ -235,7 +237,7 @@ module chb_sched_build
       o_run_vld && o_run.start_vld |-> i_view[o_run_chan].slot_idx[SIDX_W-1:LANE_W] == o_run.word);
   run_within_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_vld |-> !widx_later(
-      o_commit.pos, i_wr_word
+      o_commit.pos, o_run.stream == STREAM_WIDE ? i_wr_word2 : i_wr_word
   ));
   run_within_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

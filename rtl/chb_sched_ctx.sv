@@ -25,7 +25,7 @@ module chb_sched_ctx
     input  chan_evt_t                   i_overrun,
     input  dump_evt_t                   i_dump_evt,
     output chan_view_t [  CHANNELS-1:0] o_view,
-    output sidx_t      [  CHANNELS-1:0] o_prog,
+    output sidx_t      [  CHANNELS-1:0] o_prog,         // in wide samples
     output logic       [  CHANNELS-1:0] o_prog_vld,     // channel busy, o_prog holds its progress
     output logic       [  CHANNELS-1:0] o_prime_pend,
     output logic       [  CHANNELS-1:0] o_overrun_set,
@@ -45,7 +45,7 @@ module chb_sched_ctx
   logic      [   CHANNELS-1:0][1:0] q_chosen_r;
   logic      [   CHANNELS-1:0]      q_head_r;
   gen_t                             gen_r          [CHANNELS];
-  logic      [   CHANNELS-1:0]      stream_r;
+  stream_t   [   CHANNELS-1:0]      stream_r;
   logic      [ CODE_INT_W-1:0]      code_len_r     [CHANNELS];
   logic      [  INT_LEN_W-1:0]      int_len_r      [CHANNELS];
   logic      [   CHANNELS-1:0]      hold_vld_r;
@@ -143,7 +143,7 @@ module chb_sched_ctx
           int_len_r[c]      <= i_judge.int_len;
           hold_vld_r[c]     <= 1'b0;
           prime_pend_r[c]   <= 1'b1;
-          prog_r[c]         <= i_judge.idx;
+          prog_r[c]         <= i_judge.stream == STREAM_WIDE ? i_judge.idx : wide_idx(i_judge.idx);
           prog_vld_r[c]     <= 1'b1;
         end
         if (judge_here && i_judge.stop) begin

@@ -71,23 +71,26 @@ module chb_sched_issue
   end
 
   // latch of an open epoch whose sample lies in this block while the channel is active
+  // Epoch E falls on wide sample 2E, so a wide channel latches on an even lane.
   logic latch_here;
   logic latch_slot;
   lane_t latch_lane;
   logic [1:0] latch_hit;
+  sidx_t [1:0] epoch_at;
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       logic  active_at;
       lane_t lane;
-      lane = i_epoch_idx[j][LANE_W-1:0];
+      epoch_at[j] = cur_r.stream == STREAM_WIDE ? wide_idx(i_epoch_idx[j]) : i_epoch_idx[j];
+      lane = epoch_at[j][LANE_W-1:0];
       active_at = (cur_r.active || (start_here && cur_r.start_lane <= lane))
           && !(stop_here && cur_r.stop_lane <= lane);
       latch_hit[j] = emit && !brk && i_epoch_vld[j]
-          && i_epoch_idx[j][SIDX_W-1:LANE_W] == cur_r.word && active_at;
+          && epoch_at[j][SIDX_W-1:LANE_W] == cur_r.word && active_at;
     end
     latch_here = |latch_hit;
     latch_slot = !latch_hit[0];
-    latch_lane = i_epoch_idx[latch_slot][LANE_W-1:0];
+    latch_lane = epoch_at[latch_slot][LANE_W-1:0];
   end
 
   blk_t blk_nxt;
@@ -128,7 +131,8 @@ module chb_sched_issue
     o_apply.stop = stop_here;
     for (int k = 0; k < 2; k++) if (upd_here[k]) o_apply.q_clear[cur_r.upd_entry[k]] = 1'b1;
     o_apply.q_toggle = upd_here[0] ^ upd_here[1];
-    o_apply.prog = {cur_word_inc_r, LANE_W'(0)};
+    o_apply.prog = cur_r.stream == STREAM_WIDE ? {cur_word_inc_r, LANE_W'(0)} :
+        wide_idx({cur_word_inc_r, LANE_W'(0)});
   end
 
   // LOADING THE NEXT RUN
@@ -260,7 +264,7 @@ module chb_sched_issue
   latch_in_open_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       latch_here |-> emit && i_epoch_vld[latch_slot] && !i_epoch_open[latch_slot]
-      && i_epoch_idx[latch_slot] == {cur_r.word, latch_lane});
+      && epoch_at[latch_slot] == {cur_r.word, latch_lane});
 `endif
 
 endmodule

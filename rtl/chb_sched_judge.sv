@@ -28,7 +28,9 @@ module chb_sched_judge
     input  logic                         i_fe_running,
     input  logic                         i_time_valid,
     input  logic        [           1:0] i_num_streams,
+    input  logic                         i_has_wide,
     input  widx_t                        i_wr_word,
+    input  widx_t                        i_wr_word2,
     input  sidx_t                        i_epoch_done,
     input  logic                         i_epoch_done_vld,
     // exclusion with the run builder
@@ -141,7 +143,7 @@ module chb_sched_judge
     sidx_t [1:0]           q_idx;
     logic                  q_head;
     gen_t                  gen;
-    logic                  stream;
+    stream_t               stream;
     logic [CODE_INT_W-1:0] code_len;
     logic [INT_LEN_W-1:0]  int_len;
   } snap_t;
@@ -166,7 +168,8 @@ module chb_sched_judge
         int_len: i_view[arm_chan].int_len
     };
     owner_loop_r <= i_has_loop && i_owner[arm_chan];
-    old_limit_r <= i_wr_word - WIDX_W'(START_OLD_LAG);
+    old_limit_r <= arm_r.start.stream == STREAM_WIDE ? i_wr_word2 - WIDX_W'(START_OLD_LAG_WIDE)
+        : i_wr_word - WIDX_W'(START_OLD_LAG);
   end
 
   // STAGE 2: COMPARES
@@ -179,7 +182,7 @@ module chb_sched_judge
   assign is_update = arm_r.op == OP_UPDATE;
   assign is_cancel = arm_r.op == OP_CANCEL;
 
-  logic stream_sel;
+  stream_t stream_sel;
   logic [INT_LEN_W-1:0] int_len_sel;
   logic [CODE_INT_W-1:0] code_len_sel;
   assign stream_sel = is_start ? arm_r.start.stream : view_r.stream;
@@ -205,7 +208,8 @@ module chb_sched_judge
   always_comb begin
     logic int_bad;
     logic late_vs_t;
-    f_stream = !(i_fe_running && i_time_valid && {1'b0, stream_sel} < i_num_streams);
+    f_stream = !(i_fe_running && i_time_valid
+        && (stream_sel < i_num_streams || (stream_sel == STREAM_WIDE && i_has_wide)));
 
     int_bad = int_len_sel == '0 || int_len_sel > INT_LEN_W'(INT_LEN_MAX);
     f_range_base = 1'b0;
@@ -246,7 +250,9 @@ module chb_sched_judge
     f_late = late_vs_t;
 
     f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r);
-    f_epoch = i_epoch_done_vld && !sidx_later(arm_r.idx, i_epoch_done);
+    // a wide start compares with the epoch's wide sample 2E
+    f_epoch = i_epoch_done_vld && !sidx_later(
+        arm_r.idx, arm_r.start.stream == STREAM_WIDE ? wide_idx(i_epoch_done) : i_epoch_done);
 
     for (int e = 0; e < 2; e++) begin
       remove[e] = view_r.q_vld[e] && !sidx_earlier(view_r.q_idx[e], arm_r.idx);

@@ -8,10 +8,12 @@ package chb_sched_pkg;
   localparam int OFS_W6 = 6;  // block offset inside a run
   localparam int LAG_W = 14;  // saturated lag in words
   localparam int OVERRUN_LAG = RING_WORDS - START_MARGIN_WORDS;
+  localparam int OVERRUN_LAG_WIDE = WRING_WORDS - 2 * START_MARGIN_WORDS;
   // A start must leave room for one code prime before its first run is chosen. The longest Gold
   // prime (16,383 chips at 4 chips a cycle) takes about 4,100 cycles, 42 words at the top rate.
   localparam int START_PRIME_WORDS = 64;
   localparam int START_OLD_LAG = OVERRUN_LAG - START_PRIME_WORDS;
+  localparam int START_OLD_LAG_WIDE = WRING_WORDS - START_MARGIN_WIDE;
   localparam int RUN_DUMPS_MAX = 4;  // dumps one run of 64 blocks can close
   localparam int PRIME_OUT_W = 2;
   localparam int DISC_W = 3;
@@ -42,7 +44,7 @@ package chb_sched_pkg;
     logic [1:0]            q_chosen;
     logic                  q_head;      // entry holding the oldest update
     gen_t                  gen;
-    logic                  stream;
+    stream_t               stream;
     logic [CODE_INT_W-1:0] code_len;
     logic [INT_LEN_W-1:0]  int_len;
     logic                  hold_vld;
@@ -63,7 +65,7 @@ package chb_sched_pkg;
     logic [1:0]            q_remove;
     logic                  hold_release;
     sidx_t                 idx;
-    logic                  stream;
+    stream_t               stream;
     logic [CODE_INT_W-1:0] code_len;
     logic                  set_int;
     logic [INT_LEN_W-1:0]  int_len;
@@ -91,7 +93,7 @@ package chb_sched_pkg;
 
   // A chosen run, its channel beside it
   typedef struct packed {
-    logic                   stream;
+    stream_t                stream;
     widx_t                  word;
     logic [RUN_W-1:0]       len;
     logic                   active;      // channel active before the first block
@@ -142,6 +144,21 @@ package chb_sched_pkg;
     if (part.neg) return '0;
     if (part.fits) return part.low;
     return '1;
+  endfunction
+
+  // STREAM TIME
+  // Main sample n is taken with wide samples 2n and 2n + 1, so a main index or lag counts double
+  // against a wide one.
+  function automatic sidx_t wide_idx(input sidx_t main_idx);
+    return main_idx << 1;
+  endfunction
+
+  // Lag key of the candidate tree in wide words. A main lag of 8,192 words or more saturates, which
+  // keeps the key at the width of the lag, and every channel that far behind is stopped anyway.
+  function automatic logic [LAG_W-1:0] lag_key(input logic [LAG_W-1:0] lag, input logic wide);
+    if (wide) return lag;
+    if (lag[LAG_W-1]) return '1;
+    return {lag[LAG_W-2:0], 1'b0};
   endfunction
 
 endpackage

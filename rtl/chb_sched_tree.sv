@@ -11,6 +11,7 @@ module chb_sched_tree
     input  chan_view_t [  CHANNELS-1:0] i_view,
     input  logic       [  CHANNELS-1:0] i_loop_owned,
     input  widx_t                       i_wr_word,
+    input  widx_t                       i_wr_word2,    // wide ring
     input  logic       [     RUN_W-1:0] i_min_run,
     input  logic       [     RUN_W-1:0] i_loop_cap,    // LOOP_DELAY / 16, at most RUN_MAX
     output logic                        o_cand_vld,
@@ -34,7 +35,7 @@ module chb_sched_tree
 
   // STAGE A: DISTANCES, LOW PART AND FLAGS
   dist_part_t [CHANNELS-1:0] lag_r, stop_r, hold_r;
-  logic [CHANNELS-1:0] ok_r, stop_p_r, hold_p_r, loop_r;
+  logic [CHANNELS-1:0] ok_r, stop_p_r, hold_p_r, loop_r, wide_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ok_r <= '0;
@@ -47,16 +48,18 @@ module chb_sched_tree
   end
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
-      lag_r[c]    <= dist_part(i_wr_word, i_view[c].pos);
+      automatic logic wide = i_view[c].stream == STREAM_WIDE;
+      lag_r[c]    <= dist_part(wide ? i_wr_word2 : i_wr_word, i_view[c].pos);
       stop_r[c]   <= dist_part(i_view[c].slot_idx[SIDX_W-1:LANE_W], i_view[c].pos);
       hold_r[c]   <= dist_part(i_view[c].hold_word, i_view[c].pos);
       stop_p_r[c] <= i_view[c].slot_op == SLOT_STOP;
       hold_p_r[c] <= i_view[c].hold_vld;
       loop_r[c]   <= i_loop_owned[c];
+      wide_r[c]   <= wide;
     end
   end
 
-  // STAGE B: SATURATION AND ELIGIBILITY
+  // STAGE B: SATURATION, ELIGIBILITY AND TIME KEY
   node_t [LEAVES-1:0] leaf_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,10 +78,10 @@ module chb_sched_tree
         if (hold_p_r[c] && avail > hold) avail = hold;
         if (stop_p_r[c] && avail > stop) avail = stop + 1'b1;
         stop_in_lag = stop_p_r[c] && stop < lag;
-        overrun = lag > LAG_W'(OVERRUN_LAG);
+        overrun = lag > (wide_r[c] ? LAG_W'(OVERRUN_LAG_WIDE) : LAG_W'(OVERRUN_LAG));
         leaf_r[c].vld <= ok_r[c]
             && (overrun || (avail != '0 && (lag >= LAG_W'(i_min_run) || stop_in_lag)));
-        leaf_r[c].key <= lag;
+        leaf_r[c].key <= lag_key(lag, wide_r[c]);
         leaf_r[c].chan <= CHAN_IDX_W'(c);
       end
     end
