@@ -4,7 +4,8 @@ module chb_acq
   import chb_acq_pkg::*;
   import chb_acq_core_pkg::*;
 #(
-    parameter int NUM_STREAMS = 2
+    parameter int NUM_STREAMS = 2,
+    parameter bit HAS_WIDE    = 1
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -14,6 +15,7 @@ module chb_acq
     input  logic                                        i_time_valid,
     input  logic                                        i_break,
     input  widx_t                                       i_wr_word,
+    input  widx_t                                       i_wr_word2,
     input  ring_run_t                                   i_ring_run,
     output ring_rd_t                                    o_ring_rd,
     input  logic                                        i_ring_rd_ready,
@@ -39,14 +41,17 @@ module chb_acq
     output logic                                        o_irq_error
 );
 
-  // WRITE WORD
-  // The write word is registered at the unit's edge, because its compares in the capture and the
-  // sequencer leave no room for the wires from the front end. A copy one cycle old is safe,
-  // since it only ever lags the ring.
+  // WRITE WORDS
+  // Both write counts are registered at the unit's edge, because their compares in the capture
+  // and the sequencer leave no room for the wires from the front end. The searched stream's
+  // count is chosen in a second register, so the select lengthens no compare. Copies two cycles
+  // old are safe, since they only ever lag the ring.
   widx_t wr_word_r;
+  widx_t wr_word2_r;
 
   always_ff @(posedge i_clk) begin
-    wr_word_r <= i_wr_word;
+    wr_word_r  <= i_wr_word;
+    wr_word2_r <= i_wr_word2;
   end
 
   // REGISTERS
@@ -59,7 +64,8 @@ module chb_acq
   acq_error_e                    error;
 
   chb_acq_regs #(
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .HAS_WIDE   (HAS_WIDE)
   ) u_regs (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -68,6 +74,7 @@ module chb_acq
       .i_fe_running  (i_fe_running),
       .i_time_valid  (i_time_valid),
       .i_wr_word     (wr_word_r),
+      .i_wr_word2    (wr_word2_r),
       .i_busy        (busy),
       .i_done        (done),
       .i_error       (error),
@@ -81,6 +88,24 @@ module chb_acq
       .o_irq_done    (o_irq_done),
       .o_irq_error   (o_irq_error)
   );
+
+  // WRITE COUNT OF THE SEARCH
+  // The sequencer's request changes only at a start, several cycles before the capture or a dwell
+  // reads these.
+  localparam int OLD_MARGIN = RING_WORDS - 72;
+  localparam int OLD_MARGIN_WIDE = WRING_WORDS - START_MARGIN_WIDE;
+
+  logic  wide_search;
+  widx_t search_word_r;
+  widx_t search_old_r;  // W - 4096 + 72, or W2 - 8192 + 144
+
+  assign wide_search = o_req.stream == STREAM_WIDE;
+
+  always_ff @(posedge i_clk) begin
+    search_word_r <= wide_search ? wr_word2_r : wr_word_r;
+    search_old_r  <= wide_search ? wr_word2_r - widx_t'(OLD_MARGIN_WIDE)
+                                 : wr_word_r - widx_t'(OLD_MARGIN);
+  end
 
   // SEQUENCE
   logic        flush;
@@ -107,7 +132,7 @@ module chb_acq
       .i_fe_running (i_fe_running),
       .i_break      (i_break),
       .i_ring_fail  (ring_fail),
-      .i_wr_word    (wr_word_r),
+      .i_old_word   (search_old_r),
       .o_busy       (busy),
       .o_req        (o_req),
       .o_start      (o_start),
@@ -146,7 +171,7 @@ module chb_acq
       .i_stream       (o_req.stream),
       .i_dec_step     (o_req.dec_step),
       .i_quant        (o_req.quant),
-      .i_wr_word      (wr_word_r),
+      .i_wr_word      (search_word_r),
       .i_ring_run     (i_ring_run),
       .o_ring_rd      (o_ring_rd),
       .i_ring_rd_ready(i_ring_rd_ready),

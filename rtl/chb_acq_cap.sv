@@ -9,7 +9,7 @@ module chb_acq_cap
     input  logic                                     i_flush,
     input  logic                                     i_go,
     input  cap_cmd_t                                 i_cmd,
-    input  logic                                     i_stream,
+    input  stream_t                                  i_stream,
     input  logic      [       31:0]                  i_dec_step,
     input  logic      [QUANT_W-1:0]                  i_quant,
     // ring

@@ -75,7 +75,7 @@ package chb_acq_pkg;
   // REQUEST, AS TAKEN AT START
   typedef struct packed {
     acq_code_t                code;
-    logic                     stream;
+    stream_t                  stream;
     sidx_t                    cap_idx;      // C0
     logic [31:0]              dec_step;     // decimated samples per input sample, 2^-32
     logic [QUANT_W-1:0]       quant;        // requantization threshold T

@@ -3,7 +3,8 @@ module chb_acq_regs
   import chb_pkg::*;
   import chb_acq_pkg::*;
 #(
-    parameter int NUM_STREAMS = 2
+    parameter int NUM_STREAMS = 2,
+    parameter bit HAS_WIDE    = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,6 +13,7 @@ module chb_acq_regs
     input logic i_fe_running,
     input logic i_time_valid,
     input widx_t i_wr_word,
+    input widx_t i_wr_word2,
     input logic i_busy,
     input logic i_done,  // search over, record offered
     input acq_error_e i_error,  // end code of that search
@@ -53,6 +55,7 @@ module chb_acq_regs
   localparam int RESULT_REGS = 2 * REC_ACQ_HEAD_WORDS;
   localparam int CK_W = COH_W + NCOH_W;
   localparam int OLD_MARGIN = RING_WORDS - 72;  // words behind the writer, 4,024
+  localparam int OLD_MARGIN_WIDE = WRING_WORDS - START_MARGIN_WIDE;  // wide words, 8,048
   localparam logic [31:0] SIZE_LIMIT = 32'd20479;  // 4 * B * C * K + 3 <= 81,920
 
   // REQUEST REGISTERS
@@ -82,7 +85,7 @@ module chb_acq_regs
         OFS_CODE: begin
           req_r.code.mode   <= i_reg.wdata[0];
           req_r.code.boc_en <= i_reg.wdata[1];
-          req_r.stream      <= i_reg.wdata[2];
+          req_r.stream      <= i_reg.wdata[3:2];
           req_r.code.size   <= i_reg.wdata[5:4];
           req_r.code.len    <= i_reg.wdata[29:16];
         end
@@ -164,8 +167,31 @@ module chb_acq_regs
   logic                grid_ok1_r;
   logic                grid_ok2_r;
 
-  assign ctrl_wr = reg_wr && ofs == OFS_CTRL;
+  assign ctrl_wr  = reg_wr && ofs == OFS_CTRL;
   assign check_go = ctrl_wr && i_reg.wdata[0];
+
+  function automatic logic stream_present(input stream_t stream);
+    case (stream)
+      2'd0:        return 1'b1;
+      2'd1:        return NUM_STREAMS > 1;
+      STREAM_WIDE: return HAS_WIDE;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  // WRITE COUNT OF THE REQUESTED STREAM
+  // The count is chosen a cycle before the checks, so the select sits in no compare. The request
+  // holds still from its last write to the start, two cycles at least.
+  logic  wide_req;
+  widx_t req_word_r;
+  widx_t req_old_r;  // W - 4096 + 72, or W2 - 8192 + 144
+
+  assign wide_req = req_r.stream == STREAM_WIDE;
+
+  always_ff @(posedge i_clk) begin
+    req_word_r <= wide_req ? i_wr_word2 : i_wr_word;
+    req_old_r <= wide_req ? i_wr_word2 - widx_t'(OLD_MARGIN_WIDE) : i_wr_word - widx_t'(OLD_MARGIN);
+  end
 
   assign size_legal = req_r.code.size != 2'd3;
   assign bin_count = (CODE_INT_W + 1)'(1024) << req_r.code.size;
@@ -182,13 +208,13 @@ module chb_acq_regs
 
   always_ff @(posedge i_clk) begin
     busy1_r        <= i_busy;
-    stream_ok1_r   <= i_fe_running && i_time_valid && (NUM_STREAMS > 1 || !req_r.stream);
+    stream_ok1_r   <= i_fe_running && i_time_valid && stream_present(req_r.stream);
     range_ok1_r    <= range_ok;
     grid_ok1_r     <= !req_r.hand_en || (CODE_INT_W + 1)'(req_r.code.len) <= grid_limit;
     step_ok1_r     <= req_r.dec_step[31:DEC_STEP_MIN_W] != '0;
     ck1_r          <= CK_W'(req_r.coh) * CK_W'(req_r.ncoh);
-    old_limit1_r   <= {i_wr_word - widx_t'(OLD_MARGIN), 4'h0};
-    ahead_limit1_r <= {i_wr_word, 4'h0} + SIDX_W'(1 << 24);
+    old_limit1_r   <= {req_old_r, 4'h0};
+    ahead_limit1_r <= {req_word_r, 4'h0} + SIDX_W'(1 << 24);
   end
 
   assign ck_bins = 32'(ck1_r) << (10 + 32'(req_r.code.size));
@@ -326,7 +352,7 @@ module chb_acq_regs
       OFS_CODE: begin
         rdata[0]     = req_r.code.mode;
         rdata[1]     = req_r.code.boc_en;
-        rdata[2]     = req_r.stream;
+        rdata[3:2]   = req_r.stream;
         rdata[5:4]   = req_r.code.size;
         rdata[29:16] = req_r.code.len;
       end

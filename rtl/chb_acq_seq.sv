@@ -4,49 +4,48 @@ module chb_acq_seq
   import chb_acq_pkg::*;
   import chb_acq_core_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // from the registers
-    input  logic                            i_start,
-    input  acq_req_t                        i_req,
-    input  logic         [COH_W+NCOH_W-1:0] i_ck,
-    input  logic                            i_abort,
+    input logic i_start,
+    input acq_req_t i_req,
+    input logic [COH_W+NCOH_W-1:0] i_ck,
+    input logic i_abort,
     // ends of a search
-    input  logic                            i_fe_running,
-    input  logic                            i_break,
-    input  logic                            i_ring_fail,
-    input  widx_t                           i_wr_word,
-    output logic                            o_busy,
-    output acq_req_t                        o_req,
-    output logic                            o_start,
-    output acq_abort_t                      o_abort,
-    output logic                            o_flush,
-    output logic                            o_done,
-    output acq_error_e                      o_error,
+    input logic i_fe_running,
+    input logic i_break,
+    input logic i_ring_fail,
+    input widx_t i_old_word,  // W - 4096 + 72, or W2 - 8192 + 144 on the wide stream
+    output logic o_busy,
+    output acq_req_t o_req,
+    output logic o_start,
+    output acq_abort_t o_abort,
+    output logic o_flush,
+    output logic o_done,
+    output acq_error_e o_error,
     // spectrum cache
-    output cache_req_t                      o_cache_req,
-    input  cache_rsp_t                      i_cache_rsp,
+    output cache_req_t o_cache_req,
+    input cache_rsp_t i_cache_rsp,
     // code row
-    output logic                            o_code_go,
-    output frame_info_t                     o_code_info,
-    input  logic                            i_code_idle,
+    output logic o_code_go,
+    output frame_info_t o_code_info,
+    input logic i_code_idle,
     // capture
-    output logic                            o_cap_go,
-    output cap_cmd_t                        o_cap,
-    input  logic                            i_cap_done,
+    output logic o_cap_go,
+    output cap_cmd_t o_cap,
+    input logic i_cap_done,
     // data rows
-    output logic                            o_row_vld,
-    output row_cmd_t                        o_row,
-    input  logic                            i_row_ready,
-    input  logic                            i_rows_idle,
+    output logic o_row_vld,
+    output row_cmd_t o_row,
+    input logic i_row_ready,
+    input logic i_rows_idle,
     // detection
-    output dwell_start_t                    o_dwell_start,
-    input  verdict_t                        i_verdict,
-    input  logic                            i_det_done
+    output dwell_start_t o_dwell_start,
+    input verdict_t i_verdict,
+    input logic i_det_done
 );
 
   localparam int CK_W = COH_W + NCOH_W;
-  localparam int OLD_MARGIN = RING_WORDS - 72;
   localparam int MUL_A_W = 48;
   localparam int MUL_P_W = 80;
 
@@ -383,8 +382,8 @@ module chb_acq_seq
       phase_r <= i_verdict.phase;
       blk_r <= '0;
       blk_per_r <= '0;
-      ns_word_r <= i_wr_word - widx_t'(OLD_MARGIN);
-      ns_before_r <= sidx_earlier({i_wr_word - widx_t'(OLD_MARGIN), 4'h0}, req_r.cap_idx);
+      ns_word_r <= i_old_word;
+      ns_before_r <= sidx_earlier({i_old_word, 4'h0}, req_r.cap_idx);
     end
     if (state_r == ST_DWELL_MUL) begin
       if (ns_before_r) begin

@@ -10,6 +10,7 @@ module chb_det
     input  logic                                        i_start,
     input  acq_abort_t                                  i_abort,
     input  widx_t                                       i_wr_word,
+    input  widx_t                                       i_wr_word2,
     input  fft_cell_t                                   i_cell,
     input  dwell_start_t                                i_dwell_start,
     output verdict_t                                    o_verdict,
@@ -168,6 +169,19 @@ module chb_det
       .o_mean  (test_mean)
   );
 
+  // WRITE COUNT OF THE SEARCH
+  // Both counts are registered at the edge and the searched stream's is chosen behind them, so
+  // the select adds nothing to the wires from the ring.
+  widx_t wr_word_r;
+  widx_t wr_word2_r;
+  widx_t search_word_r;
+
+  always_ff @(posedge i_clk) begin
+    wr_word_r     <= i_wr_word;
+    wr_word2_r    <= i_wr_word2;
+    search_word_r <= i_req.stream == STREAM_WIDE ? wr_word2_r : wr_word_r;
+  end
+
   // PEAK RATE, CODE PHASE AND HANDOFF
   logic hand_kill;
   logic peak_go;
@@ -187,7 +201,7 @@ module chb_det
       .i_rst_n     (i_rst_n),
       .i_kill      (hand_kill),
       .i_req       (i_req),
-      .i_wr_word   (i_wr_word),
+      .i_wr_word   (search_word_r),
       .i_peak      (search_peak_r),
       .i_peak_go   (peak_go),
       .o_peak_done (peak_done),
