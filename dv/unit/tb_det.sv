@@ -17,6 +17,7 @@ module tb;
   logic i_start = 1'b0;
   acq_abort_t i_abort = '0;
   widx_t i_wr_word = '0;
+  widx_t i_wr_word2 = '0;
   fft_cell_t i_cell = '0;
   dwell_start_t i_dwell_start = '0;
   verdict_t o_verdict;
@@ -38,6 +39,7 @@ module tb;
       .i_start       (i_start),
       .i_abort       (i_abort),
       .i_wr_word     (i_wr_word),
+      .i_wr_word2    (i_wr_word2),
       .i_cell        (i_cell),
       .i_dwell_start (i_dwell_start),
       .o_verdict     (o_verdict),
@@ -206,6 +208,8 @@ module tb;
   longint unsigned words[$];
   int hand_outcome = 0;
   int hand_seen = 0;
+  int wide_hands = 0;  // handoffs of wide searches
+  int wrapped_hands = 0;  // of those, S_h past 2^48 and C0 before it
   arm_t hand_seen_arm;
 
   always @(posedge i_clk) begin
@@ -253,6 +257,8 @@ module tb;
   // ONE SEARCH
   // code_len sets L, or 0 for a random L from B/2 to B - 1.
   int code_len = 0;
+  // wide_case: 1 searches the wide stream, 2 the wide stream with S_h past the end of the index
+  int wide_case = 0;
   // plan: for each dwell, the offset of its peak from the search peak (or 0 for no peak)
   task automatic run_search(input int size, input int dopp_cnt, input int phases, input int coh,
                             input int blocks, input int conf_m, input int conf_n,
@@ -292,8 +298,15 @@ module tb;
     if (code_len != 0) i_req.code.len = CODE_INT_W'(code_len);
     excl_eff = num_bins / int'(i_req.code.len);
     if (excl > excl_eff) excl_eff = excl;
-    i_req.stream = 1'(pick(2));
+    i_req.stream = wide_case != 0 ? STREAM_WIDE : stream_t'(pick(3));
     i_req.cap_idx = sidx_t'(64'd16 * 64'd1000 + longint'(pick(16)));
+    i_wr_word = widx_t'(5000 + pick(1000));
+    i_wr_word2 = widx_t'(10000 + pick(2000));
+    // A wide search near the end of the index, so that S_h wraps past 2^48 while C0 does not
+    if (i_req.stream == STREAM_WIDE && (wide_case == 2 || (wide_case == 0 && pick(2) == 0))) begin
+      i_wr_word2 = widx_t'((64'd1 << WIDX_W) - 64'(pick(3000)));
+      i_req.cap_idx = sidx_t'(64'd16 * 64'(i_wr_word2 - widx_t'(4000)) + longint'(pick(16)));
+    end
     i_req.dec_step = 32'(next_random());
     i_req.dopp_start = 32'(next_random());
     i_req.dopp_step = 32'(next_random()) >>> 8;
@@ -312,7 +325,6 @@ module tb;
     i_req.hand_chan = 6'(pick(64));
     i_req.hand_int = 5'(1 + pick(20));
     i_req.hand_lead = 16'(pick(65536));
-    i_wr_word = widx_t'(5000 + pick(1000));
 
     plan_dopp = pick(dopp_cnt);
     plan_phase = pick(phases);
@@ -446,8 +458,10 @@ module tb;
                                                            i_req.carr_center}))
         * $signed({96'd0, i_req.aid});
     rp = 64'(32'(i_req.chip_rate + 32'(wide >>> 32)));
-    sh = 64'(48'(64'd16 * (64'(i_wr_word) + 64'(i_req.hand_lead))));
-    wide_u = (128'(phase0) + 128'(rp) * (128'(sh) - 128'(i_req.cap_idx)))
+    // S_h = 16 * (W + lead) modulo 2^48, with the wide stream's count on the wide stream
+    sh = 64'(48'(64'd16 * (64'(i_req.stream == STREAM_WIDE ? i_wr_word2 : i_wr_word)
+                           + 64'(i_req.hand_lead))));
+    wide_u = (128'(phase0) + 128'(rp) * 128'(48'(sh - 64'(i_req.cap_idx))))
         % (128'(i_req.code.len) << 32);
     phih = 64'(wide_u);
     armed = hand_seen != 0 && outcome == 0;
@@ -485,6 +499,9 @@ module tb;
     if (hand_seen != 0) begin
       check("hand sample", longint'(hand_seen_arm.idx), sh);
       check("hand chan", longint'(hand_seen_arm.chan), longint'(i_req.hand_chan));
+      check("hand stream", longint'(hand_seen_arm.start.stream), longint'(i_req.stream));
+      if (i_req.stream == STREAM_WIDE) wide_hands++;
+      if (i_req.stream == STREAM_WIDE && sh < 64'(i_req.cap_idx)) wrapped_hands++;
       check("hand phase", longint'(hand_seen_arm.start.code_phase), phih);
     end
     check("exclusion", longint'(dut.excl_r), longint'(excl_eff));
@@ -561,6 +578,21 @@ module tb;
     code_len = 0;
     shoulder = 0;
 
+    // Handoffs of wide searches, with S_h before and past the end of the index
+    wide_case = 1;
+    run_search(2, 1, 2, 1, 1, 1, 1, 3000, 4, 1'b1, 0, 20000, -1, '{0});
+    run_search(1, 1, 4, 1, 1, 1, 0, 1000, 5, 1'b1, 0, 9000, -1, none);
+    wide_case = 2;
+    run_search(0, 2, 2, 1, 2, 2, 3, 2000, 3, 1'b1, 0, 6000, -1, '{1, 200, -1});
+    run_search(1, 1, 4, 1, 1, 1, 0, 1000, 5, 1'b1, 0, 9000, -1, none);
+    wide_case = 0;
+
+    $display("wide handoffs %0d, past the end of the index %0d", wide_hands, wrapped_hands);
+    if (wide_hands == 0 || wrapped_hands == 0) begin
+      $display("ERROR: %0d wide handoffs, %0d of them past the end of the index", wide_hands,
+               wrapped_hands);
+      errors++;
+    end
     if (saturated_dwells == 0) begin
       $display("ERROR: no dwell peak cell passed 32 bits");
       errors++;
