@@ -1,7 +1,7 @@
 TOP := chb_top
 BUILDS := default minimal
-PARAMS_default := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
-PARAMS_minimal := -GNUM_STREAMS=1 -GHAS_ITF=0 -GHAS_LOOP=0
+PARAMS_default := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1
+PARAMS_minimal := -GNUM_STREAMS=1 -GHAS_ITF=0 -GHAS_LOOP=0 -GHAS_WIDE=0
 FILES_default := rtl/chb_default.f
 FILES_minimal := rtl/chb_minimal.f
 CLOCK_GATE := chb_clock_gate
@@ -584,10 +584,10 @@ formal-sim: $(FORMAL_SIM_RESULTS)
 PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
   chb_loop chb_fft
 # The front end is laid out without its interference filters, which are a unit of their own.
-PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0
-PNR_PARAMS_chb_buf := -GNUM_STREAMS=2
-PNR_PARAMS_chb_acq := -GNUM_STREAMS=2
-PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
+PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0 -GHAS_WIDE=1
+PNR_PARAMS_chb_buf := -GNUM_STREAMS=2 -GHAS_WIDE=1
+PNR_PARAMS_chb_acq := -GNUM_STREAMS=2 -GHAS_WIDE=1
+PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1
 PNR_CLOCKS_chb_fe := i_core_clk i_smp_clk
 PNR_CLOCKS_chb_time := i_core_clk i_smp_clk
 PNR_RUN := $(or $(UNIT),$(PNR_UNITS))

@@ -4,7 +4,8 @@ module chb_top
 #(
   parameter int NUM_STREAMS = 2,
   parameter bit HAS_ITF     = 1,
-  parameter bit HAS_LOOP    = 1
+  parameter bit HAS_LOOP    = 1,
+  parameter bit HAS_WIDE    = 1
 ) (
   input  logic                                 i_core_clk,
   input  logic                                 i_core_rst_n,
@@ -12,6 +13,8 @@ module chb_top
   input  logic                                 i_smp_rst_n,
   input  logic [NUM_STREAMS-1:0][         7:0] i_smp_i,
   input  logic [NUM_STREAMS-1:0][         7:0] i_smp_q,
+  input  logic [            1:0][         7:0] i_wide_i,     // wide samples 2n and 2n + 1
+  input  logic [            1:0][         7:0] i_wide_q,
   output logic                                 o_smp_run,
   input  logic                                 i_time_mark,
   output logic                                 o_pps,
@@ -78,12 +81,14 @@ module chb_top
   logic                                  word_vld;
   widx_t                                 word_idx;
   logic       [NUM_STREAMS-1:0][WORD_W-1:0] word;
+  logic       [            1:0][WORD_W-1:0] wide_word;
   logic                                  fe_running;
   logic                                  fe_ready;
   logic                                  fe_break;
   logic                                  irq_fe_applied;
   logic                                  irq_fe_hist;
   widx_t                                 wr_word;
+  widx_t                                 wr_word2;
   ring_run_t                             ring_run;
   logic       [                    31:0] ring_overruns;
   ring_rd_t                              corr_rd;
@@ -175,6 +180,8 @@ module chb_top
   logic                                  itf_snap_vld;
   logic [NUM_STREAMS-1:0][ITF_SNAP_W-1:0] itf_snap;
   logic [          31:0]                 itf_seq;
+  logic [    ITF_EN_W-1:0]               itf_wide_en;
+  logic [  ITF_SNAP_W-1:0]               itf_wide_snap;
 
   // ACQUISITION
   chb_acq_pkg::acq_req_t                 acq_req;
@@ -195,7 +202,8 @@ module chb_top
 
   chb_fe #(
     .NUM_STREAMS(NUM_STREAMS),
-    .HAS_ITF    (HAS_ITF)
+    .HAS_ITF    (HAS_ITF),
+    .HAS_WIDE   (HAS_WIDE)
   ) u_fe (
     .i_core_clk     (i_core_clk),
     .i_core_rst_n   (i_core_rst_n),
@@ -203,6 +211,8 @@ module chb_top
     .i_smp_rst_n    (i_smp_rst_n),
     .i_smp_i        (i_smp_i),
     .i_smp_q        (i_smp_q),
+    .i_wide_i       (i_wide_i),
+    .i_wide_q       (i_wide_q),
     .o_smp_run      (o_smp_run),
     .o_smp_cnt      (smp_cnt),
     .i_reg          (reg_fe_req),
@@ -210,22 +220,27 @@ module chb_top
     .o_word_vld     (word_vld),
     .o_word_idx     (word_idx),
     .o_word         (word),
+    .o_wide_word    (wide_word),
     .o_running      (fe_running),
     .o_ready        (fe_ready),
     .o_break        (fe_break),
     .o_irq_applied  (irq_fe_applied),
     .o_irq_hist     (irq_fe_hist),
     .i_wr_word      (wr_word),
+    .i_wr_word2     (wr_word2),
     .i_ring_overruns(ring_overruns),
     .i_itf_en       (itf_en),
     .i_itf_cfg      (itf_cfg),
+    .i_itf_wide_en  (itf_wide_en),
     .o_itf_snap_vld (itf_snap_vld),
     .o_itf_snap     (itf_snap),
+    .o_itf_wide_snap(itf_wide_snap),
     .o_itf_seq      (itf_seq)
   );
 
   chb_buf #(
-    .NUM_STREAMS(NUM_STREAMS)
+    .NUM_STREAMS(NUM_STREAMS),
+    .HAS_WIDE   (HAS_WIDE)
   ) u_buf (
     .i_clk         (i_core_clk),
     .i_rst_n       (i_core_rst_n),
@@ -233,7 +248,9 @@ module chb_top
     .i_word_vld    (word_vld),
     .i_word_idx    (word_idx),
     .i_word        (word),
+    .i_wide_word   (wide_word),
     .o_wr_word     (wr_word),
+    .o_wr_word2    (wr_word2),
     .o_run         (ring_run),
     .i_corr_rd     (corr_rd),
     .o_corr_rsp    (corr_rsp),
@@ -253,7 +270,9 @@ module chb_top
     .i_time_valid    (time_valid),
     .i_num_streams   (2'(NUM_STREAMS)),
     .i_has_loop      (HAS_LOOP),
+    .i_has_wide      (HAS_WIDE),
     .i_wr_word       (wr_word),
+    .i_wr_word2      (wr_word2),
     .i_ring_run      (ring_run),
     .i_owner         (owner),
     .i_cfg_ignored   (cfg_ignored),
@@ -377,7 +396,8 @@ module chb_top
 
   // ACQUISITION
   chb_acq #(
-    .NUM_STREAMS(NUM_STREAMS)
+    .NUM_STREAMS(NUM_STREAMS),
+    .HAS_WIDE   (HAS_WIDE)
   ) u_acq (
     .i_clk          (i_core_clk),
     .i_rst_n        (i_core_rst_n),
@@ -387,6 +407,7 @@ module chb_top
     .i_time_valid   (time_valid),
     .i_break        (fe_break),
     .i_wr_word      (wr_word),
+    .i_wr_word2     (wr_word2),
     .i_ring_run     (ring_run),
     .o_ring_rd      (acq_rd),
     .i_ring_rd_ready(acq_rd_ready),
@@ -434,6 +455,7 @@ module chb_top
     .i_start       (acq_start),
     .i_abort       (acq_abort),
     .i_wr_word     (wr_word),
+    .i_wr_word2    (wr_word2),
     .i_cell        (fft_out),
     .i_dwell_start (dwell_start),
     .o_verdict     (verdict),
@@ -468,7 +490,8 @@ module chb_top
   chb_host #(
     .NUM_STREAMS(NUM_STREAMS),
     .HAS_ITF    (HAS_ITF),
-    .HAS_LOOP   (HAS_LOOP)
+    .HAS_LOOP   (HAS_LOOP),
+    .HAS_WIDE   (HAS_WIDE)
   ) u_host (
     .i_clk           (i_core_clk),
     .i_rst_n         (i_core_rst_n),
@@ -543,25 +566,29 @@ module chb_top
   // INTERFERENCE REGISTERS
   if (HAS_ITF) begin : g_itf
     chb_itf_regs #(
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .HAS_WIDE   (HAS_WIDE)
     ) u_itf_regs (
       .i_clk       (i_core_clk),
       .i_rst_n     (i_core_rst_n),
       .i_reg       (reg_itf_req),
       .o_reg       (reg_itf_rsp),
       .o_en        (itf_en),
+      .o_wide_en   (itf_wide_en),
       .o_cfg       (itf_cfg),
       .i_fe_running(fe_running),
       .i_snap_vld  (itf_snap_vld),
       .i_snap      (itf_snap),
+      .i_wide_snap (itf_wide_snap),
       .i_seq       (itf_seq)
     );
   end else begin : g_no_itf
     logic unused_itf;
 
-    assign itf_en     = '0;
-    assign itf_cfg    = '0;
-    assign unused_itf = ^{itf_snap_vld, itf_snap, itf_seq};
+    assign itf_en      = '0;
+    assign itf_cfg     = '0;
+    assign itf_wide_en = '0;
+    assign unused_itf  = ^{itf_snap_vld, itf_snap, itf_wide_snap, itf_seq};
 
     chb_reg_null u_itf_regs (
       .i_clk  (i_core_clk),
