@@ -7,6 +7,7 @@
 #define CHB_FIELD_PUT(val, shift, mask) (((uint32_t)(val) & (mask)) << (shift))
 
 #define CHB_NUM_CHAN 64u
+#define CHB_STREAM_WIDE 2u
 
 /* GLOBAL */
 #define CHB_ID                      0x0000u
@@ -19,6 +20,7 @@
 #define CHB_BUILD_HAS_ITF           (1u << 2)
 #define CHB_BUILD_HAS_LOOP          (1u << 3)
 #define CHB_BUILD_HAS_ACQ           (1u << 4)
+#define CHB_BUILD_HAS_WIDE          (1u << 5)
 #define CHB_BUILD_NUM_CHAN_SHIFT    8
 #define CHB_BUILD_NUM_CHAN_MASK     0xFFu
 #define CHB_CTRL                    0x000Cu
@@ -71,7 +73,7 @@
 #define CHB_FE_GAIN_RESET           512u
 #define CHB_FE_DC_SHIFT             0x0118u
 #define CHB_FE_DC_SHIFT_MASK        0xFu
-#define CHB_FE_DC_SHIFT_RESET       0x88u
+#define CHB_FE_DC_SHIFT_RESET       0x888u
 #define CHB_FE_HIST_CFG             0x011Cu
 #define CHB_FE_HIST_CFG_LOG2_MASK   0x1Fu
 #define CHB_FE_HIST_CFG_RESET       16u
@@ -82,11 +84,19 @@
 #define CHB_RING_WR_WORD_HI         0x0130u
 #define CHB_RING_WR_WORD_HI_MASK    0xFFFu
 #define CHB_RING_OVERRUNS           0x0134u
+#define CHB_FE_GAIN2                0x0138u
 #define CHB_FE_HIST0                0x0140u
 #define CHB_FE_HIST1                0x0160u
+#define CHB_FE_HIST2                0x0180u
 #define CHB_FE_HIST_BINS            8u
+#define CHB_RING2_WR_WORD_LO        0x01A0u
+#define CHB_RING2_WR_WORD_HI        0x01A4u
+#define CHB_RING2_WR_WORD_HI_MASK   0xFFFu
 
-static inline uint32_t chb_fe_gain(unsigned stream) { return CHB_FE_GAIN0 + 4u * stream; }
+static inline uint32_t chb_fe_gain(unsigned stream)
+{
+  return stream == CHB_STREAM_WIDE ? CHB_FE_GAIN2 : CHB_FE_GAIN0 + 4u * stream;
+}
 static inline uint32_t chb_fe_dc_shift_put(unsigned stream, uint32_t shift)
 {
   return CHB_FIELD_PUT(shift, 4u * stream, CHB_FE_DC_SHIFT_MASK);
@@ -122,14 +132,21 @@ static inline uint32_t chb_fe_hist(unsigned stream, unsigned bin)
 #define CHB_ITF_LOCK                0x021Cu
 #define CHB_ITF_STREAM_STRIDE       0x0010u
 #define CHB_ITF_SEQ                 0x0230u
+#define CHB_ITF_WIDE_NOTCH_FREQ0    0x0240u
+#define CHB_ITF_WIDE_NOTCH_FREQ1    0x0244u
+#define CHB_ITF_WIDE_BLANKED        0x0248u
+#define CHB_ITF_WIDE_LOCK           0x024Cu
 #define CHB_ITF_WINDOW              4096u
+#define CHB_ITF_WIDE_WINDOW         8192u
 static inline uint32_t chb_itf_ctrl(unsigned stream, uint32_t bits)
 {
   return bits << (4u * stream);
 }
+/* The wide stream's status follows ITF_SEQ, one stride further than stream 2 would be. */
 static inline uint32_t chb_itf_status(unsigned stream, uint32_t reg)
 {
-  return reg + CHB_ITF_STREAM_STRIDE * stream;
+  return stream == CHB_STREAM_WIDE ? reg + (CHB_ITF_WIDE_NOTCH_FREQ0 - CHB_ITF_NOTCH_FREQ0)
+                                   : reg + CHB_ITF_STREAM_STRIDE * stream;
 }
 
 /* TIME */
@@ -233,7 +250,7 @@ static inline uint32_t chb_stat_run_hist(unsigned bin) { return CHB_STAT_RUN_HIS
 #define CHB_CMD_CODE_LEN_SHIFT      0
 #define CHB_CMD_CODE_LEN_MASK       0x3FFFu
 #define CHB_CMD_CODE_STREAM_SHIFT   16
-#define CHB_CMD_CODE_STREAM_MASK    0x1u
+#define CHB_CMD_CODE_STREAM_MASK    0x3u
 #define CHB_CMD_CODE_SEC_LEN_SHIFT  20
 #define CHB_CMD_CODE_SEC_LEN_MASK   0x3FFu
 #define CHB_CMD_INT                 0x0620u
@@ -320,7 +337,7 @@ static inline uint32_t chb_cmd_code(unsigned code_len, unsigned stream, unsigned
 #define CHB_ACQ_CODE_MEMORY         (1u << 0)
 #define CHB_ACQ_CODE_BOC            (1u << 1)
 #define CHB_ACQ_CODE_STREAM_SHIFT   2
-#define CHB_ACQ_CODE_STREAM_MASK    0x1u
+#define CHB_ACQ_CODE_STREAM_MASK    0x3u
 #define CHB_ACQ_CODE_SIZE_SHIFT     4
 #define CHB_ACQ_CODE_SIZE_MASK      0x3u
 #define CHB_ACQ_CODE_LEN_SHIFT      16
@@ -528,5 +545,20 @@ static inline unsigned chb_rec_type(uint64_t header) { return (unsigned)(header 
 static inline unsigned chb_rec_words(uint64_t header) { return (unsigned)((header >> 8) & 0xFFFu); }
 static inline unsigned chb_rec_seq(uint64_t header) { return (unsigned)((header >> 32) & 0xFFFFu); }
 static inline unsigned chb_rec_info(uint64_t header) { return (unsigned)(header >> 48); }
+
+/* Dump record word 0 (the header) bits 61:60, epoch entry word 0 bit 47 and word 2 bit 32 */
+#define CHB_DUMP_STREAM_SHIFT       60
+#define CHB_DUMP_STREAM_MASK        0x3u
+#define CHB_EPOCH_STREAM0_SHIFT     47
+#define CHB_EPOCH_STREAM1_SHIFT     32
+static inline unsigned chb_dump_stream(uint64_t header)
+{
+  return (unsigned)(header >> CHB_DUMP_STREAM_SHIFT) & CHB_DUMP_STREAM_MASK;
+}
+static inline unsigned chb_epoch_entry_stream(uint64_t word0, uint64_t word2)
+{
+  return (unsigned)(((word0 >> CHB_EPOCH_STREAM0_SHIFT) & 1u) |
+                    (((word2 >> CHB_EPOCH_STREAM1_SHIFT) & 1u) << 1));
+}
 
 #endif
