@@ -79,6 +79,39 @@ A unit left out of a build (``chb_itf`` and ``chb_loop`` in the minimal
 build) answers its register range with zeros through ``chb_reg_null``, and its
 ports into the other units are held idle in ``chb_top``.
 
+``chb_top`` passes ``HAS_WIDE`` to the front end, the rings, the acquisition
+unit, the interference registers and the host, and the scheduler gets it as
+an input. The wide sample pins exist in both builds. Without the wide stream
+the front end ignores them, the wide ring is not built and its write count
+is held at zero, so every unit sees stream 2 as absent.
+
+Sample rings
+------------
+
+``chb_buf`` holds one ring of 4,096 words per main stream and, with
+``HAS_WIDE``, a wide ring of 8,192 words. Every ring is 16 single-port banks
+interleaved by word address, so word ``w`` is in bank ``w mod 16``. A main
+bank is one 256 x 128 macro, and a wide bank of 512 words is two of them
+stacked by ``chb_ram_sp``.
+
+A FIFO entry from the front end carries main word ``w`` of each main stream
+and wide words ``2w`` and ``2w + 1``. The entry passes a staging FIFO of four
+and is written to every ring in one cycle: bank ``w mod 16`` of the main
+rings and the bank pair ``2w mod 16``, ``2w mod 16 + 1`` of the wide ring,
+both at the same row. The writer waits while the correlator reads one of its
+banks in the same ring. A correlator run reads a wide bank pair in two
+cycles, so the writer can wait up to four cycles where it waits two on the
+main rings. Both write counts move together, ``RING2_WR_WORD`` being twice
+``RING_WR_WORD``, so the wide held window is the main window doubled and
+needs no counter of its own.
+
+A read names its stream with two bits. The held check compares the word with
+the main or the wide window and fails a read of an absent stream. The answer
+leaves through a one-hot pick per ring with the check folded in, so the read
+data of all three rings meets a single AND-OR in front of the response
+register and ``BUF_RD_LAT`` stays 3. The wide path adds the row select of
+the stacked macros in front of it.
+
 Tracking pipeline
 -----------------
 
@@ -430,7 +463,9 @@ Measurement epochs
 An epoch opens when a slot is free and its sample is beyond the ring writer.
 It completes when the writer has passed it, the progress minimum is past it
 (or no channel is busy, which the progress tree flags) and the latches written
-equal the latches issued. The epoch generator steps modulo 2^48. The completed index the
+equal the latches issued. The scheduler reports its progress in the wide
+index, a main channel's progress ``p`` as ``2p``, so the time base compares
+it with ``2E`` modulo 2^48. The epoch generator steps modulo 2^48. The completed index the
 scheduler uses for the start rule moves as soon as an epoch looks complete,
 and the epoch is final only if that still holds six cycles later, which
 covers a start judged against the older value. If it no longer holds, the
@@ -805,7 +840,10 @@ behavioural in simulation.
      - Size
      - Wrapper
    * - Sample ring
-     - 16 banks of 256 x 128 per stream
+     - 16 banks of 256 x 128 per main stream
+     - ``chb_ram_sp``
+   * - Wide sample ring
+     - 16 banks of 512 x 128, each two macros
      - ``chb_ram_sp``
    * - Code RAM
      - 8,192 x 32
