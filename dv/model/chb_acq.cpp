@@ -55,7 +55,7 @@ AcqRequest AcqRequest::decode(const AcqRegs& r) {
   q.c0 = uint64_t(r.cap_lo) | (uint64_t(r.cap_hi & 0xFFFF) << 32);
   q.code.mode = r.code & 1;
   q.code.boc_en = (r.code >> 1) & 1;
-  q.stream = (r.code >> 2) & 1;
+  q.stream = (r.code >> 2) & 3;
   q.code.size = (r.code >> 4) & 3;
   q.code.len = (r.code >> 16) & 0x3FFF;
   q.code.g1_fb = r.g1 & 0x3FFF;
@@ -92,7 +92,7 @@ AcqRegs AcqRequest::encode() const {
   AcqRegs r;
   r.cap_lo = uint32_t(c0);
   r.cap_hi = uint32_t(c0 >> 32) & 0xFFFF;
-  r.code = (code.mode & 1) | (uint32_t(code.boc_en) << 1) | ((stream & 1) << 2) | ((code.size & 3) << 4) |
+  r.code = (code.mode & 1) | (uint32_t(code.boc_en) << 1) | ((stream & 3) << 2) | ((code.size & 3) << 4) |
            ((code.len & 0x3FFF) << 16);
   r.g1 = (code.g1_fb & 0x3FFF) | ((code.g1_init & 0x3FFF) << 16);
   r.g2 = (code.g2_fb & 0x3FFF) | ((code.g2_init & 0x3FFF) << 16);
@@ -120,7 +120,8 @@ const char* acq_refusal_name(uint32_t code) {
 
 static uint32_t judge_at(const AcqRequest& q, const AcqStartContext& ctx, uint64_t w) {
   if (ctx.busy) return kAcqBusy;
-  if (!ctx.fe_running || !ctx.time_valid || q.stream >= uint32_t(ctx.num_streams)) return kAcqStream;
+  bool present = q.stream < uint32_t(ctx.num_streams) || (q.stream == uint32_t(kStreamWide) && ctx.has_wide);
+  if (!ctx.fe_running || !ctx.time_valid || !present) return kAcqStream;
   // A size code of 3 names no transform, so it is taken as out of range
   bool range = q.dopp_count >= 1 && q.dopp_count <= 64 && q.coh >= 1 && q.coh <= 10 && q.ncoh >= 1 &&
                q.code.size <= 2 && q.code.len >= 64 && q.code.len <= 4 * q.bins() &&
@@ -130,8 +131,7 @@ static uint32_t judge_at(const AcqRequest& q, const AcqStartContext& ctx, uint64
   if (q.hand_en && q.code.len > q.bins() * q.phases) return kAcqGrid;
   if (q.dec_step < kAcqMinDecStep) return kAcqStep;
   if (q.capture_samples() > 81920) return kAcqSize;
-  int64_t oldest = 16 * (int64_t(w) - 4096 + 72);
-  if (index_diff(q.c0, uint64_t(oldest)) < 0) return kAcqOld;
+  if (index_diff(q.c0, acq_oldest_sample(q.stream, w)) < 0) return kAcqOld;
   if (index_later(q.c0, 16 * w + (uint64_t(1) << 24))) return kAcqAhead;
   return kAcqAccepted;
 }
@@ -464,8 +464,14 @@ Command acq_handoff_command(const AcqRequest& req, const AcqResult& r) {
   return c;
 }
 
+uint64_t acq_oldest_sample(uint32_t stream, uint64_t wr_word) {
+  if (stream == uint32_t(kStreamWide))
+    return uint64_t(16 * (int64_t(wr_word) - int64_t(kWideRingWords) + kWideStartOldWords)) & kIndexMask;
+  return uint64_t(16 * (int64_t(wr_word) - int64_t(kRingWords) + kStartOldWords)) & kIndexMask;
+}
+
 uint64_t acq_period_floor(const AcqRequest& req, uint64_t wr_word) {
-  uint64_t ns = uint64_t(16 * (int64_t(wr_word) - 4096 + 72));
+  uint64_t ns = acq_oldest_sample(req.stream, wr_word);
   uint64_t m = 0;
   if (index_diff(ns, req.c0) >= 0) m = acq::decimated_index(ns, req.c0, req.dec_step);
   return m / (4ull * req.bins()) + 1;
@@ -478,6 +484,7 @@ std::vector<uint64_t> AcqResult::record(uint32_t ring_seq, uint64_t origin) cons
   uint32_t specific = (hand_tried ? (hand_chan & 0x3F) : 0) | (uint32_t(hand_armed) << 6) |
                       (uint32_t(detected) << 7) | ((error & 15) << 8) | ((hand_tried ? hand_outcome & 15 : 0) << 12);
   w[0] = record_header(kRecAcq, uint32_t(w.size()), ring_seq, specific);
+  origin = stream_origin(stream, origin);
   w[1] = (origin + c0) & kIndexMask;
   if (searched) {
     w[2] = (phi0 & ((uint64_t(1) << 46) - 1)) | (uint64_t(pk_phase & 3) << 46) | (uint64_t(pk_bin & 0xFFF) << 48);
@@ -650,6 +657,7 @@ AcqResult AcqEngine::finish(const AcqRequest& req, const acq::SampleFn& sample, 
                             std::vector<std::string>& problems, AcqTrace* trace) {
   AcqResult r;
   r.c0 = req.c0;
+  r.stream = req.stream;
   std::ostringstream msg;
   const std::vector<uint64_t>& w = seen.words;
   if (w.size() < 10) {
@@ -746,7 +754,7 @@ AcqResult AcqEngine::finish(const AcqRequest& req, const acq::SampleFn& sample, 
       r.hand_outcome = (specific >> 12) & 15;
       r.hand_armed = (specific >> 6) & 1;
       if (r.hand_armed) {
-        r.s_h = (w[7] - seen.origin) & kIndexMask;
+        r.s_h = (w[7] - stream_origin(req.stream, seen.origin)) & kIndexMask;
         uint64_t wh = r.s_h / 16 - req.hand_lead;
         if (r.s_h % 16 || r.s_h / 16 < req.hand_lead || wh < seen.wr_word_min || wh > seen.wr_word_max) {
           msg.str("");

@@ -147,7 +147,8 @@ struct AcqStartContext {
   bool fe_running = true;
   bool time_valid = true;
   int num_streams = 2;
-  uint64_t wr_word_min = 0;
+  bool has_wide = false;
+  uint64_t wr_word_min = 0;  // RING_WR_WORD, or RING2_WR_WORD for a wide search
   uint64_t wr_word_max = 0;
 };
 
@@ -230,6 +231,7 @@ struct AcqDwell {
 
 struct AcqResult {
   uint32_t error = kAcqErrNone;
+  uint32_t stream = 0;  // the searched stream: C0 and S_h are in its index
   uint64_t c0 = 0;
   bool searched = false;  // every row of the search done
   uint32_t pk_bin = 0, pk_phase = 0, pk_dopp = 0;
@@ -271,6 +273,8 @@ int32_t acq_carr_rate(const AcqRequest& req, int32_t pk_rate);
 uint32_t acq_code_rate(const AcqRequest& req, int32_t r_c);
 uint64_t acq_handoff_phase(const AcqRequest& req, uint64_t phi0, uint32_t r_p, uint64_t s_h);
 Command acq_handoff_command(const AcqRequest& req, const AcqResult& result);
+// Oldest capture start the `old` rule allows with the stream's writer at wr_word
+uint64_t acq_oldest_sample(uint32_t stream, uint64_t wr_word);
 // Lower bound of P_g from the writer position: floor(m(n_s) / 4B) + 1
 uint64_t acq_period_floor(const AcqRequest& req, uint64_t wr_word);
 
@@ -292,9 +296,9 @@ class AcqEngine {
   // What the harness saw of the design's record and the writer around it
   struct Seen {
     std::vector<uint64_t> words;   // the design's record
-    uint64_t wr_word_min = 0;      // RING_WR_WORD at the start
-    uint64_t wr_word_max = 0;      // RING_WR_WORD when the record was read
-    uint64_t origin = 0;           // sample index of the run's first sample
+    uint64_t wr_word_min = 0;      // RING_WR_WORD at the start (RING2_WR_WORD for a wide search)
+    uint64_t wr_word_max = 0;      // the same when the record was read
+    uint64_t origin = 0;           // sample index of the run's first sample (main index)
   };
 
   // Runs the search the design ended with seen.words, taking P_g and S_h from

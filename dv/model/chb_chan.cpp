@@ -139,9 +139,10 @@ void ChannelModel::process(const Session& s, uint64_t n, std::map<uint64_t, Comm
     }
   }
 
-  // measurement latch
-  while (ep != model_.epoch_at_.end() && ep->first < n) ++ep;
-  if (ep != model_.epoch_at_.end() && ep->first == n) {
+  // measurement latch, at 2E on the wide stream
+  const std::map<uint64_t, uint64_t>& epoch_at = s.start.stream == kStreamWide ? model_.epoch_at_wide_ : model_.epoch_at_;
+  while (ep != epoch_at.end() && ep->first < n) ++ep;
+  if (ep != epoch_at.end() && ep->first == n) {
     EpochEntry& e = model_.epochs_[ep->second].entry[ch_];
     e.valid = true;
     e.stream = s.start.stream;
@@ -201,10 +202,12 @@ void ChannelModel::advance(uint64_t last) {
       continue;
     }
     if (!started_) init(s);
-    uint64_t end = std::min(last + 1, s.stop);
+    bool wide = s.start.stream == kStreamWide;
+    uint64_t end = std::min(wide ? 2 * last + 2 : last + 1, s.stop);
     if (next_ < end) {
       auto upd = s.updates.lower_bound(next_);
-      std::map<uint64_t, uint64_t>::const_iterator ep = model_.epoch_at_.lower_bound(next_);
+      std::map<uint64_t, uint64_t>::const_iterator ep =
+          (wide ? model_.epoch_at_wide_ : model_.epoch_at_).lower_bound(next_);
       for (uint64_t n = next_; n < end; ++n) process(s, n, upd, ep);
       next_ = end;
     }
@@ -230,9 +233,10 @@ void ChannelModel::retract(uint64_t after) {
                                return d.channel == ch_ && d.generation == s->generation && d.epoch_sample > after;
                              }),
               dumps.end());
+  uint32_t scale = s->start.stream == kStreamWide ? 2 : 1;
   for (auto& kv : model_.epochs_) {
     EpochEntry& e = kv.second.entry[ch_];
-    if (kv.second.sample > after && e.valid && e.generation == s->generation) e = EpochEntry();
+    if (scale * kv.second.sample > after && e.valid && e.generation == s->generation) e = EpochEntry();
   }
 }
 
@@ -249,9 +253,12 @@ Model::~Model() = default;
 
 void Model::fe_start(bool real_if, uint32_t if_step, uint64_t first_index) {
   first_index_ = first_index & kIndexMask;
-  for (int s = 0; s < kMaxStreams; ++s) {
+  for (int s = 0; s < kStreams; ++s) {
     fe_[s].set_itf(build_.has_itf);
-    fe_[s].start(real_if, if_step, first_index_);
+    if (s == kStreamWide)
+      fe_[s].start_wide(first_index_);
+    else
+      fe_[s].start(real_if, if_step, first_index_);
     raw_i_[s].clear();
     raw_q_[s].clear();
     samples_[s].clear();
@@ -262,38 +269,67 @@ void Model::fe_start(bool real_if, uint32_t if_step, uint64_t first_index) {
   fe_running_ = true;
   epochs_.clear();
   epoch_at_.clear();
+  epoch_at_wide_.clear();
   epoch_step_ = EpochStepper(epoch_cfg_);
   for (auto& c : ch_) c->reset_run();
 }
 
 void Model::fe_input(const int8_t* in_i, const int8_t* in_q) {
+  const int8_t zero[2] = {0, 0};
+  fe_input(in_i, in_q, zero, zero);
+}
+
+void Model::fe_input(const int8_t* in_i, const int8_t* in_q, const int8_t* wide_i, const int8_t* wide_q) {
   for (int s = 0; s < build_.num_streams; ++s) {
     raw_i_[s].push_back(in_i[s]);
     raw_q_[s].push_back(in_q[s]);
   }
+  if (build_.has_wide)
+    for (int e = 0; e < 2; ++e) {
+      raw_i_[kStreamWide].push_back(wide_i[e]);
+      raw_q_[kStreamWide].push_back(wide_q[e]);
+    }
   ++inputs_;
 }
 
 void Model::fe_apply(const FeSettings* settings, uint64_t applied_index) {
+  FeSettings wide = wide_settings_;
+  wide.hist_log2 = settings[0].hist_log2;
+  wide.itf_blank = settings[0].itf_blank;
+  wide.itf_mu = settings[0].itf_mu;
+  fe_apply(settings, applied_index, wide);
+}
+
+void Model::fe_apply(const FeSettings* settings, uint64_t applied_index, const FeSettings& wide) {
   if (applied_index < fe_done_) {
     std::ostringstream msg;
     msg << "front-end apply at " << applied_index << " after the model processed " << fe_done_ << " samples";
     errors_.push_back(msg.str());
   }
   for (int s = 0; s < build_.num_streams; ++s) fe_[s].schedule_apply(applied_index, settings[s]);
+  wide_settings_ = wide;
+  if (build_.has_wide) fe_[kStreamWide].schedule_apply(2 * applied_index, wide);
 }
 
 void Model::fe_run_to(uint64_t last) {
   while (fe_done_ <= last && fe_done_ < inputs_) {
     for (int s = 0; s < build_.num_streams; ++s)
       samples_[s].push_back(fe_[s].step(raw_i_[s][fe_done_], raw_q_[s][fe_done_]));
+    if (build_.has_wide)
+      for (uint64_t m = 2 * fe_done_; m < 2 * fe_done_ + 2; ++m)
+        samples_[kStreamWide].push_back(fe_[kStreamWide].step(raw_i_[kStreamWide][m], raw_q_[kStreamWide][m]));
     ++fe_done_;
   }
 }
 
 uint8_t Model::ring_sample(int stream, uint64_t index) {
+  if (stream < 0 || !stream_present(build_, uint32_t(stream))) return 0;
+  if (stream == kStreamWide) {
+    fe_run_to(index / 2);
+    return index < samples_[stream].size() ? samples_[stream][index] : 0;
+  }
   fe_run_to(index);
-  if (stream < 0 || stream >= build_.num_streams || index >= fe_done_) return 0;
+  if (index >= fe_done_) return 0;
   return samples_[stream][index];
 }
 
@@ -311,7 +347,7 @@ RingWord Model::ring_word(int stream, uint64_t word) {
 
 const std::vector<HistWindow>& Model::hist(int stream) {
   if (inputs_) fe_run_to(inputs_ - 1);
-  return fe_[stream < 0 || stream >= kMaxStreams ? 0 : stream].hist();
+  return fe_[stream < 0 || stream >= kStreams ? 0 : stream].hist();
 }
 
 void Model::write_code_ram(uint32_t addr, uint32_t data) { code_ram_[addr % kCodeRamWords] = data; }
@@ -352,6 +388,7 @@ void Model::advance_to(uint64_t last) {
     e.k = epoch_step_.k();
     e.sample = epoch_step_.sample();
     epoch_at_[e.sample] = e.k;
+    epoch_at_wide_[2 * e.sample] = e.k;
     epoch_step_.next();
   }
   for (auto& c : ch_) c->advance(last);

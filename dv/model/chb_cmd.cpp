@@ -39,8 +39,9 @@ SlotView view_at(const Session* s, int64_t t) {
 
 struct Probe {
   int64_t t;
-  uint64_t wr_word;
-  uint64_t epoch_done;
+  uint64_t wr_word;    // of the channel's stream
+  uint64_t epoch_done; // main sample
+  bool wide;
 };
 
 uint32_t rules_after_stale(const Command& c, const Session* s, const Probe& p, bool epoch_done_valid) {
@@ -76,10 +77,15 @@ uint32_t rules_after_stale(const Command& c, const Session* s, const Probe& p, b
 
   // start_old, start_epoch
   if (c.op == kOpStart) {
-    // 8 words for the ring reader and 64 for the start's code prime
-    int64_t oldest = 16 * (static_cast<int64_t>(p.wr_word) - 4096 + kStartOldWords);
+    // 8 words for the ring reader and 64 for the start's code prime; on the wide
+    // stream the same time in wide words, and the epoch at its wide sample 2E
+    int64_t oldest = p.wide ? 16 * (static_cast<int64_t>(p.wr_word) - static_cast<int64_t>(kWideRingWords) +
+                                    kWideStartOldWords)
+                            : 16 * (static_cast<int64_t>(p.wr_word) - static_cast<int64_t>(kRingWords) +
+                                    kStartOldWords);
     if (index_diff(c.idx, static_cast<uint64_t>(oldest)) < 0) return kStartOld;
-    if (epoch_done_valid && !index_later(c.idx, p.epoch_done)) return kStartEpoch;
+    uint64_t done = p.wide ? (2 * p.epoch_done) & kIndexMask : p.epoch_done;
+    if (epoch_done_valid && !index_later(c.idx, done)) return kStartEpoch;
   }
   return kAccepted;
 }
@@ -107,11 +113,14 @@ static void judge_all(const Model& model, const ChannelModel& m, const Command& 
                       const ModelOptions& opt, uint32_t& allowed, std::vector<std::pair<int64_t, uint32_t>>* seen) {
   const Session* s = m.live();
   std::vector<int64_t> ts;
+  bool wide = (c.op == kOpStart ? c.stream : (s ? s->start.stream : 0)) == kStreamWide;
+  uint64_t wr_min = wide ? ctx.ring2_wr_word_min : ctx.ring_wr_word_min;
+  uint64_t wr_max = wide ? ctx.ring2_wr_word_max : ctx.ring_wr_word_max;
   int64_t start = s ? static_cast<int64_t>(s->start.idx) : 0;
   int64_t lo = s ? std::max<int64_t>(m.t_floor, start - 1) : -1;
   int64_t hi = INT64_MAX / 4;
   if (ctx.sched_through_max != kNever) hi = std::min<int64_t>(hi, static_cast<int64_t>(ctx.sched_through_max));
-  if (opt.runs_only_written_blocks) hi = std::min<int64_t>(hi, 16 * static_cast<int64_t>(ctx.ring_wr_word_max) - 1);
+  if (opt.runs_only_written_blocks) hi = std::min<int64_t>(hi, 16 * static_cast<int64_t>(wr_max) - 1);
   if (hi < lo) hi = lo;
   (void)model;
 
@@ -135,12 +144,12 @@ static void judge_all(const Model& model, const ChannelModel& m, const Command& 
   around(static_cast<int64_t>(c.idx) + 1);
   if (ts.empty()) ts.push_back(lo);
 
-  uint64_t wr[2] = {ctx.ring_wr_word_min, ctx.ring_wr_word_max};
+  uint64_t wr[2] = {wr_min, wr_max};
   uint64_t ed[2] = {ctx.epoch_done_min, ctx.epoch_done_max};
   for (int64_t t : ts)
     for (uint64_t w : wr)
       for (uint64_t e : ed) {
-        uint32_t code = rules_after_stale(c, s, Probe{t, w, e}, ctx.epoch_done_valid);
+        uint32_t code = rules_after_stale(c, s, Probe{t, w, e, wide}, ctx.epoch_done_valid);
         allowed |= 1u << code;
         if (seen) seen->push_back({t, code});
       }
@@ -189,7 +198,7 @@ Verdict Model::judge(const Command& c, const JudgeContext& ctx) const {
 
   // stream
   uint32_t stream = c.op == kOpStart ? c.stream : (s ? s->start.stream : 0);
-  if (!ctx.fe_running || !ctx.time_valid || stream >= static_cast<uint32_t>(build_.num_streams)) {
+  if (!ctx.fe_running || !ctx.time_valid || !stream_present(build_, stream)) {
     v.allowed = 1u << kStream;
     return v;
   }

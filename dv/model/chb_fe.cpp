@@ -26,7 +26,14 @@ int32_t FrontEnd::requant(int32_t d, uint32_t gain) {
   return static_cast<int32_t>(std::min<int64_t>(7, std::max<int64_t>(-8, q)));
 }
 
+void FrontEnd::start_wide(uint64_t first_index) {
+  start(false, 0, first_index);
+  wide_ = true;
+  itf_.start(first_index_, true);
+}
+
 void FrontEnd::start(bool real_if, uint32_t if_step, uint64_t first_index) {
+  wide_ = false;
   real_if_ = real_if;
   if_step_ = if_step;
   phi_ = 0;
@@ -111,8 +118,11 @@ uint8_t FrontEnd::step(int8_t in_i, int8_t in_q) {
   count_[std::min(7, std::abs(q_q))]++;
   uint32_t log2_window = std::min(20u, std::max(10u, cur_.hist_log2));
   uint64_t window = uint64_t(1) << log2_window;
-  // windows align to the sample index, which wraps at a multiple of every window
-  if (((first_index_ + index_ + 1) & kIndexMask) % window == 0) {
+  // windows align to the sample index, which wraps at a multiple of every window; a
+  // wide window ends with the wide sample 2n + 1 of the main window's last sample n
+  bool window_end = wide_ ? (index_ & 1) && ((first_index_ + (index_ + 1) / 2) & kIndexMask) % window == 0
+                          : ((first_index_ + index_ + 1) & kIndexMask) % window == 0;
+  if (window_end) {
     HistWindow done;
     done.last_sample = index_;
     done.seq = ++seq_;
@@ -128,6 +138,11 @@ uint8_t FrontEnd::step(int8_t in_i, int8_t in_q) {
 bool ring_word_held(uint64_t w, uint64_t ring_wr_word) {
   int64_t behind = word_diff(ring_wr_word, w);
   return behind >= 1 && behind <= static_cast<int64_t>(kRingWords);
+}
+
+bool wide_ring_word_held(uint64_t v, uint64_t ring2_wr_word) {
+  int64_t behind = word_diff(ring2_wr_word, v);
+  return behind >= 1 && behind <= static_cast<int64_t>(kWideRingWords);
 }
 
 uint64_t fe_apply_index(uint64_t write_index) { return (write_index + 64 + 15) / 16 * 16; }

@@ -53,7 +53,8 @@ void ItfUnit::factor(uint32_t freq, int64_t& z_re, int64_t& z_im) {
   z_im = (t.a_re[a] * t.b_im[c] + t.a_im[a] * t.b_re[c] + 8192) >> 14;
 }
 
-void ItfUnit::start(uint64_t first_index) {
+void ItfUnit::start(uint64_t first_index, bool wide) {
+  wide_ = wide;
   index_ = 0;
   first_index_ = first_index & kIndexMask;
   hold_ = 0;
@@ -66,6 +67,7 @@ void ItfUnit::notch_step(Notch& n, bool enable, uint32_t pole, uint32_t step, in
   int64_t v_re = re, v_im = im;
   int64_t y_re = v_re, y_im = v_im;
   int64_t u = 0;
+  int64_t g = 0;
   if (enable) {
     int64_t z_re, z_im;
     factor(n.freq, z_re, z_im);
@@ -78,18 +80,32 @@ void ItfUnit::notch_step(Notch& n, bool enable, uint32_t pole, uint32_t step, in
     n.s_im = sat(v_im + w_im - q_im, 28);
     y_re = sat(v_re - q_re, 17);
     y_im = sat(v_im - q_im, 17);
-    int64_t g = y_re * q_im - y_im * q_re;
+    g = y_re * q_im - y_im * q_re;
     u = g > 0 ? (int64_t(1) << step) : g < 0 ? -(int64_t(1) << step) : 0;
   } else {
     n.s_re = 0;
     n.s_im = 0;
   }
 
-  // F[n+1] = F[n] - 2^m[n-3] sign(g[n-3]), taken whether or not the notch is enabled at n
-  n.freq = static_cast<uint32_t>(n.freq - static_cast<uint32_t>(n.steps[0]));
-  n.steps[0] = n.steps[1];
-  n.steps[1] = n.steps[2];
-  n.steps[2] = u;
+  // F[n+1] = F[n] - 2^m[n-3] sign(g[n-3]), taken whether or not the notch is enabled at n.
+  // Wide: F[p+1] = F[p] - 2^m[2p-6] sign(g[2p-6] + g[2p-5]), taken after the pair's second sample.
+  bool update = true;
+  if (wide_) {
+    if (!(index_ & 1)) {
+      n.pair_g = g;
+      n.pair_step = step;
+      update = false;
+    } else {
+      int64_t sum = n.pair_g + g;
+      u = sum > 0 ? (int64_t(1) << n.pair_step) : sum < 0 ? -(int64_t(1) << n.pair_step) : 0;
+    }
+  }
+  if (update) {
+    n.freq = static_cast<uint32_t>(n.freq - static_cast<uint32_t>(n.steps[0]));
+    n.steps[0] = n.steps[1];
+    n.steps[1] = n.steps[2];
+    n.steps[2] = u;
+  }
 
   n.sum_v += magnitude(v_re, v_im);
   n.sum_y += magnitude(y_re, y_im);
@@ -128,8 +144,10 @@ void ItfUnit::step(const FeSettings& settings, int32_t& re, int32_t& im) {
   im = static_cast<int32_t>(x_im);
 
   // snapshot at the end of each window
-  // windows align to the sample index, and their number wraps with it
-  uint64_t end = (first_index_ + index_ + 1) & kIndexMask;
+  // windows align to the main sample index, and their number wraps with it; a wide
+  // window ends with the second sample of the pair of the main window's last sample
+  uint64_t end = wide_ ? (index_ & 1 ? (first_index_ + (index_ + 1) / 2) & kIndexMask : 1)
+                       : (first_index_ + index_ + 1) & kIndexMask;
   if (end % kItfWindow == 0) {
     ItfSnapshot snap;
     snap.seq = static_cast<uint32_t>(end / kItfWindow);
@@ -148,15 +166,16 @@ void ItfUnit::step(const FeSettings& settings, int32_t& re, int32_t& im) {
 }
 
 bool Model::itf_snapshot(int stream, uint32_t q, ItfSnapshot& out) {
-  if (!build_.has_itf || stream < 0 || stream >= build_.num_streams || q == 0) return false;
+  if (!build_.has_itf || stream < 0 || !stream_present(build_, uint32_t(stream)) || q == 0) return false;
   // ITF_SEQ is the window number modulo 2^32, so the first window of the run with that number is meant
   uint64_t last = kNever;
   for (uint64_t k = 0; k < 16; ++k)
     last = std::min(last, (kItfWindow * (q + (k << 32)) - 1 - first_index_) & kIndexMask);
   fe_run_to(last);
   if (fe_done_ <= last) return false;
+  uint64_t own_last = stream == kStreamWide ? 2 * last + 1 : last;
   for (const ItfSnapshot& snap : fe_[stream].itf().snapshots()) {
-    if (snap.seq != q || snap.last_sample != last) continue;
+    if (snap.seq != q || snap.last_sample != own_last) continue;
     out = snap;
     return true;
   }

@@ -37,7 +37,7 @@ std::vector<uint64_t> loop_record(const LoopRecord& r, uint32_t ring_seq, uint64
                       (uint32_t(r.first) << 14) | (uint32_t(r.dropped) << 15);
   std::vector<uint64_t> w(4);
   w[0] = record_header(kRecLoop, 4, ring_seq, specific);
-  w[1] = ((origin + r.dump_sample) & kIndexMask) | (uint64_t(static_cast<uint16_t>(r.e_freq)) << 48);
+  w[1] = ((stream_origin(r.stream, origin) + r.dump_sample) & kIndexMask) | (uint64_t(static_cast<uint16_t>(r.e_freq)) << 48);
   w[2] = uint64_t(static_cast<uint32_t>(r.carr_rate)) | (uint64_t(r.code_rate) << 32);
   w[3] = uint64_t(r.cn0 & 0xFFFF) | (uint64_t(r.bit_offset & 0x1F) << 16) | (uint64_t(r.bit_valid) << 21) |
          (uint64_t(r.clipped) << 22) | (uint64_t(static_cast<uint16_t>(r.e_phase)) << 32) |
@@ -56,7 +56,7 @@ bool decode_loop_record(const std::vector<uint64_t>& w, LoopRecord& r, uint64_t 
   r.freewheel = (specific >> 13) & 1;
   r.first = (specific >> 14) & 1;
   r.dropped = (specific >> 15) & 1;
-  r.dump_sample = (w[1] - origin) & kIndexMask;
+  r.dump_sample = (w[1] - stream_origin(r.stream, origin)) & kIndexMask;
   r.e_freq = static_cast<int16_t>(w[1] >> 48);
   r.carr_rate = static_cast<int32_t>(static_cast<uint32_t>(w[2]));
   r.code_rate = static_cast<uint32_t>(w[2] >> 32);
@@ -214,6 +214,7 @@ LoopRecord LoopEngine::process(const Dump& d) {
   LoopState& st = state_[ch];
   LoopRecord rec;
   rec.channel = ch;
+  rec.stream = d.stream;
   rec.generation = d.generation & 15;
   rec.first = d.first;
   rec.dump_sample = d.epoch_sample & kIndexMask;

@@ -27,6 +27,7 @@ struct LoopChannelRegs {
 // One update with its record, as the engine produces it from a dump
 struct LoopRecord {
   int channel = 0;
+  uint32_t stream = 0;      // of the dump; not in the record, but its samples are in the stream's index
   uint32_t generation = 0;
   bool first = false;
   bool phase_lock = false;

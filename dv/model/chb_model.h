@@ -12,8 +12,11 @@ namespace chb {
 
 // BUILD CONSTANTS
 constexpr int kChannels = 64;
-constexpr int kMaxStreams = 2;
+constexpr int kMaxStreams = 2;  // main streams (antennas)
+constexpr int kStreamWide = 2;  // stream number of the wide stream
+constexpr int kStreams = 3;     // main streams and the wide stream
 constexpr uint64_t kRingWords = 4096;
+constexpr uint64_t kWideRingWords = 8192;
 constexpr uint32_t kCodeRamWords = 8192;
 constexpr uint64_t kIndexMask = (uint64_t(1) << 48) - 1;
 constexpr uint64_t kWordMask = (uint64_t(1) << 44) - 1;
@@ -40,7 +43,20 @@ struct BuildConfig {
   int num_streams = 2;
   bool has_itf = true;
   bool has_loop = true;
+  bool has_wide = false;
 };
+
+// A stream number names a stream of this build
+inline bool stream_present(const BuildConfig& build, uint32_t stream) {
+  return stream < static_cast<uint32_t>(build.num_streams) || (stream == kStreamWide && build.has_wide);
+}
+
+// Wide samples are counted from the start like main ones, two per sample clock: wide
+// sample 2n + e of a run has the wide index 2 (first + n) + e modulo 2^48, so the origin
+// of a wide sample field is twice the run's first index.
+inline uint64_t stream_origin(uint32_t stream, uint64_t origin) {
+  return stream == kStreamWide ? (2 * origin) & kIndexMask : origin;
+}
 
 // Readings of points the interface document leaves open. The defaults are the
 // readings listed in the verification notes; a test may flip one to see
@@ -60,7 +76,7 @@ struct FeSettings {
   uint32_t gain = 512;     // 12 bits
   uint32_t dc_shift = 8;   // 0..15
   uint32_t hist_log2 = 16; // clamped to 10..20
-  uint32_t itf_ctrl = 0;   // this stream's ITF_CTRL bits 2:0 (blank, notch 0, notch 1)
+  uint32_t itf_ctrl = 0;   // this stream's ITF_CTRL bits (blank, notch 0, notch 1)
   uint32_t itf_blank = 0;  // ITF_BLANK, shared by the streams
   uint32_t itf_mu = 0x66AA; // ITF_NOTCH_MU as read back, shared by the streams
 };
@@ -68,19 +84,21 @@ struct FeSettings {
 // INTERFERENCE UNIT
 
 constexpr uint64_t kItfWindow = 4096;
+constexpr uint64_t kWideItfWindow = 8192;
 
 struct ItfSnapshot {
   uint32_t seq = 0;         // window number q
-  uint64_t last_sample = 0; // N = 4096 q - 1, counted from the start
+  uint64_t last_sample = 0; // N = 4096 q - 1 (wide: 8192 q - 1), counted from the start
   std::array<uint32_t, 2> freq{}; // F[N + 1] of each notch
   uint32_t blanked = 0;
   uint32_t lock = 0;        // bit j: notch j locked
 };
 
-// One stream's blanker and two notches, bit-exact
+// One stream's blanker and two notches, bit-exact. On the wide stream the unit
+// takes wide samples in index order and holds each notch's F for a pair of them.
 class ItfUnit {
  public:
-  void start(uint64_t first_index = 0);
+  void start(uint64_t first_index = 0, bool wide = false); // first_index: main index
   void step(const FeSettings& settings, int32_t& re, int32_t& im); // d in, e out
   uint32_t freq(int notch) const { return notch_[notch & 1].freq; }
   uint32_t blanked() const { return blanked_; }
@@ -95,11 +113,14 @@ class ItfUnit {
   struct Notch {
     int64_t s_re = 0, s_im = 0;
     uint32_t freq = 0;
-    std::array<int64_t, 3> steps{}; // steps of samples n-3, n-2, n-1
+    std::array<int64_t, 3> steps{}; // steps of samples n-3, n-2, n-1 (wide: pairs p-3, p-2, p-1)
     uint64_t sum_v = 0, sum_y = 0;
+    int64_t pair_g = 0;             // wide: g of the pair's first sample
+    uint32_t pair_step = 0;         // wide: step shift at the pair's first sample
   };
   void notch_step(Notch& notch, bool enable, uint32_t pole, uint32_t step, int64_t& re, int64_t& im);
 
+  bool wide_ = false;
   uint64_t index_ = 0;       // samples since start
   uint64_t first_index_ = 0; // sample index of the first one
   uint32_t hold_ = 0;
@@ -119,10 +140,13 @@ struct RingWord {
   uint64_t hi = 0; // bytes 8..15
 };
 
-// One stream of the front end, bit-exact. Fed one sample-clock edge at a time.
+// One stream of the front end, bit-exact. Fed one sample-clock edge at a time, or
+// on the wide stream one wide sample at a time in index order (two per edge).
 class FrontEnd {
  public:
   void start(bool real_if, uint32_t if_step, uint64_t first_index = 0);
+  void start_wide(uint64_t first_index = 0); // complex; first_index: main index of the run
+  bool wide() const { return wide_; }
   void schedule_apply(uint64_t index, const FeSettings& settings);
   uint8_t step(int8_t in_i, int8_t in_q); // returns ring byte {q_Q, q_I}
   uint64_t index() const { return index_; }
@@ -144,6 +168,7 @@ class FrontEnd {
   int32_t dc_remove(int comp, int32_t u);
 
   bool real_if_ = false;
+  bool wide_ = false;
   uint32_t if_step_ = 0;
   uint32_t phi_ = 0;
   uint64_t index_ = 0;       // samples since start
@@ -161,6 +186,7 @@ class FrontEnd {
 };
 
 bool ring_word_held(uint64_t w, uint64_t ring_wr_word);
+bool wide_ring_word_held(uint64_t v, uint64_t ring2_wr_word);
 // Sample index at which an FE_APPLY accepted at live index write_index takes effect
 uint64_t fe_apply_index(uint64_t write_index);
 
@@ -206,6 +232,8 @@ enum Source : uint32_t { kSrcHost = 0, kSrcAcq = 1, kSrcLoop = 2 };
 // A start is refused as start_old unless it lies at least this many words after the oldest word
 // the ring holds (8 words of slack and 64 for one code prime).
 constexpr int64_t kStartOldWords = 72;
+// The same for the wide ring, in wide words (64 main words of time are 128 wide words)
+constexpr int64_t kWideStartOldWords = 144;
 
 enum Outcome : uint32_t {
   kAccepted = 0,
@@ -262,11 +290,13 @@ struct JudgeContext {
   bool time_valid = true;
   uint64_t ring_wr_word_min = 0;
   uint64_t ring_wr_word_max = 0;
+  uint64_t ring2_wr_word_min = 0; // RING2_WR_WORD, judged for wide channels
+  uint64_t ring2_wr_word_max = 0;
   bool epoch_done_valid = false; // an epoch has completed since start
   uint64_t epoch_done_min = 0;
   uint64_t epoch_done_max = 0;
   uint32_t loop_delay = 1024;
-  uint64_t sched_through_max = kNever; // upper bound on T, kNever if unknown
+  uint64_t sched_through_max = kNever; // upper bound on T in the channel's samples, kNever if unknown
 };
 
 struct Verdict {
@@ -327,7 +357,8 @@ enum RecordType : uint32_t {
 constexpr unsigned kTimeMarkRecordsWaiting = 8;
 
 uint64_t record_header(uint32_t type, uint32_t length, uint32_t ring_seq, uint32_t specific);
-// Sample fields are written as origin + sample modulo 2^48 (origin: the run's first index)
+// Sample fields are written as origin + sample modulo 2^48 (origin: the run's first index;
+// a wide channel's sample fields take stream_origin)
 std::vector<uint64_t> dump_record(const Dump& dump, uint32_t ring_seq, uint64_t origin = 0);
 std::vector<uint64_t> epoch_record(const Epoch& epoch, uint32_t ring_seq, uint64_t origin = 0);
 std::vector<uint64_t> time_mark_record(uint64_t index, uint32_t frac, bool overflow, uint32_t ring_seq);
@@ -436,7 +467,7 @@ struct ChannelView {
   uint32_t state = 0; // 0 idle, 1 armed, 2 active, as the model applies commands
   uint32_t generation = 0;
   uint32_t stream = 0;
-  uint64_t next_sample = 0; // next sample the model processes
+  uint64_t next_sample = 0; // next sample the model processes, in the channel's stream
   uint64_t carr_phase = 0;  // c[next_sample]
   uint64_t code_phase = 0;  // p[next_sample]
   uint32_t code_periods = 0;
@@ -467,10 +498,23 @@ class Model {
   // first_index + n modulo 2^48. Inputs are stored and processed when the
   // model advances, so fe_apply may be told after the samples it affects
   // were pushed, as long as the model has not advanced past them.
+  //
+  // The wide stream (stream 2, with BuildConfig::has_wide) counts its own samples:
+  // wide sample 2n + e is element e of edge n. Everything about a wide channel or
+  // the wide ring (command samples, dumps, ring_sample, ring_word, hist) is in wide
+  // samples and wide words; epochs stay in main samples and latch at 2E.
   void fe_start(bool real_if, uint32_t if_step, uint64_t first_index = 0);
   uint64_t first_index() const { return first_index_; }
   void fe_input(const int8_t* in_i, const int8_t* in_q); // one edge, one value per stream
-  void fe_apply(const FeSettings* settings, uint64_t applied_index); // per stream
+  // One edge with the wide pair: wide_i[0] is wide sample 2n, wide_i[1] is 2n + 1.
+  // The form above feeds zeros to the wide stream.
+  void fe_input(const int8_t* in_i, const int8_t* in_q, const int8_t* wide_i, const int8_t* wide_q);
+  // Settings per main stream, taking effect at main sample applied_index. The wide
+  // stream takes its last settings again (gain, DC shift, ITF_CTRL) with the shared
+  // fields of settings[0], at wide sample 2 applied_index.
+  void fe_apply(const FeSettings* settings, uint64_t applied_index);
+  void fe_apply(const FeSettings* settings, uint64_t applied_index, const FeSettings& wide);
+  const FeSettings& wide_settings() const { return wide_settings_; }
   uint64_t inputs() const { return inputs_; }
   uint64_t fe_processed() const { return fe_done_; }
   uint8_t ring_sample(int stream, uint64_t index);
@@ -480,6 +524,7 @@ class Model {
   // processed; false if the inputs do not reach that far or the build has no unit
   bool itf_snapshot(int stream, uint32_t q, ItfSnapshot& out);
   uint64_t ring_words_complete() const { return fe_done_ / 16; }
+  uint64_t wide_words_complete() const { return 2 * fe_done_ / 16; }
 
   // Code RAM image (the harness writes the same words to the design)
   void write_code_ram(uint32_t addr, uint32_t data);
@@ -511,7 +556,8 @@ class Model {
   const std::map<uint64_t, Epoch>& epochs() const { return epochs_; }
   bool epoch(uint64_t k, Epoch& out) const;
 
-  // Advance every channel through sample last_sample (inclusive). The
+  // Advance every channel through sample last_sample (inclusive; wide channels
+  // through wide sample 2 last_sample + 1). The
   // harness calls this only when every command for a sample up to last_sample
   // has been committed. Requires inputs through last_sample.
   void advance_to(uint64_t last_sample);
@@ -540,9 +586,10 @@ class Model {
   BuildConfig build_;
   ModelOptions options_;
   std::vector<uint32_t> code_ram_;
-  std::array<FrontEnd, kMaxStreams> fe_;
-  std::array<std::vector<int8_t>, kMaxStreams> raw_i_, raw_q_;
-  std::array<std::vector<uint8_t>, kMaxStreams> samples_;
+  std::array<FrontEnd, kStreams> fe_;
+  std::array<std::vector<int8_t>, kStreams> raw_i_, raw_q_;
+  std::array<std::vector<uint8_t>, kStreams> samples_;
+  FeSettings wide_settings_;
   uint64_t inputs_ = 0;
   uint64_t fe_done_ = 0;
   uint64_t first_index_ = 0;
@@ -556,6 +603,7 @@ class Model {
   std::map<uint64_t, Epoch> epochs_;
   std::deque<Dump> dumps_;
   std::map<uint64_t, uint64_t> epoch_at_; // sample to k
+  std::map<uint64_t, uint64_t> epoch_at_wide_; // wide sample 2E to k
   std::vector<std::string> errors_;
   std::unique_ptr<LoopEngine> loop_;
 };

@@ -27,10 +27,10 @@ static uint64_t pair(int32_t lo, int32_t hi) {
 
 std::vector<uint64_t> dump_record(const Dump& d, uint32_t ring_seq, uint64_t origin) {
   uint32_t specific = (d.channel & 0x3F) | ((d.generation & 0xF) << 6) | (uint32_t(d.first) << 10) |
-                      (uint32_t(d.restarted) << 11) | ((d.stream & 1) << 12);
+                      (uint32_t(d.restarted) << 11) | ((d.stream & 3) << 12);
   std::vector<uint64_t> w(10);
   w[0] = record_header(kRecDump, 10, ring_seq, specific);
-  w[1] = ((origin + d.epoch_sample) & kIndexMask) | (uint64_t(d.seq & 0xFFFF) << 48);
+  w[1] = ((stream_origin(d.stream, origin) + d.epoch_sample) & kIndexMask) | (uint64_t(d.seq & 0xFFFF) << 48);
   w[2] = uint64_t(d.code_periods) | (uint64_t(d.sec_index & 0x3FF) << 32) | (uint64_t(d.int_len & 0x1F) << 42);
   w[3] = pair(d.carr_rate, static_cast<int32_t>(d.code_rate));
   for (int t = 0; t < 6; ++t) w[4 + t] = pair(d.acc[2 * t], d.acc[2 * t + 1]);
@@ -44,8 +44,8 @@ bool decode_dump(const std::vector<uint64_t>& w, Dump& d, uint64_t origin) {
   d.generation = (specific >> 6) & 0xF;
   d.first = (specific >> 10) & 1;
   d.restarted = (specific >> 11) & 1;
-  d.stream = (specific >> 12) & 1;
-  d.epoch_sample = (w[1] - origin) & kIndexMask;
+  d.stream = (specific >> 12) & 3;
+  d.epoch_sample = (w[1] - stream_origin(d.stream, origin)) & kIndexMask;
   d.seq = w[1] >> 48;
   d.code_periods = static_cast<uint32_t>(w[2]);
   d.sec_index = (w[2] >> 32) & 0x3FF;
@@ -76,7 +76,7 @@ std::vector<uint64_t> epoch_record(const Epoch& epoch, uint32_t ring_seq, uint64
     x[0] = (e.code_phase & ((uint64_t(1) << 46) - 1)) | (uint64_t(1) << 46) | (uint64_t(e.stream & 1) << 47) |
            (uint64_t(e.generation & 0xF) << 48) | (uint64_t(e.sec_index & 0x3FF) << 54);
     x[1] = uint64_t(e.code_periods) | (e.carr_phase & 0xFFFFFFFF00000000ull);
-    x[2] = e.carr_phase & 0xFFFFFFFFull;
+    x[2] = (e.carr_phase & 0xFFFFFFFFull) | (uint64_t((e.stream >> 1) & 1) << 32);
   }
   return w;
 }
@@ -250,7 +250,7 @@ Command Command::decode(const CommandRegs& r, uint32_t issue, uint32_t source) {
   c.sec_index = (r.code_phase_int >> 16) & 0x3FF;
   c.code_rate = r.code_rate;
   c.code_len = r.code & 0x3FFF;
-  c.stream = (r.code >> 16) & 1;
+  c.stream = (r.code >> 16) & 3;
   c.sec_len = ((r.code >> 20) & 0x3FF) + 1;
   c.int_len = r.integ & 0x1F;
   c.set_int = (r.integ >> 8) & 1;
@@ -268,7 +268,7 @@ CommandRegs Command::encode() const {
   r.code_phase_int = static_cast<uint32_t>(code_phase >> 32) & 0x3FFF;
   r.code_phase_int |= (sec_index & 0x3FF) << 16;
   r.code_rate = code_rate;
-  r.code = (code_len & 0x3FFF) | ((stream & 1) << 16) | (((sec_len - 1) & 0x3FF) << 20);
+  r.code = (code_len & 0x3FFF) | ((stream & 3) << 16) | (((sec_len - 1) & 0x3FF) << 20);
   r.integ = (int_len & 0x1F) | (uint32_t(set_int) << 8) | (uint32_t(restart) << 9);
   return r;
 }
