@@ -8,6 +8,7 @@
 #include <string>
 
 #include "../gen/siggen.h"
+#include "chb_acq.h"
 #include "chb_loop.h"
 #include "chb_model.h"
 
@@ -1147,6 +1148,284 @@ void test_loop_engine() {
         "loop_search_empty_history", fmt("%g %g", double(none.status()), double(single.status())));
 }
 
+// WIDE STREAM
+
+// Blanker and two notches of the wide stream written out from the rules with whole
+// histories: F per pair, g per sample, the step shift per sample
+struct WideItfReference {
+  std::vector<int64_t> g[2];
+  std::vector<uint32_t> m[2];
+  std::vector<uint32_t> freq[2];  // F of pair p
+  int64_t s_re[2] = {0, 0}, s_im[2] = {0, 0};
+  uint32_t hold = 0;
+  WideItfReference() {
+    freq[0].push_back(0);
+    freq[1].push_back(0);
+  }
+  void step(uint64_t i, uint32_t ctrl, uint32_t blank, uint32_t mu_raw, int32_t& re, int32_t& im) {
+    uint32_t mu = ItfUnit::mu_write(mu_raw);
+    int64_t x_re = re, x_im = im;
+    bool zero = false;
+    if (!(ctrl & 1)) {
+      hold = 0;
+    } else if (std::llabs(x_re) + std::llabs(x_im) > 128 * int64_t(blank & 0xFF)) {
+      zero = true;
+      hold = (blank >> 8) & 0xFFFF;
+    } else if (hold > 0) {
+      zero = true;
+      --hold;
+    }
+    if (zero) x_re = x_im = 0;
+    uint64_t p = i / 2;
+    for (int j = 0; j < 2; ++j) {
+      bool en = (ctrl >> (1 + j)) & 1;
+      uint32_t pole = (mu >> (8 + 4 * j)) & 15;
+      int64_t gi = 0;
+      if (en) {
+        int64_t z_re, z_im;
+        ItfUnit::factor(freq[j][p], z_re, z_im);
+        int64_t w_re = (z_re * s_re[j] - z_im * s_im[j] + 8192) >> 14;
+        int64_t w_im = (z_re * s_im[j] + z_im * s_re[j] + 8192) >> 14;
+        int64_t q_re = (w_re + (int64_t(1) << (pole - 1))) >> pole;
+        int64_t q_im = (w_im + (int64_t(1) << (pole - 1))) >> pole;
+        auto sat = [](int64_t v, int bits) {
+          int64_t top = (int64_t(1) << (bits - 1)) - 1;
+          return std::min(top, std::max(-top - 1, v));
+        };
+        s_re[j] = sat(x_re + w_re - q_re, 28);
+        s_im[j] = sat(x_im + w_im - q_im, 28);
+        int64_t y_re = sat(x_re - q_re, 17), y_im = sat(x_im - q_im, 17);
+        gi = y_re * q_im - y_im * q_re;
+        x_re = y_re;
+        x_im = y_im;
+      } else {
+        s_re[j] = s_im[j] = 0;
+      }
+      g[j].push_back(gi);
+      m[j].push_back((mu >> (4 * j)) & 15);
+      if (i & 1) {
+        int64_t sum = p >= 3 ? g[j][2 * p - 6] + g[j][2 * p - 5] : 0;
+        int64_t step = p >= 3 ? int64_t(1) << m[j][2 * p - 6] : 0;
+        int64_t u = sum > 0 ? step : sum < 0 ? -step : 0;
+        freq[j].push_back(uint32_t(freq[j][p] - uint32_t(u)));
+      }
+    }
+    re = int32_t(x_re);
+    im = int32_t(x_im);
+  }
+};
+
+void test_wide() {
+  // Two DC recursion steps per clock are the main recursion over the wide samples in order
+  BuildConfig build{2, false, false, true};
+  Model m(build);
+  m.fe_start(false, 0, 4096 * 3);
+  FrontEnd plain;
+  plain.start(false, 0, 0);
+  std::mt19937_64 rng(0x71de0001);
+  std::vector<int8_t> wi, wq;
+  const uint64_t edges = 6000;
+  for (uint64_t n = 0; n < edges; ++n) {
+    int8_t zi[2] = {0, 0}, zq[2] = {0, 0};
+    int8_t pi[2], pq[2];
+    for (int e = 0; e < 2; ++e) {
+      pi[e] = int8_t(40 + int(rng() % 61) - 30);
+      pq[e] = int8_t(-25 + int(rng() % 41) - 20);
+      wi.push_back(pi[e]);
+      wq.push_back(pq[e]);
+    }
+    m.fe_input(zi, zq, pi, pq);
+  }
+  FeSettings main_set[2];
+  FeSettings wide_set;
+  wide_set.gain = 1900;
+  wide_set.dc_shift = 5;
+  wide_set.hist_log2 = 10;
+  main_set[0].hist_log2 = 10;
+  m.fe_apply(main_set, 1024, wide_set);
+  FeSettings wide_plain = wide_set;
+  wide_plain.hist_log2 = 11;
+  plain.schedule_apply(2048, wide_plain);
+  bool same = true;
+  for (uint64_t k = 0; k < 2 * edges; ++k) {
+    uint8_t want = plain.step(wi[k], wq[k]);
+    if (m.ring_sample(kStreamWide, k) != want) same = false;
+  }
+  check(same, "wide_dc_two_steps_per_clock");
+  const std::vector<HistWindow>& wide_hist = m.hist(kStreamWide);
+  bool hist_ok = !wide_hist.empty() && wide_hist.size() == m.hist(0).size();
+  for (size_t k = 0; hist_ok && k < wide_hist.size(); ++k) {
+    const HistWindow& a = wide_hist[k];
+    hist_ok = a.last_sample == 2 * m.hist(0)[k].last_sample + 1 && a.seq == m.hist(0)[k].seq;
+    uint32_t total = 0;
+    for (uint32_t c : a.count) total += c;
+    if (k > 0) hist_ok = hist_ok && total == 2 * 2 * 1024;
+  }
+  check(hist_ok, "wide_hist_windows", fmt("%g windows", wide_hist.size()));
+  RingWord rw = m.ring_word(kStreamWide, 5);
+  check((rw.lo & 0xFF) == m.ring_sample(kStreamWide, 80) && (rw.hi >> 56) == m.ring_sample(kStreamWide, 95),
+        "wide_ring_word");
+  check(wide_ring_word_held(100, 8292) && !wide_ring_word_held(99, 8292) && !wide_ring_word_held(8292, 8292),
+        "wide_ring_held");
+
+  // Notches with F per pair against the rules written out per sample
+  ItfUnit unit;
+  unit.start(0, true);
+  WideItfReference ref;
+  bool itf_same = true;
+  uint64_t first_bad = 0;
+  const uint64_t wide_samples = 40000;
+  for (uint64_t i = 0; i < wide_samples; ++i) {
+    FeSettings st;
+    st.itf_ctrl = i < 30000 ? 7 : (i < 34000 ? 5 : 7);
+    st.itf_blank = 200 | (5u << 8);
+    st.itf_mu = i < 12000 ? 0x66FF : 0x5478;
+    double t = double(i);
+    int32_t re = int32_t(std::lround(7000.0 * std::cos(2 * M_PI * 0.0377 * t) + 3000.0 * std::cos(-2 * M_PI * 0.151 * t))) +
+                 int32_t(rng() % 401) - 200;
+    int32_t im = int32_t(std::lround(7000.0 * std::sin(2 * M_PI * 0.0377 * t) + 3000.0 * std::sin(-2 * M_PI * 0.151 * t))) +
+                 int32_t(rng() % 401) - 200;
+    if (i % 5000 < 3) re += 30000;
+    int32_t a_re = re, a_im = im;
+    unit.step(st, a_re, a_im);
+    ref.step(i, st.itf_ctrl, st.itf_blank, st.itf_mu, re, im);
+    uint64_t p_next = (i + 1) / 2;
+    bool freq_ok = !(i & 1) || (unit.freq(0) == ref.freq[0][p_next] && unit.freq(1) == ref.freq[1][p_next]);
+    if (itf_same && (a_re != re || a_im != im || !freq_ok)) {
+      itf_same = false;
+      first_bad = i;
+    }
+  }
+  check(itf_same, "wide_notch_pairwise_update", fmt("first difference at %g", double(first_bad)));
+  check(unit.freq(0) != 0 && unit.snapshots().size() == wide_samples / kWideItfWindow &&
+            unit.snapshots()[0].seq == 1 && unit.snapshots()[0].last_sample == kWideItfWindow - 1 &&
+            unit.snapshots()[0].freq[0] == ref.freq[0][4096],
+        "wide_itf_snapshot_windows");
+
+  // Stream numbers of two bits
+  Command c = start_command(5, 1234);
+  c.stream = kStreamWide;
+  CommandRegs r = c.encode();
+  check(((r.code >> 16) & 3) == 2 && Command::decode(r, c.issue_word()).stream == 2, "wide_cmd_code_stream");
+  AcqRequest aq;
+  aq.stream = kStreamWide;
+  check(((aq.encode().code >> 2) & 3) == 2 && AcqRequest::decode(aq.encode()).stream == 2, "wide_acq_code_stream");
+
+  Dump d;
+  d.channel = 4;
+  d.stream = kStreamWide;
+  d.epoch_sample = 1000;
+  std::vector<uint64_t> w = dump_record(d, 0, 0x100000);
+  Dump back;
+  check(((w[0] >> 60) & 3) == 2 && (w[1] & kIndexMask) == 0x200000 + 1000 && decode_dump(w, back, 0x100000) &&
+            back.stream == 2 && back.epoch_sample == 1000,
+        "wide_dump_record");
+  Epoch e;
+  e.entry[6].valid = true;
+  e.entry[6].stream = kStreamWide;
+  e.entry[6].carr_phase = 0xFFFFFFFF;
+  std::vector<uint64_t> ew = epoch_record(e, 0);
+  check(((ew[2 + 18] >> 47) & 1) == 0 && ew[2 + 20] == 0x1FFFFFFFFULL, "wide_epoch_entry_stream");
+  LoopRecord lr;
+  lr.stream = kStreamWide;
+  lr.dump_sample = 77;
+  check((loop_record(lr, 0, 500)[1] & kIndexMask) == 1077, "wide_loop_record_origin");
+
+  // Judge: absent streams, the wide start_old limit, the epoch at 2E
+  Model one(BuildConfig{2, true, true, false});
+  one.fe_start(false, 0);
+  JudgeContext ctx = running_context(20000);
+  ctx.ring2_wr_word_min = ctx.ring2_wr_word_max = 40000;
+  Command wide_start = start_command(1, 16 * 40000);
+  wide_start.stream = kStreamWide;
+  check(one.judge(wide_start, ctx).allowed == 1u << kStream, "wide_stream_absent");
+  m.fe_start(false, 0);
+  check(m.judge(wide_start, ctx).allowed == 1u << kAccepted, "wide_start_accepted");
+  Command three = wide_start;
+  three.stream = 3;
+  check(m.judge(three, ctx).allowed == 1u << kStream, "stream_three_refused");
+  int64_t limit = 16 * (40000 - 8192 + 144);
+  Command old_start = wide_start;
+  old_start.idx = uint64_t(limit - 1);
+  Command edge_start = wide_start;
+  edge_start.idx = uint64_t(limit);
+  check(m.judge(old_start, ctx).allowed == 1u << kStartOld && m.judge(edge_start, ctx).allowed == 1u << kAccepted,
+        "wide_start_old_limit");
+  ctx.epoch_done_valid = true;
+  ctx.epoch_done_min = ctx.epoch_done_max = 8 * 40000 - 2;
+  Command at_epoch = wide_start;
+  at_epoch.idx = 16 * 40000 - 4;
+  Command after_epoch = wide_start;
+  after_epoch.idx = 16 * 40000 - 3;
+  check(m.judge(at_epoch, ctx).allowed == 1u << kStartEpoch && m.judge(after_epoch, ctx).allowed == 1u << kAccepted,
+        "wide_start_epoch_at_2e");
+
+  AcqStartContext actx;
+  actx.wr_word_min = actx.wr_word_max = 40000;
+  AcqRequest wide_req;
+  wide_req.stream = kStreamWide;
+  wide_req.code.set_gps_l5(1, false);
+  wide_req.code.size = 2;
+  wide_req.dec_step = 1u << 30;
+  wide_req.c0 = uint64_t(limit);
+  check(acq_judge_start(wide_req, actx) == 1u << kAcqStream, "wide_acq_stream_absent");
+  actx.has_wide = true;
+  AcqRequest old_req = wide_req;
+  old_req.c0 = uint64_t(limit - 1);
+  check(acq_judge_start(wide_req, actx) == 1u << kAcqAccepted && acq_judge_start(old_req, actx) == 1u << kAcqOld,
+        "wide_acq_old_limit");
+
+  AcqResult ar;
+  ar.stream = kStreamWide;
+  ar.c0 = 160;
+  ar.hand_armed = true;
+  ar.s_h = 3200;
+  std::vector<uint64_t> aw = ar.record(0, 1000);
+  check(aw[1] == 2160 && aw[7] == 5200 && acq_handoff_command(wide_req, ar).stream == 2, "wide_acq_record_handoff");
+
+  // A wide channel on a tone: dumps and latches in wide samples, the latch at 2E
+  Model t(build);
+  t.fe_start(false, 0, 32);
+  for (uint64_t n = 0; n < 20000; ++n) {
+    int8_t zi[2] = {0, 0}, zq[2] = {0, 0};
+    int8_t pi[2], pq[2];
+    for (int e2 = 0; e2 < 2; ++e2) {
+      double ph = 2 * M_PI * 0.01 * double(2 * n + e2);
+      pi[e2] = int8_t(std::lround(40 * std::cos(ph)));
+      pq[e2] = int8_t(std::lround(40 * std::sin(ph)));
+    }
+    t.fe_input(zi, zq, pi, pq);
+  }
+  EpochConfig ec;
+  ec.first = 3001;
+  ec.per_int = 4000;
+  t.set_epochs(ec, true);
+  ChannelConfig cfg;
+  cfg.set_gps_l5(1, false);
+  t.set_channel_config(2, cfg);
+  Command ws = start_command(2, 1000, kL5Length);
+  ws.stream = kStreamWide;
+  ws.carr_rate = int32_t(0.01 * 4294967296.0);
+  ws.code_rate = 1u << 30;
+  ws.code_phase = uint64_t(10000) << 32;
+  t.accept(ws);
+  t.accept(start_command(3, 1000, 1023));
+  t.advance_to(19999);
+  std::vector<Dump> dumps = t.take_dumps();
+  int wide_dumps = 0;
+  for (const Dump& x : dumps)
+    if (x.channel == 2)
+      wide_dumps += x.stream == 2 && x.epoch_sample >= 1920 && (x.epoch_sample - 1920) % (4 * kL5Length) == 0 ? 1 : -10;
+  Epoch e0;
+  bool latched = t.epoch(0, e0) && e0.entry[2].valid && e0.entry[2].stream == 2 &&
+                 e0.entry[2].code_phase == ((uint64_t(10000) << 32) + (uint64_t(2 * 3001 - 1000) << 30)) % (uint64_t(kL5Length) << 32) &&
+                 e0.entry[3].valid && e0.entry[3].code_phase == (uint64_t(3001 - 1000) << 26);
+  check(wide_dumps == 1, "wide_channel_dumps", fmt("%g", wide_dumps));
+  check(latched, "wide_channel_latch_at_2e");
+  ChannelView view = t.channel(2);
+  check(view.stream == 2 && view.next_sample == 40000, "wide_channel_view", fmt("%g", double(view.next_sample)));
+}
+
 }  // namespace
 
 int main() {
@@ -1172,6 +1451,7 @@ int main() {
   test_generator();
   test_itf();
   test_loop_engine();
+  test_wide();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
