@@ -119,6 +119,47 @@ int8_t SigGen::quantize(double v) {
 
 SigGen::SigGen(const GenConfig& cfg) : cfg_(cfg), rng_(cfg.seed) {}
 
+GenConfig SigGen::wide_config(const GenConfig& main) {
+  GenConfig wide = main;
+  wide.fs = 2.0 * main.fs;
+  wide.real_if = false;
+  wide.if_hz = 0.0;
+  wide.seed = mix64(main.seed ^ 0x5749444555ull);
+  return wide;
+}
+
+std::array<Satellite, 2> SigGen::l5_signal(int prn, const Satellite& motion) {
+  std::array<Satellite, 2> pair;
+  for (int k = 0; k < 2; ++k) {
+    Satellite& s = pair[k];
+    s = motion;
+    s.prn = 0;
+    s.chips = l5_code(prn, k == 1);
+    s.secondary = nh_code(k == 1);
+    s.boc = false;
+    s.chip_hz = kL5ChipHz;
+    s.carrier_hz = kL5Hz;
+    s.cn0_dbhz = motion.cn0_dbhz - 10.0 * std::log10(2.0);
+    if (motion.amplitude >= 0) s.amplitude = motion.amplitude / std::sqrt(2.0);
+    if (k == 0) {
+      s.bit_periods = 10;
+    } else {
+      s.data.clear();
+      s.carr_phase = motion.carr_phase + 0.25;
+    }
+  }
+  return pair;
+}
+
+Satellite SigGen::memory_signal(uint64_t code_seed, const Satellite& motion, uint32_t length) {
+  Satellite s = motion;
+  s.prn = 0;
+  s.chips = random_code(length, code_seed);
+  s.chip_hz = kL5ChipHz;
+  s.carrier_hz = kL5Hz;
+  return s;
+}
+
 void SigGen::add(const Satellite& sat) {
   sats_.push_back(sat);
   codes_.push_back(sat.prn > 0 ? ca_code(sat.prn) : sat.chips);

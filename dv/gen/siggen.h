@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -12,6 +13,7 @@ constexpr double kChipHz = 1.023e6;
 constexpr double kL5Hz = 1176.45e6;
 constexpr double kL5ChipHz = 10.23e6;
 constexpr uint32_t kL5Chips = 10230;
+constexpr double kWideMaxHz = 130.9408e6;  // highest wide sample rate, two per clock at 65.4704 MHz
 
 struct Satellite {
   // Code: GPS C/A PRN (prn > 0) or the chips given (0 = +1, 1 = -1)
@@ -95,6 +97,17 @@ class SigGen {
   uint32_t code_rate_word(size_t sat, double n) const;
   uint32_t carr_phase_word(size_t sat, double n) const; // fraction of a cycle times 2^32
   uint64_t code_phase_word(size_t sat, double n, uint32_t length) const; // 14.32 modulo L
+
+  // Wide stream: a generator of its own at twice the sample-clock rate, complex, whose
+  // output samples 2n and 2n + 1 go to the pins at clock edge n. Its truth and NCO
+  // words are per wide sample.
+  static GenConfig wide_config(const GenConfig& main);
+  // L5 signal on the wide stream: I5 with NH10 (data bits every 10 periods when data is
+  // given) and Q5 with NH20 a quarter cycle later, each with half of motion's C/N0.
+  // Element 0 is I5, element 1 Q5; motion gives the phases, Doppler, rate and data.
+  static std::array<Satellite, 2> l5_signal(int prn, const Satellite& motion);
+  // A 10,230-chip random memory code at the L5 chip rate, with motion's phases
+  static Satellite memory_signal(uint64_t code_seed, const Satellite& motion, uint32_t length = kL5Chips);
 
   // Chips of one C/A period of PRN 1..32 (0 = +1, 1 = -1)
   static std::vector<uint8_t> ca_code(int prn);

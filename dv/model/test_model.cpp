@@ -979,6 +979,30 @@ void test_generator() {
   check(gen::SigGen::quantize(300) == 127 && gen::SigGen::quantize(-300) == -128 && gen::SigGen::quantize(-2.5) == -3,
         "generator_clip");
 
+  // Wide L5 signal: I5 in phase, Q5 in quadrature, both with their Neuman-Hofman codes
+  gen::GenConfig wc = gen::SigGen::wide_config(gc);
+  wc.noise_sigma = 0;
+  check(wc.fs == 2 * gc.fs && gc.fs * 2 == gen::kWideMaxHz, "wide_generator_rate");
+  gen::Satellite motion;
+  motion.amplitude = 60;
+  motion.code_phase = 10200.5;
+  gen::SigGen wg(wc);
+  for (const gen::Satellite& part : gen::SigGen::l5_signal(3, motion)) wg.add(part);
+  std::vector<gen::Edge> we = wg.generate(300000);
+  std::vector<uint8_t> i5 = gen::SigGen::l5_code(3, false), q5 = gen::SigGen::l5_code(3, true);
+  std::vector<uint8_t> nh10 = gen::SigGen::nh_code(false), nh20 = gen::SigGen::nh_code(true);
+  bool l5_ok = std::abs(we[5].i) == 42 && std::abs(we[5].q) == 42;
+  for (size_t n = 0; n < we.size() && l5_ok; ++n) {
+    double chips = wg.code_phase(0, double(n));
+    if (chips - std::floor(chips) > 0.9) continue;
+    int64_t x = int64_t(std::floor(chips));
+    int64_t period = x / gen::kL5Chips;
+    int bi = i5[x % gen::kL5Chips] ^ nh10[period % 10];
+    int bq = q5[x % gen::kL5Chips] ^ nh20[period % 20];
+    l5_ok = (we[n].i < 0) == bool(bi) && (we[n].q < 0) == bool(bq);
+  }
+  check(l5_ok, "wide_generator_l5_i5_q5");
+
   gen::GenConfig pc;
   pc.noise_sigma = 0;
   gen::SigGen pg(pc);
