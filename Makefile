@@ -55,6 +55,7 @@ TOP_NAMES += acq_gps_detect acq_noise_only acq_confirm acq_sizes \
 TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reader_overrun
 TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
+TOP_NAMES += wide_absent
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -63,7 +64,8 @@ TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_registers \
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
-  acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane
+  acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
+  wide_absent
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -71,6 +73,10 @@ TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler lo
   loop_configs loop_min_delay_all64 loop_break_overrun loop_delay_fixed loop_ss_bounds loop_drop_last \
   loop_delay_stop_edge loop_irq_causes loop_ss_after_reset \
   index_wrap_loop index_wrap_loop_catch_up loop_catch_up
+# Wide stream tests, default build only
+TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wide_index_wrap_47 \
+  wide_short_cycle wide_acq wide_starts_ahead wide_loop wide_itf wide_smp_reset wide_rate_refused \
+  wide_mixed_load wide_overload
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS reached no line, branch or cover point of its build that the
@@ -111,16 +117,21 @@ TOP_ARGS_index_wrap_track := --test index_wrap_track +chb_index_start=2814749766
 TOP_ARGS_index_wrap_acq := --test index_wrap_acq +chb_index_start=281474976670656
 TOP_ARGS_index_wrap_loop := --test index_wrap_loop +chb_index_start=281474976690656
 TOP_ARGS_index_wrap_loop_catch_up := --test index_wrap_loop_catch_up +chb_index_start=281474976690656
+# The wide index wraps at twice the main index: with 2^48 - 30000 both wrap on one instant, and
+# with 2^47 - 30000 the wide index wraps alone.
+TOP_ARGS_wide_index_wrap := --test wide_index_wrap +chb_index_start=281474976680656
+TOP_ARGS_wide_index_wrap_47 := --test wide_index_wrap +chb_index_start=140737488325328
 # The reset tests let some synchronizer changes resolve a cycle late (dv/sim/chb_sync_bit.sv).
 TOP_ARGS_smp_reset_mid_traffic := --test smp_reset_mid_traffic +chb_sync_jitter
 TOP_ARGS_core_reset_quiesce := --test core_reset_quiesce +chb_sync_jitter
 TOP_ARGS_power_on_reset_order := --test power_on_reset_order +chb_sync_jitter
+TOP_ARGS_wide_smp_reset := --test wide_smp_reset +chb_sync_jitter
 
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built, in the order of
 # their run times. A test left off the list starts after them.
-TOP_LONGEST := loop_coherent_rule l5_acq loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
+TOP_LONGEST := wide_acq loop_coherent_rule l5_acq wide_loop wide_overload loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
   l5_short_cycle code_epoch_lane15 \
   loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
   acq_weak_detect acq_exponents_apart code_ram_in_use multi_channel loop_delay_fixed \
