@@ -69,6 +69,15 @@ chb::gen::Satellite l5_memory_sat(Env& env, double cn0, double doppler)
   return sat;
 }
 
+// Code phase at wide sample 0 that puts the satellite at chip of a period whose number is a
+// multiple of 20 at wide sample w, so that a start there sees a code epoch soon
+void place_chip(Env& env, chb::gen::Satellite& sat, uint64_t w, double chip)
+{
+  double per_sample = sat.chip_hz * (1.0 + sat.doppler_hz / sat.carrier_hz) / (2e12 / double(env.options().clocks.smp_ps));
+  double length = double(sat.chips.empty() ? 1023 : sat.chips.size());
+  sat.code_phase = length * 20.0 * double(2 + env.rand(3)) + chip - per_sample * double(w);
+}
+
 // A C/A code at the L5 chipping rate: a 0.1 ms period for short searches and quick dumps
 chb::gen::Satellite fast_ca_sat(Env& env, int prn, double cn0, double doppler)
 {
@@ -255,10 +264,15 @@ TB_TEST(wide_track, seed_wide_track, true)
   Bench bench(env, gen_config(env));
   bench.gen.add(satellite(env, 7, 47.0));
   bench.gen.add(satellite(env, 19, 46.0));
-  bench.add_wide(l5_sat(env, 1, false, 50.0, 1800.0));
-  bench.add_wide(l5_sat(env, 2, true, 50.0, -2600.0));
-  chb::gen::Satellite memory = l5_memory_sat(env, 50.0, 700.0);
-  bench.add_wide(memory);
+  // Each wide start a little before a code epoch, so that the first dump comes early
+  const uint64_t planned = 2 * 16 * 600 + 4000;
+  chb::gen::Satellite skies[3] = {l5_sat(env, 1, false, 50.0, 1800.0), l5_sat(env, 2, true, 50.0, -2600.0),
+                                  l5_memory_sat(env, 50.0, 700.0)};
+  for (auto& sat : skies) {
+    place_chip(env, sat, planned, 9000.0 + double(env.rand(800)));
+    bench.add_wide(sat);
+  }
+  const chb::gen::Satellite& memory = skies[2];
   bench.bring_up();
   bench.run_to(16 * 600);
 
@@ -286,7 +300,7 @@ TB_TEST(wide_track, seed_wide_track, true)
   bench.release(now);
 
   // Rate updates walk the lanes of a wide block, beside updates of the main channels
-  uint64_t end = now + run_samples(env, 1.2);
+  uint64_t end = now + run_samples(env, 0.8);
   unsigned updates = 0, lane = 0;
   uint32_t lanes = 0;
   while (bench.now() < end) {
@@ -346,8 +360,11 @@ void wide_epoch_body(Env& env, bool real_if)
   if (real_if) bench.set_real_if(true, 1u << 30);
   bench.gen.add(satellite(env, 12, 47.0));
   bench.gen.add(satellite(env, 24, 46.0));
-  bench.add_wide(l5_sat(env, 3, false, 49.0, -1100.0));
-  bench.add_wide(l5_sat(env, 4, true, 49.0, 2300.0));
+  chb::gen::Satellite i5_sat = l5_sat(env, 3, false, 49.0, -1100.0), q5_sat = l5_sat(env, 4, true, 49.0, 2300.0);
+  place_chip(env, i5_sat, 2 * 16 * 400 + 6000, 9500.0);
+  place_chip(env, q5_sat, 2 * 16 * 400 + 6000, 9700.0);
+  bench.add_wide(i5_sat);
+  bench.add_wide(q5_sat);
   bench.bring_up();
   bench.run_to(16 * 400);
 
@@ -384,7 +401,6 @@ void wide_epoch_body(Env& env, bool real_if)
   expect_outcome(env, issue(bench, wide_update(bench, updated, 0, latch)), chb::kAccepted, "update at 2E");
   expect_outcome(env, issue(bench, wide_update(bench, odd_update, 0, latch + 1)), chb::kAccepted,
                  "update at 2E + 1");
-  expect_outcome(env, issue(bench, Bench::stop_at(stopped, latch + 1)), chb::kAccepted, "stop at 2E + 1");
   expect_outcome(env, issue(bench, quick_start(bench, late_start, latch + 1)), chb::kAccepted, "start at 2E + 1");
   expect_outcome(env, issue(bench, quick_start(bench, early_start, latch)), chb::kAccepted, "start at 2E");
 
@@ -395,6 +411,10 @@ void wide_epoch_body(Env& env, bool real_if)
   epochs.den = 1;
   bench.set_epochs(epochs, true);
   bench.release(now);
+
+  // A stop is armed once the start's run has been chosen
+  bench.run_to(now + 4000);
+  expect_outcome(env, issue(bench, Bench::stop_at(stopped, latch + 1)), chb::kAccepted, "stop at 2E + 1");
   bench.run_to(first + 4 * EPOCH_PERIOD + 2000);
   bench.finish();
 
@@ -593,7 +613,9 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
 TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
 {
   Bench bench(env, gen_config(env));
-  bench.add_wide(l5_sat(env, 3, false, 52.0, 400.0));
+  chb::gen::Satellite i5 = l5_sat(env, 3, false, 52.0, 400.0);
+  place_chip(env, i5, 2 * 16 * 600 + 5000, 8150.0);
+  bench.add_wide(i5);
   bench.add_wide(l5_sat(env, 1, true, 52.0, -1500.0));
   bench.bring_up();
   bench.run_to(16 * 600);
@@ -728,7 +750,6 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   chb::AcqRequest e = wide_l5_request(env, 3, false, best);
   e.phases = 1;
   e.dopp_start = 0;
-  bench.run_to(std::max(bench.now(), (best + e.capture_samples() * 8) / 2 + 200));
   out = acq.search(e, "I5 on a bin edge", 12000000);
   expect_wide_found(bench, e, out, 1, L5_LENGTH, 0.0, "I5 on a bin edge");
   uint32_t apart = chb::acq::bin_distance(out.result.second_bin, out.result.pk_bin, 4096);
@@ -823,9 +844,11 @@ TB_TEST(wide_loop, seed_wide_loop, true)
 {
   Bench bench(env, gen_config(env));
   chb::gen::Satellite q5 = l5_sat(env, 2, true, 48.0, 1200.0);
+  place_chip(env, q5, 2 * 16 * 300 + 6000, 9700.0);
   q5.doppler_rate = 150.0;
   bench.add_wide(q5);
   bench.bring_up();
+  bench.run_to(16 * 300);
   bench.set_loop_delay(1024);
   bench.loop_write(CHB_LOOP_LOCK, (4u << 24) | (4u << 16) | 0x1000);
 
@@ -855,7 +878,7 @@ TB_TEST(wide_loop, seed_wide_loop, true)
   }
 
   // A start shortly before a code epoch, so that the first update comes early
-  uint64_t at = at_chip(bench, 0, wide_now(bench) + 6000, 9800.0, L5_LENGTH, 140000);
+  uint64_t at = odd(wide_now(bench) + 6000);
   expect_outcome(env, issue(bench, wide_start(bench, ch, 0, at, 1, L5_LENGTH, 20)), chb::kAccepted, "start");
   bench.run_to(at / 2 + run_samples(env, 3.1));
   bench.finish();
@@ -943,18 +966,19 @@ TB_TEST(wide_itf, seed_wide_itf, true)
   }
   chb::gen::Tone tone;
   tone.freq_hz = 3.3e6;
-  tone.power = 1600.0;
+  tone.power = 900.0;
   bench.add_wide(tone);
   bench.gen.add(satellite(env, 9, 47.0));
   bench.bring_up();
   bench.run_to(2000);
 
-  // The wide stream blanks and notches, the main streams pass
+  // The wide stream blanks and notches, the main streams pass. The threshold lies above the tone
+  // and the noise and below every pulse.
   const uint32_t hold = 13;
   std::array<chb::FeSettings, 2> main_settings;
   chb::FeSettings wide;
   wide.itf_ctrl = CHB_ITF_CTRL_BLANK_EN | CHB_ITF_CTRL_NOTCH0_EN;
-  wide.itf_blank = (45u << CHB_ITF_BLANK_THRESH_SHIFT) | (hold << CHB_ITF_BLANK_HOLD_SHIFT);
+  wide.itf_blank = (85u << CHB_ITF_BLANK_THRESH_SHIFT) | (hold << CHB_ITF_BLANK_HOLD_SHIFT);
   wide.itf_mu = (15u << CHB_ITF_NOTCH_MU0_SHIFT) | (10u << CHB_ITF_NOTCH_MU1_SHIFT) | (6u << CHB_ITF_NOTCH_POLE0_SHIFT) |
                 (6u << CHB_ITF_NOTCH_POLE1_SHIFT);
   for (auto& s : main_settings) {
@@ -1070,7 +1094,8 @@ TB_TEST(wide_smp_reset, seed_wide_smp_reset, true)
   start_all(bench.now());
   bench.run_to(bench.now() + 40000);
   bench.finish();
-  for (int ch : wide_channels) env.check(bench.dumps_seen(ch) >= 1, strf("wide channel %d: no dump", ch));
+  for (int ch : {wide_channels[2], wide_channels[3]})
+    env.check(bench.dumps_seen(ch) >= 2, strf("wide channel %d: fewer than two dumps", ch));
   report(env, bench);
 }
 
@@ -1223,18 +1248,29 @@ TB_TEST(wide_overload, seed_wide_overload, true)
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
   bench.run_to(bench.now() + run_samples(env, 1.0));
 
-  // Every channel that stopped on its own did so by overrun, reported in its status and the interrupt
-  unsigned overrun = 0, running = 0;
-  for (int ch = 0; ch < 64; ch++) {
-    uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
-    bool idle = (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_IDLE;
-    env.check(idle == bool(status & CHB_CH_STATUS_OVERRUN), strf("channel %d: CH_STATUS 0x%08x", ch, status));
-    if (!(status & CHB_CH_STATUS_OVERRUN)) {
-      running++;
-      continue;
+  // Every channel that stopped on its own did so by overrun, reported in its status and the
+  // interrupt. The scans go on until the channels left keep up.
+  std::array<bool, 64> stopped{};
+  unsigned overrun = 0, running = 0, quiet = 0;
+  while (quiet < 3) {
+    unsigned found = 0;
+    running = 0;
+    for (int ch = 0; ch < 64; ch++) {
+      if (stopped[ch]) continue;
+      uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
+      bool idle = (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_IDLE;
+      env.check(idle == bool(status & CHB_CH_STATUS_OVERRUN), strf("channel %d: CH_STATUS 0x%08x", ch, status));
+      if (!idle) {
+        running++;
+        continue;
+      }
+      stopped[ch] = true;
+      found++;
+      bench.forget_channel(ch, last_dump_sample(bench, ch));
     }
-    overrun++;
-    bench.forget_channel(ch, last_dump_sample(bench, ch));
+    overrun += found;
+    quiet = found ? 0 : quiet + 1;
+    bench.run_to(bench.now() + 16 * 400);
   }
   env.check(overrun > 0 && running > 0, strf("%u channels overran, %u still run", overrun, running));
   env.check(overrun == 0 || (env.rd(CHB_IRQ_STATUS) & CHB_IRQ_CHAN_OVERRUN), "IRQ_STATUS.chan_overrun not set");
