@@ -86,6 +86,7 @@ class SigGen {
   // Next count clock edges
   std::vector<Edge> generate(uint64_t count);
   uint64_t position() const { return pos_; }
+  void seek(uint64_t position) { pos_ = position; } // next output sample; the noise runs on
 
   // Truth at output sample n (instant of clock edge n)
   double code_phase(size_t sat, double n) const;  // unwrapped chips

@@ -9,9 +9,20 @@ ROOT := $(abspath .)
 ifeq ($(TB_BUILD),minimal)
 TB_PARAMS := -GNUM_STREAMS=1 -GHAS_ITF=0 -GHAS_LOOP=0
 TB_STREAMS := 1
+TB_HAS_WIDE ?= 0
 else
 TB_PARAMS := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1
 TB_STREAMS := 2
+TB_HAS_WIDE ?= 1
+endif
+
+# The wide stream's pins are driven only once the top has them; until then both builds run
+# without the wide stream, whatever TB_HAS_WIDE says. TB_WIDE_PORTS=0 forces them off.
+TB_WIDE_PORTS ?= $(if $(shell grep -s -l 'i_wide_i' rtl/chb_top.sv),1,0)
+ifeq ($(TB_WIDE_PORTS),1)
+TB_PARAMS += -GHAS_WIDE=$(TB_HAS_WIDE)
+else
+override TB_HAS_WIDE := 0
 endif
 
 # The harness takes the synchronizer model of dv/sim in place of the RTL flop chain. It behaves
@@ -49,7 +60,8 @@ TB_BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
 # later on the compile line and would override them. The slow files hold the coverage table, which
 # takes minutes per file above -O0 and runs once.
 TB_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
-TB_CFLAGS := -std=c++17 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) \
+TB_CFLAGS := -std=c++17 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) -DTB_HAS_WIDE=$(TB_HAS_WIDE) \
+  -DTB_WIDE_PORTS=$(TB_WIDE_PORTS) \
   -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/sw/include
 
 .PHONY: build test throughput-full

@@ -54,6 +54,48 @@ chb::AcqRequest AcqDriver::gps(int prn, uint64_t c0, uint32_t size, uint32_t nd,
   return q;
 }
 
+chb::AcqRequest AcqDriver::l5(int prn, bool pilot, uint64_t c0, uint32_t nd, double centre_hz) const
+{
+  // 1 ms of wide samples into 4B decimated samples, bins of 500 Hz
+  double fs = 2e12 / double(env.options().clocks.smp_ps);
+  chb::AcqRequest q;
+  q.code.set_gps_l5(prn, pilot);
+  q.code.size = 2;
+  q.stream = chb::kStreamWide;
+  q.c0 = c0;
+  double step_fs = fs * 1e-3 / (4.0 * q.bins());
+  q.dec_step = uint32_t(std::llround(4294967296.0 / step_fs));
+  auto word = [&](double hz) {
+    return int32_t(std::llround(hz / (fs * double(q.dec_step) / 4294967296.0) * 4294967296.0));
+  };
+  q.quant = 3;
+  q.coh = 1;
+  q.ncoh = 1;
+  q.dopp_count = nd;
+  q.phases = 4;
+  q.dopp_step = word(500.0);
+  q.dopp_start = int32_t(word(centre_hz) - int64_t(nd / 2) * q.dopp_step);
+  q.thresh = 13 * 256;
+  q.conf_m = 3;
+  q.conf_n = 0;
+  q.excl = 2;
+  q.chip_rate = uint32_t(std::llround(chb::gen::kL5ChipHz / fs * 4294967296.0));
+  q.aid = uint32_t(4294967296.0 / 115.0);
+  q.carr_center = 0;
+  return q;
+}
+
+uint64_t AcqDriver::behind_wide(uint64_t words)
+{
+  uint64_t wr = env.ring2_wr_word();
+  return 16 * (wr > words ? wr - words : 0);
+}
+
+uint64_t AcqDriver::wr_word(uint32_t stream)
+{
+  return stream == uint32_t(chb::kStreamWide) ? env.ring2_wr_word() : env.ring_wr_word();
+}
+
 uint64_t AcqDriver::behind(uint64_t words)
 {
   uint64_t wr = env.ring_wr_word();
@@ -63,7 +105,7 @@ uint64_t AcqDriver::behind(uint64_t words)
 void AcqDriver::write_request(const chb::AcqRequest& req)
 {
   chb::AcqRequest indexed = req;
-  indexed.c0 = env.index_of(req.c0);
+  indexed.c0 = env.index_in(req.stream, req.c0);
   for (const auto& w : indexed.encode().writes()) env.wr(w.first, w.second);
 }
 
@@ -79,14 +121,15 @@ uint32_t AcqDriver::start(const chb::AcqRequest& req, const std::string& what)
   ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
   ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
   ctx.num_streams = NUM_STREAMS;
+  ctx.has_wide = HAS_WIDE;
   bool ev = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
   uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
   uint32_t overruns = env.rd(CHB_RING_OVERRUNS);
-  ctx.wr_word_min = env.ring_wr_word();
+  ctx.wr_word_min = wr_word(req.stream);
   uint64_t cycle = env.sim().core_cycle();
   env.wr(reg::kCtrl, reg::kCtrlStart);
-  ctx.wr_word_max = env.ring_wr_word();
+  ctx.wr_word_max = wr_word(req.stream);
   uint32_t acq_status = env.rd(reg::kStatus);
   uint32_t refusal = reg::status_refusal(acq_status);
   last_refusal_ = refusal;
@@ -155,7 +198,9 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   out.recorded = true;
   out.words = record.data;
   out.offset = record.offset;
-  uint64_t wr_now = env.ring_wr_word();
+  uint32_t stream = req_.stream;
+  bool wide = stream == uint32_t(chb::kStreamWide);
+  uint64_t wr_now = wr_word(stream);
 
   std::vector<uint32_t> ram(chb::kCodeRamWords);
   for (uint32_t a = 0; a < chb::kCodeRamWords; a++) ram[a] = bench.model.code_ram(a);
@@ -165,11 +210,10 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   seen.wr_word_max = wr_now;
   seen.origin = env.first_index();
   std::vector<std::string> problems;
-  uint32_t stream = req_.stream;
   chb::Model& model = bench.model;
   chb::AcqResult r = engine.finish(
-      req_, [&model, stream](uint64_t n) { return model.ring_sample(int(stream), n); }, model.inputs(), ram, seen,
-      problems, trace);
+      req_, [&model, stream](uint64_t n) { return model.ring_sample(int(stream), n); },
+      wide ? 2 * model.inputs() : model.inputs(), ram, seen, problems, trace);
   trace = nullptr;
   out.result = r;
   for (const std::string& p : problems) env.check(false, strf("%s: %s", w, p.c_str()));
@@ -238,12 +282,14 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
     if (!r.hand_armed) cmd.idx = 16 * (wr_now + req_.hand_lead);
     ctx.ring_wr_word_min = wh;
     ctx.ring_wr_word_max = r.hand_armed ? wh + 8 : wr_now;
+    ctx.ring2_wr_word_min = ctx.ring_wr_word_min;
+    ctx.ring2_wr_word_max = ctx.ring_wr_word_max;
     ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
     uint32_t lo = env.rd(CHB_TIME_EPOCH_DONE_LO);
     uint32_t hi = env.rd(CHB_TIME_EPOCH_DONE_HI);
     ctx.epoch_done_min = epoch_valid_ ? epoch_min_ : 0;
     ctx.epoch_done_max = ctx.epoch_done_valid ? env.sample_of((uint64_t(hi & 0xFFFF) << 32) | lo) : 0;
-    if (r.hand_armed && model.advanced() > cmd.idx)
+    if (r.hand_armed && (wide ? 2 * model.advanced() : model.advanced()) > cmd.idx)
       env.check(false, strf("%s: model passed the handoff sample %llu before the record was read", w,
                             (unsigned long long)cmd.idx));
     std::string judge;

@@ -37,6 +37,12 @@ class AcqDriver {
   double dopp_hz(int32_t word, uint32_t dec_step) const;
   // Capture start this many words behind the writer
   uint64_t behind(uint64_t words);
+  // Wide stream: C0, the handoff sample and W are in the wide index (wide samples and
+  // RING2_WR_WORD). An L5 search over nd bins of 500 Hz centred on centre_hz, 4,096 bins
+  // per millisecond of wide samples.
+  chb::AcqRequest l5(int prn, bool pilot, uint64_t c0, uint32_t nd = 8, double centre_hz = 0.0) const;
+  uint64_t behind_wide(uint64_t words);
+  uint64_t wr_word(uint32_t stream);  // RING_WR_WORD, or RING2_WR_WORD for stream 2
 
   void write_request(const chb::AcqRequest& req);
   // Writes the request and ACQ_CTRL.start; the refusal is judged by the model

@@ -101,7 +101,14 @@ class Bench::Feed : public Agent {
       in_i[s] = int8_t(uint64_t(top.i_smp_i) >> (8 * s));
       in_q[s] = int8_t(uint64_t(top.i_smp_q) >> (8 * s));
     }
-    bench_.model.fe_input(in_i, in_q);
+    int8_t wide_i[2] = {}, wide_q[2] = {};
+#if TB_WIDE_PORTS
+    for (int e = 0; e < 2; e++) {
+      wide_i[e] = int8_t(uint32_t(top.i_wide_i) >> (8 * e));
+      wide_q[e] = int8_t(uint32_t(top.i_wide_q) >> (8 * e));
+    }
+#endif
+    bench_.model.fe_input(in_i, in_q, wide_i, wide_q);
   }
 
  private:
@@ -116,22 +123,49 @@ chb::BuildConfig build_config()
   build.num_streams = NUM_STREAMS;
   build.has_itf = NUM_STREAMS == 2;
   build.has_loop = NUM_STREAMS == 2;
+  build.has_wide = HAS_WIDE;
   return build;
 }
 }  // namespace
 
 Bench::Bench(Env& env_, const chb::gen::GenConfig& gen_cfg)
-    : env(env_), model(build_config()), gen(gen_cfg), feed_(new Feed(*this))
+    : env(env_),
+      model(build_config()),
+      gen(gen_cfg),
+      wide(chb::gen::SigGen::wide_config(gen_cfg)),
+      feed_(new Feed(*this))
 {
   env.sim().add(feed_.get());
   auto buffer = std::make_shared<std::vector<chb::gen::Edge>>();
   auto pos = std::make_shared<size_t>(0);
-  env.samples().set_source([this, buffer, pos](uint64_t) {
+  auto wide_buffer = std::make_shared<std::vector<chb::gen::Edge>>();
+  env.samples().set_source([this, buffer, pos, wide_buffer](uint64_t) {
     if (*pos >= buffer->size()) {
       *buffer = gen.generate(4096);
+      // The wide sky keeps step with the main one, generated or not
+      if (wide_on_) {
+        *wide_buffer = wide.generate(2 * buffer->size());
+      } else {
+        wide.seek(wide.position() + 2 * buffer->size());
+        wide_buffer->clear();
+      }
+      wide_dirty_ = false;
       *pos = 0;
     }
-    const chb::gen::Edge& edge = (*buffer)[(*pos)++];
+    size_t at = (*pos)++;
+    if (wide_dirty_) {
+      // A wide source added within the block: the rest of the block is generated again
+      uint64_t block = wide.position() - 2 * buffer->size();
+      wide_buffer->clear();
+      if (wide_on_) {
+        wide.seek(block + 2 * at);
+        std::vector<chb::gen::Edge> rest = wide.generate(2 * (buffer->size() - at));
+        wide_buffer->assign(2 * at, chb::gen::Edge());
+        wide_buffer->insert(wide_buffer->end(), rest.begin(), rest.end());
+      }
+      wide_dirty_ = false;
+    }
+    const chb::gen::Edge& edge = (*buffer)[at];
     PinSample sample;
     // The second stream is the same sky seen by a second antenna: a copy
     // with its components swapped keeps the streams distinct.
@@ -139,6 +173,11 @@ Bench::Bench(Env& env_, const chb::gen::GenConfig& gen_cfg)
       sample.i[s] = s ? edge.q : edge.i;
       sample.q[s] = s ? edge.i : edge.q;
     }
+    if (!wide_buffer->empty())
+      for (int e = 0; e < 2; e++) {
+        sample.wide_i[e] = (*wide_buffer)[2 * at + e].i;
+        sample.wide_q[e] = (*wide_buffer)[2 * at + e].q;
+      }
     return sample;
   });
   env.trk().on_record = [this](const Record& record) { on_trk(record); };
@@ -159,7 +198,8 @@ void Bench::bring_up(unsigned trk_log2, unsigned meas_log2)
   env.check(CHB_FIELD_GET(build, CHB_BUILD_NUM_STREAMS_SHIFT, CHB_BUILD_NUM_STREAMS_MASK) == unsigned(NUM_STREAMS) &&
                 CHB_FIELD_GET(build, CHB_BUILD_NUM_CHAN_SHIFT, CHB_BUILD_NUM_CHAN_MASK) == 64 &&
                 bool(build & CHB_BUILD_HAS_ITF) == (NUM_STREAMS == 2) &&
-                bool(build & CHB_BUILD_HAS_LOOP) == (NUM_STREAMS == 2),
+                bool(build & CHB_BUILD_HAS_LOOP) == (NUM_STREAMS == 2) &&
+                bool(build & wide_reg::kBuildHasWide) == HAS_WIDE,
             strf("BUILD 0x%08x does not match the build", build));
   env.setup_rings(trk_log2, meas_log2);
   if (real_if_) env.wr(CHB_FE_IF_STEP, if_step_);
@@ -211,6 +251,7 @@ chb::JudgeContext Bench::context_before()
   ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
   ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
   ctx.ring_wr_word_min = env.ring_wr_word();
+  if (HAS_WIDE) ctx.ring2_wr_word_min = env.ring2_wr_word();
   ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   ctx.epoch_done_min = ctx.epoch_done_valid ? env.sample_of(done) : 0;
@@ -222,7 +263,8 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
 {
   chb::JudgeContext ctx = context_before();
 
-  uint64_t index = env.index_of(cmd.idx);
+  uint32_t stream = cmd.op == chb::kOpStart ? cmd.stream : model.channel(cmd.channel).stream;
+  uint64_t index = env.index_in(stream, cmd.idx);
   write_cmd_reg(CHB_CMD_IDX_LO, uint32_t(index));
   write_cmd_reg(CHB_CMD_IDX_HI, uint32_t(index >> 32) & 0xFFFF);
   if (cmd.op == chb::kOpStart) {
@@ -230,7 +272,8 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
     write_cmd_reg(CHB_CMD_CODE_PHASE_FRAC, uint32_t(cmd.code_phase));
     write_cmd_reg(CHB_CMD_CODE_PHASE_INT, (uint32_t(cmd.code_phase >> 32) & CHB_CMD_CODE_PHASE_INT_MASK) |
                                               ((cmd.sec_index & CHB_CMD_SEC_IDX_MASK) << CHB_CMD_SEC_IDX_SHIFT));
-    write_cmd_reg(CHB_CMD_CODE, chb_cmd_code(cmd.code_len, cmd.stream, cmd.sec_len));
+    write_cmd_reg(CHB_CMD_CODE, chb_cmd_code(cmd.code_len, cmd.stream & 1, cmd.sec_len) |
+                                    (((cmd.stream >> 1) & 1) << wide_reg::kCmdStreamHiShift));
   }
   if (cmd.op == chb::kOpStart || cmd.op == chb::kOpUpdate) {
     write_cmd_reg(CHB_CMD_CARR_RATE, uint32_t(cmd.carr_rate));
@@ -241,6 +284,7 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
   CmdResult result = env.issue(cmd.channel, cmd.op);
 
   ctx.ring_wr_word_max = env.ring_wr_word();
+  if (HAS_WIDE) ctx.ring2_wr_word_max = env.ring2_wr_word();
   bool done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   ctx.epoch_done_max = done_valid ? env.sample_of(done) : 0;
@@ -249,7 +293,8 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
     ctx.epoch_done_min = 0;
   }
 
-  if (model.advanced() > cmd.idx && cmd.op != chb::kOpCancel && result.code == chb::kAccepted)
+  uint64_t advanced = stream == uint32_t(chb::kStreamWide) ? 2 * model.advanced() : model.advanced();
+  if (advanced > cmd.idx && cmd.op != chb::kOpCancel && result.code == chb::kAccepted)
     env.check(false, strf("harness: channel %d command at %llu accepted after the model ran to %llu (missing hold)",
                           cmd.channel, (unsigned long long)cmd.idx, (unsigned long long)model.advanced()));
   std::string why;
@@ -268,6 +313,7 @@ void Bench::note_accepted(const Command& cmd)
     int ch = cmd.channel;
     if (cmd.op == chb::kOpStart) {
       track_[ch].start(cmd);
+      stream_[ch] = cmd.stream;
       active_[ch] = true;
       have_k_[ch] = false;
       int_changed_[ch] = false;
@@ -288,6 +334,22 @@ void Bench::note_accepted(const Command& cmd)
 
 Command Bench::start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream) const
 {
+  if (stream == uint32_t(chb::kStreamWide)) {
+    uint32_t length = sat < wide_len_.size() ? wide_len_[sat] : chb::gen::kL5Chips;
+    Command cmd;
+    cmd.op = chb::kOpStart;
+    cmd.channel = ch;
+    cmd.idx = sample;
+    cmd.carr_phase = wide.carr_phase_word(sat, double(sample));
+    cmd.carr_rate = wide.carr_rate_word(sat, double(sample));
+    cmd.code_phase = wide.code_phase_word(sat, double(sample), length);
+    cmd.code_rate = wide.code_rate_word(sat, double(sample));
+    cmd.code_len = length;
+    cmd.stream = stream;
+    cmd.sec_len = 1;
+    cmd.int_len = int_len;
+    return cmd;
+  }
   Command cmd;
   cmd.op = chb::kOpStart;
   cmd.channel = ch;
@@ -309,8 +371,9 @@ Command Bench::update_for(int ch, size_t sat, uint64_t sample) const
   cmd.op = chb::kOpUpdate;
   cmd.channel = ch;
   cmd.idx = sample;
-  cmd.carr_rate = gen.carr_rate_word(sat, double(sample));
-  cmd.code_rate = gen.code_rate_word(sat, double(sample));
+  const chb::gen::SigGen& sky = stream_[ch & 63] == uint32_t(chb::kStreamWide) ? wide : gen;
+  cmd.carr_rate = sky.carr_rate_word(sat, double(sample));
+  cmd.code_rate = sky.code_rate_word(sat, double(sample));
   return cmd;
 }
 
@@ -321,6 +384,72 @@ Command Bench::stop_at(int ch, uint64_t sample)
   cmd.channel = ch;
   cmd.idx = sample;
   return cmd;
+}
+
+// WIDE STREAM
+
+size_t Bench::add_wide(const chb::gen::Satellite& sat)
+{
+  wide.add(sat);
+  wide_len_.push_back(sat.prn > 0 ? 1023u : uint32_t(std::max<size_t>(1, sat.chips.size())));
+  drive_wide(true);
+  return wide_len_.size() - 1;
+}
+
+size_t Bench::add_l5(int prn, const chb::gen::Satellite& motion)
+{
+  std::array<chb::gen::Satellite, 2> parts = chb::gen::SigGen::l5_signal(prn, motion);
+  size_t first = add_wide(parts[0]);
+  add_wide(parts[1]);
+  return first;
+}
+
+void Bench::add_wide(const chb::gen::Tone& tone)
+{
+  wide.add(tone);
+  drive_wide(true);
+}
+
+void Bench::add_wide(const chb::gen::Pulse& pulse)
+{
+  wide.add(pulse);
+  drive_wide(true);
+}
+
+void Bench::drive_wide(bool on)
+{
+  env.check(!on || HAS_WIDE, "harness: a wide source in a build without the wide stream");
+  if (on != wide_on_) wide_dirty_ = true;
+  wide_on_ = on;
+}
+
+void Bench::config_l5(int ch, int prn, bool pilot)
+{
+  chb::ChannelConfig cfg;
+  cfg.set_gps_l5(prn, pilot);
+  config_channel(ch, cfg);
+}
+
+uint64_t Bench::hold_point(const Command& cmd) const
+{
+  uint32_t stream = cmd.op == chb::kOpStart ? cmd.stream : model.channel(cmd.channel).stream;
+  return stream == uint32_t(chb::kStreamWide) ? cmd.idx / 2 : cmd.idx;
+}
+
+uint64_t Bench::advanced_in(int ch) const
+{
+  return stream_[ch & 63] == uint32_t(chb::kStreamWide) ? 2 * model.advanced() : model.advanced();
+}
+
+uint64_t Bench::record_sample(const Record& record)
+{
+  uint64_t index = record.data[1] & chb::kIndexMask;
+  uint32_t stream = 0;
+  if (record.type == CHB_REC_DUMP)
+    stream = uint32_t(record.data[0] >> 60) & 3;
+  else if (record.type == CHB_REC_LOOP)
+    stream = stream_[(record.data[0] >> 48) & 0x3F];
+  return env.sample_in(stream, index);
 }
 
 void Bench::release(uint64_t sample)
@@ -412,7 +541,7 @@ void Bench::match()
     }
     while (!design.empty()) {
       uint64_t sample = record_sample(design.front());
-      if (sample >= model.advanced()) break;
+      if (sample >= advanced_in(ch)) break;
       env.check(false, strf("channel %d: dump closed at %llu that the model does not produce", ch,
                             (unsigned long long)sample));
       design.pop_front();
@@ -427,7 +556,7 @@ void Bench::match()
     }
     while (!design_loops.empty()) {
       uint64_t sample = record_sample(design_loops.front());
-      if (sample >= model.advanced()) break;
+      if (sample >= advanced_in(ch)) break;
       env.check(false, strf("channel %d: loop record for the dump at %llu that the model does not produce", ch,
                             (unsigned long long)sample));
       design_loops.pop_front();
@@ -464,6 +593,7 @@ void Bench::on_trk(const Record& record)
     markers_.push_back(record);
   } else if (record.type == CHB_REC_LOOP && NUM_STREAMS == 2) {
     chb::LoopRecord loop;
+    loop.stream = stream_[(record.data[0] >> 48) & 0x3F];
     chb::decode_loop_record(record.data, loop, env.first_index());
     // A loop record directly follows the dump it was computed from
     bool follows = prev_type == CHB_REC_DUMP && prev_channel == loop.channel && prev_sample == loop.dump_sample;
@@ -661,14 +791,16 @@ void Bench::compare_epoch(const Record& record)
     uint64_t w0 = record.data[2 + 3 * ch], w1 = record.data[3 + 3 * ch], w2 = record.data[4 + 3 * ch];
     bool valid = (w0 >> 46) & 1;
     const PhaseTrack& track = track_[ch];
+    // A wide channel latches at 2E
+    uint64_t at = stream_[ch] == uint32_t(chb::kStreamWide) ? 2 * sample : sample;
     // The track holds the latest start only
-    if (valid && sample >= track.start_sample() && !track.active_at(sample))
+    if (valid && at >= track.start_sample() && !track.active_at(at))
       env.check(false, strf("epoch %llu: valid entry for channel %d, which is not active there",
                             (unsigned long long)sample, ch));
-    if (!valid || !track.active_at(sample)) continue;
+    if (!valid || !track.active_at(at)) continue;
     uint64_t carrier = (w1 & 0xFFFFFFFF00000000ull) | (w2 & 0xFFFFFFFFull);
-    env.check((w0 & ((1ull << 46) - 1)) == track.code_phase(sample) && uint32_t(w1) == track.periods(sample) &&
-                  carrier == track.carrier(sample),
+    env.check((w0 & ((1ull << 46) - 1)) == track.code_phase(at) && uint32_t(w1) == track.periods(at) &&
+                  carrier == track.carrier(at),
               strf("epoch %llu channel %d: phases differ from start plus rates times elapsed samples",
                    (unsigned long long)sample, ch));
   }
@@ -701,13 +833,23 @@ void Bench::set_epochs(const chb::EpochConfig& cfg, bool enable)
   epoch_cfg_ = cfg;
 }
 
+void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings, const chb::FeSettings& wide_settings)
+{
+  wide_settings_ = wide_settings;
+  fe_apply(settings);
+}
+
 void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings)
 {
+  // Every write carries the wide path's fields as well, which a build without them ignores
+  uint32_t wide_dc = HAS_WIDE ? (wide_settings_.dc_shift & 15) << wide_reg::kDcShiftShift : 0;
+  uint32_t wide_itf = HAS_WIDE ? (wide_settings_.itf_ctrl & 7) << wide_reg::kItfCtrlShift : 0;
   env.wr(CHB_FE_GAIN0, settings[0].gain);
   env.wr(CHB_FE_GAIN1, settings[1].gain);
-  env.wr(CHB_FE_DC_SHIFT, settings[0].dc_shift | (settings[1].dc_shift << 4));
+  if (HAS_WIDE) env.wr(wide_reg::kFeGain2, wide_settings_.gain);
+  env.wr(CHB_FE_DC_SHIFT, settings[0].dc_shift | (settings[1].dc_shift << 4) | wide_dc);
   env.wr(CHB_FE_HIST_CFG, settings[0].hist_log2);
-  env.wr(CHB_ITF_CTRL, chb_itf_ctrl(0, settings[0].itf_ctrl & 7) | chb_itf_ctrl(1, settings[1].itf_ctrl & 7));
+  env.wr(CHB_ITF_CTRL, chb_itf_ctrl(0, settings[0].itf_ctrl & 7) | chb_itf_ctrl(1, settings[1].itf_ctrl & 7) | wide_itf);
   env.wr(CHB_ITF_BLANK, settings[0].itf_blank);
   env.wr(CHB_ITF_NOTCH_MU, settings[0].itf_mu);
   uint64_t before = now();
@@ -727,7 +869,11 @@ void Bench::fe_apply(const std::array<chb::FeSettings, 2>& settings)
   per_stream[1].hist_log2 = settings[0].hist_log2;
   per_stream[1].itf_blank = settings[0].itf_blank;
   per_stream[1].itf_mu = settings[0].itf_mu;
-  model.fe_apply(per_stream.data(), applied);
+  chb::FeSettings wide_model = wide_settings_;
+  wide_model.hist_log2 = settings[0].hist_log2;
+  wide_model.itf_blank = settings[0].itf_blank;
+  wide_model.itf_mu = settings[0].itf_mu;
+  model.fe_apply(per_stream.data(), applied, wide_model);
   release(before);
 }
 
@@ -745,8 +891,9 @@ void Bench::note_break()
                                           design_q_[ch].size()));
     // Samples still in flight at the break are never processed, so a dump
     // the model closes near the end of the inputs may be missing.
+    uint64_t scale = stream_[ch] == uint32_t(chb::kStreamWide) ? 2 : 1;
     for (const chb::Dump& dump : model_q_[ch]) {
-      if (expect.allow_gaps || dump.epoch_sample + expect.break_lag >= inputs) {
+      if (expect.allow_gaps || dump.epoch_sample + scale * expect.break_lag >= scale * inputs) {
         skipped_++;
         continue;
       }
@@ -758,7 +905,7 @@ void Bench::note_break()
     env.check(design_loop_q_[ch].empty(), strf("channel %d: %zu loop records before the break that the model does "
                                                "not produce", ch, design_loop_q_[ch].size()));
     for (const chb::LoopRecord& loop : model_loop_q_[ch])
-      env.check(expect.allow_gaps || loop.dump_sample + expect.break_lag >= inputs,
+      env.check(expect.allow_gaps || loop.dump_sample + scale * expect.break_lag >= scale * inputs,
                 strf("channel %d: loop record for the dump at %llu before the break is missing", ch,
                      (unsigned long long)loop.dump_sample));
     design_loop_q_[ch].clear();
@@ -799,9 +946,10 @@ void Bench::finish(uint64_t lead)
   // Stop every channel the model holds as armed or active
   uint64_t stop = now() + lead;
   for (int ch = 0; ch < chb::kChannels; ch++) {
-    if (model.channel(ch).state == 0 || track_[ch].stop_sample() <= stop) continue;
+    uint64_t own = model.channel(ch).stream == uint32_t(chb::kStreamWide) ? 2 * stop : stop;
+    if (model.channel(ch).state == 0 || track_[ch].stop_sample() <= own) continue;
     hold(stop);
-    uint32_t outcome = command(stop_at(ch, stop));
+    uint32_t outcome = command(stop_at(ch, own));
     env.check(outcome == chb::kAccepted, strf("channel %d: closing stop refused (%u)", ch, outcome));
   }
   run_to(stop + 64);

@@ -71,6 +71,7 @@ class Bench {
   Env& env;
   chb::Model model;
   chb::gen::SigGen gen;
+  chb::gen::SigGen wide;  // sky of the wide stream, in wide samples (see WIDE STREAM)
   Expectations expect;
 
   // Bring-up: reset, rings, front end running, time valid
@@ -119,8 +120,31 @@ class Bench {
   uint64_t loops_checked() const { return loops_checked_; }
   std::vector<chb::LoopRecord>& design_loops(int ch) { return loop_log_[ch]; }
 
-  // Sample of the index in word 1 of a dump, loop or epoch record
-  uint64_t record_sample(const Record& record) { return env.sample_of(record.data[1] & chb::kIndexMask); }
+  // Sample of the index in word 1 of a dump, loop or epoch record, in the channel's stream
+  uint64_t record_sample(const Record& record);
+
+  // WIDE STREAM
+  // With HAS_WIDE the pins i_wide_i/q carry the wide sky, two wide samples per clock edge,
+  // and the model takes what the pins took. A wide channel (stream 2) is started, updated,
+  // stopped and checked like any other: every sample of a command for it, its dumps, loop
+  // records and PhaseTrack are in wide samples counted from the front-end start (wide
+  // sample m is edge m / 2), and its epoch entries latch at wide sample 2E. start_for and
+  // update_for take the wide sky's satellites for it, and hold_point gives the main sample
+  // to hold for a command. The pins carry zeros until a wide source is added, and a
+  // source added later joins from the next edge the pins take.
+  size_t add_wide(const chb::gen::Satellite& sat);              // index in the wide sky
+  size_t add_l5(int prn, const chb::gen::Satellite& motion);    // I5 index, Q5 the next one
+  void add_wide(const chb::gen::Tone& tone);
+  void add_wide(const chb::gen::Pulse& pulse);                  // start, length, period in wide samples
+  void drive_wide(bool on);                                     // noise alone once on
+  bool wide_driven() const { return wide_on_; }
+  void config_l5(int ch, int prn, bool pilot);
+  uint32_t stream_of(int ch) const { return stream_[ch & 63]; } // of the channel's latest start
+  uint64_t hold_point(const chb::Command& cmd) const;
+  uint64_t now_in(uint32_t stream) { return stream == uint32_t(chb::kStreamWide) ? 2 * now() : now(); }
+  // FE_APPLY with the wide path's gain, DC shift and ITF_CTRL bits (the shared fields come
+  // from settings[0]); the form above keeps the wide settings of the last apply
+  void fe_apply(const std::array<chb::FeSettings, 2>& settings, const chb::FeSettings& wide_settings);
 
   // Stream break caused by the test
   void note_break();
@@ -156,6 +180,12 @@ class Bench {
   chb::JudgeContext context_before();
 
   std::unique_ptr<Feed> feed_;
+  uint64_t advanced_in(int ch) const;
+  bool wide_on_ = false;
+  bool wide_dirty_ = false;
+  std::vector<uint32_t> wide_len_;  // code length of each wide satellite
+  std::array<uint32_t, chb::kChannels> stream_{};
+  chb::FeSettings wide_settings_;
   bool real_if_ = false;
   uint32_t if_step_ = 0;
   std::multiset<uint64_t> holds_;

@@ -53,21 +53,25 @@ inline chb::EpochConfig epochs_1ms(Env& env, uint64_t first)
   return cfg;
 }
 
-// Start one channel at a sample, with the model held there until it is judged.
+// Start one channel at a sample, with the model held there until it is judged. On the
+// wide stream (stream 2) the sample is a wide sample and sat a satellite of bench.wide.
 inline uint32_t start_channel(Bench& bench, int ch, size_t sat, uint64_t sample, uint32_t int_len,
                               uint32_t stream = 0)
 {
-  bench.hold(sample);
-  uint32_t outcome = bench.command(bench.start_for(ch, sat, sample, int_len, stream));
-  bench.release(sample);
+  chb::Command cmd = bench.start_for(ch, sat, sample, int_len, stream);
+  uint64_t held = bench.hold_point(cmd);
+  bench.hold(held);
+  uint32_t outcome = bench.command(cmd);
+  bench.release(held);
   return outcome;
 }
 
 inline uint32_t issue(Bench& bench, const chb::Command& cmd, uint32_t* discarded = nullptr)
 {
-  bench.hold(cmd.idx);
+  uint64_t held = bench.hold_point(cmd);
+  bench.hold(held);
   uint32_t outcome = bench.command(cmd, discarded);
-  bench.release(cmd.idx);
+  bench.release(held);
   return outcome;
 }
 

@@ -46,6 +46,12 @@ uint64_t Env::sample_of(uint64_t index)
   return taken + uint64_t(chb::index_diff(index, index_of(taken)));
 }
 
+uint64_t Env::wide_sample_of(uint64_t index)
+{
+  uint64_t taken = 2 * samples_->taken();
+  return taken + uint64_t(chb::index_diff(index, wide_index_of(taken)));
+}
+
 uint64_t Env::rd48(uint32_t lo, uint32_t hi)
 {
   uint32_t low = rd(lo);

@@ -18,6 +18,22 @@
 
 namespace tb {
 
+// Wide stream registers, until the register header has them
+namespace wide_reg {
+constexpr uint32_t kBuildHasWide = 1u << 5;
+constexpr uint32_t kFeGain2 = 0x138;
+constexpr uint32_t kFeHist2 = 0x180;  // + 4b, b = 0..7
+constexpr uint32_t kRing2WrWordLo = 0x1A0;
+constexpr uint32_t kRing2WrWordHi = 0x1A4;
+constexpr uint32_t kItfNotchFreq0 = 0x240;
+constexpr uint32_t kItfNotchFreq1 = 0x244;
+constexpr uint32_t kItfBlanked = 0x248;
+constexpr uint32_t kItfLock = 0x24C;
+constexpr unsigned kDcShiftShift = 8;   // FE_DC_SHIFT 11:8
+constexpr unsigned kItfCtrlShift = 8;   // ITF_CTRL 10:8
+constexpr unsigned kCmdStreamHiShift = 17;  // CMD_CODE bit 17, stream bit 1
+}  // namespace wide_reg
+
 struct Options {
   std::string test;
   uint64_t seed = 0;
@@ -102,6 +118,21 @@ class Env {
   uint64_t sample_of(uint64_t index);
   uint64_t word_count_of(uint64_t word) const { return (word - first_index_ / 16) & chb::kWordMask; }
   uint64_t ring_wr_word() { return word_count_of(rd48(CHB_RING_WR_WORD_LO, CHB_RING_WR_WORD_HI)); }
+  // The same in the wide index: wide sample m has the index 2 N + m, and the wide pins
+  // have taken twice as many samples as the main ones
+  uint64_t wide_index_of(uint64_t sample) const { return (2 * first_index_ + sample) & chb::kIndexMask; }
+  uint64_t wide_sample_of(uint64_t index);
+  uint64_t wide_word_count_of(uint64_t word) const { return (word - first_index_ / 8) & chb::kWordMask; }
+  uint64_t ring2_wr_word() { return wide_word_count_of(rd48(wide_reg::kRing2WrWordLo, wide_reg::kRing2WrWordHi)); }
+  // Index and sample of a stream: wide for stream 2, main otherwise
+  uint64_t index_in(uint32_t stream, uint64_t sample) const
+  {
+    return stream == uint32_t(chb::kStreamWide) ? wide_index_of(sample) : index_of(sample);
+  }
+  uint64_t sample_in(uint32_t stream, uint64_t index)
+  {
+    return stream == uint32_t(chb::kStreamWide) ? wide_sample_of(index) : sample_of(index);
+  }
   uint64_t now_index() { return (rd48(CHB_TIME_NOW_LO, CHB_TIME_NOW_HI) - first_index_) & chb::kIndexMask; }
   // Run until the pins have taken this many samples, polling the rings.
   void run_to_sample(uint64_t index);

@@ -2,7 +2,7 @@
 
 namespace tb {
 
-SampleDriver::SampleDriver(Sim& sim, uint64_t seed) : sim_(sim), rng_(seed)
+SampleDriver::SampleDriver(Sim& sim, uint64_t seed) : sim_(sim), rng_(seed), wide_rng_(seed ^ 0x77696465ull)
 {
   drive();
 }
@@ -44,6 +44,13 @@ void SampleDriver::drive()
       sample.i[s] = int8_t(rng_());
       sample.q[s] = int8_t(rng_());
     }
+    // The junk of the wide pins comes from a generator of its own, so that the main
+    // pins see the same junk with or without them
+    if (TB_WIDE_PORTS)
+      for (int e = 0; e < 2; e++) {
+        sample.wide_i[e] = int8_t(wide_rng_());
+        sample.wide_q[e] = int8_t(wide_rng_());
+      }
   }
   uint64_t i_bus = 0, q_bus = 0;
   for (int s = 0; s < NUM_STREAMS; s++) {
@@ -52,6 +59,10 @@ void SampleDriver::drive()
   }
   top.i_smp_i = i_bus;
   top.i_smp_q = q_bus;
+#if TB_WIDE_PORTS
+  top.i_wide_i = uint16_t(uint8_t(sample.wide_i[0]) | (uint16_t(uint8_t(sample.wide_i[1])) << 8));
+  top.i_wide_q = uint16_t(uint8_t(sample.wide_q[0]) | (uint16_t(uint8_t(sample.wide_q[1])) << 8));
+#endif
 }
 
 void PpsMonitor::post_core()

@@ -13,6 +13,8 @@ namespace tb {
 struct PinSample {
   std::array<int8_t, NUM_STREAMS> i{};
   std::array<int8_t, NUM_STREAMS> q{};
+  std::array<int8_t, 2> wide_i{};  // wide samples 2n and 2n + 1
+  std::array<int8_t, 2> wide_q{};
 };
 
 // Drives the sample pins. Sample n of a run is taken at the n-th rising edge
@@ -44,6 +46,7 @@ class SampleDriver : public Agent {
 
   Sim& sim_;
   std::mt19937_64 rng_;
+  std::mt19937_64 wide_rng_;
   Source source_;
   bool running_ = false;
   uint64_t taken_ = 0;

@@ -14,10 +14,18 @@
 #ifndef TB_NUM_STREAMS
 #define TB_NUM_STREAMS 2
 #endif
+// The build's HAS_WIDE, and whether the top has the wide pins at all
+#ifndef TB_HAS_WIDE
+#define TB_HAS_WIDE 0
+#endif
+#ifndef TB_WIDE_PORTS
+#define TB_WIDE_PORTS 0
+#endif
 
 namespace tb {
 
 constexpr int NUM_STREAMS = TB_NUM_STREAMS;
+constexpr bool HAS_WIDE = TB_HAS_WIDE != 0;
 
 struct Fatal : std::runtime_error {
   using std::runtime_error::runtime_error;
