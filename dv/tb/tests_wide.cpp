@@ -197,30 +197,6 @@ uint64_t last_dump_sample(Bench& bench, int ch)
 
 // SEARCHES
 
-// A wide L5 request of 4,096 bins and one code period per coherent sum
-chb::AcqRequest wide_l5_request(Env& env, int prn, bool pilot, uint64_t c0)
-{
-  double fs = wide_rate(env);
-  chb::AcqRequest q;
-  q.code.set_gps_l5(prn, pilot);
-  q.code.size = 2;
-  q.stream = WIDE;
-  q.c0 = c0;
-  q.dec_step = uint32_t(std::llround(4.0 * 4096 / (fs * 1e-3) * 4294967296.0));
-  q.quant = 3;
-  q.coh = 1;
-  q.ncoh = 1;
-  q.dopp_count = 1;
-  q.phases = 4;
-  q.thresh = 13 * 256;
-  q.conf_n = 0;
-  q.conf_m = 0;
-  q.excl = 1;
-  q.chip_rate = uint32_t(std::llround(chb::gen::kL5ChipHz / fs * 4294967296.0));
-  q.aid = uint32_t(4294967296.0 / 115.0);
-  return q;
-}
-
 int32_t wide_dopp_word(Env& env, double hz, uint32_t dec_step)
 {
   return int32_t(std::llround(hz / (wide_rate(env) * double(dec_step) / 4294967296.0) * 4294967296.0));
@@ -526,14 +502,13 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
 
   // A search whose capture straddles the wrap and whose handoff comes after it
   AcqDriver acq(bench);
-  chb::AcqRequest q = wide_l5_request(env, 1, false, wrap - 6000);
+  chb::AcqRequest q = acq.l5(1, false, wrap - 6000, 1);
   q.code = chb::AcqCode();
   q.code.set_gps_ca(14);
   q.code.size = 0;
   q.dec_step = uint32_t(std::llround(4.0 * 1024 * chb::gen::kL5ChipHz / 1023.0 / wide_rate(env) * 4294967296.0));
   q.dopp_start = wide_dopp_word(env, 1500.0, q.dec_step);
   q.dopp_step = wide_dopp_word(env, 5000.0, q.dec_step);
-  q.excl = 2;
   q.hand_en = true;
   q.hand_chan = handed;
   q.hand_int = 1;
@@ -684,16 +659,15 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
 TB_TEST(wide_acq, seed_wide_acq, true)
 {
   Bench bench(env, gen_config(env));
+  AcqDriver acq(bench);
   double fs = wide_rate(env);
   const uint64_t capture = 16 * 1200 + 3;
 
   // Q5 of PRN 2 at 45 dB-Hz on a Doppler bin centre, in the all-zero first five periods of its
-  // NH20 from the capture on
-  chb::AcqRequest q = wide_l5_request(env, 2, true, capture);
-  q.dopp_count = 3;
-  q.dopp_step = wide_dopp_word(env, 500.0, q.dec_step);
+  // NH20 from the capture on. Three bins of 500 Hz, four phases and 1 ms.
   double doppler = 500.0 * 7;
-  q.dopp_start = wide_dopp_word(env, doppler, q.dec_step) - q.dopp_step;
+  chb::AcqRequest q = acq.l5(2, true, capture, 3, doppler);
+  q.excl = 1;
   chb::gen::Satellite weak = l5_sat(env, 2, true, 45.0, doppler);
   weak.code_phase = 0.0;
   double rate = weak.chip_hz * (1.0 + doppler / weak.carrier_hz) / fs;
@@ -711,7 +685,6 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   q.hand_lead = 300;
 
   // The search reads its capture live, detects and hands off
-  AcqDriver acq(bench);
   bench.run_to(16 * 400);
   AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 12000000);
   expect_wide_found(bench, q, out, 0, L5_LENGTH, doppler, "Q5 at 45 dB-Hz");
@@ -747,9 +720,9 @@ TB_TEST(wide_acq, seed_wide_acq, true)
       best = c0;
     }
   }
-  chb::AcqRequest e = wide_l5_request(env, 3, false, best);
+  chb::AcqRequest e = acq.l5(3, false, best, 1);
   e.phases = 1;
-  e.dopp_start = 0;
+  e.excl = 1;
   out = acq.search(e, "I5 on a bin edge", 12000000);
   expect_wide_found(bench, e, out, 1, L5_LENGTH, 0.0, "I5 on a bin edge");
   uint32_t apart = chb::acq::bin_distance(out.result.second_bin, out.result.pk_bin, 4096);
