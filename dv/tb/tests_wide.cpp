@@ -917,6 +917,36 @@ WideItfRead check_wide_itf(Bench& bench, const char* what)
   return r;
 }
 
+// The last histogram window of every stream against the model, FE_HIST2 counting wide components
+void check_wide_hist(Bench& bench, const char* what)
+{
+  Env& env = bench.env;
+  uint32_t seq = 0;
+  std::array<std::array<uint32_t, 8>, 3> counts{};
+  bool steady = false;
+  for (int tries = 0; tries < 4 && !steady; tries++) {
+    seq = env.rd(CHB_FE_HIST_SEQ);
+    for (unsigned s = 0; s < 3; s++)
+      for (unsigned b = 0; b < 8; b++)
+        counts[s][b] = env.rd(s == WIDE ? wide_reg::kFeHist2 + 4 * b : chb_fe_hist(s, b));
+    steady = env.rd(CHB_FE_HIST_SEQ) == seq;
+  }
+  env.check(steady, strf("%s: FE_HIST_SEQ moved during four reads in a row", what));
+  if (!steady || seq == 0) return;
+  for (int s : {0, 1, int(WIDE)}) {
+    const chb::HistWindow* window = nullptr;
+    for (const chb::HistWindow& w : bench.model.hist(s))
+      if (w.seq == seq) window = &w;
+    if (!window) {
+      env.check(false, strf("%s: the model has no histogram window %u of stream %d", what, seq, s));
+      continue;
+    }
+    for (unsigned b = 0; b < 8; b++)
+      env.check(counts[s][b] == window->count[b], strf("%s: histogram window %u stream %d bin %u: %u, model %u", what,
+                                                       seq, s, b, counts[s][b], window->count[b]));
+  }
+}
+
 }  // namespace
 
 TB_TEST(wide_itf, seed_wide_itf, true)
@@ -957,6 +987,7 @@ TB_TEST(wide_itf, seed_wide_itf, true)
   for (auto& s : main_settings) {
     s.itf_blank = wide.itf_blank;
     s.itf_mu = wide.itf_mu;
+    s.hist_log2 = 12;
   }
   bench.fe_apply(main_settings, wide);
 
@@ -977,6 +1008,7 @@ TB_TEST(wide_itf, seed_wide_itf, true)
   while (bench.now() < end) {
     bench.run_to(std::min(end, bench.now() + 8192));
     last = check_wide_itf(bench, "wide interference");
+    check_wide_hist(bench, "wide interference");
   }
   bench.finish();
 
