@@ -355,7 +355,8 @@ void AcqDriver::note_core_reset()
 
 uint32_t AcqDriver::truth_offset(const chb::AcqRequest& req, size_t sat, uint32_t length) const
 {
-  double chips = bench.gen.code_phase(sat, double(req.c0));
+  const chb::gen::SigGen& sky = req.stream == uint32_t(chb::kStreamWide) ? bench.wide : bench.gen;
+  double chips = sky.code_phase(sat, double(req.c0));
   double frac = std::fmod(chips, double(length)) / double(length);
   double period = 4.0 * req.bins();
   return uint32_t(std::llround(std::fmod(period * (1.0 - frac), period))) % uint32_t(period);
@@ -363,9 +364,11 @@ uint32_t AcqDriver::truth_offset(const chb::AcqRequest& req, size_t sat, uint32_
 
 uint32_t AcqDriver::truth_dopp(const chb::AcqRequest& req, size_t sat) const
 {
-  double hz = bench.gen.doppler(sat, double(req.c0));
-  double step = dopp_hz(req.dopp_step, req.dec_step);
-  double start = dopp_hz(req.dopp_start, req.dec_step);
+  bool wide = req.stream == uint32_t(chb::kStreamWide);
+  double hz = (wide ? bench.wide : bench.gen).doppler(sat, double(req.c0));
+  double scale = wide ? 2.0 : 1.0;  // dopp_hz takes the main sample rate
+  double step = scale * dopp_hz(req.dopp_step, req.dec_step);
+  double start = scale * dopp_hz(req.dopp_start, req.dec_step);
   return uint32_t(std::lround((hz - start) / step));
 }
 

@@ -66,7 +66,8 @@ class AcqDriver {
   // The running search will end with an error the test caused
   void expect_overruns(uint32_t min, uint32_t max) { overruns_min_ = min, overruns_max_ = max; }
 
-  // Truth of the generated sky: 4k + p and Doppler bin of a satellite in a request
+  // Truth of the generated sky: 4k + p and Doppler bin of a satellite in a request (of
+  // bench.wide for a wide search)
   uint32_t truth_offset(const chb::AcqRequest& req, size_t sat, uint32_t length = 1023) const;
   uint32_t truth_dopp(const chb::AcqRequest& req, size_t sat) const;
   void expect_found(const chb::AcqRequest& req, const AcqOutcome& out, size_t sat, const std::string& what,
