@@ -1147,6 +1147,82 @@ int run_sensitivity(uint32_t trials) {
   return 0;
 }
 
+// WIDE STREAM
+
+// An L5 search of the wide ring at 130.9408 Msps: the generator's I5 and Q5 through the wide
+// front end, C0 and the handoff sample in wide samples, the handoff on stream 2
+void test_wide_search() {
+  BuildConfig build;
+  build.has_wide = true;
+  Model model(build);
+  gen::GenConfig main_cfg;
+  main_cfg.fs = kFs;
+  main_cfg.noise_sigma = 8.0;
+  main_cfg.seed = 0x71de0a01;
+  gen::SigGen wide(gen::SigGen::wide_config(main_cfg));
+  gen::Satellite motion;
+  motion.cn0_dbhz = 56.0;
+  motion.doppler_hz = -1800.0;
+  motion.code_phase = 4321.25;
+  motion.carr_phase = 0.3;
+  for (const gen::Satellite& part : gen::SigGen::l5_signal(2, motion)) wide.add(part);
+
+  const double fs = 2.0 * kFs;
+  AcqRequest q;
+  q.code.set_gps_l5(2, false);
+  q.code.size = 2;
+  q.stream = kStreamWide;
+  q.c0 = 6000;
+  q.dec_step = uint32_t(std::llround(4294967296.0 / (fs * 1e-3 / (4.0 * q.bins()))));
+  auto word = [&](double hz) { return int32_t(std::llround(hz / (fs * double(q.dec_step) / 4294967296.0) * 4294967296.0)); };
+  q.quant = 3;
+  q.thresh = 11 * 256;
+  q.conf_n = 0;
+  q.conf_m = 0;
+  q.excl = 1;
+  q.dopp_count = 8;
+  q.phases = 4;
+  q.dopp_step = word(500.0);
+  q.dopp_start = int32_t(word(motion.doppler_hz) - 4 * int64_t(q.dopp_step));
+  q.chip_rate = uint32_t(std::llround(gen::kL5ChipHz / fs * 4294967296.0));
+  q.aid = uint32_t(4294967296.0 / 115.0);
+  q.hand_en = true;
+  q.hand_chan = 9;
+  q.hand_int = 1;
+  q.hand_lead = 40;
+
+  uint64_t need = acq::last_input(0, q.capture_samples(), q.c0, q.dec_step) + 16;
+  model.fe_start(false, 0, 1 << 20);
+  std::vector<gen::Edge> edges = wide.generate(need + 1);
+  for (uint64_t n = 0; 2 * n < need; ++n) {
+    int8_t zero[2] = {0, 0};
+    int8_t wi[2] = {edges[2 * n].i, edges[2 * n + 1].i}, wq[2] = {edges[2 * n].q, edges[2 * n + 1].q};
+    model.fe_input(zero, zero, wi, wq);
+  }
+  AcqEngine engine;
+  std::vector<uint32_t> ram(8192, 0);
+  uint64_t hand_wr = 2 * need / 16 + 100;
+  AcqResult r = engine.run(q, [&model](uint64_t n) { return model.ring_sample(kStreamWide, n); }, ram,
+                           [](uint32_t, uint32_t floor) { return floor; }, hand_wr);
+  double chips_at_c0 = wide.code_phase(0, double(q.c0));
+  uint32_t want = expected_offset(chips_at_c0, gen::kL5Chips, q.bins());
+  uint32_t seen = 4 * r.pk_bin + r.pk_phase;
+  check(r.above && r.pk_dopp == 4 && circ(seen, want, 4 * q.bins()) <= 2, "wide_l5_search",
+        fmt("above %d dopp %u offset %u (want %u)", r.above, r.pk_dopp, seen, want));
+  Command hand = acq_handoff_command(q, r);
+  check(r.hand_armed && hand.stream == 2 && hand.idx == 16 * (hand_wr + q.hand_lead) && hand.code_len == gen::kL5Chips,
+        "wide_l5_handoff", fmt("armed %d stream %u at %llu", r.hand_armed, hand.stream, (unsigned long long)hand.idx));
+  // The handoff phase is the code phase at S_h within about half a step of the search grid,
+  // which is 10,230 / (4 B) = 0.62 chips
+  double truth = std::fmod(wide.code_phase(0, double(hand.idx)), double(gen::kL5Chips));
+  double phase = double(hand.code_phase) / 4294967296.0;
+  double err = std::fabs(phase - truth);
+  err = std::min(err, double(gen::kL5Chips) - err);
+  check(err < 0.4, "wide_l5_handoff_phase", fmt("%.3f chips off", err));
+  std::vector<uint64_t> w = r.record(0, 1 << 20);
+  check(w[1] == (uint64_t(2) << 20) + q.c0 && w[7] == (uint64_t(2) << 20) + r.s_h, "wide_l5_record_indices");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1165,6 +1241,7 @@ int main(int argc, char** argv) {
   test_cache();
   test_searches(dir);
   test_confirmation_and_handoff();
+  test_wide_search();
   std::printf("%d known issues\n", known);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
