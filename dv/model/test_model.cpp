@@ -1446,6 +1446,34 @@ void test_wide() {
                  e0.entry[3].valid && e0.entry[3].code_phase == (uint64_t(3001 - 1000) << 26);
   check(wide_dumps == 1, "wide_channel_dumps", fmt("%g", wide_dumps));
   check(latched, "wide_channel_latch_at_2e");
+  // A loop-owned wide channel: LOOP_DELAY counts wide samples, records carry wide indices
+  Model lm(BuildConfig{2, true, true, true});
+  lm.fe_start(false, 0, 64);
+  for (uint64_t n = 0; n < 30000; ++n) {
+    int8_t zi[2] = {0, 0}, zq[2] = {0, 0};
+    int8_t pi[2] = {int8_t(n % 7 - 3), int8_t(n % 5 - 2)}, pq[2] = {int8_t(n % 3 - 1), int8_t(n % 11 - 5)};
+    lm.fe_input(zi, zq, pi, pq);
+  }
+  ChannelConfig owned;
+  owned.set_gps_l5(1, false);
+  owned.owner = 1;
+  lm.set_channel_config(6, owned);
+  lm.loop().set_delay(1000);
+  Command ls = start_command(6, 2000, kL5Length);
+  ls.stream = kStreamWide;
+  ls.code_rate = 1u << 30;
+  ls.code_phase = uint64_t(10000) << 32;
+  lm.accept(ls);
+  lm.advance_to(29999);
+  std::vector<Dump> owned_dumps = lm.take_dumps();
+  const auto& recs = lm.loop().records;
+  bool loop_ok = !recs.empty() && recs.size() == owned_dumps.size();
+  for (size_t k = 0; loop_ok && k < recs.size(); ++k)
+    loop_ok = recs[k].stream == 2 && recs[k].dump_sample == owned_dumps[k].epoch_sample &&
+              recs[k].update_sample == owned_dumps[k].epoch_sample + 1000 &&
+              (loop_record(recs[k], 0, 64)[1] & kIndexMask) == 128 + owned_dumps[k].epoch_sample;
+  check(loop_ok, "wide_loop_delay_in_wide_samples", fmt("%g records", double(recs.size())));
+
   ChannelView view = t.channel(2);
   check(view.stream == 2 && view.next_sample == 40000, "wide_channel_view", fmt("%g", double(view.next_sample)));
 }

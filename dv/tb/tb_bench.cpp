@@ -418,7 +418,8 @@ void Bench::add_wide(const chb::gen::Pulse& pulse)
 
 void Bench::drive_wide(bool on)
 {
-  env.check(!on || HAS_WIDE, "harness: a wide source in a build without the wide stream");
+  // A build without HAS_WIDE ignores the pins, and the model takes nothing from them
+  env.check(!on || TB_WIDE_PORTS, "harness: a wide source on a top without the wide pins");
   if (on != wide_on_) wide_dirty_ = true;
   wide_on_ = on;
 }

@@ -131,7 +131,8 @@ class Bench {
   // sample m is edge m / 2), and its epoch entries latch at wide sample 2E. start_for and
   // update_for take the wide sky's satellites for it, and hold_point gives the main sample
   // to hold for a command. The pins carry zeros until a wide source is added, and a
-  // source added later joins from the next edge the pins take.
+  // source added later joins from the next edge the pins take. A test that writes the
+  // wide registers itself tells the model through model.fe_apply with the wide settings.
   size_t add_wide(const chb::gen::Satellite& sat);              // index in the wide sky
   size_t add_l5(int prn, const chb::gen::Satellite& motion);    // I5 index, Q5 the next one
   void add_wide(const chb::gen::Tone& tone);
