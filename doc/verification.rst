@@ -825,6 +825,51 @@ Verilator, clocked from C++, with every sample blanked from sample 0, and
 checks the count of every window up to two windows past saturation. It takes
 about 36 minutes (2 million cycles a second) and runs outside CI.
 
+Wide stream
+-----------
+
+The model counts wide samples from the front-end start, two per sample
+clock, so wide sample ``m`` of a run has the wide index ``2N + m`` for a
+first index ``N``. Every value of a wide channel or a wide search (command
+samples, dumps, loop records, ``C0`` and ``S_h``) is kept in these counts,
+and the records add ``2N`` where the main streams add ``N``. Epochs stay in
+main samples, and a wide channel latches epoch ``E`` at wide sample ``2E``.
+The wide front end and interference unit are the main ones stepped once per
+wide sample, with their histogram and snapshot windows aligned to the main
+index, so a wide window ends with wide sample ``2n + 1`` of the main window's
+last sample ``n``.
+
+The self-tests check the new arithmetic against separate computations:
+
+* the wide path's ring bytes and histograms equal those of a main complex
+  front end fed the same samples one per clock, with the gain and DC shift
+  applied at ``2A``;
+* the wide blanker and notches equal a per-sample evaluation of the rules
+  with whole histories of ``g``, the step shift and ``F`` per pair, over
+  40,000 samples with two tones, pulses, a change of step shift and a notch
+  disabled for a while;
+* the two-bit stream fields of ``CMD_CODE``, ``ACQ_CODE``, the dump record
+  and the epoch entry, the ``stream`` refusal with and without ``HAS_WIDE``,
+  the wide ``start_old`` and ``start_epoch`` limits and the wide ``old``
+  limit of a search;
+* a wide channel on a tone latches at ``2E``, a loop-owned wide channel arms
+  its updates ``LOOP_DELAY`` wide samples after each dump, and an L5 search
+  of the wide ring at 130.9408 Msps finds I5 at 56 dB-Hz and hands off on
+  stream 2.
+
+The notch rules leave one point to reading. ``F`` is said to hold while a
+notch is disabled, and the main model already applies the steps of the last
+enabled samples during the first three disabled samples (they are
+``g[n-3]`` terms of the rule). We read the wide rule the same way: the pair
+update runs every pair, and a disabled sample adds ``g = 0`` to its pair's
+sum.
+
+The harness drives ``i_wide_i`` and ``i_wide_q`` only when the top has them
+(dv/tb/tb.mk looks for the port), and passes ``HAS_WIDE`` of the build to
+both the design and the model. A test adds the wide sky through the bench
+(``add_l5``, ``add_wide``) and starts wide channels with ``stream`` 2, in
+wide samples. The bench's header lists the calls.
+
 Index wrap
 ----------
 
