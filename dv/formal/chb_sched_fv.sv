@@ -14,6 +14,7 @@ module chb_sched_fv
     input logic                i_fe_running,
     input logic                i_time_valid,
     input logic                i_has_loop,
+    input logic                i_has_wide,
     input logic [CHANNELS-1:0] i_owner,
     input logic                i_wr_step,
     // host register accesses
@@ -24,7 +25,7 @@ module chb_sched_fv
     input logic                i_hand_vld,
     input logic [   SEL_W-1:0] i_hand_chan,
     input logic [   IDX_W-1:0] i_hand_idx,
-    input logic                i_hand_stream,
+    input logic [         1:0] i_hand_stream,
     input logic                i_loop_vld,
     input logic [   SEL_W-1:0] i_loop_chan,
     input logic [   IDX_W-1:0] i_loop_idx,
@@ -72,17 +73,23 @@ module chb_sched_fv
   // Whether the loop engine exists and which channels it owns are chosen in reset and then held,
   // since the owner of a channel may change only while it is idle.
   logic                has_loop_r;
+  logic                has_wide_r;
   logic [CHANNELS-1:0] owner_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       has_loop_r <= i_has_loop;
+      has_wide_r <= i_has_wide;
       owner_r    <= i_owner;
     end
   end
 
   // RING WRITER
-  logic [WORDS_W-1:0] wr_word_r;
+  // Both wide words of a main word are written with it.
+  logic  [WORDS_W-1:0] wr_word_r;
+  widx_t               wr_word2;
+
+  assign wr_word2 = widx_t'(wr_word_r) << 1;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) wr_word_r <= '0;
@@ -132,7 +139,9 @@ module chb_sched_fv
       .i_time_valid    (i_time_valid),
       .i_num_streams   (2'd2),
       .i_has_loop      (has_loop_r),
+      .i_has_wide      (has_wide_r),
       .i_wr_word       (widx_t'(wr_word_r)),
+      .i_wr_word2      (wr_word2),
       .i_ring_run      ('0),
       .i_owner         (owner_r),
       .i_cfg_ignored   ('0),
@@ -228,7 +237,7 @@ module chb_sched_fv
       end
       3'd2: begin
         reg_req.addr  = REG_CMD_CODE;
-        reg_req.wdata = {15'd0, i_host_data[0], 16'(CODE_LEN_MIN)};
+        reg_req.wdata = {14'd0, i_host_data[1:0], 16'(CODE_LEN_MIN)};
       end
       3'd3: begin
         reg_req.addr  = REG_CMD_INT;
@@ -584,7 +593,8 @@ module chb_sched_fv
   end
 
   blocks_only_written :
-  assert property (@(posedge i_clk) !(rst_n && blk.vld) || blk.word < widx_t'(wr_word_r));
+  assert property (@(posedge i_clk) !(rst_n && blk.vld)
+      || blk.word < (blk.stream == STREAM_WIDE ? wr_word2 : widx_t'(wr_word_r)));
 
   // COVERS
   update_applied :

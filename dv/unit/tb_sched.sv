@@ -4,7 +4,7 @@ module tb;
   import chb_pkg::*;
 
   localparam longint SEED = 64'h5C4E_D000_0000_0031;
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int WORD_STEP = 4;  // one word every 391 / 4 = 97.75 cycles
   localparam int WORD_PERIOD = 391;
   localparam int CORR_RETIRE_LAT = 20;
@@ -15,6 +15,8 @@ module tb;
   localparam int PRIME_LAT = 12;
   localparam int PRIME_LONG_LAT = 4100;  // Gold prime of 16,383 chips at 4 chips a cycle
   localparam int START_OLD_WORDS = 4096 - 72;  // start_old limit behind the writer
+  localparam int START_OLD_WIDE = 8192 - 144;  // the same on the wide ring, in wide words
+  localparam int OVERRUN_WIDE = 8192 - 16;  // overrun stop of an unchosen wide start
   localparam int HOST_J1 = 4;  // register response to the judge's read of the channel
   localparam int PORT_J1 = 3;  // handoff and loop results to the judge's read
   localparam int MODEL_LAG = 4;
@@ -33,7 +35,9 @@ module tb;
   logic i_time_valid = 1'b1;
   logic [1:0] i_num_streams = 2'd2;
   logic i_has_loop = 1'b1;
+  logic i_has_wide = 1'b1;
   widx_t i_wr_word = '0;
+  widx_t i_wr_word2 = '0;
   logic [NUM_CHAN-1:0] i_owner = '0;
   chan_evt_t i_cfg_ignored = '0;
   logic [NUM_CHAN-1:0] o_chan_idle;
@@ -54,7 +58,7 @@ module tb;
   sidx_t i_epoch_done = '0;
   logic i_epoch_done_vld = 1'b0;
   sidx_t o_progress_min;
-  logic  o_progress_vld;
+  logic o_progress_vld;
   logic [1:0][6:0] o_latch_cnt;
   logic i_hand_vld = 1'b0;
   arm_t i_hand = '0;
@@ -80,7 +84,9 @@ module tb;
       .i_time_valid    (i_time_valid),
       .i_num_streams   (i_num_streams),
       .i_has_loop      (i_has_loop),
+      .i_has_wide      (i_has_wide),
       .i_wr_word       (i_wr_word),
+      .i_wr_word2      (i_wr_word2),
       .i_ring_run      (2'b00),
       .i_owner         (i_owner),
       .i_cfg_ignored   (i_cfg_ignored),
@@ -193,7 +199,7 @@ module tb;
   sidx_t m_q_idx[NUM_CHAN][$];
   upd_t m_q_pay[NUM_CHAN][$];
   gen_t m_gen[NUM_CHAN];
-  bit m_stream[NUM_CHAN];
+  int m_stream[NUM_CHAN];
   int m_code_len[NUM_CHAN];
   int m_int_len[NUM_CHAN];
   longint m_next_word[NUM_CHAN];
@@ -267,6 +273,8 @@ module tb;
 
   // input histories, by cycle
   widx_t h_wr[HIST];
+  widx_t h_wr2[HIST];
+  logic h_wide[HIST];
   logic h_fe[HIST];
   logic h_tv[HIST];
   sidx_t h_done[HIST];
@@ -282,6 +290,8 @@ module tb;
   // STAND-IN STATE
   int wr_acc = 0;
   widx_t wr_word = 64'd10000;
+  widx_t wr_word2 = 64'd20000;
+  logic wide_behind = 1'b0;  // the second wide word of the last main word follows a cycle later
   typedef struct {
     longint due;
     int     chan;
@@ -324,6 +334,11 @@ module tb;
     return (runs[r].word + runs[r].len) * 16 - 1;
   endfunction
 
+  // a channel's index in wide samples, the unit of time of the progress
+  function automatic longint time_of(input int c, input longint idx);
+    return m_stream[c] == 2 ? idx : 2 * idx;
+  endfunction
+
   function automatic bit loop_owned(input int c, input longint at);
     return h_owner[at%HIST][c];
   endfunction
@@ -348,9 +363,12 @@ module tb;
     run_ref = -1;
     owner_loop = loop_owned(c, j1);
 
-    if (!(h_fe[(j1+1)%HIST] && h_tv[(j1+1)%HIST]
-          && (a.op == OP_START ? a.start.stream : m_stream[c]) < i_num_streams))
-      return RES_STREAM;
+    begin
+      int sn = a.op == OP_START ? int'(a.start.stream) : m_stream[c];
+      if (!(h_fe[(j1+1)%HIST] && h_tv[(j1+1)%HIST]
+            && (sn < int'(i_num_streams) || (sn == 2 && h_wide[(j1+1)%HIST]))))
+        return RES_STREAM;
+    end
 
     if (a.op == OP_START) begin
       int_len   = a.start.int_len;
@@ -358,7 +376,7 @@ module tb;
       code_rate = a.start.code_rate;
       int_bad   = int_len < 1 || int_len > INT_LEN_MAX;
       if (code_rate > longint'(CODE_RATE_MAX) || a.start.code_phase[45:32] >= a.start.code_len
-          || code_len < CODE_LEN_MIN || int_bad)
+          || code_len < CODE_LEN_MIN || a.start.sec_idx > a.start.sec_len_m1 || int_bad)
         return RES_RANGE;
     end else if (a.op == OP_UPDATE) begin
       int_len   = a.upd.set_int ? int'(a.upd.int_len) : m_int_len[c];
@@ -400,8 +418,7 @@ module tb;
       end
       return RES_ACCEPTED;
     end
-    if ((a.op == OP_START || a.op == OP_STOP) && m_slot_vld[c] && !stopping)
-      return RES_SLOT_FULL;
+    if ((a.op == OP_START || a.op == OP_STOP) && m_slot_vld[c] && !stopping) return RES_SLOT_FULL;
     if (a.op == OP_UPDATE && m_q_idx[c].size() >= 2) return RES_QUEUE_FULL;
     if (a.op == OP_UPDATE) begin
       foreach (m_q_idx[c][k]) if (a.idx <= m_q_idx[c][k]) return RES_ORDER;
@@ -425,9 +442,13 @@ module tb;
       if (late) return RES_LATE;
       return RES_ACCEPTED;
     end
-    old_limit = longint'(h_wr[(j1-1)%HIST]) - START_OLD_WORDS;
+    if (a.start.stream == 2) old_limit = longint'(h_wr2[(j1-1)%HIST]) - START_OLD_WIDE;
+    else old_limit = longint'(h_wr[(j1-1)%HIST]) - START_OLD_WORDS;
     if (old_limit > 0 && longint'(a.idx >> 4) < old_limit) return RES_START_OLD;
-    if (h_done_vld[(j1+1)%HIST] && a.idx <= h_done[(j1+1)%HIST]) return RES_START_EPOCH;
+    // a wide start compares with the wide sample of the epoch
+    if (h_done_vld[(j1+1)%HIST] && longint'(a.idx)
+        <= (a.start.stream == 2 ? 2 : 1) * longint'(h_done[(j1+1)%HIST]))
+      return RES_START_EPOCH;
     return RES_ACCEPTED;
   endfunction
 
@@ -523,8 +544,8 @@ module tb;
     int stop_run;
     exp = model_judge(src, a, j1, 1'b0, defer, run_ref);
     maybe_stopping = a.op != OP_CANCEL && stop_maybe_chosen(a.chan, stop_run);
-    exp_stopping = maybe_stopping ? model_judge(src, a, j1, 1'b1, defer_stopping, run_stopping)
-        : exp;
+    exp_stopping = maybe_stopping ? model_judge(src, a, j1, 1'b1, defer_stopping, run_stopping) :
+        exp;
 
     // a break, or an overrun stop of the channel, between the read and the write of the judge
     kill_break = 1'b0;
@@ -555,10 +576,11 @@ module tb;
     ok_stopping = maybe_stopping && r.result == exp_stopping;
     stopping = ok_stopping && !ok_now;
     if (maybe_stopping && ok_now != ok_stopping)
-      defer_q.push_back('{run: stop_run, chan: a.chan, idx: m_slot_idx[a.chan], late: stopping});
+      defer_q.push_back('{run: stop_run, chan: a.chan, idx: m_slot_idx[a.chan], late: stopping
+                        });
     if (stopping) begin
       defer = 1'b0;
-      exp = exp_stopping;
+      exp   = exp_stopping;
       stopping_cmds++;
     end
 
@@ -688,8 +710,10 @@ module tb;
       bit exp_latch = 1'b0;
       int exp_slot = 0;
       for (int j = 0; j < 2; j++) begin
-        if (e.ep_vld[j] && (e.ep_idx[j] >> 4) == w) begin
-          lane_t l = e.ep_idx[j][3:0];
+        // epoch E falls on wide sample 2E
+        longint ex = (m_stream[c] == 2 ? 2 : 1) * longint'(e.ep_idx[j]);
+        if (e.ep_vld[j] && (ex >> 4) == w) begin
+          lane_t l = lane_t'(ex);
           bit act = (active_before || (exp_start && start_lane <= l)) && !(exp_stop && stop_lane <= l);
           if (act) begin
             exp_latch = 1'b1;
@@ -700,7 +724,8 @@ module tb;
       if (b.latch_vld != exp_latch)
         fail($sformatf("channel %0d word %0d: latch %0d expected %0d", c, w, b.latch_vld, exp_latch
              ));
-      if (exp_latch && (b.latch_slot != exp_slot[0] || b.latch_lane != e.ep_idx[exp_slot][3:0]))
+      if (exp_latch && (b.latch_slot != exp_slot[0]
+          || b.latch_lane != lane_t'((m_stream[c] == 2 ? 2 : 1) * longint'(e.ep_idx[exp_slot]))))
         fail("latch slot or lane");
       if (exp_latch) latch_seen[c]++;
       if (exp_latch) begin
@@ -773,6 +798,8 @@ module tb;
     if (rst_n) begin
       // histories of the inputs of this cycle
       h_wr[t%HIST] = i_wr_word;
+      h_wr2[t%HIST] = i_wr_word2;
+      h_wide[t%HIST] = i_has_wide;
       h_fe[t%HIST] = i_fe_running;
       h_tv[t%HIST] = i_time_valid;
       h_done[t%HIST] = i_epoch_done;
@@ -791,9 +818,16 @@ module tb;
       // an armed channel holds the progress at its start sample from the cycle after the judge
       for (int c = 0; c < NUM_CHAN && model_on; c++) begin
         if (m_st[c] == CH_ARMED && t >= m_accept_cyc[c] + 2
-            && (!o_progress_vld || o_progress_min > m_start_idx[c]))
-          fail($sformatf("progress passes the start of armed channel %0d (%0d, valid %0b, start %0d)",
-              c, o_progress_min, o_progress_vld, m_start_idx[c]));
+            && (!o_progress_vld || longint'(o_progress_min) > time_of(
+                c, m_start_idx[c]
+            )))
+          fail($sformatf(
+               "progress passes the start of armed channel %0d (%0d, valid %0b, start %0d)",
+               c,
+               o_progress_min,
+               o_progress_vld,
+               m_start_idx[c]
+               ));
       end
 
       // a prefetched run that could start but no block goes out
@@ -810,8 +844,8 @@ module tb;
             && (!m_primed[o_pf.chan] || prime_out[o_pf.chan] != 0))
           fail($sformatf("channel %0d chosen before its prime was done", o_pf.chan));
         runs.push_back('{chan: o_pf.chan, pf_cyc: t, word: 0, len: 0, done: 1'b0,
-                       wr_at_pf: h_wr[t%HIST], hold_vld: m_hold_vld[o_pf.chan],
-                       hold: m_hold_end[o_pf.chan]});
+                       wr_at_pf: m_stream[o_pf.chan] == 2 ? h_wr2[t%HIST] : h_wr[t%HIST],
+                       hold_vld: m_hold_vld[o_pf.chan], hold: m_hold_end[o_pf.chan]});
         // the start's slot is free once its run is chosen
         if (m_st[o_pf.chan] == CH_ARMED && m_last_run[o_pf.chan] < 0) begin
           if (!m_slot_vld[o_pf.chan] || !m_slot_start[o_pf.chan])
@@ -947,6 +981,12 @@ module tb;
     end
 
     // RING WRITER
+    if (wide_behind) wr_word2 = wr_word2 + 1;
+    wide_behind = 1'b0;
+    if (ring_burst || (ring_run && wr_acc + WORD_STEP >= WORD_PERIOD)) begin
+      wr_word2 = wr_word2 + 1;
+      wide_behind = 1'b1;
+    end
     if (ring_burst) wr_word = wr_word + 1;
     else if (ring_run) begin
       wr_acc += WORD_STEP;
@@ -956,6 +996,7 @@ module tb;
       end
     end
     i_wr_word <= wr_word;
+    i_wr_word2 <= wr_word2;
 
     // RETIRES, PRIMES, OVERRUNS, DUMPS
     i_corr_retire <= '0;
@@ -1026,7 +1067,7 @@ module tb;
     // no epochs without the model, whose sample count does not wrap
     while (model_on && longint'(ep_next) < longint'(wr_word) * 16) ep_next = ep_next + EPOCH_PERIOD;
     for (int j = 0; j < 2; j++) begin
-      if (ep_open[j] && !ep_freeze && (!o_progress_vld || o_progress_min > ep_idx[j])
+      if (ep_open[j] && !ep_freeze && (!o_progress_vld || o_progress_min > 2 * ep_idx[j])
           && ep_written[j] == int'(o_latch_cnt[j])
           && sidx_t'(wr_word) * 16 > ep_idx[j]) begin
         ep_open[j]  = 1'b0;
@@ -1091,9 +1132,9 @@ module tb;
     s.code_rate = CODE_RATE_MAX;
     s.code_len = 14'd64;
     s.sec_len_m1 = 10'(pick(1024));
-    s.sec_idx = 10'(pick(20));
+    s.sec_idx = 10'(pick(int'(s.sec_len_m1) < 19 ? int'(s.sec_len_m1) + 1 : 20));
     s.int_len = 5'd4;
-    s.stream = stream[0];
+    s.stream = stream_t'(stream);
     return s;
   endfunction
 
@@ -1125,7 +1166,7 @@ module tb;
       reg_write(REG_CMD_CODE_PHASE_FRAC, s.code_phase[31:0]);
       reg_write(REG_CMD_CODE_PHASE_INT, {6'd0, s.sec_idx, 2'd0, s.code_phase[45:32]});
       reg_write(REG_CMD_CODE_RATE, s.code_rate);
-      reg_write(REG_CMD_CODE, {2'd0, s.sec_len_m1, 3'd0, s.stream, 2'd0, s.code_len});
+      reg_write(REG_CMD_CODE, {2'd0, s.sec_len_m1, 2'd0, s.stream, 2'd0, s.code_len});
       reg_write(REG_CMD_INT, {27'd0, s.int_len});
     end else if (op == OP_UPDATE) begin
       reg_write(REG_CMD_CARR_RATE, u.carr_rate);
@@ -1173,6 +1214,23 @@ module tb;
     return idx;
   endfunction
 
+  // the same on the wide stream, in wide samples
+  function automatic longint past_idx_wide(input int words, input int lane);
+    longint idx = (longint'(wr_word2) - words) * 16 + lane;
+    if (ep_done_vld && idx <= 2 * longint'(ep_done_idx)) idx = 2 * longint'(ep_done_idx) + 1 + lane;
+    return idx;
+  endfunction
+
+  // channels that the random commands run on the wide stream
+  function automatic bit offsets_wide(input int c);
+    return c == 5 || c == 6;
+  endfunction
+
+  // a start some main words of time in the past on the channel's stream
+  function automatic longint chan_past_idx(input int c, input int words, input int lane);
+    return offsets_wide(c) ? past_idx_wide(2 * words, lane) : past_idx(words, lane);
+  endfunction
+
   // T estimate from the model: the next word to issue, as a sample
   function automatic longint pos_sample(input int c);
     return m_next_word[c] * 16;
@@ -1218,8 +1276,8 @@ module tb;
   logic [31:0] rd;
 
   // start a host-owned channel and wait until it runs
-  task automatic start_host(input int c, input longint idx);
-    host_cmd(c, OP_START, idx, good_start(0), '0, res);
+  task automatic start_host(input int c, input longint idx, input int stream = 0);
+    host_cmd(c, OP_START, idx, good_start(stream), '0, res);
     expect_result(res, RES_ACCEPTED, $sformatf("start of channel %0d", c));
   endtask
 
@@ -1239,7 +1297,7 @@ module tb;
     reg_write(REG_SCHED_MIN_RUN, 32'd8);
     reg_write(REG_CMD_CODE, 32'hFFFF_FFFF);
     reg_read(REG_CMD_CODE, rd);
-    if (rd != 32'h3FF1_3FFF) fail("CMD_CODE fields");
+    if (rd != 32'h3FF3_3FFF) fail("CMD_CODE fields");
     reg_write(REG_CMD_CODE_PHASE_INT, 32'hFFFF_FFFF);
     reg_read(REG_CMD_CODE_PHASE_INT, rd);
     if (rd != 32'h03FF_3FFF) fail("CMD_CODE_PHASE_INT fields");
@@ -1314,10 +1372,9 @@ module tb;
     expect_result(res, RES_START_EPOCH, "start at the completed epoch");
     // the ring boundary, judged by the model against the write count the judge saw
     for (int k = 0; k < 4; k++) begin
-      port_arm(
-          1, 2, OP_START,
-          (longint'(wr_word) - START_OLD_WORDS - 1 + k / 2) * 16 + 15 * (k % 2),
-          good_start(0), '0, '0, res);
+      port_arm(1, 2, OP_START,
+               (longint'(wr_word) - START_OLD_WORDS - 1 + k / 2) * 16 + 15 * (k % 2), good_start(0),
+               '0, '0, res);
       if (res == RES_ACCEPTED) port_arm(1, 2, OP_CANCEL, 0, '0, '0, '0, res);
     end
 
@@ -1387,7 +1444,8 @@ module tb;
   // commands at every offset from the scheduled-through index, also inside the issuing run
   task automatic phase_offsets(input int count);
     for (int c = 2; c < 7; c++)
-      if (m_st[c] == CH_IDLE) start_host(c, past_idx(150 + pick(100), pick(16)));
+      if (m_st[c] == CH_IDLE)
+        start_host(c, chan_past_idx(c, 150 + pick(100), pick(16)), offsets_wide(c) ? 2 : 0);
     for (int n = 0; n < count; n++) begin
       bit fast = pick(2) == 0;
       int c = fast ? LOOP_A : 1 + pick(6);
@@ -1396,8 +1454,11 @@ module tb;
       longint ofs = pick(4) == 0 ? longint'(pick(2200)) - 200 : longint'(pick(1200)) - 40;
       if (m_st[c] == CH_IDLE) begin
         if (!fast && pick(2) == 0)
-          host_cmd(c, OP_START, past_idx(pick(300), pick(16)), good_start(0), '0, res);
-        else port_arm(1, c, OP_START, past_idx(pick(400), pick(16)), good_start(0), '0, '0, res);
+          host_cmd(c, OP_START, chan_past_idx(c, pick(300), pick(16)), good_start(
+                   offsets_wide(c) ? 2 : 0), '0, res);
+        else
+          port_arm(1, c, OP_START, chan_past_idx(c, pick(400), pick(16)), good_start(
+                   offsets_wide(c) ? 2 : 0), '0, '0, res);
       end else if (roll < 75) begin
         up = good_upd();
         if (fast) begin
@@ -1420,6 +1481,17 @@ module tb;
     dump_free_set <= 7'd32;
     if (defer_checked < 60)
       fail($sformatf("only %0d commands met a run still issuing", defer_checked));
+    // the wide channels leave the stream 0 load of the later phases
+    for (int c = 5; c < 7; c++) begin
+      int n = 0;
+      while (m_st[c] != CH_IDLE && n < 10) begin
+        if (!(m_slot_vld[c] && !m_slot_start[c]))
+          host_cmd(c, m_slot_vld[c] ? OP_CANCEL : OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+        wait_cycles(2000);
+        n++;
+      end
+      wait_idle(c, 40000);
+    end
   endtask
 
   // two updates in one block and stops that meet queued updates
@@ -1466,8 +1538,10 @@ module tb;
     e = '0;
     while (e == '0) begin
       for (int j = 0; j < 2; j++) begin
+        // the earliest open epoch, so that the running channels latch no other in between
         if (ep_open[j] && longint'(ep_idx[j]) > (longint'(wr_word) + 60) * 16
-            && ep_idx[j][3:0] != 4'd0 && ep_idx[j][3:0] != 4'd15)
+            && ep_idx[j][3:0] != 4'd0 && ep_idx[j][3:0] != 4'd15
+            && !(ep_open[1-j] && ep_idx[1-j] < ep_idx[j]))
           e = ep_idx[j];
       end
       if (e == '0) @(posedge clk);
@@ -1485,7 +1559,13 @@ module tb;
     wait_cycles(3000);
     if (latch_seen[13] != seen0[13] + 1 || latch_seen[14] != seen0[14]
         || latch_seen[15] != seen0[15] || latch_seen[16] != seen0[16] + 1)
-      fail("latches around the epoch lane");
+      fail($sformatf(
+           "latches around the epoch lane: %0d %0d %0d %0d more",
+           latch_seen[13] - seen0[13],
+           latch_seen[14] - seen0[14],
+           latch_seen[15] - seen0[15],
+           latch_seen[16] - seen0[16]
+           ));
     for (int c = 13; c < 17; c++)
       if (m_st[c] != CH_IDLE) begin
         host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
@@ -1670,7 +1750,7 @@ module tb;
   // starts near the start_old limit with a prime of the longest Gold code
   task automatic phase_prime_margin();
     int c = 24;
-    ep_freeze <= 1'b1;
+    ep_freeze  <= 1'b1;
     ring_burst <= 1'b1;
     wait_cycles(4100);
     ring_burst <= 1'b0;
@@ -1686,8 +1766,8 @@ module tb;
       end
       if (m_overrun_flag[c]) fail("accepted start stopped by an overrun during its prime");
     end
-    port_arm(1, c + 1, OP_START, (longint'(wr_word) - START_OLD_WORDS + 10) * 16 + 3,
-             good_start(0), '0, '0, res);
+    port_arm(1, c + 1, OP_START, (longint'(wr_word) - START_OLD_WORDS + 10) * 16 + 3, good_start(0),
+             '0, '0, res);
     expect_result(res, RES_ACCEPTED, "start 10 words inside the start_old limit");
     wait_active(c + 1, 10000);
     check_status(c);
@@ -1718,6 +1798,258 @@ module tb;
     end
     if (refused == 0 || taken == 0)
       fail($sformatf("break against the judge: %0d refused, %0d accepted", refused, taken));
+  endtask
+
+  // WIDE STREAM
+  // stream numbers, the start_old and start_epoch limits in wide samples, and late on a wide
+  // channel against its own scheduled-through index
+  task automatic phase_wide_reasons();
+    int c = 26;
+    sidx_t e;
+    host_cmd(c, OP_START, past_idx_wide(20, 3), good_start(3), '0, res);
+    expect_result(res, RES_STREAM, "start on stream 3");
+    i_has_wide <= 1'b0;
+    wait_cycles(4);
+    host_cmd(c, OP_START, past_idx_wide(20, 3), good_start(2), '0, res);
+    expect_result(res, RES_STREAM, "wide start without the wide stream");
+    i_has_wide <= 1'b1;
+    i_num_streams <= 2'd1;
+    wait_cycles(4);
+    host_cmd(c, OP_START, past_idx(20, 3), good_start(1), '0, res);
+    expect_result(res, RES_STREAM, "start on stream 1 with one main stream");
+    port_arm(1, c, OP_START, past_idx_wide(40, 3), good_start(2), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start with one main stream");
+    wait_cycles(4);
+    i_num_streams <= 2'd2;
+    wait_active(c, 20000);
+    host_cmd(c, OP_UPDATE, pos_sample(c) - 17, '0, good_upd(), res);
+    expect_result(res, RES_LATE, "update behind a wide channel's scheduled-through index");
+    i_has_wide <= 1'b0;
+    wait_cycles(4);
+    host_cmd(c, OP_STOP, pos_sample(c) + 4000, '0, '0, res);
+    expect_result(res, RES_STREAM, "stop of a wide channel without the wide stream");
+    i_has_wide <= 1'b1;
+    wait_cycles(4);
+    host_cmd(c, OP_STOP, pos_sample(c) + 4000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop of a wide channel");
+
+    // the wide ring boundary, judged by the model against the wide count the judge saw
+    for (int k = 0; k < 4; k++) begin
+      port_arm(1, c + 1, OP_START,
+               (longint'(wr_word2) - START_OLD_WIDE - 1 + k / 2) * 16 + 15 * (k % 2), good_start(2),
+               '0, '0, res);
+      if (res == RES_ACCEPTED) port_arm(1, c + 1, OP_CANCEL, 0, '0, '0, '0, res);
+    end
+    host_cmd(c + 1, OP_START, (longint'(wr_word2) - START_OLD_WIDE - 40) * 16, good_start(2), '0,
+             res);
+    expect_result(res, RES_START_OLD, "wide start 40 words outside the start_old limit");
+
+    // start_epoch at 2E of the last completed epoch
+    e = ep_done_idx;
+    while (ep_done_idx == e) @(posedge clk);
+    ep_freeze <= 1'b1;
+    wait_cycles(2);
+    e = ep_done_idx;
+    host_cmd(c + 1, OP_START, 2 * longint'(e), good_start(2), '0, res);
+    expect_result(res, RES_START_EPOCH, "wide start at 2E");
+    host_cmd(c + 1, OP_START, 2 * longint'(e) + 1, good_start(2), '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start at 2E + 1");
+    host_cmd(c + 2, OP_START, longint'(e) + 1, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "main start at E + 1");
+    ep_freeze <= 1'b0;
+    for (int k = 1; k < 3; k++) begin
+      wait_active(c + k, 20000);
+      host_cmd(c + k, OP_STOP, pos_sample(c + k) + 2000, '0, '0, res);
+      expect_result(res, RES_ACCEPTED, "stop after the start_epoch edge");
+    end
+    for (int k = 0; k < 3; k++) wait_idle(c + k, 40000);
+    for (int k = 0; k < 3; k++) check_status(c + k);
+  endtask
+
+  // latches of wide channels started and stopped around wide sample 2E
+  task automatic phase_wide_latch();
+    sidx_t e;
+    longint e2;
+    int seen0[NUM_CHAN];
+    start_host(44, past_idx_wide(60, 2), 2);
+    start_host(45, past_idx_wide(60, 9), 2);
+    wait_active(44, 20000);
+    wait_active(45, 20000);
+    e = '0;
+    while (e == '0) begin
+      for (int j = 0; j < 2; j++) begin
+        if (ep_open[j] && 2 * longint'(ep_idx[j]) > (longint'(wr_word2) + 120) * 16
+            && !(ep_open[1-j] && ep_idx[1-j] < ep_idx[j]))
+          e = ep_idx[j];
+      end
+      if (e == '0) @(posedge clk);
+    end
+    e2 = 2 * longint'(e);
+    seen0 = latch_seen;
+    start_host(42, e2, 2);
+    start_host(43, e2 + 1, 2);
+    host_cmd(44, OP_STOP, e2, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide stop at 2E");
+    host_cmd(45, OP_STOP, e2 + 1, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide stop after 2E");
+    start_host(46, longint'(e));
+    while (longint'(wr_word2) * 16 < e2 + 80 * 16) @(posedge clk);
+    wait_cycles(3000);
+    if (latch_seen[42] != seen0[42] + 1 || latch_seen[43] != seen0[43]
+        || latch_seen[44] != seen0[44] || latch_seen[45] != seen0[45] + 1
+        || latch_seen[46] != seen0[46] + 1)
+      fail("latches of wide channels around 2E");
+    for (int c = 42; c < 47; c++)
+      if (m_st[c] != CH_IDLE) begin
+        host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+      end
+    for (int c = 42; c < 47; c++) wait_idle(c, 40000);
+  endtask
+
+  // 32 main and 16 wide channels caught up, the same load in time as 64 main channels
+  task automatic phase_mixed();
+    logic [31:0] cycles, busy;
+    int  started;
+    real occ;
+    started = 0;
+    for (int c = 0; c < NUM_CHAN && started < 32; c++) begin
+      if (!i_owner[c]) begin
+        start_host(c, past_idx(pick(60), pick(16)));
+        started++;
+      end
+    end
+    for (int c = 40; c < 56; c++) start_host(c, past_idx_wide(pick(120), pick(16)), 2);
+    wait_cycles(30000);
+    reg_write(REG_STAT_CTRL, 32'd1);
+    ready_bubbles = 0;
+    short_runs = 0;
+    check_min_run = 1'b1;
+    wait_cycles(60000);
+    check_min_run = 1'b0;
+    reg_read(REG_STAT_CYCLES, cycles);
+    reg_read(REG_STAT_BUSY, busy);
+    occ = real'(busy) / real'(cycles);
+    $display("32 main and 16 wide channels: %0d cycles, %0d busy (%.1f%%)", cycles, busy,
+             100.0 * occ);
+    if (ready_bubbles != 0) fail("bubbles between runs with wide channels");
+    if (occ >= 0.70) fail("occupancy at 70% or more with 32 main and 16 wide channels");
+    if (occ < 0.60) fail("occupancy too low for 32 main and 16 wide channels");
+    if (short_runs != 0)
+      fail($sformatf("%0d runs below the minimum with wide channels", short_runs));
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (m_st[c] == CH_ACTIVE && m_stream[c] == 2 && longint'(wr_word2) - m_next_word[c] > 80)
+        fail($sformatf(
+             "wide channel %0d fell %0d wide words behind", c, longint'(wr_word2) - m_next_word[c]
+             ));
+      if (m_st[c] == CH_ACTIVE && m_stream[c] != 2 && longint'(wr_word) - m_next_word[c] > 40)
+        fail($sformatf("channel %0d fell %0d words behind", c, longint'(wr_word) - m_next_word[c]));
+    end
+    break_req <= 1'b1;
+    wait_cycles(200);
+    for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail("channel survived the break");
+  endtask
+
+  // the most-lagging channel in time goes first, a main word counting two wide words
+  task automatic phase_lag_order();
+    int cm, cw, main_lag, wide_lag, want;
+    longint s, wm;
+    reg_write(REG_SCHED_MIN_RUN, 32'd127);
+    // progress in wide samples: a main start at s holds it at 2s, a wide one at its own sample
+    s = (longint'(wr_word) + 300) * 16 + 5;
+    start_host(32, s);
+    wait_cycles(20);
+    if (!o_progress_vld || longint'(o_progress_min) != 2 * s)
+      fail($sformatf("progress %0d with a main start at %0d", o_progress_min, s));
+    start_host(33, 2 * s - 7, 2);
+    wait_cycles(20);
+    if (!o_progress_vld || longint'(o_progress_min) != 2 * s - 7)
+      fail($sformatf("progress %0d with a wide start at %0d", o_progress_min, 2 * s - 7));
+    host_cmd(32, OP_CANCEL, 0, '0, '0, res);
+    host_cmd(33, OP_CANCEL, 0, '0, '0, res);
+    wait_cycles(20);
+    if (o_progress_vld) fail("progress valid with every channel idle");
+
+    for (int k = 0; k < 4; k++) begin
+      // main lag 40 words against wide lags of 77 and 83 wide words, either channel lower
+      cm = k % 2 == 0 ? 32 + 2 * k : 33 + 2 * k;
+      cw = k % 2 == 0 ? 33 + 2 * k : 32 + 2 * k;
+      main_lag = 40;
+      wide_lag = k < 2 ? 77 : 83;
+      want = 2 * main_lag > wide_lag ? cm : cw;
+      // both starts after the last completed epoch, which then holds still
+      while (ep_done_vld && (longint'(wr_word) - 100) * 16 <= longint'(ep_done_idx)) @(posedge clk);
+      ep_freeze <= 1'b1;
+      wm = longint'(wr_word);
+      start_host(cm, (wm - main_lag) * 16 + pick(16));
+      start_host(cw, (2 * wm - wide_lag) * 16 + pick(16), 2);
+      wait_cycles(400);
+      if (m_st[cm] != CH_ARMED || m_st[cw] != CH_ARMED) fail("lag order: a channel ran early");
+      reg_write(REG_SCHED_MIN_RUN, 32'd8);
+      ep_freeze <= 1'b0;
+      while (!o_pf.vld) @(posedge clk);
+      if (o_pf.chan != chan_t'(want))
+        fail($sformatf(
+             "lag order: main lag %0d words, wide lag %0d wide words, chose %0d not %0d",
+             main_lag,
+             wide_lag,
+             o_pf.chan,
+             want
+             ));
+      wait_active(cm, 20000);
+      wait_active(cw, 20000);
+      host_cmd(cm, OP_STOP, pos_sample(cm) + 1000, '0, '0, res);
+      host_cmd(cw, OP_STOP, pos_sample(cw) + 2000, '0, '0, res);
+      wait_idle(cm, 30000);
+      wait_idle(cw, 30000);
+      reg_write(REG_SCHED_MIN_RUN, 32'd127);
+    end
+    reg_write(REG_SCHED_MIN_RUN, 32'd8);
+  endtask
+
+  // wide starts at the start_old limit and at the overrun stop, with the writer held
+  task automatic phase_wide_edges();
+    int c = 36;
+    longint w2;
+    // the writer moves past the last completed epoch, which would refuse the starts
+    ep_freeze  <= 1'b1;
+    ring_burst <= 1'b1;
+    wait_cycles(4200);
+    ring_burst <= 1'b0;
+    ring_run   <= 1'b0;
+    // the overrun flags of earlier phases are cleared
+    for (int k = 0; k < 2; k++) begin
+      reg_write(REG_CH_BASE + AXIL_AW'(32 * (c + k)) + AXIL_AW'(CH_STATUS_OFS), 32'h0100_0000);
+      m_overrun_flag[c+k] = 1'b0;
+    end
+    wait_cycles(4);
+    w2 = longint'(wr_word2);
+    port_arm(1, c + 2, OP_START, (w2 - START_OLD_WIDE) * 16 - 1, good_start(2), '0, '0, res);
+    expect_result(res, RES_START_OLD, "wide start one sample before the start_old limit");
+    port_arm(1, c + 2, OP_START, (w2 - START_OLD_WIDE) * 16, good_start(2), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start at the start_old limit");
+    port_arm(1, c + 2, OP_CANCEL, 0, '0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of the wide start at the limit");
+    // lags at choice of 8,176 and 8,177 wide words: the first runs, the second is stopped
+    prime_lat = 3000;
+    port_arm(1, c, OP_START, (w2 - OVERRUN_WIDE + 136) * 16 + 5, good_start(2), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start 8,040 words behind");
+    port_arm(1, c + 1, OP_START, (w2 - OVERRUN_WIDE + 135) * 16 + 5, good_start(2), '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start 8,041 words behind");
+    wr_word  = wr_word + 68;
+    wr_word2 = wr_word2 + 136;
+    wait_cycles(7000);
+    prime_lat = PRIME_LAT;
+    if (m_overrun_flag[c] || m_st[c] != CH_ACTIVE)
+      fail("wide start chosen 8,176 words behind the writer did not run");
+    if (!m_overrun_flag[c+1] || m_st[c+1] != CH_IDLE)
+      fail("wide start still unchosen 8,177 words behind the writer was not stopped");
+    ring_run  <= 1'b1;
+    ep_freeze <= 1'b0;
+    wait_cycles(2000);
+    host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop of the wide channel at the edge");
+    wait_idle(c, 40000);
+    for (int k = 0; k < 3; k++) check_status(c + k);
   endtask
 
   task automatic model_reset();
@@ -1780,12 +2112,16 @@ module tb;
   // LOOP-OWNED CHANNEL ACROSS THE INDEX WRAP
   // The model counts samples without a wrap, so it is left out here, and the case checks the
   // start, the hold and the catch-up against values worked out from the wrap directly. Both
-  // positions are in samples from the wrap, and the dump sits 400 samples before it.
-  task automatic phase_wrap(input longint live, input longint start);
+  // positions are in samples from the wrap, and the dump sits 400 samples before it. On the wide
+  // stream they are wide samples, and the main index is then near 2^47.
+  task automatic phase_wrap(input longint live, input longint start, input bit wide);
     localparam longint WRAP = 64'd1 << SIDX_W;
     longint start_idx;
     sidx_t dump_idx;
     longint hold_last;  // last word the hold allows
+    longint prog_want;
+    widx_t writer;
+    int behind;
     widx_t dump_word;
     widx_t last_word;
     gen_t gen;
@@ -1807,8 +2143,11 @@ module tb;
     hand_wait <= 1'b0;
     loop_wait <= 1'b0;
     dump_period_vld <= '0;
-    wr_word = widx_t'(((WRAP + live) % WRAP) >> LANE_W);
-    wr_acc  = 0;
+    if (wide) wr_word = widx_t'(((WRAP + live) % WRAP) >> (LANE_W + 1));
+    else wr_word = widx_t'(((WRAP + live) % WRAP) >> LANE_W);
+    wr_word2 = wr_word << 1;
+    wide_behind = 1'b0;
+    wr_acc = 0;
     wait_cycles(4);
     model_reset();
     loop_delay = 1024;
@@ -1817,7 +2156,7 @@ module tb;
 
     // start in the ring before the wrap
     start_idx = WRAP + start - pick(16);
-    st = good_start(0);
+    st = good_start(wide ? 2 : 0);
     st.code_len = 14'd1023;
     st.code_phase[45:32] = 14'(pick(1023));
     st.int_len = 5'd1;
@@ -1859,16 +2198,25 @@ module tb;
     if (!released) fail("wrap: the update after the dump never came");
     if (last_word != widx_t'(hold_last))
       fail($sformatf("wrap: channel held at word %0d, the hold allows %0d", last_word, hold_last));
+    // the only busy channel gives the progress, in wide samples modulo 2^48
+    prog_want = ((hold_last + 1) * 16 * (wide ? 1 : 2)) % WRAP;
+    if (!o_progress_vld || longint'(o_progress_min) != prog_want)
+      fail($sformatf("wrap: progress %0d at the hold, expected %0d", o_progress_min, prog_want));
 
     // released, it catches up with the writer
     n = 0;
-    while (widx_later(wr_word, last_word + 40) && n < 40000) begin
+    behind = wide ? 80 : 40;
+    writer = wide ? wr_word2 : wr_word;
+    while (widx_later(
+        writer, last_word + widx_t'(behind)
+    ) && n < 40000) begin
       @(posedge clk);
       n++;
+      writer = wide ? wr_word2 : wr_word;
       if (o_blk.vld && o_blk.chan == chan_t'(LOOP_A)) last_word = o_blk.word;
     end
-    if (widx_later(wr_word, last_word + 40))
-      fail($sformatf("wrap: channel stalled at word %0d, writer at %0d", last_word, wr_word));
+    if (widx_later(writer, last_word + widx_t'(behind)))
+      fail($sformatf("wrap: channel stalled at word %0d, writer at %0d", last_word, writer));
     $display("wrap: hold at word %0d, caught up to word %0d", hold_last, last_word);
     loop_wait_min  = 300;
     loop_wait_span = 900;
@@ -1903,6 +2251,7 @@ module tb;
     wait_cycles(8);
     phase_regs();
     phase_reasons();
+    phase_wide_reasons();
     $display("refusal reasons done at cycle %0d", cyc);
     phase_offsets(3000);
     $display("offsets done at cycle %0d", cyc);
@@ -1911,6 +2260,7 @@ module tb;
     phase_overrun_restart();
     $display("directed cases done at cycle %0d", cyc);
     phase_epoch_lanes();
+    phase_wide_latch();
     $display("epoch lanes done at cycle %0d", cyc);
     phase_loop();
     $display("loop-owned catch-up done at cycle %0d", cyc);
@@ -1920,10 +2270,16 @@ module tb;
     phase_prime_margin();
     phase_break_judge();
     $display("prime margin and break in the judge done at cycle %0d", cyc);
+    phase_mixed();
+    phase_lag_order();
+    phase_wide_edges();
+    $display("wide stream done at cycle %0d", cyc);
     phase_reset();
     phase_no_loop();
-    phase_wrap(6000, -3000);
-    phase_wrap(-4800, -6400);
+    phase_wrap(6000, -3000, 1'b0);
+    phase_wrap(-4800, -6400, 1'b0);
+    phase_wrap(12000, -6000, 1'b1);
+    phase_wrap(-9600, -12800, 1'b1);
     $display("loop-owned channel across the wrap done at cycle %0d", cyc);
     wait_cycles(500);
     for (int r = 1; r <= NUM_REASONS_TB; r++)
