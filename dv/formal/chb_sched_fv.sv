@@ -559,7 +559,42 @@ module chb_sched_fv
     end
   end
 
+  // CHOICE ACROSS STREAMS
+  // The candidate tree shows three cycles later the channel that lagged most in time, with a
+  // wide word counting once and a main word twice. The lags are formed here from the positions
+  // and write counts the tree read.
+  localparam int CHOICE_LAT = 3;
+  typedef logic [WIDX_W:0] time_lag_t;
+
+  function automatic time_lag_t time_lag(input widx_t writer, input widx_t pos, input logic wide);
+    widx_t words;
+    words = writer - pos;
+    if (words[WIDX_W-1]) return '0;
+    return wide ? {1'b0, words} : {words, 1'b0};
+  endfunction
+
+  time_lag_t [CHOICE_LAT-1:0][CHANNELS-1:0] time_lag_r;
+  logic [CHOICE_LAT:0] run_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    run_r <= {run_r[CHOICE_LAT-1:0], rst_n};
+    for (int c = 0; c < CHANNELS; c++) begin
+      automatic logic wide = u_sched.view[c].stream == STREAM_WIDE;
+      time_lag_r[0][c] <= time_lag(
+          wide ? u_sched.wr_word2_r : u_sched.wr_word_r, u_sched.view[c].pos, wide
+      );
+    end
+    for (int d = 1; d < CHOICE_LAT; d++) time_lag_r[d] <= time_lag_r[d-1];
+  end
+
   // ASSERTIONS
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_choice
+    choice_most_lagging_in_time :
+    assert property (@(posedge i_clk) !(&run_r && u_sched.cand_vld && $past(
+        u_sched.u_tree.leaf_r[c].vld
+    )) || time_lag_r[CHOICE_LAT-1][c] <= time_lag_r[CHOICE_LAT-1][u_sched.cand_chan]);
+  end
+
   for (genvar t = 0; t < TRACKED; t++) begin : g_update
     update_applied_once_at_sample :
     assert property (@(posedge i_clk) !(rst_n && upd_hit[t])
@@ -606,5 +641,8 @@ module chb_sched_fv
 
   stop_applied :
   cover property (@(posedge i_clk) rst_n && blk.vld && blk.stop_vld && !brk_blk_r);
+
+  wide_block_issued :
+  cover property (@(posedge i_clk) rst_n && blk.vld && blk.stream == STREAM_WIDE);
 
 endmodule
