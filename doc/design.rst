@@ -219,6 +219,29 @@ report never meets a run being built for its channel. The scheduler asserts
 this rule (``overrun_only_running``), and its formal wrapper reports
 overruns only while a run of the channel is in the correlator.
 
+Each channel keeps the stream of its start, and its position, slot, queue and
+hold are indices of that stream. The candidate tree and the run builder read
+the write count of the channel's own ring (``i_wr_word``, or ``i_wr_word2``
+for the wide stream), so a run, the minimum run, the 64-block limit, the
+loop-owned limit of ``LOOP_DELAY / 16`` blocks and the overrun limit are all
+counted in the channel's own words. The overrun limit is 4,088 words on a main
+stream and 8,176 words on the wide stream. The judge reads the wide count for
+the ``start_old`` limit of a wide start (``RING2_WR_WORD - 8048`` words) and
+compares a wide start with ``2E`` of the last completed epoch.
+
+The tree compares lag in time. The key of a wide channel is its lag in wide
+words, and the key of a main channel is twice its lag in main words. A main
+key saturates at the 14-bit key width from a lag of 8,192 words, which is far
+past the overrun limit, so the keys and the compares of the tree stay as wide
+as before and the doubling costs only a shift and a select in the saturation
+stage.
+
+The progress towards the time base is in wide samples: a main channel's
+progress ``p`` counts as ``2p`` modulo 2^48, and a wide channel's as its own
+index. The time base compares it with ``2E``, so one minimum serves both kinds
+of channel. The issue stage latches a wide channel at wide sample ``2E``,
+always an even lane.
+
 The scheduler and every sub-module that indexes channels take the channel count as a
 parameter (``CHANNELS``, the package's 64 by default), so the proofs can run
 at a few channels. Inside the scheduler a channel index is

@@ -22,6 +22,16 @@ assertions on. The testbenches of the interference unit, ``chb_acq`` and
 ``chb_det`` compare against models of the interface note written inside the
 testbench, and the transform testbench against a double-precision transform.
 
+The scheduler testbench (tb_sched) runs wide channels beside main ones. Its
+model judges wide commands in wide samples against the wide write count, and
+checks every block's latch at ``2E`` and the progress in wide samples. The
+directed cases put a main and a wide channel against each other at lags of 80
+and 77 or 83 wide words of time, start wide channels one sample either side of
+the ``start_old`` limit and 8,176 and 8,177 wide words behind a held writer,
+and run 32 main and 16 wide channels together (65.5% occupancy). A
+loop-owned wide channel crosses the wrap of the wide index, where the main
+index is near 2^47.
+
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 block floating-point transforms, detection, confirmation, handoff and spectrum
 cache of the interface note in integer arithmetic. It keeps every transform
@@ -1326,6 +1336,15 @@ minutes, so these properties are not proved unbounded. Two planted faults,
 each on a copy of the unit, were found at two channels: an update applied one
 block early (the sample check, at cycle 25, in under a minute) and a stop
 accepted while a start holds the slot (the slot check, at cycle 11).
+
+The handoff may name any stream (0 to 3), the wide stream exists or not as
+chosen in reset, and the wide ring writes both wide words of a main word with
+it. One more property covers the choice across streams. The wrapper forms the
+lag of every channel in time from the positions and write counts the
+candidate tree read three cycles earlier (a main word counting two wide
+words), and every channel that was eligible then must lag no more than the
+candidate. It holds to the same depths. With a planted fault that drops the
+doubling of the main lag, the wrapper at two channels fails it at cycle 19.
 
 The proof reads the unit with its own concurrent assertions left out (they
 sit under ``SYNTHESIS``), but the payload RAMs' checks of the address range
