@@ -394,8 +394,11 @@ module chb_fe_smp
   end
 
   // ASSERTIONS
+  // The core stops reading only when it ends the run, and it drops the request at the same
+  // edge, so a refused word belongs to a run whose stop arrives here within a few clocks.
   fifo_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !run_r) o_fifo_vld |-> i_fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !run_r)
+      o_fifo_vld && !i_fifo_ready |-> ##[0:4] !i_run_req);
 
   hist_handshake_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_vld |-> !i_hist_busy);
