@@ -340,8 +340,10 @@ module chb_acq_regs
   always_comb begin
     rdata = '0;
     case (ofs)
+      // The search is idle a cycle before done is set, so busy covers that cycle. Otherwise a
+      // read there would find neither busy nor done.
       OFS_STATUS: begin
-        rdata[0]     = i_busy;
+        rdata[0]     = i_busy || i_done;
         rdata[1]     = done_r;
         rdata[7:4]   = error_r;
         rdata[8]     = detected_r;

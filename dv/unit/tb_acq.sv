@@ -20,10 +20,14 @@ module tb;
   widx_t                     word_idx = '0;
   logic [1:0][WORD_W-1:0]    word_data = '0;
   widx_t                     wr_word;
+  widx_t                     wr_word2;
   ring_run_t                 ring_run;
   ring_rd_t                  acq_rd;
   logic                      acq_rd_ready;
   ring_rsp_t                 acq_rsp;
+  ring_rd_t                  main_rd;
+  logic                      main_rd_ready;
+  ring_rsp_t                 main_rsp;
   ring_rsp_t                 corr_rsp;
   logic [31:0]               overruns;
 
@@ -40,9 +44,9 @@ module tb;
       .o_run         (ring_run),
       .i_corr_rd     ('0),
       .o_corr_rsp    (corr_rsp),
-      .i_acq_rd      (acq_rd),
-      .o_acq_rd_ready(acq_rd_ready),
-      .o_acq_rsp     (acq_rsp),
+      .i_acq_rd      (main_rd),
+      .o_acq_rd_ready(main_rd_ready),
+      .o_acq_rsp     (main_rsp),
       .o_overruns    (overruns)
   );
 
@@ -64,6 +68,36 @@ module tb;
     return value;
   endfunction
 
+  // WIDE RING
+  // Main word w covers wide words 2w and 2w + 1, so the wide writer keeps step with the main one.
+  // Reads of stream 2 are answered here, with the ring's latency and hold rule, and the rest go
+  // to the ring.
+  localparam int RSP_LAT = 3;
+
+  logic                  wide_ready_r = 1'b0;
+  ring_rsp_t [RSP_LAT-1:0] wide_pipe_r = '0;
+  logic                  wide_held;
+  int                    reads_by_stream[4];
+
+  assign wr_word2 = widx_t'(2) * wr_word;
+  assign main_rd = acq_rd.stream == STREAM_WIDE ? '0 : acq_rd;
+  assign acq_rd_ready = acq_rd.stream == STREAM_WIDE ? wide_ready_r : main_rd_ready;
+  assign acq_rsp = main_rsp.vld ? main_rsp : wide_pipe_r[RSP_LAT-1];
+  assign wide_held = acq_rd.run == ring_run && widx_earlier(acq_rd.word, wr_word2)
+      && !widx_earlier(acq_rd.word, wr_word2 - widx_t'(WRING_WORDS));
+
+  always_ff @(posedge i_clk) begin
+    wide_ready_r   <= ($urandom % 4) != 0;
+    wide_pipe_r[0] <= '0;
+    if (acq_rd.vld && acq_rd.stream == STREAM_WIDE && wide_ready_r) begin
+      wide_pipe_r[0].vld  <= 1'b1;
+      wide_pipe_r[0].ok   <= wide_held;
+      wide_pipe_r[0].data <= wide_held ? word_of(longint'(acq_rd.word), 2) : '0;
+    end
+    for (int k = 1; k < RSP_LAT; k++) wide_pipe_r[k] <= wide_pipe_r[k-1];
+    if (i_rst_n && acq_rd.vld && acq_rd_ready) reads_by_stream[acq_rd.stream]++;
+  end
+
   // CODE RAM
   logic [31:0] cram[CRAM_WORDS];
   logic        cram_vld;
@@ -84,6 +118,11 @@ module tb;
   // DUT
   reg_req_t     reg_req = '0;
   reg_rsp_t     reg_rsp;
+  reg_req_t     reg_req_full;
+  reg_rsp_t     reg_rsp_full;
+  reg_req_t     reg_req_min;
+  reg_rsp_t     reg_rsp_min;
+  bit           to_minimal = 1'b0;  // register accesses go to the engine of one main stream
   acq_req_t     req;
   logic         start;
   acq_abort_t   abort_evt;
@@ -107,16 +146,18 @@ module tb;
   int           period_ends = 0;
 
   chb_acq #(
-      .NUM_STREAMS(2)
+      .NUM_STREAMS(2),
+      .HAS_WIDE   (1'b1)
   ) dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_reg          (reg_req),
-      .o_reg          (reg_rsp),
+      .i_reg          (reg_req_full),
+      .o_reg          (reg_rsp_full),
       .i_fe_running   (fe_running),
       .i_time_valid   (time_valid),
       .i_break        (1'b0),
       .i_wr_word      (wr_word + wr_offset),
+      .i_wr_word2     (wr_word2 + wr_offset),
       .i_ring_run     (ring_run),
       .o_ring_rd      (acq_rd),
       .i_ring_rd_ready(acq_rd_ready),
@@ -142,14 +183,64 @@ module tb;
       .o_irq_error    (irq_error)
   );
 
+  // An engine of one main stream and no wide stream, for the stream refusals alone
+  always_comb begin
+    reg_req_full     = reg_req;
+    reg_req_full.vld = reg_req.vld && !to_minimal;
+    reg_req_min      = reg_req;
+    reg_req_min.vld  = reg_req.vld && to_minimal;
+  end
+
+  assign reg_rsp = to_minimal ? reg_rsp_min : reg_rsp_full;
+
+  chb_acq #(
+      .NUM_STREAMS(1),
+      .HAS_WIDE   (1'b0)
+  ) dut_min (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg          (reg_req_min),
+      .o_reg          (reg_rsp_min),
+      .i_fe_running   (1'b1),
+      .i_time_valid   (1'b1),
+      .i_break        (1'b0),
+      .i_wr_word      (wr_word),
+      .i_wr_word2     ('0),
+      .i_ring_run     (ring_run),
+      .o_ring_rd      (),
+      .i_ring_rd_ready(1'b0),
+      .i_ring_rsp     ('0),
+      .o_cram_vld     (),
+      .o_cram_addr    (),
+      .i_cram_ready   (1'b0),
+      .i_cram_rvld    (1'b0),
+      .i_cram_rdata   ('0),
+      .o_req          (),
+      .o_start        (),
+      .o_abort        (),
+      .o_cache_req    (),
+      .i_cache_rsp    ('0),
+      .o_cache_flush  (),
+      .i_cache_valid  ('0),
+      .o_fft_in       (),
+      .o_dwell_start  (),
+      .i_verdict      ('0),
+      .i_det_done     (1'b0),
+      .i_result_words ('0),
+      .o_irq_done     (),
+      .o_irq_error    ()
+  );
+
   // WRITER
   int fill_gap = 2;
+  bit hold_writer = 1'b0;  // holds the write counts still for the checks at the limits
 
   initial begin
     longint w;
     w = 0;
     @(posedge i_clk iff i_rst_n);
     forever begin
+      while (hold_writer) @(posedge i_clk);
       word_vld  <= 1'b1;
       word_idx  <= widx_t'(w);
       word_data <= {word_of(w, 1), word_of(w, 0)};
@@ -390,11 +481,19 @@ module tb;
   int      dwell_dopp;
   int      dwell_phase;
   widx_t   verdict_w;
+  widx_t   verdict_w_lo;  // count a few cycles before the verdict, as the engine may see it
+  widx_t   count_hist[8];
   logic    want_dwell;
   int      dwells_done;
   int      dwell_starts;
 
   always @(posedge i_clk) cycle <= cycle + 1;
+
+  // Write count of the searched stream as the engine is given it
+  always @(posedge i_clk) begin
+    for (int k = 7; k > 0; k--) count_hist[k] <= count_hist[k-1];
+    count_hist[0] <= (search_stream == 2 ? wr_word2 : wr_word) + wr_offset;
+  end
 
   always @(posedge i_clk) begin
     if ($test$plusargs("debug") && cycle % 5000 == 0) begin
@@ -509,7 +608,8 @@ module tb;
           verdict.dwell <= want_dwell && dwells_done == 0;
           verdict.dopp  <= 6'(dwell_dopp);
           verdict.phase <= 2'(dwell_phase);
-          verdict_w = wr_word + wr_offset;
+          verdict_w = (search_stream == 2 ? wr_word2 : wr_word) + wr_offset;
+          verdict_w_lo = count_hist[5];
           if (want_dwell && dwells_done == 0) begin
             dwells_done = 1;
             dwell_rows  = 0;
@@ -531,18 +631,28 @@ module tb;
     end
   end
 
+  // P_g of the first dwell for the write count w: n_s = 16 * (W - 4096 + 72) on a main stream and
+  // 16 * (W - 8192 + 144) on the wide stream
+  function automatic longint first_period(input widx_t w);
+    longint ns;
+    longint mns;
+    longint period;
+    ns = 16 * (longint'(w) - (search_stream == 2 ? 8192 - 144 : 4096 - 72));
+    mns = ns < search_c0 ? 0 : ((ns - search_c0) * longint'(search_ds)) >>> 32;
+    period = mns / (4 * search_bins) + 1;
+    if (period < search_coh * search_ncoh) period = search_coh * search_ncoh;
+    return period;
+  endfunction
+
   // Outputs are random until the first clock edge in reset, so look only outside reset.
   always @(posedge i_clk) begin
     if (i_rst_n && dwell_start.vld) begin
-      longint ns;
-      longint mns;
-      longint period;
-      ns  = 16 * (longint'(verdict_w) - 4096 + 72);
-      mns = ns < search_c0 ? 0 : ((ns - search_c0) * longint'(search_ds)) >>> 32;
-      period = mns / (4 * search_bins) + 1;
-      if (period < search_coh * search_ncoh) period = search_coh * search_ncoh;
-      if (longint'(dwell_start.period) != period) begin
-        $display("ERROR dwell period %0d, expected %0d", dwell_start.period, period);
+      longint low;
+      longint high;
+      low  = first_period(verdict_w_lo);
+      high = first_period(verdict_w);
+      if (longint'(dwell_start.period) < low || longint'(dwell_start.period) > high) begin
+        $display("ERROR dwell period %0d, expected %0d to %0d", dwell_start.period, low, high);
         errors++;
       end
       dwell_starts++;
@@ -554,6 +664,7 @@ module tb;
 
   // SEARCHES
   bit hand_en = 1'b0;
+  longint c0_at = -1;  // C0 of the next search, in place of the distance behind the writer
 
   task automatic run_search(input int size, input int coh, input int ncoh, input int nd,
                             input int np, input acq_code_t code, input int stream,
@@ -578,13 +689,14 @@ module tb;
     dwell_starts  = 0;
     dwell_dopp    = nd > 1 ? 1 : 0;
     dwell_phase   = np > 2 ? 2 : 0;
-    c0            = longint'(wr_word - widx_t'(behind)) * 16 + 7;
+    c0            = longint'((stream == 2 ? wr_word2 : wr_word) - widx_t'(behind)) * 16 + 7;
+    if (c0_at >= 0) c0 = c0_at;
+    c0_at         = -1;
     search_c0     = c0;
     model_capture(c0, stream, 0, 4 * search_bins * coh * ncoh + 3, search_ds, search_thr);
     reg_write(8'h08, c0[31:0]);
     reg_write(8'h0C, 32'(c0 >> 32));
-    reg_write(8'h10, {2'b0, code.len, 10'h0, code.size, 1'b0, 1'(stream), code.boc_en,
-                      code.mode});
+    reg_write(8'h10, {2'b0, code.len, 10'h0, code.size, 2'(stream), code.boc_en, code.mode});
     reg_write(8'h14, {2'b0, code.init1, 2'b0, code.fb1});
     reg_write(8'h18, {2'b0, code.init2, 2'b0, code.fb2});
     reg_write(8'h1C, {2'b0, code.out2, 2'b0, code.out1});
@@ -598,8 +710,10 @@ module tb;
     reg_write(8'h38, {8'h0, 4'd5, 4'd3, 16'd100});
     reg_write(8'h48, {23'h0, hand_en, 8'h0});
     start_cycle = cycle;
+    for (int k = 0; k < 4; k++) reads_by_stream[k] = 0;
     reg_write(8'h00, 32'h1);
     reg_read(8'h04, status);
+    hold_writer = 1'b0;
     if (status[15:12] != 4'd0 || !status[0]) begin
       $display("ERROR start refused: status %08x", status);
       errors++;
@@ -608,9 +722,16 @@ module tb;
     do begin
       reg_read(8'h04, status);
     end while (status[0]);
-    $display("search B=%0d L=%0d C=%0d K=%0d ND=%0d NP=%0d: %0d frames, rows from %0d to %0d cycles, data rows span %0d cycles",
-             search_bins, code.len, coh, ncoh, nd, np, frames, first_data_sop - start_cycle,
+    $display("search B=%0d L=%0d C=%0d K=%0d ND=%0d NP=%0d stream %0d: %0d frames, rows from %0d to %0d cycles, data rows span %0d cycles",
+             search_bins, code.len, coh, ncoh, nd, np, stream, frames, first_data_sop - start_cycle,
              last_data_eop - start_cycle, last_data_eop - first_data_sop + 1);
+    for (int k = 0; k < 4; k++) begin
+      if ((k == stream) != (reads_by_stream[k] != 0)) begin
+        $display("ERROR %0d capture reads of stream %0d in a search of stream %0d",
+                 reads_by_stream[k], k, stream);
+        errors++;
+      end
+    end
     if (row_count != nd * np * ncoh) begin
       $display("ERROR %0d search rows, expected %0d", row_count, nd * np * ncoh);
       errors++;
@@ -671,6 +792,51 @@ module tb;
     fe_running <= 1'b1;
     time_valid <= 1'b1;
     reg_write(8'h34, saved);
+  endtask
+
+  // A start at C0 = c0: refused with the given code, or (code 0) accepted and then aborted
+  task automatic check_start(input longint c0, input int code);
+    logic [31:0] status;
+    reg_write(8'h08, c0[31:0]);
+    reg_write(8'h0C, 32'(c0 >> 32));
+    reg_write(8'h00, 32'h1);
+    reg_read(8'h04, status);
+    if (status[15:12] != 4'(code) || status[0] != (code == 0)) begin
+      $display("ERROR start at C0 %0d: status %08x, expected refusal %0d", c0, status, code);
+      errors++;
+    end
+    if (code == 0 && status[0]) begin
+      reg_write(8'h00, 32'h2);
+      do begin
+        reg_read(8'h04, status);
+      end while (status[0]);
+      if (status[7:4] != 4'(ACQ_ERR_ABORT)) begin
+        $display("ERROR abort of the start at C0 %0d: status %08x", c0, status);
+        errors++;
+      end
+    end
+  endtask
+
+  // The old and ahead limits of a stream at their edges, from the write count of that stream
+  // held still: old takes C0 at or after 16 * (W - 4096 + 72), or 16 * (W - 8192 + 144) on the
+  // wide stream, and ahead C0 at or before 16 * W + 2^24.
+  task automatic check_start_limits(input int stream);
+    longint w;
+    longint old_edge;
+    longint ahead_edge;
+    hold_writer = 1'b1;
+    repeat (20) @(posedge i_clk);
+    w = longint'(stream == 2 ? wr_word2 : wr_word);
+    old_edge = 16 * (w - (stream == 2 ? 8192 - 144 : 4096 - 72));
+    ahead_edge = 16 * w + (longint'(1) << 24);
+    reg_write(8'h10, {2'b0, 14'd1023, 12'h0, 2'(stream), 2'b00});
+    reg_write(8'h24, 32'h4000_0000);
+    check_start(old_edge - 1, 4);
+    check_start(old_edge - 16 * 72, 4);
+    check_start(ahead_edge + 1, 5);
+    check_start(ahead_edge, 0);
+    hold_writer = 1'b0;
+    $display("start limits of stream %0d at W %0d: C0 %0d to %0d", stream, w, old_edge, ahead_edge);
   endtask
 
   initial begin
@@ -781,6 +947,40 @@ module tb;
     check_stream_refusal(1'b1, 1'b0, 32'h0001_1001);  // time base invalid, shape in range
     check_stream_refusal(1'b0, 1'b1, 32'h0001_1001);  // front end stopped, shape in range
 
+    // Stream 3 never exists and stream 2 is the wide stream. An engine with one main stream and
+    // no wide stream refuses 1, 2 and 3. With ND = 0 a stream that exists is refused as range.
+    reg_write(8'h10, {2'b0, 14'd1023, 12'h0, 2'd3, 2'b00});
+    reg_read(8'h10, value);
+    if (value != {2'b0, 14'd1023, 12'h0, 2'd3, 2'b00}) begin
+      $display("ERROR ACQ_CODE reads %08x after stream 3", value);
+      errors++;
+    end
+    reg_write(8'h10, {2'b0, 14'd1023, 12'h0, 2'd2, 2'b00});
+    reg_read(8'h10, value);
+    if (value != {2'b0, 14'd1023, 12'h0, 2'd2, 2'b00}) begin
+      $display("ERROR ACQ_CODE reads %08x after stream 2", value);
+      errors++;
+    end
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd3, 2'b00}, 6);
+    reg_write(8'h34, 32'h0000_1000);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd3, 2'b00}, 6);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd2, 2'b00}, 3);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd1, 2'b00}, 3);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd0, 2'b00}, 3);
+    reg_write(8'h34, 32'h0001_1001);
+    to_minimal = 1'b1;
+    reg_write(8'h34, 32'h0000_1000);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd0, 2'b00}, 3);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd1, 2'b00}, 6);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd2, 2'b00}, 6);
+    check_refusal(8'h10, {2'b0, 14'd1023, 12'h0, 2'd3, 2'b00}, 6);
+    to_minimal = 1'b0;
+
+    // Ring limits at their edges, from the searched stream's own write count
+    check_start_limits(0);
+    check_start_limits(1);
+    check_start_limits(2);
+
     run_search(0, 2, 2, 2, 3, gold, 1, 1'b1, 4000, 4);
     run_search(1, 1, 1, 2, 2, mem, 0, 1'b0, 2000, 4);
 
@@ -837,6 +1037,25 @@ module tb;
     short_gold.size        = 2'd0;
     short_gold.short_cycle = 14'd3;  // two reloads in some bins
     run_search(0, 1, 1, 1, 1, short_gold, 1, 1'b0, 4000, 4);
+
+    // Wide searches: captures at the old limit of either kind of stream, a dwell whose n_s follows
+    // the wide count, and a 10,230-chip code at 4,096 bins with a handoff grid
+    hold_writer = 1'b1;
+    repeat (20) @(posedge i_clk);
+    c0_at = 16 * (longint'(wr_word2) - 8192 + 144);
+    run_search(0, 1, 1, 2, 1, gold, 2, 1'b0, 0, 4);
+    hold_writer = 1'b1;
+    repeat (20) @(posedge i_clk);
+    c0_at = 16 * (longint'(wr_word) - 4096 + 72);
+    run_search(0, 1, 1, 1, 1, gold, 1, 1'b0, 0, 4);
+    run_search(0, 2, 2, 2, 3, gold, 2, 1'b1, 7900, 4);
+    hand_en = 1'b1;
+    code = gold;
+    code.len = 14'd10230;
+    code.size = 2'd2;
+    run_search(2, 1, 1, 1, 4, code, 2, 1'b0, 3000, 2);
+    hand_en = 1'b0;
+    run_search(1, 1, 1, 2, 1, mem, 2, 1'b0, 5000, 3);
 
     // A dwell whose period index would pass 65,535 ends the search before its capture
     period_jump = 1'b1;
