@@ -773,6 +773,8 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
 {
   std::mt19937_64 rng(seed);
   auto rnd = [&](uint64_t n) { return n ? rng() % n : 0; };
+  // Draws for the wide channels come from their own generator, so the other draws stay as they were
+  std::mt19937_64 wide_rng(seed ^ 0x57494445ull);
   // A few channels, and no coefficients, which the reset case covers
   std::vector<int> some{0, 63, 1 + int(rnd(62)), 1 + int(rnd(62))};
   unsigned errors = check_reset(engine, some, false, "after reset");
@@ -813,6 +815,7 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   auto refuse_of = [](const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); };
   engine.set_refusals(refuse_of);
   uint64_t first_dumps = 0, refused = 0, losses = 0, clipped = 0, freewheel = 0, searches = 0;
+  uint64_t wide_dumps = 0, wrapped = 0;
   for (uint32_t round = 0; round < rounds; round++) {
     // A second core reset halfway, after a search has left its result
     if (round == rounds / 2 && round > 0) {
@@ -840,6 +843,15 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
       d.int_len = 1 + uint32_t(rnd(20));
       epoch[ch] += 65470 * d.int_len + rnd(64);
       d.epoch_sample = epoch[ch] | (rnd(8) == 0 ? (uint64_t(0xFFFF) << 32) : 0);
+      // Every third channel is on the wide stream, and one of its dumps in four has its epoch
+      // sample anywhere in the index, a third of those so close to the end that X + D wraps.
+      if (ch % 3 == 2) {
+        d.stream = 2;
+        wide_dumps++;
+        if (wide_rng() % 4 == 0)
+          d.epoch_sample = wide_rng() % 3 == 0 ? chb::kIndexMask - wide_rng() % delay : wide_rng() & chb::kIndexMask;
+        if (d.epoch_sample + delay > chb::kIndexMask) wrapped++;
+      }
       d.seq = seq[ch]++;
       d.code_periods = uint32_t(rng());
       d.sec_index = uint32_t(rnd(1024));
@@ -924,7 +936,9 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
               "%llu in freewheel, %llu clipped, %u mismatches\n",
               rounds, (unsigned long long)searches, (unsigned long long)first_dumps, (unsigned long long)refused, (unsigned long long)losses,
               (unsigned long long)freewheel, (unsigned long long)clipped, errors);
-  bool pass = errors == 0 && losses > 0 && refused > 0 && clipped > 0;
+  std::printf("random: %llu dumps of wide channels, %llu with X + D past the end of the index\n",
+              (unsigned long long)wide_dumps, (unsigned long long)wrapped);
+  bool pass = errors == 0 && losses > 0 && refused > 0 && clipped > 0 && wrapped > 0;
   std::printf("%s random\n", pass ? "PASS" : "FAIL");
   return pass ? 0 : 1;
 }

@@ -18,7 +18,7 @@ module tb_loop
   input  logic [GEN_W-1:0]           i_dump_gen,
   input  logic                       i_dump_first,
   input  logic                       i_dump_restarted,
-  input  logic                       i_dump_stream,
+  input  logic [STREAM_W-1:0]        i_dump_stream,
   input  logic [SIDX_W-1:0]          i_dump_epoch,
   input  logic [SEQ_W-1:0]           i_dump_seq,
   input  logic [KCNT_W-1:0]          i_dump_kcnt,
