@@ -480,6 +480,11 @@ The types are in ``chb_acq_pkg``. The ports between the units:
      - ``chb_buf``
      - Capture reads of the ring (``ring_rd_t``, ready, response after
        ``BUF_RD_LAT`` cycles)
+   * - ``wr_word``, ``wr_word2``
+     - ``chb_buf``
+     - ``chb_acq``, ``chb_det``
+     - Write counts of the main and wide rings. Each unit registers both at
+       its edge and takes the searched stream's count a cycle later
    * - ``acq_cram_*``
      - ``chb_acq``
      - ``chb_code``
