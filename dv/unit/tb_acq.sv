@@ -95,6 +95,10 @@ module tb;
       wide_pipe_r[0].data <= wide_held ? word_of(longint'(acq_rd.word), 2) : '0;
     end
     for (int k = 1; k < RSP_LAT; k++) wide_pipe_r[k] <= wide_pipe_r[k-1];
+  end
+
+  // Reads taken, by stream, counted from the start of each search
+  always @(posedge i_clk) begin
     if (i_rst_n && acq_rd.vld && acq_rd_ready) reads_by_stream[acq_rd.stream]++;
   end
 
