@@ -121,9 +121,11 @@ module chb_buf
   assign write_blocked = i_corr_rd.vld && write_meets(i_corr_rd.stream[1], corr_bank, write_bank);
   assign write_go = i_rst_n && !i_break && stage_vld && !write_blocked;
 
+  // The acquisition reader waits for the banks of a staged entry even while the correlator holds
+  // the write off, so the correlator's request reaches its ready through one bank compare.
   assign acq_blocked = (i_corr_rd.vld && i_corr_rd.stream == i_acq_rd.stream
                         && corr_bank == acq_bank)
-                       || (write_go && write_meets(
+                       || (stage_vld && write_meets(
       i_acq_rd.stream[1], acq_bank, write_bank
   ));
   assign o_acq_rd_ready = i_rst_n && !acq_blocked;
@@ -154,47 +156,66 @@ module chb_buf
   // the reader's word goes into two compares side by side with no subtract in
   // front. Both bounds start a run equal, so an empty ring holds nothing.
   // Every entry brings two wide words, and the wide ring is twice as deep, so
-  // the wide window is the main one doubled.
-  widx_t wide_count;
-  widx_t wide_oldest;
-  logic  corr_held;
-  logic  acq_held;
-
-  assign wide_count  = {write_count_r[WIDX_W-2:0], 1'b0};
-  assign wide_oldest = {oldest_r[WIDX_W-2:0], 1'b0};
-
-  function automatic logic held(input logic wide, input widx_t word, input widx_t count,
-                                input widx_t oldest, input widx_t count2, input widx_t oldest2);
-    if (wide) begin
-      return widx_earlier(word, count2) && !widx_earlier(word, oldest2);
-    end
+  // the wide window is the main one doubled: wide word v is held exactly when
+  // v / 2 is in the main window, compared modulo 2^43.
+  function automatic logic held(input widx_t word, input widx_t count, input widx_t oldest);
     return widx_earlier(word, count) && !widx_earlier(word, oldest);
   endfunction
 
-  assign corr_held = i_corr_rd.run == run_r && held(
-      i_corr_rd.stream[1], i_corr_rd.word, write_count_r, oldest_r, wide_count, wide_oldest
-  );
-  assign acq_held = i_acq_rd.run == run_r && held(
-      i_acq_rd.stream[1], i_acq_rd.word, write_count_r, oldest_r, wide_count, wide_oldest
-  );
+  function automatic logic held_wide(input logic [WIDX_W-2:0] half_word,
+                                     input logic [WIDX_W-2:0] count,
+                                     input logic [WIDX_W-2:0] oldest);
+    logic [WIDX_W-2:0] below_count;
+    logic [WIDX_W-2:0] below_oldest;
+    below_count  = half_word - count;
+    below_oldest = half_word - oldest;
+    return below_count[WIDX_W-2] && !below_oldest[WIDX_W-2];
+  endfunction
+
+  function automatic logic in_window(input logic wide, input widx_t word, input widx_t count,
+                                     input widx_t oldest);
+    if (wide) begin
+      return held_wide(word[WIDX_W-1:1], count[WIDX_W-2:0], oldest[WIDX_W-2:0]);
+    end
+    return held(word, count, oldest);
+  endfunction
 
   // ACCESS STAGE
-  // The overrun check uses the count at the access, which is write_count_r
-  // here: the RAM write granted in this cycle lands in another bank.
+  // The tag, stream and break are checked with the request and the window in
+  // the access cycle, against the counts of that cycle, which keeps the
+  // compares off the reader's port. The write granted with the request moves
+  // the window only at words of its own banks, and the arbiter keeps every
+  // read of that cycle out of them, so both cycles give the same answer.
   logic                                    access_corr_r;
   logic                                    access_corr_ok_r;
   stream_t                                 access_corr_stream_r;
-  bank_t                                   access_corr_bank_r;
-  wide_row_t                               access_corr_row_r;
+  widx_t                                   access_corr_word_r;
   logic                                    access_acq_r;
   logic                                    access_acq_ok_r;
   stream_t                                 access_acq_stream_r;
-  bank_t                                   access_acq_bank_r;
-  wide_row_t                               access_acq_row_r;
+  widx_t                                   access_acq_word_r;
   logic                                    access_wr_r;
   bank_t                                   access_wr_bank_r;
   row_t                                    access_wr_row_r;
   logic      [STAGE_WORDS-1:0][WORD_W-1:0] access_wr_data_r;
+  bank_t                                   access_corr_bank;
+  wide_row_t                               access_corr_row;
+  bank_t                                   access_acq_bank;
+  wide_row_t                               access_acq_row;
+  logic                                    corr_ok;
+  logic                                    acq_ok;
+
+  assign access_corr_bank = access_corr_word_r[BANK_W-1:0];
+  assign access_corr_row = access_corr_word_r[WIDE_ADDR_W-1:BANK_W];
+  assign access_acq_bank = access_acq_word_r[BANK_W-1:0];
+  assign access_acq_row = access_acq_word_r[WIDE_ADDR_W-1:BANK_W];
+
+  assign corr_ok = access_corr_ok_r && in_window(
+      access_corr_stream_r[1], access_corr_word_r, write_count_r, oldest_r
+  );
+  assign acq_ok = access_acq_ok_r && in_window(
+      access_acq_stream_r[1], access_acq_word_r, write_count_r, oldest_r
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,14 +247,12 @@ module chb_buf
   end
 
   always_ff @(posedge i_clk) begin
-    access_corr_ok_r <= !i_break && stream_present(i_corr_rd.stream) && corr_held;
+    access_corr_ok_r <= !i_break && stream_present(i_corr_rd.stream) && i_corr_rd.run == run_r;
     access_corr_stream_r <= i_corr_rd.stream;
-    access_corr_bank_r <= corr_bank;
-    access_corr_row_r <= i_corr_rd.word[WIDE_ADDR_W-1:BANK_W];
-    access_acq_ok_r <= !i_break && stream_present(i_acq_rd.stream) && acq_held;
+    access_corr_word_r <= i_corr_rd.word;
+    access_acq_ok_r <= !i_break && stream_present(i_acq_rd.stream) && i_acq_rd.run == run_r;
     access_acq_stream_r <= i_acq_rd.stream;
-    access_acq_bank_r <= acq_bank;
-    access_acq_row_r <= i_acq_rd.word[WIDE_ADDR_W-1:BANK_W];
+    access_acq_word_r <= i_acq_rd.word;
     access_wr_bank_r <= write_bank;
     access_wr_row_r <= stage_idx[ADDR_W-1:BANK_W];
     access_wr_data_r <= stage_word;
@@ -253,11 +272,11 @@ module chb_buf
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_corr_en  (access_corr_r && access_corr_stream_r == STREAM_W'(stream)),
-        .i_corr_bank(access_corr_bank_r),
-        .i_corr_row (access_corr_row_r[ROW_W-1:0]),
+        .i_corr_bank(access_corr_bank),
+        .i_corr_row (access_corr_row[ROW_W-1:0]),
         .i_acq_en   (access_acq_r && access_acq_stream_r == STREAM_W'(stream)),
-        .i_acq_bank (access_acq_bank_r),
-        .i_acq_row  (access_acq_row_r[ROW_W-1:0]),
+        .i_acq_bank (access_acq_bank),
+        .i_acq_row  (access_acq_row[ROW_W-1:0]),
         .i_wr_en    (access_wr_r),
         .i_wr_bank  (access_wr_bank_r),
         .i_wr_row   (access_wr_row_r),
@@ -283,11 +302,11 @@ module chb_buf
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_corr_en  (access_corr_r && access_corr_stream_r == STREAM_WIDE),
-        .i_corr_bank(access_corr_bank_r),
-        .i_corr_row (access_corr_row_r),
+        .i_corr_bank(access_corr_bank),
+        .i_corr_row (access_corr_row),
         .i_acq_en   (access_acq_r && access_acq_stream_r == STREAM_WIDE),
-        .i_acq_bank (access_acq_bank_r),
-        .i_acq_row  (access_acq_row_r),
+        .i_acq_bank (access_acq_bank),
+        .i_acq_row  (access_acq_row),
         .i_wr_en    (access_wr_r),
         .i_wr_bank  ({access_wr_bank_r[BANK_W-2:0], 1'b0}),
         .i_wr_row   ({access_wr_row_r, access_wr_bank_r[BANK_W-1]}),
@@ -299,7 +318,7 @@ module chb_buf
     assign o_wr_word2 = {wr_word_r[WIDX_W-2:0], 1'b0};
   end else begin : g_no_wide
     logic unused_wide_rows;
-    assign unused_wide_rows = access_corr_row_r[WIDE_ROW_W-1] ^ access_acq_row_r[WIDE_ROW_W-1];
+    assign unused_wide_rows = access_corr_row[WIDE_ROW_W-1] ^ access_acq_row[WIDE_ROW_W-1];
     assign corr_data[2] = '0;
     assign acq_data[2] = '0;
     assign o_wr_word2 = '0;
@@ -335,10 +354,10 @@ module chb_buf
   end
 
   always_ff @(posedge i_clk) begin
-    data_corr_ok_r   <= access_corr_ok_r;
-    data_corr_pick_r <= pick_of(access_corr_ok_r, access_corr_stream_r);
-    data_acq_ok_r    <= access_acq_ok_r;
-    data_acq_pick_r  <= pick_of(access_acq_ok_r, access_acq_stream_r);
+    data_corr_ok_r   <= corr_ok;
+    data_corr_pick_r <= pick_of(corr_ok, access_corr_stream_r);
+    data_acq_ok_r    <= acq_ok;
+    data_acq_pick_r  <= pick_of(acq_ok, access_acq_stream_r);
   end
 
   // RESPONSES
@@ -407,11 +426,31 @@ module chb_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!access_wr_r || !access_corr_r
        || !write_meets(
-      access_corr_stream_r[1], access_corr_bank_r, access_wr_bank_r
+      access_corr_stream_r[1], access_corr_bank, access_wr_bank_r
   )) && (!access_wr_r || !access_acq_r || !write_meets(
-      access_acq_stream_r[1], access_acq_bank_r, access_wr_bank_r
+      access_acq_stream_r[1], access_acq_bank, access_wr_bank_r
   )) && (!access_corr_r || !access_acq_r || access_corr_stream_r != access_acq_stream_r ||
-         access_corr_bank_r != access_acq_bank_r));
+         access_corr_bank != access_acq_bank));
+
+`ifndef SYNTHESIS
+  // The window judged in the access cycle is the one of the request cycle.
+  logic corr_window_at_request_r;
+  logic acq_window_at_request_r;
+
+  always_ff @(posedge i_clk) begin
+    corr_window_at_request_r <= in_window(
+        i_corr_rd.stream[1], i_corr_rd.word, write_count_r, oldest_r
+    );
+    acq_window_at_request_r <= in_window(
+        i_acq_rd.stream[1], i_acq_rd.word, write_count_r, oldest_r
+    );
+  end
+
+  window_same_at_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (access_corr_r && access_corr_ok_r |-> corr_ok == corr_window_at_request_r)
+      and (access_acq_r && access_acq_ok_r |-> acq_ok == acq_window_at_request_r));
+`endif
 
   stage_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_vld && !i_break |-> stage_ready);
