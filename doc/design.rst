@@ -105,8 +105,18 @@ main rings. Both write counts move together, ``RING2_WR_WORD`` being twice
 ``RING_WR_WORD``, so the wide held window is the main window doubled and
 needs no counter of its own.
 
-A read names its stream with two bits. The held check compares the word with
-the main or the wide window and fails a read of an absent stream. The answer
+The acquisition reader also waits for the banks of a staged entry while the
+correlator holds the write off. It loses a few cycles in rare cases, and its
+ready depends on the correlator's request through one bank compare only.
+
+A read names its stream with two bits. The run tag, the stream and the break
+are checked in the request cycle, and the held window in the access cycle
+against the counts of that cycle, so the compares start from registers and
+not from the readers' ports. The two cycles agree, because the write granted
+with the request moves the window only at words in its own banks, which no
+read of that cycle touches, and an assertion checks it. The window of a wide
+word ``v`` is checked as ``v / 2`` against the main window modulo 2^43, so
+no doubled bound is kept. A read of an absent stream fails. The answer
 leaves through a one-hot pick per ring with the check folded in, so the read
 data of all three rings meets a single AND-OR in front of the response
 register and ``BUF_RD_LAT`` stays 3. The wide path adds the row select of
