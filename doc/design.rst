@@ -446,6 +446,24 @@ The request synchronizer reads high while the sample side is in reset, and
 the core waits for a toggle from the sample side after its own reset, so a
 one-cycle reset of either domain still ends in a full restart at index 0.
 
+Wide sample path
+----------------
+
+The wide stream has a path of its own, ``chb_fe_wide``, beside the main paths
+in ``chb_fe_smp``. It takes both wide samples of an edge together and spends
+the stages that the main paths use on mixing and decimation as plain delays,
+so a pair leaves the path with the main sample of the same edge in either
+mode. With the interference unit the pair passes ``chb_itf_wide``, three
+stages like ``chb_itf``. Its DC accumulators take both steps in one sample
+clock, two subtract-and-add steps in series, which the 15.3 ns period allows.
+
+The pair then shares the main paths' histogram window, word count and
+packing. Sixteen clocks fill one word per main stream and a 256-bit register
+whose halves are wide words ``2w`` and ``2w + 1``, and one FIFO entry takes
+them all with the index ``w``. No counter of the wide index exists in the
+front end, so the testbench start of the index (``dv/sim``) needs nothing new
+there.
+
 Acquisition pipeline
 --------------------
 
@@ -769,6 +787,14 @@ are a generated constant table (``rtl/gen/chb_itf_table.py``). Each stream's
 unit collects its snapshot at the end of every 4,096-sample window, and
 ``chb_fe`` sends both streams' snapshots to ``chb_itf_regs`` in one transfer.
 
+The wide stream's ``chb_itf_wide`` takes a pair a clock through the blanker
+and two ``chb_itf_wide_notch`` stages. A wide notch holds its rotation for
+the pair and hands the state of the first sample to the second within the
+clock, so its recurrence has two complex multiplies in series, which fits the
+sample clock only. The sign-LMS step takes the sign of the pair's summed
+errors, and the estimate is taken for the snapshot at the same points as in
+``chb_itf``, so the wide status joins the main streams' transfer.
+
 Clock crossings
 ---------------
 
@@ -796,7 +822,9 @@ Memories
 
 Every array over 4,096 bits sits behind ``chb_ram_sp`` or ``chb_ram_1r1w``,
 which map onto the ASAP7 fakeram and fakeregfile macros in synthesis and are
-behavioural in simulation.
+behavioural in simulation. The sample FIFO is the exception. With the wide
+stream its eight entries of 556 bits hold 4,448 bits, and they stay in flops
+because the FIFO crosses clocks.
 
 .. list-table::
    :header-rows: 1
