@@ -1,7 +1,9 @@
 `timescale 1ns / 1ps
 
 // One front end of a build's parameter set against a model written from its formulas.
-module tb_fe_bench #(
+module tb_fe_bench
+  import chb_itf_pkg::*;
+#(
     parameter int NUM_STREAMS = 2,
     parameter bit HAS_ITF = 1'b0,
     parameter bit HAS_WIDE = 1'b0,
@@ -42,6 +44,11 @@ module tb_fe_bench #(
   logic o_irq_hist;
   widx_t i_wr_word = widx_t'(44'h123_4567_89AB);
   widx_t i_wr_word2 = widx_t'(44'hFED_CBA9_8765);
+  itf_cfg_t i_itf_cfg = ITF_CFG_RESET;
+  itf_en_t i_itf_wide_en = '0;
+  logic o_itf_snap_vld;
+  itf_snap_t o_itf_wide_snap;
+  logic [31:0] o_itf_seq;
   logic [31:0] i_ring_overruns = 32'h0BAD_F00D;
 
   always #(CORE_HALF) i_core_clk = !i_core_clk;
@@ -77,12 +84,12 @@ module tb_fe_bench #(
       .i_wr_word2     (i_wr_word2),
       .i_ring_overruns(i_ring_overruns),
       .i_itf_en       ('0),
-      .i_itf_cfg      ('0),
-      .i_itf_wide_en  ('0),
-      .o_itf_snap_vld (),
+      .i_itf_cfg      (i_itf_cfg),
+      .i_itf_wide_en  (i_itf_wide_en),
+      .o_itf_snap_vld (o_itf_snap_vld),
       .o_itf_snap     (),
-      .o_itf_wide_snap(),
-      .o_itf_seq      ()
+      .o_itf_wide_snap(o_itf_wide_snap),
+      .o_itf_seq      (o_itf_seq)
   );
 
   int errors = 0;
@@ -95,6 +102,9 @@ module tb_fe_bench #(
     int shift[NUM_STREAMS];
     int wide_gain;
     int wide_shift;
+    bit wide_blank;
+    int threshold;
+    int hold;
     int log2;
   } settings_t;
 
@@ -127,6 +137,9 @@ module tb_fe_bench #(
     int wide_acc_i;
     int wide_acc_q;
     int wide_count[8];
+    longint wide_hold;
+    longint wide_blanked;
+    longint blanked_at[$];  // wide samples blanked by the end of each interference window
     longint windows;
     longint words_seen;
     hist_t expect_hist[$];
@@ -146,6 +159,8 @@ module tb_fe_bench #(
       end
       wide_acc_i = 0;
       wide_acc_q = 0;
+      wide_hold = 0;
+      wide_blanked = 0;
       for (int b = 0; b < 8; b++) wide_count[b] = 0;
     endfunction
   endclass
@@ -168,6 +183,9 @@ module tb_fe_bench #(
     end
     current.wide_gain = 512;
     current.wide_shift = 8;
+    current.wide_blank = 1'b0;
+    current.threshold = 0;
+    current.hold = 0;
     current.log2 = 16;
     foreach (run.applies[k]) begin
       if (run.applies[k].idx <= n) current = run.applies[k];
@@ -180,6 +198,9 @@ module tb_fe_bench #(
     settings_t current;
     current.wide_gain  = 512;
     current.wide_shift = 8;
+    current.wide_blank = 1'b0;
+    current.threshold  = 0;
+    current.hold       = 0;
     foreach (run.applies[a]) begin
       if (2 * run.applies[a].idx <= k) current = run.applies[a];
     end
@@ -264,12 +285,33 @@ module tb_fe_bench #(
       u_q = 128 * longint'(run.samples[k/2].wide_q[k%2]);
       d_i = dc_step(run.wide_acc_i, u_i, wide_set.wide_shift);
       d_q = dc_step(run.wide_acc_q, u_q, wide_set.wide_shift);
+      // The interference unit blanks on the wide stream only, so the main streams pass.
+      if (HAS_ITF && wide_set.wide_blank) begin
+        bit blank;
+        blank = 1'b0;
+        if ((d_i < 0 ? -d_i : d_i) + (d_q < 0 ? -d_q : d_q) > 128 * longint'(wide_set.threshold))
+        begin
+          blank = 1'b1;
+          run.wide_hold = wide_set.hold;
+        end else if (run.wide_hold > 0) begin
+          blank = 1'b1;
+          run.wide_hold--;
+        end
+        if (blank) begin
+          d_i = 0;
+          d_q = 0;
+          run.wide_blanked++;
+        end
+      end else begin
+        run.wide_hold = 0;
+      end
       q_i = requantize(d_i, wide_set.wide_gain);
       q_q = requantize(d_q, wide_set.wide_gain);
       wide_ring[e] = {4'(q_q), 4'(q_i)};
       run.wide_count[magnitude(q_i)]++;
       run.wide_count[magnitude(q_q)]++;
     end
+    if ((n + 1) % 4096 == 0) run.blanked_at.push_back(run.wide_blanked);
     if (((n + 1) & ((64'd1 << set.log2) - 1)) == 0) begin
       hist_t snap;
       run.windows++;
@@ -409,6 +451,16 @@ module tb_fe_bench #(
   } word_t;
 
   word_t words[$];
+
+  typedef struct {
+    int run;
+    longint seq;
+    itf_snap_t wide;
+  } itf_seen_t;
+
+  itf_seen_t itf_snaps[$];
+  int itf_snaps_matched = 0;
+  longint itf_blanked_matched = 0;
   longint core_cycle = 0;
   int breaks = 0;
   bit break_since_word = 1'b0;
@@ -441,6 +493,9 @@ module tb_fe_bench #(
         end
       end
       if (o_irq_hist) hist_flag = 1'b1;
+      if (o_itf_snap_vld && o_running) begin
+        itf_snaps.push_back('{runs.size() - 1, o_itf_seq, o_itf_wide_snap});
+      end
       if (o_irq_applied) applied_irqs++;
       if (o_ready && (o_smp_run || o_running)) begin
         $error("ready while the sample side runs");
@@ -623,7 +678,9 @@ module tb_fe_bench #(
   endtask
 
   task automatic apply_settings(input int gain0, input int gain1, input int shift0, input int shift1,
-                                input int log2, input int wide_gain = 512, input int wide_shift = 8);
+                                input int log2, input int wide_gain = 512, input int wide_shift = 8,
+                                input bit wide_blank = 1'b0, input int threshold = 0,
+                                input int hold = 0);
     settings_t set;
     logic [31:0] value;
     longint written_at;
@@ -633,6 +690,9 @@ module tb_fe_bench #(
     reg_write(REG_FE_GAIN2, wide_gain);
     reg_write(REG_FE_DC_SHIFT, {wide_shift[3:0], shift1[3:0], shift0[3:0]});
     reg_write(REG_FE_HIST_CFG, log2);
+    i_itf_cfg.threshold = 8'(threshold);
+    i_itf_cfg.hold = 16'(hold);
+    i_itf_wide_en = '{blank: wide_blank, notch0: 1'b0, notch1: 1'b0};
     apply_outstanding = 1'b1;
     written_at = last_index;
     reg_write(REG_FE_APPLY, 32'd1);
@@ -663,6 +723,9 @@ module tb_fe_bench #(
     end
     set.wide_gain = wide_gain & 12'hFFF;
     set.wide_shift = wide_shift & 4'hF;
+    set.wide_blank = wide_blank;
+    set.threshold = threshold & 8'hFF;
+    set.hold = hold & 16'hFFFF;
     set.log2 = log2 < 10 ? 10 : log2 > 20 ? 20 : log2;
     runs[$].applies.push_back(set);
     applies_done++;
@@ -773,7 +836,7 @@ module tb_fe_bench #(
     reg_write(REG_FE_CTRL, 32'h3);
     reg_expect(REG_FE_CTRL, 32'h1, "mode write while running");
     host_wait_samples(300);
-    apply_settings(700, 300, 4, 6, 10, 1100, 3);
+    apply_settings(700, 300, 4, 6, 10, 1100, 3, 1'b1, 170, 9);
     host_wait_samples(1500);
     apply_settings(2000, 4095, 15, 1, 10, 4095, 15);
     host_wait_samples(2200);
@@ -804,9 +867,9 @@ module tb_fe_bench #(
     reg_write(REG_FE_CTRL, 32'h0);
     start_run(1'b1, 32'h1C71_C71C);
     host_wait_samples(400);
-    apply_settings(1500, 900, 6, 2, 10, 2600, 1);
+    apply_settings(1500, 900, 6, 2, 10, 2600, 1, 1'b1, 140, 0);
     host_wait_samples(1300);
-    apply_settings(3000, 600, 0, 10, 11, 700, 11);
+    apply_settings(3000, 600, 0, 10, 11, 700, 11, 1'b0, 140, 0);
     host_wait_samples(2400);
     reg_write(REG_FE_CTRL, 32'h0);
     start_run(1'b1, 32'hE38E_38E4);
@@ -835,7 +898,7 @@ module tb_fe_bench #(
     end
     start_run(1'b1, 32'h0923_4567);
     host_wait_samples(300);
-    apply_settings(1234, 2345, 3, 12, 10, 3456, 7);
+    apply_settings(1234, 2345, 3, 12, 10, 3456, 7, 1'b1, 200, 30);
     host_wait_samples(1400);
 
     // Sample-domain reset alone, with the enable left set
@@ -945,7 +1008,8 @@ module tb_fe_bench #(
           apply_settings(int'(next_random() % 4096), int'(next_random() % 4096),
                          int'(next_random() % 16), int'(next_random() % 16),
                          10 + int'(next_random() % 2), int'(next_random() % 4096),
-                         int'(next_random() % 16));
+                         int'(next_random() % 16), 1'(next_random() % 2),
+                         120 + int'(next_random() % 136), int'(next_random() % 24));
         end
       endcase
       host_wait(int'(next_random() % 4) == 0 ? longint'(next_random() % 40)
@@ -958,9 +1022,32 @@ module tb_fe_bench #(
     host_wait(400);
     compare_hist();
 
+    // The wide stream's status in each snapshot that the model reached
+    foreach (itf_snaps[k]) begin
+      itf_seen_t seen;
+      seen = itf_snaps[k];
+      if (!HAS_ITF || !HAS_WIDE) begin
+        $error("interference snapshot without the unit");
+        errors++;
+      end else if (seen.wide.freq != '0 || seen.wide.lock != '0) begin
+        $error("run %0d snapshot %0d: wide notches moved while disabled", seen.run, seen.seq);
+        errors++;
+      end else if (seen.seq >= 1 && seen.seq <= runs[seen.run].blanked_at.size()) begin
+        if (longint'(seen.wide.blanked) != runs[seen.run].blanked_at[seen.seq-1]) begin
+          $error("run %0d snapshot %0d: %0d wide samples blanked, expected %0d", seen.run,
+                 seen.seq, seen.wide.blanked, runs[seen.run].blanked_at[seen.seq-1]);
+          errors++;
+        end else begin
+          itf_snaps_matched++;
+          itf_blanked_matched += longint'(seen.wide.blanked);
+        end
+      end
+    end
+
     $display("%s: %0d runs, %0d words checked, %0d runs seen from word 0, %0d breaks", NAME,
              runs.size(), words_checked, words_run_start, breaks);
-    $display("%s: %0d wide samples checked", NAME, wide_bytes_checked);
+    $display("%s: %0d wide samples checked, %0d wide interference snapshots matched (%0d blanked)",
+             NAME, wide_bytes_checked, itf_snaps_matched, itf_blanked_matched);
     $display("%s: %0d histogram windows matched, %0d applied interrupts", NAME, hist_matched,
              applied_irqs);
     $display("%s: longest sample-reset to break %0d core cycles", NAME, break_latency_max);
@@ -987,7 +1074,8 @@ module tb_fe_bench #(
       end
     end
     if (words_checked < 600 || words_run_start < 8 || hist_matched < 10
-        || (HAS_WIDE && wide_bytes_checked < 32 * words_checked)) begin
+        || (HAS_WIDE && wide_bytes_checked < 32 * words_checked)
+        || (HAS_ITF && HAS_WIDE && (itf_snaps_matched < 2 || itf_blanked_matched == 0))) begin
       $error("too little checked");
       errors++;
     end
