@@ -246,7 +246,7 @@ module tb_fe_bench
     settings_t set;
     longint u_i, u_q, d_i, d_q;
     int q_i, q_q;
-    n = run.next_sample;
+    n   = run.next_sample;
     set = settings_at(run, n);
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (!run.mode) begin
@@ -263,10 +263,12 @@ module tb_fe_bench
           run.z_i[s].push_back(x * table_c[t]);
           run.z_q[s].push_back(-x * table_s[t]);
         end
-        u_i = (-z_at(run.z_i[s], 2*n+1) + 9 * z_at(run.z_i[s], 2*n-1) + 16 * z_at(run.z_i[s], 2*n-2)
-               + 9 * z_at(run.z_i[s], 2*n-3) - z_at(run.z_i[s], 2*n-5) + 16) >>> 5;
-        u_q = (-z_at(run.z_q[s], 2*n+1) + 9 * z_at(run.z_q[s], 2*n-1) + 16 * z_at(run.z_q[s], 2*n-2)
-               + 9 * z_at(run.z_q[s], 2*n-3) - z_at(run.z_q[s], 2*n-5) + 16) >>> 5;
+        u_i = (-z_at(run.z_i[s], 2 * n + 1) + 9 * z_at(run.z_i[s], 2 * n - 1) +
+               16 * z_at(run.z_i[s], 2 * n - 2) + 9 * z_at(run.z_i[s], 2 * n - 3) -
+               z_at(run.z_i[s], 2 * n - 5) + 16) >>> 5;
+        u_q = (-z_at(run.z_q[s], 2 * n + 1) + 9 * z_at(run.z_q[s], 2 * n - 1) +
+               16 * z_at(run.z_q[s], 2 * n - 2) + 9 * z_at(run.z_q[s], 2 * n - 3) -
+               z_at(run.z_q[s], 2 * n - 5) + 16) >>> 5;
       end
       d_i = dc_step(run.acc_i[s], u_i, set.shift[s]);
       d_q = dc_step(run.acc_q[s], u_q, set.shift[s]);
@@ -472,7 +474,7 @@ module tb_fe_bench
     if (i_core_rst_n) begin
       if (o_word_vld) begin
         words.push_back('{runs.size() - 1, longint'(o_word_idx), o_word, o_wide_word,
-                          break_since_word});
+                        break_since_word});
         break_since_word = 1'b0;
       end
       if (o_ready) in_service = 1'b1;
@@ -677,10 +679,10 @@ module tb_fe_bench
     wait_status(0, 1'b1, 200);
   endtask
 
-  task automatic apply_settings(input int gain0, input int gain1, input int shift0, input int shift1,
-                                input int log2, input int wide_gain = 512, input int wide_shift = 8,
-                                input bit wide_blank = 1'b0, input int threshold = 0,
-                                input int hold = 0);
+  task automatic apply_settings(input int gain0, input int gain1, input int shift0,
+                                input int shift1, input int log2, input int wide_gain = 512,
+                                input int wide_shift = 8, input bit wide_blank = 1'b0,
+                                input int threshold = 0, input int hold = 0);
     settings_t set;
     logic [31:0] value;
     longint written_at;
@@ -752,8 +754,8 @@ module tb_fe_bench
         for (int s = 0; s < NUM_STREAMS; s++) begin
           for (int b = 0; b < 8; b++) begin
             if (seen.count[s][b] != runs[r].expect_hist[seen.seq-1].count[s][b]) begin
-              $error("run %0d histogram %0d stream %0d bin %0d: %0d, expected %0d", r, seen.seq,
-                     s, b, seen.count[s][b], runs[r].expect_hist[seen.seq-1].count[s][b]);
+              $error("run %0d histogram %0d stream %0d bin %0d: %0d, expected %0d", r, seen.seq, s,
+                     b, seen.count[s][b], runs[r].expect_hist[seen.seq-1].count[s][b]);
               errors++;
             end
           end
@@ -803,8 +805,8 @@ module tb_fe_bench
     repeat (4) @(posedge i_core_clk);
     i_core_rst_n <= 1'b1;
     reg_expect(REG_FE_GAIN0, 32'd512, "first access after reset");
-    reg_expect(REG_FE_DC_SHIFT, {20'd0, HAS_WIDE ? 4'h8 : 4'h0, NUM_STREAMS > 1 ? 4'h8 : 4'h0, 4'h8},
-               "reset value");
+    reg_expect(REG_FE_DC_SHIFT, {20'd0, HAS_WIDE ? 4'h8 : 4'h0, NUM_STREAMS > 1 ? 4'h8 : 4'h0, 4'h8
+               }, "reset value");
     reg_expect(REG_FE_HIST_CFG, 32'd16, "reset value");
     reg_expect(REG_RING_WR_WORD_LO, 32'h4567_89AB, "ring word");
     reg_expect(REG_RING_WR_WORD_HI, 32'h123, "ring word");
@@ -818,8 +820,8 @@ module tb_fe_bench
     reg_write(REG_FE_GAIN2, 32'hFFFF_FABC);
     reg_expect(REG_FE_GAIN2, HAS_WIDE ? 32'hABC : 32'h0, "wide gain field");
     reg_write(REG_FE_DC_SHIFT, 32'hFFFF_F5A3);
-    reg_expect(REG_FE_DC_SHIFT, {20'd0, HAS_WIDE ? 4'h5 : 4'h0, NUM_STREAMS > 1 ? 4'hA : 4'h0, 4'h3},
-               "shift fields");
+    reg_expect(REG_FE_DC_SHIFT, {20'd0, HAS_WIDE ? 4'h5 : 4'h0, NUM_STREAMS > 1 ? 4'hA : 4'h0, 4'h3
+               }, "shift fields");
     reg_write(REG_FE_DC_SHIFT, 32'h888);
     reg_write(REG_FE_HIST_CFG, 32'd3);
     reg_expect(REG_FE_HIST_CFG, 32'd10, "window clamp");
@@ -843,7 +845,7 @@ module tb_fe_bench
 
     // Enable low for four core cycles
     breaks_before = breaks;
-    runs_before = runs.size();
+    runs_before   = runs.size();
     i_reg <= '{1'b1, 1'b1, REG_FE_CTRL, 32'h0};
     @(posedge i_core_clk);
     i_reg <= '{1'b1, 1'b1, REG_FE_CTRL, 32'h0};
@@ -1012,7 +1014,8 @@ module tb_fe_bench
                          120 + int'(next_random() % 136), int'(next_random() % 24));
         end
       endcase
-      host_wait(int'(next_random() % 4) == 0 ? longint'(next_random() % 40)
+      host_wait(
+          int'(next_random() % 4) == 0 ? longint'(next_random() % 40)
                                                : longint'(100 + next_random() % 4000));
     end
     wait_status(0, 1'b1, 400);

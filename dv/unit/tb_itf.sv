@@ -29,13 +29,13 @@ module tb;
   logic signed [ITF_V_W-1:0] e_im;
   logic                      snap_vld;
   itf_snap_t                 snap;
-  itf_v_t    [     PAIR-1:0] wide_d_re = '0;
-  itf_v_t    [     PAIR-1:0] wide_d_im = '0;
+  itf_v_t      [   PAIR-1:0] wide_d_re = '0;
+  itf_v_t      [   PAIR-1:0] wide_d_im = '0;
   itf_en_t                   wide_new_en = '0;
   logic                      wide_out_valid;
   logic                      wide_out_apply;
-  itf_v_t    [     PAIR-1:0] wide_e_re;
-  itf_v_t    [     PAIR-1:0] wide_e_im;
+  itf_v_t      [   PAIR-1:0] wide_e_re;
+  itf_v_t      [   PAIR-1:0] wide_e_im;
   logic                      wide_snap_vld;
   itf_snap_t                 wide_snap;
 
@@ -203,10 +203,10 @@ module tb;
 
   // Both samples of a pair use the estimate of the pair, and the estimate moves by the sign of
   // the summed errors of the pair three pairs back.
-  function automatic void wide_notch_pair(
-      ref notch_t n, input bit enable, input int pole, input int step, input longint v_re[PAIR],
-      input longint v_im[PAIR], input bit window_end, output longint y_re[PAIR],
-      output longint y_im[PAIR]);
+  function automatic void wide_notch_pair(ref notch_t n, input bit enable, input int pole,
+                                          input int step, input longint v_re[PAIR],
+                                          input longint v_im[PAIR], input bit window_end,
+                                          output longint y_re[PAIR], output longint y_im[PAIR]);
     longint a;
     longint c;
     longint a_re, a_im, b_re, b_im, z_re, z_im, w_re, w_im, q_re, q_im, g_sum, u;
@@ -239,7 +239,7 @@ module tb;
       n.sum_v += (v_re[e] < 0 ? -v_re[e] : v_re[e]) + (v_im[e] < 0 ? -v_im[e] : v_im[e]);
       n.sum_y += (y_re[e] < 0 ? -y_re[e] : y_re[e]) + (y_im[e] < 0 ? -y_im[e] : y_im[e]);
     end
-    u = g_sum > 0 ? longint'(1) <<< step : g_sum < 0 ? -(longint'(1) <<< step) : 0;
+    u          = g_sum > 0 ? longint'(1) <<< step : g_sum < 0 ? -(longint'(1) <<< step) : 0;
     n.freq     = (n.freq - n.steps[0]) & 64'hFFFF_FFFF;
     n.steps[0] = n.steps[1];
     n.steps[1] = n.steps[2];
@@ -254,23 +254,23 @@ module tb;
   // STIMULUS
   // Two tones, noise, a pulse train with a hold, full-scale corners and
   // applies that switch every function on and off.
-  longint   in_re      [TOTAL];
-  longint   in_im      [TOTAL];
-  longint   wide_re    [TOTAL] [PAIR];
-  longint   wide_im    [TOTAL] [PAIR];
-  itf_en_t  wide_en_at [TOTAL];
-  longint   wide_expect_re[$] [PAIR];
-  longint   wide_expect_im[$] [PAIR];
-  longint   wide_expect_snap[$] [4];
-  int       wide_snap_end[$];
-  bit       apply_at   [TOTAL];
-  itf_en_t  en_at      [TOTAL];
-  itf_cfg_t cfg_at     [TOTAL];
-  longint   expect_re  [    $];
-  longint   expect_im  [    $];
-  longint   expect_snap[    $] [4];
+  longint   in_re           [TOTAL];
+  longint   in_im           [TOTAL];
+  longint   wide_re         [TOTAL] [PAIR];
+  longint   wide_im         [TOTAL] [PAIR];
+  itf_en_t  wide_en_at      [TOTAL];
+  longint   wide_expect_re  [    $] [PAIR];
+  longint   wide_expect_im  [    $] [PAIR];
+  longint   wide_expect_snap[    $] [   4];
+  int       wide_snap_end   [    $];
+  bit       apply_at        [TOTAL];
+  itf_en_t  en_at           [TOTAL];
+  itf_cfg_t cfg_at          [TOTAL];
+  longint   expect_re       [    $];
+  longint   expect_im       [    $];
+  longint   expect_snap     [    $] [   4];
   // last sample of each snapshot's window
-  int       snap_end   [    $];
+  int       snap_end        [    $];
 
   task automatic build_stimulus();
     for (int n = 0; n < RESTART; n++) begin
@@ -368,27 +368,27 @@ module tb;
         real im;
         k = 2 * n + e;
         if (n < RESTART) begin
-          re = 55.0 * $cos(2.0 * PI * 5.1e6 / FS_WIDE * k)
-             + 20.0 * $cos(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
-          im = 55.0 * $sin(2.0 * PI * 5.1e6 / FS_WIDE * k)
-             + 20.0 * $sin(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
+          re = 55.0 * $cos(2.0 * PI * 5.1e6 / FS_WIDE * k) +
+              20.0 * $cos(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
+          im = 55.0 * $sin(2.0 * PI * 5.1e6 / FS_WIDE * k) +
+              20.0 * $sin(-2.0 * PI * 21.7e6 / FS_WIDE * k + 0.4);
           re += real'($signed($urandom_range(0, 32)) - 16);
           im += real'($signed($urandom_range(0, 32)) - 16);
           if (n > 700 && (k + 3) % 5800 < 57) begin
             re -= 110.0;
             im += 100.0;
           end
-          wide_re[n][e] = clamp(round_away(re) * 128 + longint'($urandom_range(0, 127)) - 64,
-                                ITF_V_W);
-          wide_im[n][e] = clamp(round_away(im) * 128 + longint'($urandom_range(0, 127)) - 64,
-                                ITF_V_W);
+          wide_re[n][e] =
+              clamp(round_away(re) * 128 + longint'($urandom_range(0, 127)) - 64, ITF_V_W);
+          wide_im[n][e] =
+              clamp(round_away(im) * 128 + longint'($urandom_range(0, 127)) - 64, ITF_V_W);
         end else begin
           real phase;
           phase = 2.0 * PI * TONE * real'(k - 2 * RESTART);
-          wide_re[n][e] = clamp(round_away(18000.0 * $cos(phase))
-                                + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
-          wide_im[n][e] = clamp(round_away(18000.0 * $sin(phase))
-                                + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
+          wide_re[n][e] = clamp(
+              round_away(18000.0 * $cos(phase)) + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
+          wide_im[n][e] = clamp(
+              round_away(18000.0 * $sin(phase)) + longint'($urandom_range(0, 255)) - 128, ITF_V_W);
           if ((k - 2 * RESTART) % 9001 == 4001) begin
             wide_re[n][e] = -50000;
             wide_im[n][e] = 30000;
@@ -396,13 +396,13 @@ module tb;
         end
       end
     end
-    wide_re[600][0] = -65536;
-    wide_im[600][0] = -65536;
-    wide_re[600][1] = 65535;
-    wide_im[600][1] = -65536;
-    wide_re[601][1] = -65536;
-    wide_im[601][1] = 65535;
-    wide_en_at[9000] = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0};
+    wide_re[600][0]   = -65536;
+    wide_im[600][0]   = -65536;
+    wide_re[600][1]   = 65535;
+    wide_im[600][1]   = -65536;
+    wide_re[601][1]   = -65536;
+    wide_im[601][1]   = 65535;
+    wide_en_at[9000]  = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0};
     wide_en_at[15000] = '{blank: 1'b1, notch0: 1'b0, notch1: 1'b1};
   endtask
 
@@ -471,7 +471,7 @@ module tb;
       wide_expect_im.push_back(y1_im);
       if (window_end) begin
         wide_expect_snap.push_back('{notch[0].freq, notch[1].freq, count,
-                                     {notch[1].lock, notch[0].lock}});
+                                   {notch[1].lock, notch[0].lock}});
         wide_snap_end.push_back(n);
       end
     end
@@ -599,8 +599,8 @@ module tb;
           || longint'(wide_snap.freq[1]) != wide_expect_snap[wide_snaps][1]
           || longint'(wide_snap.blanked) != wide_expect_snap[wide_snaps][2]
           || longint'(wide_snap.lock) != wide_expect_snap[wide_snaps][3]) begin
-        $error("wide snapshot %0d: %h %h %0d %b", wide_snaps, wide_snap.freq[0],
-               wide_snap.freq[1], wide_snap.blanked, wide_snap.lock);
+        $error("wide snapshot %0d: %h %h %0d %b", wide_snaps, wide_snap.freq[0], wide_snap.freq[1],
+               wide_snap.blanked, wide_snap.lock);
         if (wide_snaps < wide_expect_snap.size()) begin
           $display("  expected %h %h %0d %b", wide_expect_snap[wide_snaps][0],
                    wide_expect_snap[wide_snaps][1], wide_expect_snap[wide_snaps][2],
@@ -800,8 +800,9 @@ module tb;
     end
     reg_write(8'h00, 32'h0000_0352);
     reg_expect_both(8'h00, 32'h0000_0352, 32'h0000_0052);
-    if (reg_wide_en != '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0} || reg_en[0] != 3'b010
-        || reg_en[1] != 3'b101) begin
+    if (reg_wide_en !=
+        '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0}
+        || reg_en[0] != 3'b010 || reg_en[1] != 3'b101) begin
       $error("enables %b %b %b after writing 0x352", reg_wide_en, reg_en[1], reg_en[0]);
       errors++;
     end
@@ -888,8 +889,8 @@ module tb;
       errors++;
     end
     if (wide_outputs != TOTAL || wide_snaps != wide_expect_snap.size()) begin
-      $error("%0d wide outputs and %0d snapshots, expected %0d and %0d", wide_outputs,
-             wide_snaps, TOTAL, wide_expect_snap.size());
+      $error("%0d wide outputs and %0d snapshots, expected %0d and %0d", wide_outputs, wide_snaps,
+             TOTAL, wide_expect_snap.size());
       errors++;
     end
     if (wide_locks == 0 || wide_blanks == 0 || wide_angle_hits == 0) begin
@@ -900,8 +901,9 @@ module tb;
       $fatal(1, "tb_itf: %0d errors", errors);
     end
     $display("%0d samples through notch 0 at the coarse angle 154, %0d locks", angle_hits, locks);
-    $display("wide stream: %0d pairs through notch 0 at the coarse angle 154, %0d locks, %0d blanked",
-             wide_angle_hits, wide_locks, wide_blanks);
+    $display(
+        "wide stream: %0d pairs through notch 0 at the coarse angle 154, %0d locks, %0d blanked",
+        wide_angle_hits, wide_locks, wide_blanks);
     $display("PASS");
     $finish;
   end
