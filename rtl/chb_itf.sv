@@ -3,21 +3,21 @@ module chb_itf
   import chb_pkg::*;
   import chb_itf_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_start,     // clear the state for a new run
-    input  logic                      i_valid,
-    input  logic                      i_apply,     // this sample carries the new settings
-    input  itf_en_t                   i_new_en,
-    input  itf_cfg_t                  i_new_cfg,
-    input  logic signed [ITF_V_W-1:0] i_d_re,
-    input  logic signed [ITF_V_W-1:0] i_d_im,
-    output logic                      o_valid,
-    output logic                      o_apply,
-    output logic signed [ITF_V_W-1:0] o_e_re,
-    output logic signed [ITF_V_W-1:0] o_e_im,
-    output logic                      o_snap_vld,
-    output itf_snap_t                 o_snap
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_start,     // clear the state for a new run
+    input  logic      i_valid,
+    input  logic      i_apply,     // this sample carries the new settings
+    input  itf_en_t   i_new_en,
+    input  itf_cfg_t  i_new_cfg,
+    input  itf_v_t    i_d_re,
+    input  itf_v_t    i_d_im,
+    output logic      o_valid,
+    output logic      o_apply,
+    output itf_v_t    o_e_re,
+    output itf_v_t    o_e_im,
+    output logic      o_snap_vld,
+    output itf_snap_t o_snap
 );
 
   localparam int MAG_W = ITF_V_W + 1;
