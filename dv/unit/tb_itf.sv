@@ -676,6 +676,60 @@ module tb;
     end
   end
 
+  // WIDE BLANK COUNT AT ITS TOP
+  // A third wide unit blanks every sample. Its count is placed 6 below 2^32, so three pairs
+  // later two blanked samples carry it past the top in one clock, and it must stop at 2^32 - 1.
+  localparam logic [ITF_COUNT_W-1:0] SAT_PLACED = 32'hFFFF_FFFA;
+  localparam int SAT_PLACED_AT = 10;  // pairs into the run
+
+  logic            sat_start = 1'b0;
+  logic            sat_valid = 1'b0;
+  logic            sat_apply = 1'b0;
+  itf_v_t    [1:0] sat_re = '{itf_v_t'(1000), itf_v_t'(-3)};
+  itf_v_t    [1:0] sat_im = '{itf_v_t'(-1000), itf_v_t'(0)};
+  logic            sat_snap_vld;
+  itf_snap_t       sat_snap;
+  bit              sat_checked = 1'b0;
+
+  chb_itf_wide dut_sat (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_start   (sat_start),
+      .i_valid   (sat_valid),
+      .i_apply   (sat_apply),
+      .i_new_en  ('{blank: 1'b1, notch0: 1'b0, notch1: 1'b0}),
+      .i_new_cfg ('{threshold: 8'd0, hold: 16'd0, pole: {4'd6, 4'd6}, step: {4'd10, 4'd10}}),
+      .i_d_re    (sat_re),
+      .i_d_im    (sat_im),
+      .o_valid   (),
+      .o_apply   (),
+      .o_e_re    (),
+      .o_e_im    (),
+      .o_snap_vld(sat_snap_vld),
+      .o_snap    (sat_snap)
+  );
+
+  initial begin
+    wait (rst_n);
+    @(posedge clk);
+    sat_start <= 1'b1;
+    @(posedge clk);
+    sat_start <= 1'b0;
+    sat_valid <= 1'b1;
+    sat_apply <= 1'b1;
+    @(posedge clk);
+    sat_apply <= 1'b0;
+    repeat (SAT_PLACED_AT - 1) @(posedge clk);
+    @(negedge clk);
+    dut_sat.count_r = SAT_PLACED;
+    @(posedge sat_snap_vld);
+    if (sat_snap.blanked != '1) begin
+      $error("wide blank count %h at the window end, expected ffffffff", sat_snap.blanked);
+      errors++;
+    end
+    sat_checked = 1'b1;
+  end
+
   // REGISTERS
   localparam logic [AXIL_AW-1:0] ITF_BASE = AXIL_AW'(32'h200);
 
@@ -891,6 +945,10 @@ module tb;
     if (wide_outputs != TOTAL || wide_snaps != wide_expect_snap.size()) begin
       $error("%0d wide outputs and %0d snapshots, expected %0d and %0d", wide_outputs, wide_snaps,
              TOTAL, wide_expect_snap.size());
+      errors++;
+    end
+    if (!sat_checked) begin
+      $error("the wide blank count at its top was not checked");
       errors++;
     end
     if (wide_locks == 0 || wide_blanks == 0 || wide_angle_hits == 0) begin
