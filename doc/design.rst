@@ -948,6 +948,13 @@ Budgets
      - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
        the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
        spare on the notch 1 step from its output to its frequency estimate.
+   * - Wide stream at 15.27 ns
+     - Synthesized alone at the slow corner (``make synth-chb_itf_wide`` and
+       ``synth-chb_fe_wide``): ``chb_itf_wide`` 27,788 cells, 3,850 um^2,
+       3.9 ns to spare on the two filter steps of notch 1 from its rotation to
+       its state; ``chb_fe_wide`` without the unit 2,920 cells, 411 um^2,
+       8.0 ns to spare on the two DC steps from the applied shift to the
+       accumulator.
    * - Acquisition units at 2.5 ns
      - Each unit synthesized alone at the slow corner, aiming at 0.9 of the
        period: ``chb_fft`` 159,112 cells, 255 ps to spare; ``chb_acq``
