@@ -2222,6 +2222,70 @@ module tb;
     loop_wait_span = 900;
   endtask
 
+  // PROGRESS ACROSS THE WRAP OF TIME
+  // Main index 2^47 is wide index 0, so a main channel's progress wraps there while its own index
+  // does not. The model is left out, and the expected minimum is the earlier of the two modulo
+  // 2^48.
+  task automatic phase_time_wrap();
+    localparam longint WRAP = 64'd1 << SIDX_W;
+    localparam longint HALF = 64'd1 << (SIDX_W - 1);
+    longint main_start, wide_start, writer_time;
+    int n;
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    model_on = 1'b0;
+    dump_period_vld <= '0;
+    wr_word = widx_t'((HALF - 64'd4000) >> LANE_W);
+    wr_word2 = wr_word << 1;
+    wide_behind = 1'b0;
+    wr_acc = 0;
+    wait_cycles(4);
+    model_reset();
+    rst_n <= 1'b1;
+    wait_cycles(8);
+
+    // both armed ahead of their writers, on either side of the wrap of time
+    main_start = HALF - 8;
+    wide_start = 8;
+    host_cmd(2, OP_START, main_start, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "main start just before main sample 2^47");
+    host_cmd(3, OP_START, wide_start, good_start(2), '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start just after the wide wrap");
+    wait_cycles(20);
+    if (!o_progress_vld || longint'(o_progress_min) != (2 * main_start) % WRAP)
+      fail($sformatf(
+           "time wrap: progress %0d, expected %0d", o_progress_min, (2 * main_start) % WRAP));
+    host_cmd(2, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of the main start");
+    wait_cycles(20);
+    if (!o_progress_vld || longint'(o_progress_min) != wide_start)
+      fail($sformatf("time wrap: progress %0d, expected %0d", o_progress_min, wide_start));
+    host_cmd(3, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of the wide start");
+
+    // running channels of both streams across it, the progress a little behind the writers
+    host_cmd(2, OP_START, (longint'(wr_word) - 100) * 16 + 3, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "main start before the wrap of time");
+    host_cmd(3, OP_START, (longint'(wr_word2) - 150) * 16 + 5, good_start(2), '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start before the wrap of time");
+    n = 0;
+    while (longint'(wr_word) * 16 < HALF + 4000 && n < 100000) begin
+      @(posedge clk);
+      n++;
+      writer_time = (longint'(wr_word) * 32) % WRAP;
+      if (n > 20000 && n % 1000 == 0 && !(o_progress_vld && !sidx_later(
+              o_progress_min, sidx_t'(writer_time)
+          ) && sidx_later(
+              o_progress_min, sidx_t'((writer_time + WRAP - 64'd6400) % WRAP)
+          )))
+        fail($sformatf("time wrap: progress %0d with the writer at %0d", o_progress_min, writer_time
+             ));
+    end
+    if (longint'(wr_word) * 16 < HALF + 4000) fail("time wrap: the writer never passed 2^47");
+    $display("time wrap: progress %0d with the writer at time %0d", o_progress_min,
+             (longint'(wr_word) * 32) % WRAP);
+  endtask
+
   // a build without the loop engine: every channel belongs to the host
   task automatic phase_no_loop();
     i_has_loop <= 1'b0;
@@ -2280,6 +2344,7 @@ module tb;
     phase_wrap(-4800, -6400, 1'b0);
     phase_wrap(12000, -6000, 1'b1);
     phase_wrap(-9600, -12800, 1'b1);
+    phase_time_wrap();
     $display("loop-owned channel across the wrap done at cycle %0d", cyc);
     wait_cycles(500);
     for (int r = 1; r <= NUM_REASONS_TB; r++)
