@@ -30,7 +30,9 @@ and 77 or 83 wide words of time, start wide channels one sample either side of
 the ``start_old`` limit and 8,176 and 8,177 wide words behind a held writer,
 and run 32 main and 16 wide channels together (65.5% occupancy). A
 loop-owned wide channel crosses the wrap of the wide index, where the main
-index is near 2^47.
+index is near 2^47. A main and a wide channel then run across main sample
+2^47, where a main channel's progress wraps in wide samples while its own
+index does not, and the minimum is checked against the writer modulo 2^48.
 
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 block floating-point transforms, detection, confirmation, handoff and spectrum
