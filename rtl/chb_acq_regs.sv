@@ -419,6 +419,11 @@ module chb_acq_regs
 
   start_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> !$past(i_busy));
+
+  start_on_present_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> stream_present(
+      req_r.stream
+  ));
 `endif
 
 endmodule
