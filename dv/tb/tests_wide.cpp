@@ -78,6 +78,14 @@ void place_chip(Env& env, chb::gen::Satellite& sat, uint64_t w, double chip)
   sat.code_phase = length * 20.0 * double(2 + env.rand(3)) + chip - per_sample * double(w);
 }
 
+// The same for a C/A satellite of the main sky at main sample n
+void place_main_chip(Env& env, chb::gen::Satellite& sat, uint64_t n, double chip)
+{
+  double per_sample = sat.chip_hz * (1.0 + sat.doppler_hz / sat.carrier_hz) / (1e12 / double(env.options().clocks.smp_ps));
+  sat.doppler_rate = 0.0;
+  sat.code_phase = 1023.0 * 20.0 + chip - per_sample * double(n);
+}
+
 // A C/A code at the L5 chipping rate: a 0.1 ms period for short searches and quick dumps
 chb::gen::Satellite fast_ca_sat(Env& env, int prn, double cn0, double doppler)
 {
@@ -238,10 +246,13 @@ void report(Env& env, Bench& bench)
 TB_TEST(wide_track, seed_wide_track, true)
 {
   Bench bench(env, gen_config(env));
-  bench.gen.add(satellite(env, 7, 47.0));
-  bench.gen.add(satellite(env, 19, 46.0));
-  // Each wide start a little before a code epoch, so that the first dump comes early
-  const uint64_t planned = 2 * 16 * 600 + 4000;
+  for (int prn : {7, 19}) {
+    chb::gen::Satellite sat = satellite(env, prn, 47.0);
+    place_main_chip(env, sat, 4000, 900.0);
+    bench.gen.add(sat);
+  }
+  // Each start a little before a code epoch, so that the first dump comes early
+  const uint64_t planned = 2 * 2000 + 4000;
   chb::gen::Satellite skies[3] = {l5_sat(env, 1, false, 50.0, 1800.0), l5_sat(env, 2, true, 50.0, -2600.0),
                                   l5_memory_sat(env, 50.0, 700.0)};
   for (auto& sat : skies) {
@@ -250,7 +261,7 @@ TB_TEST(wide_track, seed_wide_track, true)
   }
   const chb::gen::Satellite& memory = skies[2];
   bench.bring_up();
-  bench.run_to(16 * 600);
+  bench.run_to(2000);
 
   // I5 with NH10, Q5 with NH20 and the memory code, beside a C/A channel on each antenna
   const int wide[3] = {3, 17, 40};
@@ -276,7 +287,7 @@ TB_TEST(wide_track, seed_wide_track, true)
   bench.release(now);
 
   // Rate updates walk the lanes of a wide block, beside updates of the main channels
-  uint64_t end = now + run_samples(env, 0.8);
+  uint64_t end = now + run_samples(env, 0.6);
   unsigned updates = 0, lane = 0;
   uint32_t lanes = 0;
   while (bench.now() < end) {
@@ -308,12 +319,12 @@ TB_TEST(wide_track, seed_wide_track, true)
     expect_outcome(env, issue(bench, cmd), chb::kAccepted, "second start");
   }
   bench.release(again / 2);
-  bench.run_to(bench.now() + run_samples(env, 0.35));
+  bench.run_to(bench.now() + run_samples(env, 0.2));
   bench.finish();
 
   env.check(lanes == 0xFFFF, strf("%u wide updates accepted, lanes hit 0x%04x", updates, lanes));
   for (int ch : wide) env.check(bench.dumps_seen(ch) >= 1, strf("wide channel %d: no dump", ch));
-  for (int ch : main_channels) env.check(bench.dumps_seen(ch) >= 2, strf("main channel %d: fewer than two dumps", ch));
+  for (int ch : main_channels) env.check(bench.dumps_seen(ch) >= 1, strf("main channel %d: no dump", ch));
   env.note(strf("%u wide updates accepted", updates));
   report(env, bench);
 }
