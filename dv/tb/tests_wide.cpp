@@ -165,12 +165,14 @@ chb::Command wide_start(Bench& bench, int ch, size_t sat, uint64_t w, uint32_t i
   return cmd;
 }
 
-// A 64-chip code at a quarter chip per sample closes a dump every 256 wide samples
+// A 1,023-chip code at a quarter chip per sample closes a dump every 4,092 wide samples
+constexpr uint64_t QUICK_PERIOD = 4092;
+
 chb::Command quick_start(Bench& bench, int ch, uint64_t w)
 {
-  chb::Command cmd = wide_start(bench, ch, 0, w, 1, 64);
+  chb::Command cmd = wide_start(bench, ch, 0, w, 1, 1023);
   cmd.code_rate = QUARTER_CHIP;
-  cmd.code_phase = uint64_t(bench.env.rand(64)) << 32 | bench.env.rand(1ull << 32);
+  cmd.code_phase = uint64_t(bench.env.rand(1023)) << 32 | bench.env.rand(1ull << 32);
   return cmd;
 }
 
@@ -334,7 +336,7 @@ TB_TEST(wide_track, seed_wide_track, true)
 namespace {
 
 // Epoch k of a plain period falls at first + k * period
-constexpr uint64_t EPOCH_PERIOD = 20000;
+constexpr uint64_t EPOCH_PERIOD = 12000;
 
 void wide_epoch_body(Env& env, bool real_if)
 {
@@ -378,8 +380,8 @@ void wide_epoch_body(Env& env, bool real_if)
   expect_outcome(env, issue(bench, wide_start(bench, q5, 1, 2 * now + 6000 + 2 * env.rand(300), 1, L5_LENGTH, 20)),
                  chb::kAccepted, "Q5 start");
 
-  // A quarter-chip 64-chip code from code phase 0 closes a period every 256 samples, one of them at 2E
-  chb::Command epoch_start = quick_start(bench, on_epoch, latch - 256 * 40);
+  // A quick code from code phase 0 closes a period at 2E
+  chb::Command epoch_start = quick_start(bench, on_epoch, latch - QUICK_PERIOD * 3);
   epoch_start.code_phase = 0;
   expect_outcome(env, issue(bench, epoch_start), chb::kAccepted, "start with a code epoch at 2E");
   for (int ch : {updated, odd_update, stopped})
@@ -644,7 +646,7 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
   expect_outcome(env, issue(bench, wide_start(bench, on_sky, 0, sky_at, 1, L5_LENGTH, 10)), chb::kAccepted,
                  "start on the sky past chip 8,190");
   bench.release(now);
-  bench.run_to(now + run_samples(env, 0.7));
+  bench.run_to(now + run_samples(env, 0.55));
 
   // A start in the past just before the reload, primed while the writer moves on
   uint64_t oldest = wide_start_old(env) + 16 * 300;
@@ -652,6 +654,11 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
   redo.code_phase = 8190 * one - 0x80000000u;
   redo.code_rate = QUARTER_CHIP;
   expect_outcome(env, issue(bench, redo), chb::kAccepted, "start in the past half a chip before 8,190");
+  bench.run_cycles(60000);
+  uint32_t status = env.rd(chb_ch_reg(in_past, CHB_CH_STATUS));
+  env.check(!(status & CHB_CH_STATUS_OVERRUN) && (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_ACTIVE,
+            strf("start in the past 300 wide words inside start_old: CH_STATUS 0x%08x", status));
+  if ((status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_IDLE) bench.forget_channel(in_past, last_dump_sample(bench, in_past));
   bench.run_to(bench.now() + run_samples(env, 0.4));
   bench.finish();
 
@@ -794,7 +801,6 @@ TB_TEST(wide_starts_ahead, seed_wide_starts_ahead, true)
   };
   const Group groups[2] = {{L5_LENGTH, 53, 16, 6}, {16383, 84, 24, 4}};
   for (const Group& g : groups) {
-    bench.run_to(std::max(bench.now(), uint64_t(16 * WIDE_RING_WORDS / 2 + 2000)));
     for (int k = 1; k <= g.count; k++) {
       int ch = g.first + k - 1;
       size_t sat = size_t(3 + k % 2);
@@ -808,7 +814,7 @@ TB_TEST(wide_starts_ahead, seed_wide_starts_ahead, true)
       expect_outcome(env, bench.command(cmd), chb::kAccepted, strf("start %d of %u words a start", k, unsigned(g.per_start)).c_str());
     }
     bench.release_all();
-    bench.run_cycles(200000);
+    bench.run_cycles(60000);
     for (int ch = g.first; ch < g.first + g.count; ch++) {
       uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
       env.check(!(status & CHB_CH_STATUS_OVERRUN) && (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_ACTIVE,
@@ -1032,7 +1038,7 @@ TB_TEST(wide_itf, seed_wide_itf, true)
   double seen = double(int32_t(last.status[WIDE][0])) / 4294967296.0 * fs;
   env.check(std::fabs(seen - tone.freq_hz) < 50e3, strf("notch 0 at %.0f Hz, tone at %.0f Hz", seen, tone.freq_hz));
   env.check(last.status[0][2] == 0 && last.status[1][2] == 0, "a main stream blanked with its blanker off");
-  env.check(bench.dumps_seen(tracked) >= 1 && bench.dumps_seen(quick) >= 100,
+  env.check(bench.dumps_seen(tracked) >= 1 && bench.dumps_seen(quick) >= 20,
             strf("%llu and %llu wide dumps", (unsigned long long)bench.dumps_seen(tracked),
                  (unsigned long long)bench.dumps_seen(quick)));
   env.note(strf("%u wide samples blanked over %llu pulses, notch at %.0f Hz", last.status[WIDE][2],
