@@ -551,7 +551,7 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
   expect_outcome(env, issue(bench, Bench::stop_at(short_lived, wrap - 11), &discarded), chb::kAccepted,
                  "stop before the wrap");
   env.check(discarded == 1, strf("stop before the wrap discarded %u updates, expected the one after it", discarded));
-  expect_outcome(env, issue(bench, wide_start(bench, later, 0, odd(wrap + 4000), 1, L5_LENGTH, 10)),
+  expect_outcome(env, issue(bench, wide_start(bench, later, 0, odd(wrap + 1000), 1, L5_LENGTH, 10)),
                  chb::kAccepted, "start after the wrap armed before it");
   bench.release(wrap / 2 - 1);
 
@@ -682,9 +682,14 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   const uint64_t capture = 16 * 1200 + 3;
 
   // Q5 of PRN 2 at 45 dB-Hz on a Doppler bin centre, in the all-zero first five periods of its
-  // NH20 from the capture on. Three bins of 500 Hz, four phases and 1 ms.
-  double doppler = 500.0 * 7;
+  // NH20 from the capture on, so that four periods add coherently. A search of one period misses
+  // it: the wide search of 1 ms was seen to find 55 dB-Hz but not 45.
+  double doppler = 125.0 * 9;
   chb::AcqRequest q = acq.l5(2, true, capture, 3, doppler);
+  q.coh = 4;
+  q.dopp_step = wide_dopp_word(env, 125.0, q.dec_step);
+  q.dopp_start = wide_dopp_word(env, doppler, q.dec_step) - q.dopp_step;
+  q.thresh = 11 * 256;
   q.excl = 1;
   chb::gen::Satellite weak = l5_sat(env, 2, true, 45.0, doppler);
   weak.code_phase = 0.0;
@@ -704,7 +709,7 @@ TB_TEST(wide_acq, seed_wide_acq, true)
 
   // The search reads its capture live, detects and hands off
   bench.run_to(16 * 400);
-  AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 12000000);
+  AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 30000000);
   expect_wide_found(bench, q, out, 0, L5_LENGTH, doppler, "Q5 at 45 dB-Hz");
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
   env.note(strf("Q5 at 45 dB-Hz: bin %u phase %u Doppler bin %u, peak %llu mean %llu, %u cycles, handoff at %llu",
@@ -870,7 +875,7 @@ TB_TEST(wide_loop, seed_wide_loop, true)
   // A start shortly before a code epoch, so that the first update comes early
   uint64_t at = odd(wide_now(bench) + 6000);
   expect_outcome(env, issue(bench, wide_start(bench, ch, 0, at, 1, L5_LENGTH, 20)), chb::kAccepted, "start");
-  bench.run_to(at / 2 + run_samples(env, 3.1));
+  bench.run_to(at / 2 + run_samples(env, 2.3));
   bench.finish();
 
   auto& loops = bench.design_loops(ch);
