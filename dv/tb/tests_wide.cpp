@@ -33,10 +33,12 @@ uint64_t wide_now(Bench& bench) { return 2 * bench.now(); }
 double wide_rate(Env& env) { return 2e12 / double(env.options().clocks.smp_ps); }
 chb::gen::SigGen& wide_sky(Bench& bench) { return bench.wide; }
 
-// Oldest wide sample a start may name
+// Oldest wide sample a start may name, and before the ring has filled the run's first one
 uint64_t wide_start_old(Env& env)
 {
-  return 16 * (env.ring2_wr_word() - WIDE_RING_WORDS + uint64_t(chb::kWideStartOldWords));
+  uint64_t inside = WIDE_RING_WORDS - uint64_t(chb::kWideStartOldWords);
+  uint64_t words = env.ring2_wr_word();
+  return words > inside ? 16 * (words - inside) : 0;
 }
 
 // SKY OF THE SECOND BAND
