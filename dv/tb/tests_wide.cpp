@@ -1244,45 +1244,46 @@ TB_TEST(wide_mixed_load, seed_wide_mixed_load, true)
   report(env, bench);
 }
 
-// Every channel in use, 48 of them wide and far behind the writer on memory codes, which need no
-// prime: more work than the correlator can do, so channels fall behind until some overrun
+// Every channel in use, 56 of them wide on a memory code (no prime) and started just inside the
+// start_old limit: more work than the correlator can do, so the channels, whose lag the scheduler
+// keeps equal, reach the ring's depth together and some are stopped by overrun. A break then ends
+// the run, and channels that still lag may miss the dumps of their last millisecond.
 TB_TEST(wide_overload, seed_wide_overload, true)
 {
   Bench bench(env, gen_config(env));
   add_load_sky(env, bench);
-  std::vector<uint8_t> chips = chb::gen::SigGen::random_code(L5_LENGTH, 0x5EED);
+  std::vector<uint8_t> chips = chb::gen::SigGen::random_code(1023, 0x5EED);
   bench.bring_up();
   bench.run_to(16 * WIDE_RING_WORDS / 2 + 3000);
   load_bits(bench, 4000, chips);
 
   // The model waits at the oldest start until the overruns are known
-  uint64_t oldest = wide_start_old(env) + 16 * 200;
+  uint64_t oldest = wide_start_old(env) + 16 * 20;
   bench.hold(oldest / 2);
-  for (int ch = 0; ch < 16; ch++) {
+  for (int ch = 0; ch < 8; ch++) {
     bench.config_ca(ch, 1 + (5 * (ch % 12)) % 32);
     expect_outcome(env, issue(bench, bench.start_for(ch, size_t(ch % 12), bench.now() + 2000 + env.rand(1024), 1,
                                                      ch % NUM_STREAMS)),
                    chb::kAccepted, "main start");
   }
-  for (int ch = 16; ch < 64; ch++) {
+  for (int ch = 8; ch < 64; ch++) {
     chb::ChannelConfig cfg;
     cfg.mode = 1;
     cfg.mem_base = 4000;
     bench.config_channel(ch, cfg);
-    uint64_t at = std::max(oldest, wide_start_old(env) + 16 * 100) + env.rand(16 * 400);
-    chb::Command cmd = wide_start(bench, ch, size_t(ch % 4), at, 1);
-    cmd.code_phase = uint64_t(env.rand(L5_LENGTH)) << 32;
+    uint64_t at = std::max(oldest, wide_start_old(env) + 16 * 10) + env.rand(16 * 40);
+    chb::Command cmd = wide_start(bench, ch, size_t(ch % 4), at, 1, 1023);
+    cmd.code_phase = uint64_t(env.rand(1023)) << 32;
     expect_outcome(env, bench.command(cmd), chb::kAccepted, "wide start far behind");
   }
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
-  bench.run_to(bench.now() + run_samples(env, 1.0));
 
-  // Every channel that stopped on its own did so by overrun, reported in its status and the
-  // interrupt. The scans go on until the channels left keep up.
+  // Every channel that stopped on its own did so by overrun, reported in its status and the interrupt
   std::array<bool, 64> stopped{};
-  unsigned overrun = 0, running = 0, quiet = 0;
-  while (quiet < 3) {
-    unsigned found = 0;
+  unsigned overrun = 0, running = 0;
+  uint64_t end = bench.now() + run_samples(env, 0.8);
+  while (bench.now() < end) {
+    bench.run_to(bench.now() + 16 * 400);
     running = 0;
     for (int ch = 0; ch < 64; ch++) {
       if (stopped[ch]) continue;
@@ -1294,18 +1295,24 @@ TB_TEST(wide_overload, seed_wide_overload, true)
         continue;
       }
       stopped[ch] = true;
-      found++;
+      overrun++;
       bench.forget_channel(ch, last_dump_sample(bench, ch));
     }
-    overrun += found;
-    quiet = found ? 0 : quiet + 1;
-    bench.run_to(bench.now() + 16 * 400);
   }
   env.check(overrun > 0 && running > 0, strf("%u channels overran, %u still run", overrun, running));
   env.check(overrun == 0 || (env.rd(CHB_IRQ_STATUS) & CHB_IRQ_CHAN_OVERRUN), "IRQ_STATUS.chan_overrun not set");
   env.note(strf("%u channels overran, %u still run, RING_OVERRUNS %u", overrun, running, env.rd(CHB_RING_OVERRUNS)));
-  bench.release_all();
-  bench.finish();
+
+  // The break, with every record written before it against the model
+  bench.run_cycles(20000);
+  bench.expect.break_lag = 2 * uint64_t(1e9 / double(env.options().clocks.smp_ps));
+  env.fe_stop();
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  bench.run_cycles(20000);
+  bench.note_break();
+  for (int ch = 0; ch < 64; ch++)
+    env.check(ch_state(env, ch) == CHB_CH_STATE_IDLE, strf("channel %d not idle after the break", ch));
+  env.check(bench.dumps_checked() >= 64, strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
   report(env, bench);
 }
 
