@@ -687,7 +687,7 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   // NH20 from the capture on, so that four periods add coherently. A search of one period misses
   // it: the wide search of 1 ms was seen to find 55 dB-Hz but not 45.
   double doppler = 125.0 * 9;
-  chb::AcqRequest q = acq.l5(2, true, capture, 3, doppler);
+  chb::AcqRequest q = acq.l5(2, true, capture, 1, doppler);
   q.coh = 4;
   q.dopp_step = wide_dopp_word(env, 125.0, q.dec_step);
   q.dopp_start = wide_dopp_word(env, doppler, q.dec_step) - q.dopp_step;
@@ -709,26 +709,26 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   q.hand_int = 1;
   q.hand_lead = 300;
 
-  // The search reads its capture live, detects and hands off
+  // A handoff request on one phase, a grid of 2.5 chips, is refused
   bench.run_to(16 * 400);
+  chb::AcqRequest coarse = q;
+  coarse.phases = 1;
+  uint32_t refusal = acq.start(coarse, "wide handoff with one phase");
+  if (refusal == chb::kAcqAccepted) {
+    acq.wait_done(30000000, "wide handoff with one phase");
+    acq.check_result("wide handoff with one phase");
+  }
+  env.check(refusal == chb::kAcqGrid, strf("wide handoff with one phase: refusal %u (%s), expected grid", refusal,
+                                           chb::acq_refusal_name(refusal)));
+
+  // The search reads its capture live, detects and hands off
   AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 30000000);
   expect_wide_found(bench, q, out, 0, L5_LENGTH, doppler, "Q5 at 45 dB-Hz");
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
   env.note(strf("Q5 at 45 dB-Hz: bin %u phase %u Doppler bin %u, peak %llu mean %llu, %u cycles, handoff at %llu",
                 out.result.pk_bin, out.result.pk_phase, out.result.pk_dopp, (unsigned long long)out.result.peak,
                 (unsigned long long)out.result.mean, out.acq_cycles, (unsigned long long)out.result.s_h));
-
-  // A handoff request on one phase, a grid of 2.5 chips, is refused
-  chb::AcqRequest coarse = q;
-  coarse.phases = 1;
-  coarse.c0 = 16 * (env.ring2_wr_word() - 2000);
-  uint32_t refusal = acq.start(coarse, "wide handoff with one phase");
-  if (refusal == chb::kAcqAccepted) {
-    acq.wait_done(12000000, "wide handoff with one phase");
-    acq.check_result("wide handoff with one phase");
-  }
-  env.check(refusal == chb::kAcqGrid, strf("wide handoff with one phase: refusal %u (%s), expected grid", refusal,
-                                           chb::acq_refusal_name(refusal)));
+  uint64_t handoff = out.result.s_h;
 
   // One phase, no handoff: a capture start that puts the code halfway between two bins, so that the
   // peak's neighbour holds about as much as the peak and the exclusion must pass it over. The capture
@@ -756,11 +756,25 @@ TB_TEST(wide_acq, seed_wide_acq, true)
                 (unsigned long long)out.result.peak, out.result.pk_bin, (unsigned long long)out.result.second,
                 out.result.second_bin));
 
-  // The handed-off channel tracks
-  while (bench.dumps_seen(handed) < 2 && wide_now(bench) < out.result.s_h + 2 * 140000) bench.run_cycles(20000);
+  // The handed-off channel tracks: a dump that spans at least half a period holds the signal in
+  // the prompt arm
+  auto spanned = [&](const Record& record) { return bench.record_sample(record) >= handoff + 65000; };
+  auto tracked = [&] {
+    for (const Record& record : bench.design_dumps(handed))
+      if (spanned(record)) return true;
+    return false;
+  };
+  while (!tracked() && wide_now(bench) < handoff + 2 * 140000) bench.run_cycles(20000);
   bench.finish();
-  env.check(bench.dumps_seen(handed) >= 2, strf("%llu dumps from the handed-off channel",
-                                                (unsigned long long)bench.dumps_seen(handed)));
+  env.check(tracked(), "no dump from the handed-off channel half a period after the handoff");
+  double prompt = 0, noise = 0;
+  for (const Record& record : bench.design_dumps(handed)) {
+    chb::Dump dump;
+    if (!spanned(record) || !chb::decode_dump(record.data, dump)) continue;
+    prompt += double(dump.acc[4]) * dump.acc[4] + double(dump.acc[5]) * dump.acc[5];
+    noise += double(dump.acc[10]) * dump.acc[10] + double(dump.acc[11]) * dump.acc[11];
+  }
+  env.check(prompt > 4 * noise, strf("handed-off channel: prompt power %.3g, noise arm %.3g", prompt, noise));
   report(env, bench);
 }
 
