@@ -105,8 +105,18 @@ main rings. Both write counts move together, ``RING2_WR_WORD`` being twice
 ``RING_WR_WORD``, so the wide held window is the main window doubled and
 needs no counter of its own.
 
-A read names its stream with two bits. The held check compares the word with
-the main or the wide window and fails a read of an absent stream. The answer
+The acquisition reader also waits for the banks of a staged entry while the
+correlator holds the write off. It loses a few cycles in rare cases, and its
+ready depends on the correlator's request through one bank compare only.
+
+A read names its stream with two bits. The run tag, the stream and the break
+are checked in the request cycle, and the held window in the access cycle
+against the counts of that cycle, so the compares start from registers and
+not from the readers' ports. The two cycles agree, because the write granted
+with the request moves the window only at words in its own banks, which no
+read of that cycle touches, and an assertion checks it. The window of a wide
+word ``v`` is checked as ``v / 2`` against the main window modulo 2^43, so
+no doubled bound is kept. A read of an absent stream fails. The answer
 leaves through a one-hot pick per ring with the check folded in, so the read
 data of all three rings meets a single AND-OR in front of the response
 register and ``BUF_RD_LAT`` stays 3. The wide path adds the row select of
@@ -504,6 +514,24 @@ The request synchronizer reads high while the sample side is in reset, and
 the core waits for a toggle from the sample side after its own reset, so a
 one-cycle reset of either domain still ends in a full restart at index 0.
 
+Wide sample path
+----------------
+
+The wide stream has a path of its own, ``chb_fe_wide``, beside the main paths
+in ``chb_fe_smp``. It takes both wide samples of an edge together and spends
+the stages that the main paths use on mixing and decimation as plain delays,
+so a pair leaves the path with the main sample of the same edge in either
+mode. With the interference unit the pair passes ``chb_itf_wide``, three
+stages like ``chb_itf``. Its DC accumulators take both steps in one sample
+clock, two subtract-and-add steps in series, which the 15.3 ns period allows.
+
+The pair then shares the main paths' histogram window, word count and
+packing. Sixteen clocks fill one word per main stream and a 256-bit register
+whose halves are wide words ``2w`` and ``2w + 1``, and one FIFO entry takes
+them all with the index ``w``. No counter of the wide index exists in the
+front end, so the testbench start of the index (``dv/sim``) needs nothing new
+there.
+
 Acquisition pipeline
 --------------------
 
@@ -832,6 +860,14 @@ are a generated constant table (``rtl/gen/chb_itf_table.py``). Each stream's
 unit collects its snapshot at the end of every 4,096-sample window, and
 ``chb_fe`` sends both streams' snapshots to ``chb_itf_regs`` in one transfer.
 
+The wide stream's ``chb_itf_wide`` takes a pair a clock through the blanker
+and two ``chb_itf_wide_notch`` stages. A wide notch holds its rotation for
+the pair and hands the state of the first sample to the second within the
+clock, so its recurrence has two complex multiplies in series, which fits the
+sample clock only. The sign-LMS step takes the sign of the pair's summed
+errors, and the estimate is taken for the snapshot at the same points as in
+``chb_itf``, so the wide status joins the main streams' transfer.
+
 Clock crossings
 ---------------
 
@@ -859,7 +895,9 @@ Memories
 
 Every array over 4,096 bits sits behind ``chb_ram_sp`` or ``chb_ram_1r1w``,
 which map onto the ASAP7 fakeram and fakeregfile macros in synthesis and are
-behavioural in simulation.
+behavioural in simulation. The sample FIFO is the exception. With the wide
+stream its eight entries of 556 bits hold 4,448 bits, and they stay in flops
+because the FIFO crosses clocks.
 
 .. list-table::
    :header-rows: 1
@@ -986,6 +1024,13 @@ Budgets
      - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
        the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
        spare on the notch 1 step from its output to its frequency estimate.
+   * - Wide stream at 15.27 ns
+     - Synthesized alone at the slow corner (``make synth-chb_itf_wide`` and
+       ``synth-chb_fe_wide``): ``chb_itf_wide`` 27,788 cells, 3,850 um^2,
+       3.9 ns to spare on the two filter steps of notch 1 from its rotation to
+       its state; ``chb_fe_wide`` without the unit 2,920 cells, 411 um^2,
+       8.0 ns to spare on the two DC steps from the applied shift to the
+       accumulator.
    * - Acquisition units at 2.5 ns
      - Each unit synthesized alone at the slow corner, aiming at 0.9 of the
        period: ``chb_fft`` 159,112 cells, 255 ps to spare; ``chb_acq``

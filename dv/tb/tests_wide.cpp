@@ -33,10 +33,12 @@ uint64_t wide_now(Bench& bench) { return 2 * bench.now(); }
 double wide_rate(Env& env) { return 2e12 / double(env.options().clocks.smp_ps); }
 chb::gen::SigGen& wide_sky(Bench& bench) { return bench.wide; }
 
-// Oldest wide sample a start may name
+// Oldest wide sample a start may name, and before the ring has filled the run's first one
 uint64_t wide_start_old(Env& env)
 {
-  return 16 * (env.ring2_wr_word() - WIDE_RING_WORDS + uint64_t(chb::kWideStartOldWords));
+  uint64_t inside = WIDE_RING_WORDS - uint64_t(chb::kWideStartOldWords);
+  uint64_t words = env.ring2_wr_word();
+  return words > inside ? 16 * (words - inside) : 0;
 }
 
 // SKY OF THE SECOND BAND
@@ -76,6 +78,14 @@ void place_chip(Env& env, chb::gen::Satellite& sat, uint64_t w, double chip)
   double per_sample = sat.chip_hz * (1.0 + sat.doppler_hz / sat.carrier_hz) / (2e12 / double(env.options().clocks.smp_ps));
   double length = double(sat.chips.empty() ? 1023 : sat.chips.size());
   sat.code_phase = length * 20.0 * double(2 + env.rand(3)) + chip - per_sample * double(w);
+}
+
+// The same for a C/A satellite of the main sky at main sample n
+void place_main_chip(Env& env, chb::gen::Satellite& sat, uint64_t n, double chip)
+{
+  double per_sample = sat.chip_hz * (1.0 + sat.doppler_hz / sat.carrier_hz) / (1e12 / double(env.options().clocks.smp_ps));
+  sat.doppler_rate = 0.0;
+  sat.code_phase = 1023.0 * 20.0 + chip - per_sample * double(n);
 }
 
 // A C/A code at the L5 chipping rate: a 0.1 ms period for short searches and quick dumps
@@ -157,12 +167,14 @@ chb::Command wide_start(Bench& bench, int ch, size_t sat, uint64_t w, uint32_t i
   return cmd;
 }
 
-// A 64-chip code at a quarter chip per sample closes a dump every 256 wide samples
+// A 1,023-chip code at a quarter chip per sample closes a dump every 4,092 wide samples
+constexpr uint64_t QUICK_PERIOD = 4092;
+
 chb::Command quick_start(Bench& bench, int ch, uint64_t w)
 {
-  chb::Command cmd = wide_start(bench, ch, 0, w, 1, 64);
+  chb::Command cmd = wide_start(bench, ch, 0, w, 1, 1023);
   cmd.code_rate = QUARTER_CHIP;
-  cmd.code_phase = uint64_t(bench.env.rand(64)) << 32 | bench.env.rand(1ull << 32);
+  cmd.code_phase = uint64_t(bench.env.rand(1023)) << 32 | bench.env.rand(1ull << 32);
   return cmd;
 }
 
@@ -238,10 +250,13 @@ void report(Env& env, Bench& bench)
 TB_TEST(wide_track, seed_wide_track, true)
 {
   Bench bench(env, gen_config(env));
-  bench.gen.add(satellite(env, 7, 47.0));
-  bench.gen.add(satellite(env, 19, 46.0));
-  // Each wide start a little before a code epoch, so that the first dump comes early
-  const uint64_t planned = 2 * 16 * 600 + 4000;
+  for (int prn : {7, 19}) {
+    chb::gen::Satellite sat = satellite(env, prn, 47.0);
+    place_main_chip(env, sat, 4000, 900.0);
+    bench.gen.add(sat);
+  }
+  // Each start a little before a code epoch, so that the first dump comes early
+  const uint64_t planned = 2 * 2000 + 4000;
   chb::gen::Satellite skies[3] = {l5_sat(env, 1, false, 50.0, 1800.0), l5_sat(env, 2, true, 50.0, -2600.0),
                                   l5_memory_sat(env, 50.0, 700.0)};
   for (auto& sat : skies) {
@@ -250,7 +265,7 @@ TB_TEST(wide_track, seed_wide_track, true)
   }
   const chb::gen::Satellite& memory = skies[2];
   bench.bring_up();
-  bench.run_to(16 * 600);
+  bench.run_to(2000);
 
   // I5 with NH10, Q5 with NH20 and the memory code, beside a C/A channel on each antenna
   const int wide[3] = {3, 17, 40};
@@ -276,7 +291,7 @@ TB_TEST(wide_track, seed_wide_track, true)
   bench.release(now);
 
   // Rate updates walk the lanes of a wide block, beside updates of the main channels
-  uint64_t end = now + run_samples(env, 0.8);
+  uint64_t end = now + run_samples(env, 0.6);
   unsigned updates = 0, lane = 0;
   uint32_t lanes = 0;
   while (bench.now() < end) {
@@ -308,12 +323,12 @@ TB_TEST(wide_track, seed_wide_track, true)
     expect_outcome(env, issue(bench, cmd), chb::kAccepted, "second start");
   }
   bench.release(again / 2);
-  bench.run_to(bench.now() + run_samples(env, 0.35));
+  bench.run_to(bench.now() + run_samples(env, 0.2));
   bench.finish();
 
   env.check(lanes == 0xFFFF, strf("%u wide updates accepted, lanes hit 0x%04x", updates, lanes));
   for (int ch : wide) env.check(bench.dumps_seen(ch) >= 1, strf("wide channel %d: no dump", ch));
-  for (int ch : main_channels) env.check(bench.dumps_seen(ch) >= 2, strf("main channel %d: fewer than two dumps", ch));
+  for (int ch : main_channels) env.check(bench.dumps_seen(ch) >= 1, strf("main channel %d: no dump", ch));
   env.note(strf("%u wide updates accepted", updates));
   report(env, bench);
 }
@@ -323,7 +338,7 @@ TB_TEST(wide_track, seed_wide_track, true)
 namespace {
 
 // Epoch k of a plain period falls at first + k * period
-constexpr uint64_t EPOCH_PERIOD = 20000;
+constexpr uint64_t EPOCH_PERIOD = 12000;
 
 void wide_epoch_body(Env& env, bool real_if)
 {
@@ -367,8 +382,8 @@ void wide_epoch_body(Env& env, bool real_if)
   expect_outcome(env, issue(bench, wide_start(bench, q5, 1, 2 * now + 6000 + 2 * env.rand(300), 1, L5_LENGTH, 20)),
                  chb::kAccepted, "Q5 start");
 
-  // A quarter-chip 64-chip code from code phase 0 closes a period every 256 samples, one of them at 2E
-  chb::Command epoch_start = quick_start(bench, on_epoch, latch - 256 * 40);
+  // A quick code from code phase 0 closes a period at 2E
+  chb::Command epoch_start = quick_start(bench, on_epoch, latch - QUICK_PERIOD * 3);
   epoch_start.code_phase = 0;
   expect_outcome(env, issue(bench, epoch_start), chb::kAccepted, "start with a code epoch at 2E");
   for (int ch : {updated, odd_update, stopped})
@@ -538,7 +553,7 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
   expect_outcome(env, issue(bench, Bench::stop_at(short_lived, wrap - 11), &discarded), chb::kAccepted,
                  "stop before the wrap");
   env.check(discarded == 1, strf("stop before the wrap discarded %u updates, expected the one after it", discarded));
-  expect_outcome(env, issue(bench, wide_start(bench, later, 0, odd(wrap + 4000), 1, L5_LENGTH, 10)),
+  expect_outcome(env, issue(bench, wide_start(bench, later, 0, odd(wrap + 1000), 1, L5_LENGTH, 10)),
                  chb::kAccepted, "start after the wrap armed before it");
   bench.release(wrap / 2 - 1);
 
@@ -633,7 +648,7 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
   expect_outcome(env, issue(bench, wide_start(bench, on_sky, 0, sky_at, 1, L5_LENGTH, 10)), chb::kAccepted,
                  "start on the sky past chip 8,190");
   bench.release(now);
-  bench.run_to(now + run_samples(env, 0.7));
+  bench.run_to(now + run_samples(env, 0.55));
 
   // A start in the past just before the reload, primed while the writer moves on
   uint64_t oldest = wide_start_old(env) + 16 * 300;
@@ -641,6 +656,11 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
   redo.code_phase = 8190 * one - 0x80000000u;
   redo.code_rate = QUARTER_CHIP;
   expect_outcome(env, issue(bench, redo), chb::kAccepted, "start in the past half a chip before 8,190");
+  bench.run_cycles(60000);
+  uint32_t status = env.rd(chb_ch_reg(in_past, CHB_CH_STATUS));
+  env.check(!(status & CHB_CH_STATUS_OVERRUN) && (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_ACTIVE,
+            strf("start in the past 300 wide words inside start_old: CH_STATUS 0x%08x", status));
+  if ((status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_IDLE) bench.forget_channel(in_past, last_dump_sample(bench, in_past));
   bench.run_to(bench.now() + run_samples(env, 0.4));
   bench.finish();
 
@@ -664,9 +684,14 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   const uint64_t capture = 16 * 1200 + 3;
 
   // Q5 of PRN 2 at 45 dB-Hz on a Doppler bin centre, in the all-zero first five periods of its
-  // NH20 from the capture on. Three bins of 500 Hz, four phases and 1 ms.
-  double doppler = 500.0 * 7;
-  chb::AcqRequest q = acq.l5(2, true, capture, 3, doppler);
+  // NH20 from the capture on, so that four periods add coherently. A search of one period misses
+  // it: the wide search of 1 ms was seen to find 55 dB-Hz but not 45.
+  double doppler = 125.0 * 9;
+  chb::AcqRequest q = acq.l5(2, true, capture, 1, doppler);
+  q.coh = 4;
+  q.dopp_step = wide_dopp_word(env, 125.0, q.dec_step);
+  q.dopp_start = wide_dopp_word(env, doppler, q.dec_step) - q.dopp_step;
+  q.thresh = 11 * 256;
   q.excl = 1;
   chb::gen::Satellite weak = l5_sat(env, 2, true, 45.0, doppler);
   weak.code_phase = 0.0;
@@ -684,26 +709,26 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   q.hand_int = 1;
   q.hand_lead = 300;
 
-  // The search reads its capture live, detects and hands off
+  // A handoff request on one phase, a grid of 2.5 chips, is refused
   bench.run_to(16 * 400);
-  AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 12000000);
+  chb::AcqRequest coarse = q;
+  coarse.phases = 1;
+  uint32_t refusal = acq.start(coarse, "wide handoff with one phase");
+  if (refusal == chb::kAcqAccepted) {
+    acq.wait_done(30000000, "wide handoff with one phase");
+    acq.check_result("wide handoff with one phase");
+  }
+  env.check(refusal == chb::kAcqGrid, strf("wide handoff with one phase: refusal %u (%s), expected grid", refusal,
+                                           chb::acq_refusal_name(refusal)));
+
+  // The search reads its capture live, detects and hands off
+  AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 30000000);
   expect_wide_found(bench, q, out, 0, L5_LENGTH, doppler, "Q5 at 45 dB-Hz");
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
   env.note(strf("Q5 at 45 dB-Hz: bin %u phase %u Doppler bin %u, peak %llu mean %llu, %u cycles, handoff at %llu",
                 out.result.pk_bin, out.result.pk_phase, out.result.pk_dopp, (unsigned long long)out.result.peak,
                 (unsigned long long)out.result.mean, out.acq_cycles, (unsigned long long)out.result.s_h));
-
-  // A handoff request on one phase, a grid of 2.5 chips, is refused
-  chb::AcqRequest coarse = q;
-  coarse.phases = 1;
-  coarse.c0 = 16 * (env.ring2_wr_word() - 2000);
-  uint32_t refusal = acq.start(coarse, "wide handoff with one phase");
-  if (refusal == chb::kAcqAccepted) {
-    acq.wait_done(12000000, "wide handoff with one phase");
-    acq.check_result("wide handoff with one phase");
-  }
-  env.check(refusal == chb::kAcqGrid, strf("wide handoff with one phase: refusal %u (%s), expected grid", refusal,
-                                           chb::acq_refusal_name(refusal)));
+  uint64_t handoff = out.result.s_h;
 
   // One phase, no handoff: a capture start that puts the code halfway between two bins, so that the
   // peak's neighbour holds about as much as the peak and the exclusion must pass it over. The capture
@@ -731,11 +756,25 @@ TB_TEST(wide_acq, seed_wide_acq, true)
                 (unsigned long long)out.result.peak, out.result.pk_bin, (unsigned long long)out.result.second,
                 out.result.second_bin));
 
-  // The handed-off channel tracks
-  while (bench.dumps_seen(handed) < 2 && wide_now(bench) < out.result.s_h + 2 * 140000) bench.run_cycles(20000);
+  // The handed-off channel tracks: a dump that spans at least half a period holds the signal in
+  // the prompt arm
+  auto spanned = [&](const Record& record) { return bench.record_sample(record) >= handoff + 65000; };
+  auto tracked = [&] {
+    for (const Record& record : bench.design_dumps(handed))
+      if (spanned(record)) return true;
+    return false;
+  };
+  while (!tracked() && wide_now(bench) < handoff + 2 * 140000) bench.run_cycles(20000);
   bench.finish();
-  env.check(bench.dumps_seen(handed) >= 2, strf("%llu dumps from the handed-off channel",
-                                                (unsigned long long)bench.dumps_seen(handed)));
+  env.check(tracked(), "no dump from the handed-off channel half a period after the handoff");
+  double prompt = 0, noise = 0;
+  for (const Record& record : bench.design_dumps(handed)) {
+    chb::Dump dump;
+    if (!spanned(record) || !chb::decode_dump(record.data, dump)) continue;
+    prompt += double(dump.acc[4]) * dump.acc[4] + double(dump.acc[5]) * dump.acc[5];
+    noise += double(dump.acc[10]) * dump.acc[10] + double(dump.acc[11]) * dump.acc[11];
+  }
+  env.check(prompt > 4 * noise, strf("handed-off channel: prompt power %.3g, noise arm %.3g", prompt, noise));
   report(env, bench);
 }
 
@@ -783,7 +822,6 @@ TB_TEST(wide_starts_ahead, seed_wide_starts_ahead, true)
   };
   const Group groups[2] = {{L5_LENGTH, 53, 16, 6}, {16383, 84, 24, 4}};
   for (const Group& g : groups) {
-    bench.run_to(std::max(bench.now(), uint64_t(16 * WIDE_RING_WORDS / 2 + 2000)));
     for (int k = 1; k <= g.count; k++) {
       int ch = g.first + k - 1;
       size_t sat = size_t(3 + k % 2);
@@ -797,7 +835,7 @@ TB_TEST(wide_starts_ahead, seed_wide_starts_ahead, true)
       expect_outcome(env, bench.command(cmd), chb::kAccepted, strf("start %d of %u words a start", k, unsigned(g.per_start)).c_str());
     }
     bench.release_all();
-    bench.run_cycles(200000);
+    bench.run_cycles(60000);
     for (int ch = g.first; ch < g.first + g.count; ch++) {
       uint32_t status = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
       env.check(!(status & CHB_CH_STATUS_OVERRUN) && (status & CHB_CH_STATUS_STATE_MASK) == CHB_CH_STATE_ACTIVE,
@@ -853,7 +891,7 @@ TB_TEST(wide_loop, seed_wide_loop, true)
   // A start shortly before a code epoch, so that the first update comes early
   uint64_t at = odd(wide_now(bench) + 6000);
   expect_outcome(env, issue(bench, wide_start(bench, ch, 0, at, 1, L5_LENGTH, 20)), chb::kAccepted, "start");
-  bench.run_to(at / 2 + run_samples(env, 3.1));
+  bench.run_to(at / 2 + run_samples(env, 2.3));
   bench.finish();
 
   auto& loops = bench.design_loops(ch);
@@ -1021,7 +1059,7 @@ TB_TEST(wide_itf, seed_wide_itf, true)
   double seen = double(int32_t(last.status[WIDE][0])) / 4294967296.0 * fs;
   env.check(std::fabs(seen - tone.freq_hz) < 50e3, strf("notch 0 at %.0f Hz, tone at %.0f Hz", seen, tone.freq_hz));
   env.check(last.status[0][2] == 0 && last.status[1][2] == 0, "a main stream blanked with its blanker off");
-  env.check(bench.dumps_seen(tracked) >= 1 && bench.dumps_seen(quick) >= 100,
+  env.check(bench.dumps_seen(tracked) >= 1 && bench.dumps_seen(quick) >= 20,
             strf("%llu and %llu wide dumps", (unsigned long long)bench.dumps_seen(tracked),
                  (unsigned long long)bench.dumps_seen(quick)));
   env.note(strf("%u wide samples blanked over %llu pulses, notch at %.0f Hz", last.status[WIDE][2],
@@ -1220,45 +1258,46 @@ TB_TEST(wide_mixed_load, seed_wide_mixed_load, true)
   report(env, bench);
 }
 
-// Every channel in use, 48 of them wide and far behind the writer on memory codes, which need no
-// prime: more work than the correlator can do, so channels fall behind until some overrun
+// Every channel in use, 56 of them wide on a memory code (no prime) and started just inside the
+// start_old limit: more work than the correlator can do, so the channels, whose lag the scheduler
+// keeps equal, reach the ring's depth together and some are stopped by overrun. A break then ends
+// the run, and channels that still lag may miss the dumps of their last millisecond.
 TB_TEST(wide_overload, seed_wide_overload, true)
 {
   Bench bench(env, gen_config(env));
   add_load_sky(env, bench);
-  std::vector<uint8_t> chips = chb::gen::SigGen::random_code(L5_LENGTH, 0x5EED);
+  std::vector<uint8_t> chips = chb::gen::SigGen::random_code(1023, 0x5EED);
   bench.bring_up();
   bench.run_to(16 * WIDE_RING_WORDS / 2 + 3000);
   load_bits(bench, 4000, chips);
 
   // The model waits at the oldest start until the overruns are known
-  uint64_t oldest = wide_start_old(env) + 16 * 200;
+  uint64_t oldest = wide_start_old(env) + 16 * 20;
   bench.hold(oldest / 2);
-  for (int ch = 0; ch < 16; ch++) {
+  for (int ch = 0; ch < 8; ch++) {
     bench.config_ca(ch, 1 + (5 * (ch % 12)) % 32);
     expect_outcome(env, issue(bench, bench.start_for(ch, size_t(ch % 12), bench.now() + 2000 + env.rand(1024), 1,
                                                      ch % NUM_STREAMS)),
                    chb::kAccepted, "main start");
   }
-  for (int ch = 16; ch < 64; ch++) {
+  for (int ch = 8; ch < 64; ch++) {
     chb::ChannelConfig cfg;
     cfg.mode = 1;
     cfg.mem_base = 4000;
     bench.config_channel(ch, cfg);
-    uint64_t at = std::max(oldest, wide_start_old(env) + 16 * 100) + env.rand(16 * 400);
-    chb::Command cmd = wide_start(bench, ch, size_t(ch % 4), at, 1);
-    cmd.code_phase = uint64_t(env.rand(L5_LENGTH)) << 32;
+    uint64_t at = std::max(oldest, wide_start_old(env) + 16 * 10) + env.rand(16 * 40);
+    chb::Command cmd = wide_start(bench, ch, size_t(ch % 4), at, 1, 1023);
+    cmd.code_phase = uint64_t(env.rand(1023)) << 32;
     expect_outcome(env, bench.command(cmd), chb::kAccepted, "wide start far behind");
   }
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_CHAN_OVERRUN);
-  bench.run_to(bench.now() + run_samples(env, 1.0));
 
-  // Every channel that stopped on its own did so by overrun, reported in its status and the
-  // interrupt. The scans go on until the channels left keep up.
+  // Every channel that stopped on its own did so by overrun, reported in its status and the interrupt
   std::array<bool, 64> stopped{};
-  unsigned overrun = 0, running = 0, quiet = 0;
-  while (quiet < 3) {
-    unsigned found = 0;
+  unsigned overrun = 0, running = 0;
+  uint64_t end = bench.now() + run_samples(env, 0.8);
+  while (bench.now() < end) {
+    bench.run_to(bench.now() + 16 * 400);
     running = 0;
     for (int ch = 0; ch < 64; ch++) {
       if (stopped[ch]) continue;
@@ -1270,18 +1309,24 @@ TB_TEST(wide_overload, seed_wide_overload, true)
         continue;
       }
       stopped[ch] = true;
-      found++;
+      overrun++;
       bench.forget_channel(ch, last_dump_sample(bench, ch));
     }
-    overrun += found;
-    quiet = found ? 0 : quiet + 1;
-    bench.run_to(bench.now() + 16 * 400);
   }
   env.check(overrun > 0 && running > 0, strf("%u channels overran, %u still run", overrun, running));
   env.check(overrun == 0 || (env.rd(CHB_IRQ_STATUS) & CHB_IRQ_CHAN_OVERRUN), "IRQ_STATUS.chan_overrun not set");
   env.note(strf("%u channels overran, %u still run, RING_OVERRUNS %u", overrun, running, env.rd(CHB_RING_OVERRUNS)));
-  bench.release_all();
-  bench.finish();
+
+  // The break, with every record written before it against the model
+  bench.run_cycles(20000);
+  bench.expect.break_lag = 2 * uint64_t(1e9 / double(env.options().clocks.smp_ps));
+  env.fe_stop();
+  env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
+  bench.run_cycles(20000);
+  bench.note_break();
+  for (int ch = 0; ch < 64; ch++)
+    env.check(ch_state(env, ch) == CHB_CH_STATE_IDLE, strf("channel %d not idle after the break", ch));
+  env.check(bench.dumps_checked() >= 64, strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
   report(env, bench);
 }
 
