@@ -56,7 +56,7 @@ module chb_buf
   function automatic logic write_meets(input logic wide, input bank_t read_bank,
                                        input bank_t entry_bank);
     if (wide) begin
-      return read_bank[BANK_W-1:1] == entry_bank[BANK_W-2:0];
+      return (read_bank & ~bank_t'(1)) == bank_t'({entry_bank, 1'b0});
     end
     return read_bank == entry_bank;
   endfunction
@@ -308,7 +308,7 @@ module chb_buf
         .i_acq_bank (access_acq_bank),
         .i_acq_row  (access_acq_row),
         .i_wr_en    (access_wr_r),
-        .i_wr_bank  ({access_wr_bank_r[BANK_W-2:0], 1'b0}),
+        .i_wr_bank  (bank_t'({access_wr_bank_r, 1'b0})),
         .i_wr_row   ({access_wr_row_r, access_wr_bank_r[BANK_W-1]}),
         .i_wr_data  (access_wr_data_r[STAGE_WORDS-1:NUM_STREAMS]),
         .o_corr_data(corr_data[2]),

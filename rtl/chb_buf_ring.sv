@@ -23,6 +23,8 @@ module chb_buf_ring
     output ring_word_t                o_acq_data
 );
 
+  localparam logic [BANK_W-1:0] WR_ALIGN = BANK_W'(WR_WORDS - 1);  // bank bits a write leaves 0
+
   ring_word_t              bank_rdata  [BANKS];
   logic       [ BANKS-1:0] corr_hit;
   logic       [ BANKS-1:0] acq_hit;
@@ -100,7 +102,7 @@ module chb_buf_ring
 
   write_bank_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en |-> i_wr_bank % BANK_W'(WR_WORDS) == '0);
+      i_wr_en |-> (i_wr_bank & WR_ALIGN) == '0);
 `endif
 
 endmodule

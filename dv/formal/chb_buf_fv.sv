@@ -249,7 +249,8 @@ module chb_buf_fv
     logic current;
     logic lost;
     logic held;
-    current = rd.run == run && !i_break && (NUM_STREAMS > 1 || !rd.stream);
+    current = rd.run == run && !i_break
+              && (rd.stream == 2'd0 || (rd.stream == 2'd1 && NUM_STREAMS > 1));
     lost = {1'b0, rd.word} + SPAN < {1'b0, wr_word};
     held = rd.word < wr_word && {1'b0, rd.word} + SPAN >= {1'b0, offered_r};
     expect_read.vld = 1'b1;
