@@ -690,7 +690,7 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   chb::AcqRequest q = acq.l5(2, true, capture, 1, doppler);
   q.coh = 4;
   q.dopp_step = wide_dopp_word(env, 125.0, q.dec_step);
-  q.dopp_start = wide_dopp_word(env, doppler, q.dec_step) - q.dopp_step;
+  q.dopp_start = wide_dopp_word(env, doppler, q.dec_step);
   q.thresh = 11 * 256;
   q.excl = 1;
   chb::gen::Satellite weak = l5_sat(env, 2, true, 45.0, doppler);
