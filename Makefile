@@ -131,7 +131,8 @@ SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built, in the order of
 # their run times. A test left off the list starts after them.
-TOP_LONGEST := wide_acq loop_coherent_rule l5_acq wide_starts_ahead wide_loop wide_overload loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
+TOP_LONGEST := wide_acq loop_coherent_rule l5_acq wide_starts_ahead wide_loop wide_overload \
+  loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
   l5_short_cycle code_epoch_lane15 wide_smp_reset wide_itf wide_track wide_epoch wide_short_cycle \
   wide_mixed_load wide_epoch_real_if \
   loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
