@@ -93,7 +93,8 @@ uint64_t AcqDriver::behind_wide(uint64_t words)
 
 uint64_t AcqDriver::wr_word(uint32_t stream)
 {
-  return stream == uint32_t(chb::kStreamWide) ? env.ring2_wr_word() : env.ring_wr_word();
+  // A build without the wide ring refuses the search whatever W is
+  return HAS_WIDE && stream == uint32_t(chb::kStreamWide) ? env.ring2_wr_word() : env.ring_wr_word();
 }
 
 uint64_t AcqDriver::behind(uint64_t words)

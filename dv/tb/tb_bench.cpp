@@ -244,14 +244,14 @@ void Bench::write_cmd_reg(uint32_t addr, uint32_t value)
   cmd_shadow_[addr] = value;
 }
 
-chb::JudgeContext Bench::context_before()
+chb::JudgeContext Bench::context_before(bool wide)
 {
   chb::JudgeContext ctx;
   uint32_t status = env.rd(CHB_STATUS);
   ctx.fe_running = (status & CHB_STATUS_FE_RUNNING) != 0;
   ctx.time_valid = (status & CHB_STATUS_TIME_VALID) != 0;
   ctx.ring_wr_word_min = env.ring_wr_word();
-  if (HAS_WIDE) ctx.ring2_wr_word_min = env.ring2_wr_word();
+  if (wide) ctx.ring2_wr_word_min = env.ring2_wr_word();
   ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   ctx.epoch_done_min = ctx.epoch_done_valid ? env.sample_of(done) : 0;
@@ -261,9 +261,11 @@ chb::JudgeContext Bench::context_before()
 
 uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
 {
-  chb::JudgeContext ctx = context_before();
-
+  // The wide writer is read for wide commands alone, so others keep their timing
   uint32_t stream = cmd.op == chb::kOpStart ? cmd.stream : model.channel(cmd.channel).stream;
+  bool wide = HAS_WIDE && stream == uint32_t(chb::kStreamWide);
+  chb::JudgeContext ctx = context_before(wide);
+
   uint64_t index = env.index_in(stream, cmd.idx);
   write_cmd_reg(CHB_CMD_IDX_LO, uint32_t(index));
   write_cmd_reg(CHB_CMD_IDX_HI, uint32_t(index >> 32) & 0xFFFF);
@@ -284,7 +286,7 @@ uint32_t Bench::command(const Command& cmd, uint32_t* discarded)
   CmdResult result = env.issue(cmd.channel, cmd.op);
 
   ctx.ring_wr_word_max = env.ring_wr_word();
-  if (HAS_WIDE) ctx.ring2_wr_word_max = env.ring2_wr_word();
+  if (wide) ctx.ring2_wr_word_max = env.ring2_wr_word();
   bool done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   ctx.epoch_done_max = done_valid ? env.sample_of(done) : 0;

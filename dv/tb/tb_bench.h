@@ -178,7 +178,7 @@ class Bench {
   void check_invariants(int ch, const Record& record);
   void compare_epoch(const Record& record);
   void write_cmd_reg(uint32_t addr, uint32_t value);
-  chb::JudgeContext context_before();
+  chb::JudgeContext context_before(bool wide);
 
   std::unique_ptr<Feed> feed_;
   uint64_t advanced_in(int ch) const;
