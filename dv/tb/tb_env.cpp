@@ -115,7 +115,8 @@ void Env::load_payload(const CmdPayload& p)
   wr(CHB_CMD_CODE_PHASE_INT, (p.code_phase_int & CHB_CMD_CODE_PHASE_INT_MASK) |
                                  ((p.sec_idx & CHB_CMD_SEC_IDX_MASK) << CHB_CMD_SEC_IDX_SHIFT));
   wr(CHB_CMD_CODE_RATE, p.code_rate);
-  wr(CHB_CMD_CODE, chb_cmd_code(p.code_len, p.stream, p.sec_len));
+  wr(CHB_CMD_CODE, chb_cmd_code(p.code_len, p.stream & 1, p.sec_len) |
+                       (((p.stream >> 1) & 1) << wide_reg::kCmdStreamHiShift));
   wr(CHB_CMD_INT, (p.int_len & CHB_CMD_INT_LEN_MASK) | (p.set_int ? CHB_CMD_INT_SET : 0) |
                       (p.restart ? CHB_CMD_INT_RESTART : 0));
 }
