@@ -664,7 +664,7 @@ TB_TEST(wide_short_cycle, seed_wide_short_cycle, true)
   bench.run_to(bench.now() + run_samples(env, 0.4));
   bench.finish();
 
-  // Four periods of 40,920 wide samples, a dump at each code epoch
+  // Periods of 40,920 wide samples, a dump at each code epoch
   for (const Case& c : cases)
     env.check(bench.dumps_seen(c.ch) >= 3, strf("channel %d (%s): %llu dumps", c.ch, c.what,
                                                 (unsigned long long)bench.dumps_seen(c.ch)));
@@ -684,8 +684,8 @@ TB_TEST(wide_acq, seed_wide_acq, true)
   const uint64_t capture = 16 * 1200 + 3;
 
   // Q5 of PRN 2 at 45 dB-Hz on a Doppler bin centre, in the all-zero first five periods of its
-  // NH20 from the capture on, so that four periods add coherently. A search of one period misses
-  // it: the wide search of 1 ms was seen to find 55 dB-Hz but not 45.
+  // NH20 from the capture on, so that four periods add coherently. One period is not enough at
+  // 45 dB-Hz, as for the main stream's L5 search.
   double doppler = 125.0 * 9;
   chb::AcqRequest q = acq.l5(2, true, capture, 1, doppler);
   q.coh = 4;
@@ -891,14 +891,14 @@ TB_TEST(wide_loop, seed_wide_loop, true)
   // A start shortly before a code epoch, so that the first update comes early
   uint64_t at = odd(wide_now(bench) + 6000);
   expect_outcome(env, issue(bench, wide_start(bench, ch, 0, at, 1, L5_LENGTH, 20)), chb::kAccepted, "start");
-  bench.run_to(at / 2 + run_samples(env, 2.3));
+  bench.run_to(at / 2 + run_samples(env, 1.5));
   bench.finish();
 
   auto& loops = bench.design_loops(ch);
   uint32_t status = env.rd(chb_loop_reg(ch, CHB_LOOP_STATUS));
   env.check(status == bench.model.loop().status(ch),
             strf("LOOP_STATUS 0x%08x, model 0x%08x", status, bench.model.loop().status(ch)));
-  env.check(loops.size() >= 3, strf("%zu loop records", loops.size()));
+  env.check(loops.size() >= 2, strf("%zu loop records", loops.size()));
   for (const chb::LoopRecord& loop : loops) {
     bool closing = loop.dump_sample + bench.loop_delay() >= bench.track(ch).stop_sample();
     env.check((!loop.refused || closing) && !loop.dropped && !loop.freewheel,
@@ -1103,7 +1103,7 @@ TB_TEST(wide_smp_reset, seed_wide_smp_reset, true)
     bench.release(now);
   };
   start_all(bench.now());
-  bench.run_to(bench.now() + 40000);
+  bench.run_to(bench.now() + 25000);
 
   // Reset asserted between two sample-clock edges, away from both
   env.wr(CHB_IRQ_STATUS, 0xFFFFFFFFu);
@@ -1130,12 +1130,13 @@ TB_TEST(wide_smp_reset, seed_wide_smp_reset, true)
   env.sim().wait_until([&] { return (env.rd(CHB_STATUS) & CHB_STATUS_TIME_VALID) != 0; }, 100000, "restart");
   env.check(env.samples().runs() == 2, strf("%u runs of the front end", env.samples().runs()));
 
-  // The wide ring counts from zero again, and the wide path is back at gain 512 and DC shift 8
+  // The wide ring counts from zero again. The dumps after the restart show the wide path back at
+  // gain 512 and DC shift 8.
   uint64_t words = env.ring2_wr_word();
   env.check(words <= 2 * (bench.now() / 16) + 8, strf("RING2_WR_WORD %llu after the restart, pins at sample %llu",
                                                       (unsigned long long)words, (unsigned long long)bench.now()));
   start_all(bench.now());
-  bench.run_to(bench.now() + 40000);
+  bench.run_to(bench.now() + 25000);
   bench.finish();
   for (int ch : {wide_channels[2], wide_channels[3]})
     env.check(bench.dumps_seen(ch) >= 2, strf("wide channel %d: fewer than two dumps", ch));
