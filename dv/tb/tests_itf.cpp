@@ -202,7 +202,8 @@ TB_TEST(itf_registers, seed_itf_registers, true)
     uint32_t addr, write, read;
   };
   const Case cases[] = {
-      {CHB_ITF_CTRL, 0xFFFFFFFF, 0x77},         {CHB_ITF_CTRL, 0x00000025, 0x25},
+      {CHB_ITF_CTRL, 0xFFFFFFFF, HAS_WIDE ? 0x777u : 0x77u},
+      {CHB_ITF_CTRL, 0x00000025, 0x25},
       {CHB_ITF_BLANK, 0xFFFFFFFF, 0x00FFFFFF}, {CHB_ITF_BLANK, 0x12345678, 0x00345678},
       {CHB_ITF_NOTCH_MU, 0xFFFFFFFF, 0xAAFF},  {CHB_ITF_NOTCH_MU, 0x00000000, 0x2200},
       {CHB_ITF_NOTCH_MU, 0x000019C3, 0x29C3},  {CHB_ITF_NOTCH_MU, 0x0000A2B1, 0xA2B1},
