@@ -384,8 +384,9 @@ The frequency estimate follows a sign LMS with a delay of three samples:
 ``F[n+1] = F[n] - 2^m[n-3] * sign(g[n-3])`` modulo 2^32, where ``m[i]`` is the
 step shift in force at sample ``i``, ``sign(0) = 0``, and ``g[i] = 0`` for
 ``i < 0``. The step of sample ``n`` is therefore first used by sample ``n + 4``.
-``F`` holds while the notch is disabled, so a notch enabled again resumes at
-its last estimate, with its state ``s`` cleared.
+A disabled sample has ``g = 0``, so ``F`` holds from the fourth sample after
+a notch is disabled, and a notch enabled again resumes at its last estimate,
+with its state ``s`` cleared.
 
 Snapshots and lock
 ~~~~~~~~~~~~~~~~~~
@@ -523,7 +524,8 @@ samples ``2p`` and ``2p + 1``. Both samples of pair ``p`` use ``z`` from
 ``F_(p+1) = F_p - 2^m * sign(g[2p - 6] + g[2p - 5])`` modulo 2^32,
 where ``m`` is the step shift in force at wide sample ``2p - 6``, the sum is
 formed at full width, ``sign(0) = 0`` and ``g[i] = 0`` for ``i < 0``.
-``F_0 = 0`` at the start. ``F`` holds while the notch is disabled.
+``F_0 = 0`` at the start. A disabled sample has ``g = 0``, so ``F`` holds
+from the fourth pair after a notch is disabled.
 
 Window ``q`` of a snapshot (`Snapshots and lock`_) covers wide samples
 ``8192 (q - 1)`` to ``8192 q - 1``. The wide stream's status in the snapshot
