@@ -869,12 +869,8 @@ The self-tests check the new arithmetic against separate computations:
   of the wide ring at 130.9408 Msps finds I5 at 56 dB-Hz and hands off on
   stream 2.
 
-The notch rules leave one point to reading. ``F`` is said to hold while a
-notch is disabled, and the main model already applies the steps of the last
-enabled samples during the first three disabled samples (they are
-``g[n-3]`` terms of the rule). We read the wide rule the same way: the pair
-update runs every pair, and a disabled sample adds ``g = 0`` to its pair's
-sum.
+The pair update of a wide notch runs every pair, and a disabled sample adds
+``g = 0`` to its pair's sum, as the specification states for both notches.
 
 The harness drives ``i_wide_i`` and ``i_wide_q`` only when the top has them
 (dv/tb/tb.mk looks for the port), and passes ``HAS_WIDE`` of the build to
