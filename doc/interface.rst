@@ -303,7 +303,7 @@ its own settings. ``FE_CTRL.mode`` and
 
 While running the front end never drops a sample. The sample FIFO into the
 core domain holds 8 words, which is sufficient because the ring writer is
-never stalled for more than two core cycles.
+never stalled for more than two core cycles (four with the wide ring).
 
 
 Interference mitigation
