@@ -345,6 +345,14 @@ $(THROUGHPUT_FULL): throughput-full-%: build/tb/%/harness.status
 	@build/tb/$*/tb_top --test throughput_loaded --length-ms 20 > build/top/$*.throughput_full.log 2>&1; \
 	  status=$$?; sed 's/^/$*: /' build/top/$*.throughput_full.log; exit $$status
 
+# The mixed load of the wide stream for 20 ms, default build only
+throughput-full: throughput-full-wide
+.PHONY: throughput-full-wide
+throughput-full-wide: build/tb/default/harness.status
+	@mkdir -p build/top
+	@build/tb/default/tb_top --test wide_mixed_load --length-ms 20 > build/top/default.throughput_full_wide.log 2>&1; \
+	  status=$$?; sed 's/^/wide: /' build/top/default.throughput_full_wide.log; exit $$status
+
 # The loop test at the lowest sample rate with the longest loop delay simulates 36 ms, about
 # 11 minutes, so it runs outside CI too.
 loop-lowest-rate: build/tb/default/harness.status
