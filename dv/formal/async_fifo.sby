@@ -5,8 +5,11 @@ multiclock on
 [engines]
 abc pdr
 
+# The entry has the front end's fields at one bit a word: a two-bit index, two main words and
+# two wide words. No control of the FIFO reads its data, and every bit of an entry is written and
+# read under the same address and enable, so the proof holds for fields of any width.
 [script]
-read_slang --ignore-assertions --top chb_async_fifo -GWIDTH=2 -GADDR_W=2 chb_sync_bit.sv chb_async_fifo.sv
+read_slang --ignore-assertions --top chb_async_fifo -GWIDTH=6 -GADDR_W=2 chb_sync_bit.sv chb_async_fifo.sv
 proc
 flatten
 expose chb_async_fifo/w:wr_gray_r chb_async_fifo/w:rd_gray_r

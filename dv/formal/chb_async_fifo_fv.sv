@@ -1,7 +1,11 @@
-// Formal wrapper of the gray-pointer FIFO that follows every word from write to read.
+// Formal wrapper of the gray-pointer FIFO that follows every entry from write to read.
 module chb_async_fifo_fv #(
-    parameter int WIDTH  = 2,
-    parameter int ADDR_W = 2
+    parameter  int IDX_W      = 2,
+    parameter  int WORD_W     = 1,
+    parameter  int MAIN_WORDS = 2,
+    parameter  int WIDE_WORDS = 2,
+    parameter  int ADDR_W     = 2,
+    localparam int WIDTH      = IDX_W + (MAIN_WORDS + WIDE_WORDS) * WORD_W
 ) (
     input logic             i_wr_clk,
     input logic             i_rd_clk,
@@ -31,6 +35,15 @@ module chb_async_fifo_fv #(
 
   assign rst_n = wr_reset_edges_r[1] && rd_reset_edges_r[1];
 
+  // ENTRY DATA
+  // Only the tracked entry carries data, and every other entry is zero. The FIFO never reads its
+  // data and moves every bit alike, so a lost, repeated or reordered entry still puts zeros
+  // where a nonzero tracked entry is due.
+  logic             picked_r;
+  logic [WIDTH-1:0] wr_data;
+
+  assign wr_data = i_pick && !picked_r ? i_wr_data : '0;
+
   // UNIT
   logic             wr_ready;
   logic [ ADDR_W:0] wr_level;
@@ -46,7 +59,7 @@ module chb_async_fifo_fv #(
       .i_wr_rst_n(rst_n),
       .i_wr_valid(i_wr_valid),
       .o_wr_ready(wr_ready),
-      .i_wr_data (i_wr_data),
+      .i_wr_data (wr_data),
       .o_wr_level(wr_level),
       .i_rd_clk  (i_rd_clk),
       .i_rd_rst_n(rst_n),
@@ -65,7 +78,7 @@ module chb_async_fifo_fv #(
       .i_wr_rst_n(rst_n),
       .i_wr_valid(i_wr_valid),
       .o_wr_ready(wr_ready),
-      .i_wr_data (i_wr_data),
+      .i_wr_data (wr_data),
       .o_wr_level(wr_level),
       .i_rd_clk  (i_rd_clk),
       .i_rd_rst_n(rst_n),
@@ -105,10 +118,10 @@ module chb_async_fifo_fv #(
     end
   end
 
-  // TRACKED WORD
+  // TRACKED ENTRY
   // Any one write may be picked. Its read must be the one at the same position in the sequence,
-  // so for every position the words come out in order, once each.
-  logic               picked_r;
+  // so for every position the entries come out in order, once each. An entry is laid out as the
+  // front end packs it, the word index above the main words above the wide words.
   logic [COUNT_W-1:0] pick_index_r;
   logic [  WIDTH-1:0] pick_data_r;
   logic               pick_read_r;
@@ -120,7 +133,7 @@ module chb_async_fifo_fv #(
     end else if (push && i_pick && !picked_r) begin
       picked_r     <= 1'b1;
       pick_index_r <= wr_count_r;
-      pick_data_r  <= i_wr_data;
+      pick_data_r  <= wr_data;
     end
   end
 
@@ -186,7 +199,8 @@ module chb_async_fifo_fv #(
   in_flight_in_range :
   assert property (@(posedge i_wr_clk) !rst_n || in_flight <= FULL);
 
-  word_in_order :
+  // The tracked entry is compared whole, so this covers every field.
+  entry_in_order :
   assert property (@(posedge i_rd_clk) !(rst_n && pop && pick_due) || rd_data == pick_data_r);
 
   wr_gray_one_bit :

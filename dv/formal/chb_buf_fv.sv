@@ -3,36 +3,46 @@ module chb_buf_fv
   import chb_pkg::*;
 #(
     parameter int NUM_STREAMS = 2,
+    parameter bit HAS_WIDE    = 1'b0,
     parameter int STAGE_DEPTH = 4,
     parameter int DEPTH       = 8,
     parameter int BANKS       = 4
 ) (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic                                    i_break,
-    input logic                                    i_word_vld,
-    input logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
-    input logic                                    i_corr_vld,
-    input logic                                    i_corr_stream,
-    input ring_run_t                               i_corr_run,
-    input widx_t                                   i_corr_word,
-    input logic                                    i_acq_vld,
-    input logic                                    i_acq_stream,
-    input ring_run_t                               i_acq_run,
-    input widx_t                                   i_acq_word,
-    input logic                                    i_pick,
-    input logic                                    i_pick_stream
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_break,
+    input logic i_word_vld,
+    input logic [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
+    input logic [1:0][WORD_W-1:0] i_wide_word,
+    input logic i_corr_vld,
+    input stream_t i_corr_stream,
+    input ring_run_t i_corr_run,
+    input widx_t i_corr_word,
+    input logic i_acq_vld,
+    input stream_t i_acq_stream,
+    input ring_run_t i_acq_run,
+    input widx_t i_acq_word,
+    input logic i_pick,
+    input logic [1:0] i_pick_stream  // wide, then stream 1 or word 2w + 1
 );
 
   localparam int BANK_W = $clog2(BANKS);
   localparam int SUM_W = WIDX_W + 1;
   localparam logic [SUM_W-1:0] SPAN = SUM_W'(DEPTH);
+  localparam int BLOCK_MAX = HAS_WIDE ? 4 : 2;
+  localparam int BLOCK_W = 3;
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+
+  // The wide word index is twice the entry index, so with the wide ring entries stop short of
+  // half the index range.
+  localparam widx_t LAST_ENTRY = HAS_WIDE ? widx_t'({1'b0, {(WIDX_W - 1) {1'b1}}}) : '1;
 
   typedef struct packed {
     logic vld;
     logic must_fail;
     logic must_pass;
     logic lost;  // overwritten
+    logic wide;
     logic picked;
   } expect_t;
 
@@ -47,14 +57,15 @@ module chb_buf_fv
   assign rst_n = reset_edges_r[1] && i_rst_n;
 
   // WRITER
-  // Words come in order from word 0 after every reset and break, and the index never wraps. A
-  // word is offered only while fewer than STAGE_DEPTH words are ahead of the count of words
-  // written, so the writer's stage never overflows whatever the correlator takes.
-  widx_t offered_r;  // words offered in this run
+  // Entries come in order from entry 0 after every reset and break, and the index never wraps.
+  // An entry is offered only while fewer than STAGE_DEPTH entries are ahead of the count of
+  // entries written, so the writer's stage never overflows whatever the correlator takes.
+  widx_t offered_r;  // entries offered in this run
   widx_t wr_word;
+  widx_t wr_word2;
   logic  offer;
 
-  assign offer = rst_n && !i_break && i_word_vld && offered_r != '1
+  assign offer = rst_n && !i_break && i_word_vld && offered_r != LAST_ENTRY
                  && offered_r - wr_word < widx_t'(STAGE_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -63,29 +74,36 @@ module chb_buf_fv
   end
 
   // CORRELATOR READS
-  // Any word, stream and run in any cycle, except that one bank is never read three cycles in
-  // a row, so the writer is not held off longer than the unit expects.
-  ring_rd_t              corr_rd;
-  logic     [       1:0] corr_prev_vld_r;
-  logic     [BANK_W-1:0] corr_prev_bank_r[2];
-  logic                  corr_third;
+  // Any word, stream and run in any cycle, except that the entry waiting to be written is never
+  // held off more than BLOCK_MAX cycles in a row, as the unit expects. Entry w is in bank
+  // w mod BANKS of a main ring and in the bank pair from 2w mod BANKS of the wide ring.
+  widx_t                        write_count;
+  logic     [STAGE_COUNT_W-1:0] stage_count;
+  ring_rd_t                     corr_rd;
+  logic                         corr_meets;
+  logic     [       BANK_W-1:0] corr_bank;
+  logic     [       BANK_W-1:0] head_bank;
+  logic     [       BANK_W-1:0] head_pair;
+  logic     [      BLOCK_W-1:0] block_streak_r;
 
-  assign corr_third = corr_prev_vld_r == 2'b11 && corr_prev_bank_r[0] == i_corr_word[BANK_W-1:0]
-                      && corr_prev_bank_r[1] == i_corr_word[BANK_W-1:0];
+  assign corr_bank = i_corr_word[BANK_W-1:0];
+  assign head_bank = write_count[BANK_W-1:0];
+  assign head_pair = BANK_W'({write_count, 1'b0});
+  assign corr_meets = stage_count != '0 && (i_corr_stream[1] ? corr_bank >> 1 == head_pair >> 1
+                                            : corr_bank == head_bank);
 
-  assign corr_rd.vld = rst_n && i_corr_vld && !corr_third;
+  assign corr_rd.vld = rst_n && i_corr_vld
+                       && !(corr_meets && block_streak_r == BLOCK_W'(BLOCK_MAX));
   assign corr_rd.stream = i_corr_stream;
   assign corr_rd.run = i_corr_run;
   assign corr_rd.word = i_corr_word;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      corr_prev_vld_r <= '0;
+    if (!rst_n || i_break || !(corr_rd.vld && corr_meets)) begin
+      block_streak_r <= '0;
     end else begin
-      corr_prev_vld_r <= {corr_prev_vld_r[0], corr_rd.vld};
+      block_streak_r <= block_streak_r + 1'b1;
     end
-    corr_prev_bank_r[0] <= corr_rd.word[BANK_W-1:0];
-    corr_prev_bank_r[1] <= corr_prev_bank_r[0];
   end
 
   // ACQUISITION READS
@@ -122,23 +140,23 @@ module chb_buf_fv
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int ROWS = DEPTH / BANKS;
   localparam int ROW_W = ADDR_W - BANK_W;
-  localparam int RAM_WORDS = NUM_STREAMS * BANKS * ROWS;
-  localparam int STAGE_W = WIDX_W + NUM_STREAMS * WORD_W;
+  localparam int MAIN_RAM_WORDS = NUM_STREAMS * BANKS * ROWS;
+  localparam int RAM_WORDS = MAIN_RAM_WORDS + (HAS_WIDE ? 2 * BANKS * ROWS : 0);
+  localparam int STAGE_WORDS = HAS_WIDE ? NUM_STREAMS + 2 : NUM_STREAMS;
+  localparam int STAGE_W = WIDX_W + STAGE_WORDS * WORD_W;
+  localparam int SLOT_W = STAGE_WORDS > 1 ? $clog2(STAGE_WORDS) : 1;
   localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
-  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
-  ring_run_t                                  run;
-  ring_rsp_t                                  corr_rsp;
-  ring_rsp_t                                  acq_rsp;
-  logic      [             31:0]              overruns;
-  widx_t                                      write_count;
-  widx_t                                      oldest;
-  logic                                       filled;
-  logic      [STAGE_COUNT_W-1:0]              stage_count;
-  logic      [  STAGE_PTR_W-1:0]              stage_rd_ptr;
-  logic      [  STAGE_PTR_W-1:0]              stage_wr_ptr;
-  logic      [  STAGE_DEPTH-1:0][STAGE_W-1:0] stage_words;
-  logic      [    RAM_WORDS-1:0][ WORD_W-1:0] ram_words;  // stream, bank, row
+  ring_run_t                                run;
+  ring_rsp_t                                corr_rsp;
+  ring_rsp_t                                acq_rsp;
+  logic      [           31:0]              overruns;
+  widx_t                                    oldest;
+  logic                                     filled;
+  logic      [STAGE_PTR_W-1:0]              stage_rd_ptr;
+  logic      [STAGE_PTR_W-1:0]              stage_wr_ptr;
+  logic      [STAGE_DEPTH-1:0][STAGE_W-1:0] stage_words;
+  logic      [  RAM_WORDS-1:0][ WORD_W-1:0] ram_words;  // ring, bank, row
 
 `ifdef CHB_FV_EXPOSED
   // The proof script elaborates the unit at this size and brings the write count, the stage
@@ -150,7 +168,9 @@ module chb_buf_fv
       .i_word_vld    (offer),
       .i_word_idx    (offered_r),
       .i_word        (i_word),
+      .i_wide_word   (i_wide_word),
       .o_wr_word     (wr_word),
+      .o_wr_word2    (wr_word2),
       .o_run         (run),
       .i_corr_rd     (corr_rd),
       .o_corr_rsp    (corr_rsp),
@@ -170,6 +190,7 @@ module chb_buf_fv
 `else
   chb_buf #(
       .NUM_STREAMS(NUM_STREAMS),
+      .HAS_WIDE   (HAS_WIDE),
       .STAGE_DEPTH(STAGE_DEPTH),
       .DEPTH      (DEPTH),
       .BANKS      (BANKS)
@@ -180,7 +201,9 @@ module chb_buf_fv
       .i_word_vld    (offer),
       .i_word_idx    (offered_r),
       .i_word        (i_word),
+      .i_wide_word   (i_wide_word),
       .o_wr_word     (wr_word),
+      .o_wr_word2    (wr_word2),
       .o_run         (run),
       .i_corr_rd     (corr_rd),
       .o_corr_rsp    (corr_rsp),
@@ -209,19 +232,35 @@ module chb_buf_fv
       end
     end
   end
+
+  if (HAS_WIDE) begin : g_wide
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      for (genvar row = 0; row < 2 * ROWS; row++) begin : g_row
+        assign ram_words[MAIN_RAM_WORDS+bank*2*ROWS+row] =
+            u_buf.g_wide.u_ring.g_bank[bank].u_ram.g_array.mem_r[row];
+      end
+    end
+  end
 `endif
 
   // TRACKED WORD
-  // Any one word of one stream may be picked as it is offered. It stays tracked until the next
-  // break, and a read of it in its own run that passes must return it.
-  logic               picked_r;
-  logic               pick_live_r;
-  widx_t              pick_index_r;
-  logic               pick_stream_r;
-  logic  [WORD_W-1:0] pick_data_r;
-  logic               pick_stream;
+  // Any one word of one stream may be picked as its entry is offered, a main word or one of the
+  // two wide words. It stays tracked until the next break, and a read of it in its own run that
+  // passes must return it.
+  logic                 picked_r;
+  logic                 pick_live_r;
+  widx_t                pick_entry_r;
+  widx_t                pick_index_r;  // word index in its own ring
+  stream_t              pick_stream_r;
+  logic    [SLOT_W-1:0] pick_slot_r;  // word of the staged entry
+  logic    [WORD_W-1:0] pick_data_r;
+  logic                 pick_wide;
+  logic                 pick_second;
+  logic                 pick_main;
 
-  assign pick_stream = NUM_STREAMS > 1 && i_pick_stream;
+  assign pick_wide   = HAS_WIDE && i_pick_stream[1];
+  assign pick_second = i_pick_stream[0];
+  assign pick_main   = NUM_STREAMS > 1 && pick_second;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -231,32 +270,48 @@ module chb_buf_fv
       if (i_break) begin
         pick_live_r <= 1'b0;
       end else if (offer && i_pick && !picked_r) begin
-        picked_r      <= 1'b1;
-        pick_live_r   <= 1'b1;
-        pick_index_r  <= offered_r;
-        pick_stream_r <= pick_stream;
-        pick_data_r   <= i_word[pick_stream];
+        picked_r     <= 1'b1;
+        pick_live_r  <= 1'b1;
+        pick_entry_r <= offered_r;
+        if (pick_wide) begin
+          pick_index_r  <= {offered_r[WIDX_W-2:0], pick_second};
+          pick_stream_r <= STREAM_WIDE;
+          pick_slot_r   <= SLOT_W'(NUM_STREAMS + 32'(pick_second));
+          pick_data_r   <= i_wide_word[pick_second];
+        end else begin
+          pick_index_r  <= offered_r;
+          pick_stream_r <= stream_t'(pick_main);
+          pick_slot_r   <= SLOT_W'(pick_main);
+          pick_data_r   <= i_word[pick_main];
+        end
       end
     end
   end
 
   // EXPECTED ANSWERS
   // A read must fail when it is tagged with an ended run, presented in a break, names an absent
-  // stream or a word not yet offered, or when the word that overwrites it is already counted in
-  // the write count. It must pass when it is in the current run and its word is counted while
-  // the word that would overwrite it has not been offered.
+  // stream or a word of an entry not yet offered, or when the entry that overwrites it is
+  // already counted in the write count. It must pass when it is in the current run and its
+  // entry is counted while the entry that would overwrite it has not been offered. Wide word v
+  // belongs to entry v / 2.
   function automatic expect_t expect_read(input ring_rd_t rd);
-    logic current;
-    logic lost;
-    logic held;
-    current = rd.run == run && !i_break
-              && (rd.stream == 2'd0 || (rd.stream == 2'd1 && NUM_STREAMS > 1));
-    lost = {1'b0, rd.word} + SPAN < {1'b0, wr_word};
-    held = rd.word < wr_word && {1'b0, rd.word} + SPAN >= {1'b0, offered_r};
+    logic  wide;
+    logic  present;
+    widx_t entry;
+    logic  current;
+    logic  lost;
+    logic  held;
+    wide = rd.stream == STREAM_WIDE;
+    present = rd.stream == 2'd0 || (rd.stream == 2'd1 && NUM_STREAMS > 1) || (wide && HAS_WIDE);
+    entry = wide ? {1'b0, rd.word[WIDX_W-1:1]} : rd.word;
+    current = rd.run == run && !i_break && present;
+    lost = {1'b0, entry} + SPAN < {1'b0, wr_word};
+    held = entry < wr_word && {1'b0, entry} + SPAN >= {1'b0, offered_r};
     expect_read.vld = 1'b1;
-    expect_read.must_fail = !current || rd.word >= offered_r || lost;
+    expect_read.must_fail = !current || entry >= offered_r || lost;
     expect_read.must_pass = current && held;
     expect_read.lost = lost;
+    expect_read.wide = wide;
     expect_read.picked = current && pick_live_r && rd.stream == pick_stream_r
                          && rd.word == pick_index_r;
   endfunction
@@ -335,9 +390,12 @@ module chb_buf_fv
   assert property (@(posedge i_clk)
       !(rst_n && counting_r) || overruns == (overruns_next[32] ? '1 : overruns_next[31:0]));
 
+  wide_count_doubled :
+  assert property (@(posedge i_clk) !(rst_n && HAS_WIDE) || wr_word2 == {wr_word[WIDX_W-2:0], 1'b0});
+
   // HELPER INVARIANTS
   // The unit's own bookkeeping, stated so that induction starts only from states a reset can
-  // reach: the stage holds the words between the write count and the offered count in order,
+  // reach: the stage holds the entries between the write count and the offered count in order,
   // the held window follows the write count, and the tracked word sits in the stage or in its
   // ring word until it is overwritten.
   logic [STAGE_DEPTH-1:0] stage_entry_ok;
@@ -345,26 +403,30 @@ module chb_buf_fv
   for (genvar place = 0; place < STAGE_DEPTH; place++) begin : g_place
     logic  [STAGE_PTR_W-1:0]             slot;
     widx_t                               index;
-    logic  [NUM_STREAMS-1:0][WORD_W-1:0] data;
+    logic  [STAGE_WORDS-1:0][WORD_W-1:0] data;
 
     assign slot = STAGE_PTR_W'((32'(stage_rd_ptr) + place) % STAGE_DEPTH);
     assign {index, data} = stage_words[slot];
     assign stage_entry_ok[place] = STAGE_COUNT_W'(place) >= stage_count
                                    || (index == write_count + widx_t'(place)
-                                       && (!pick_live_r || pick_index_r != index
-                                           || data[pick_stream_r] == pick_data_r));
+                                       && (!pick_live_r || pick_entry_r != index
+                                           || data[pick_slot_r] == pick_data_r));
   end
 
   logic [BANK_W-1:0] pick_bank;
   logic [ ROW_W-1:0] pick_row;
+  logic [   ROW_W:0] pick_wide_row;
   logic              pick_in_ring;
   logic [WORD_W-1:0] pick_ring_word;
 
   assign pick_bank = pick_index_r[BANK_W-1:0];
   assign pick_row = pick_index_r[ADDR_W-1:BANK_W];
-  assign pick_in_ring = pick_live_r && pick_index_r < wr_word
-                        && {1'b0, pick_index_r} + SPAN >= {1'b0, wr_word};
-  assign pick_ring_word = ram_words[(32'(pick_stream_r)*BANKS+32'(pick_bank))*ROWS+32'(pick_row)];
+  assign pick_wide_row = pick_index_r[ADDR_W:BANK_W];
+  assign pick_in_ring = pick_live_r && pick_entry_r < wr_word
+                        && {1'b0, pick_entry_r} + SPAN >= {1'b0, wr_word};
+  assign pick_ring_word = pick_stream_r == STREAM_WIDE
+      ? ram_words[MAIN_RAM_WORDS+32'(pick_bank)*2*ROWS+32'(pick_wide_row)]
+      : ram_words[(32'(pick_stream_r)*BANKS+32'(pick_bank))*ROWS+32'(pick_row)];
 
   stage_holds_offered_words :
   assert property (@(posedge i_clk)
@@ -384,10 +446,17 @@ module chb_buf_fv
       !reset_edges_r[1] || (filled == (write_count >= widx_t'(DEPTH))
                             && oldest == (filled ? write_count - widx_t'(DEPTH) : '0)));
 
+  offered_in_range :
+  assert property (@(posedge i_clk) !reset_edges_r[1] || offered_r <= LAST_ENTRY);
+
   pick_offered :
   assert property (@(posedge i_clk)
       !(reset_edges_r[1] && pick_live_r)
-      || (picked_r && pick_index_r < offered_r && (NUM_STREAMS > 1 || !pick_stream_r)));
+      || (picked_r && pick_entry_r < offered_r
+          && (pick_stream_r == STREAM_WIDE ? HAS_WIDE && pick_index_r[WIDX_W-1:1] == pick_entry_r
+                                             && pick_slot_r == SLOT_W'(NUM_STREAMS + 32'(pick_index_r[0]))
+              : pick_index_r == pick_entry_r && 32'(pick_stream_r) < NUM_STREAMS
+                && pick_slot_r == SLOT_W'(pick_stream_r))));
 
   pick_kept_in_ring :
   assert property (@(posedge i_clk)

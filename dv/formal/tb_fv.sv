@@ -22,7 +22,7 @@ module tb;
 
   // STIMULUS
   logic [ 1:0] wr_valid;
-  logic [ 3:0] wr_data;
+  logic [11:0] wr_data;
   logic [ 1:0] rd_ready;
   logic [ 1:0] pick;
   logic        fifo_rst_n;
@@ -106,7 +106,7 @@ module tb;
     #0.5;
     forever begin
       wr_valid    = 2'($urandom);
-      wr_data     = 4'($urandom);
+      wr_data     = 12'($urandom);
       rd_ready    = 2'($urandom);
       pick        = {$urandom_range(199) == 0, $urandom_range(29) == 0};
       fifo_rst_n  = $urandom_range(499) != 0;
@@ -266,13 +266,76 @@ module tb;
     end
   end
 
+  // WIDE RING AND FIFO ENTRY STIMULUS
+  // Drawn last, as the ring's, so the other stimulus stays as it was. Wide reads are mostly of
+  // words around the wide held window.
+  logic wide_clk = 1'b0;
+
+  initial begin
+    forever begin
+      #($urandom_range(7, 1));
+      wide_clk = !wide_clk;
+    end
+  end
+
+  localparam int ENTRY_W = WIDX_W + 4 * WORD_W;
+
+  logic                                    wide_rst_n;
+  logic                                    wide_break;
+  logic                                    wide_word_vld;
+  logic      [        1:0][    WORD_W-1:0] wide_main_word;
+  logic      [        1:0][    WORD_W-1:0] wide_word;
+  logic      [        1:0]                 wide_read;
+  stream_t   [        1:0]                 wide_stream;
+  logic      [        1:0][RING_RUN_W-1:0] wide_run;
+  logic      [        1:0][    WIDX_W-1:0] wide_word_idx;
+  logic      [        2:0]                 wide_pick;
+  widx_t                                   wide_wr_word;
+  widx_t                                   wide_wr_word2;
+  ring_run_t                               wide_run_now;
+  logic                                    entry_valid;
+  logic      [ENTRY_W-1:0]                 entry_data;
+  logic                                    entry_ready;
+  logic                                    entry_pick;
+
+  initial begin
+    #0.5;
+    forever begin
+      wide_rst_n    = $urandom_range(399) != 0;
+      wide_break    = $urandom_range(599) == 0;
+      wide_word_vld = $urandom_range(1) == 0;
+      for (int part = 0; part < 8; part++) begin
+        wide_main_word[part/4][part%4*32+:32] = $urandom;
+        wide_word[part/4][part%4*32+:32] = $urandom;
+      end
+      wide_read = 2'($urandom);
+      for (int reader = 0; reader < 2; reader++) begin
+        wide_stream[reader] = $urandom_range(15) == 0 ? 2'd3 : 2'($urandom_range(2));
+        wide_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : wide_run_now;
+        if (wide_stream[reader][1]) begin
+          wide_word_idx[reader] = wide_wr_word2 - widx_t'($urandom_range(31)) + widx_t'(6);
+        end else begin
+          wide_word_idx[reader] = wide_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
+        end
+      end
+      wide_pick   = {2'($urandom), $urandom_range(3) == 0};
+      entry_valid = 1'($urandom);
+      for (int part = 0; part < ENTRY_W; part += 32) begin
+        entry_data[part+:32] = $urandom;
+      end
+      entry_ready = 1'($urandom);
+      entry_pick  = $urandom_range(9) == 0;
+      #1;
+    end
+  end
+
   // WRAPPERS
   // The two gray-pointer FIFOs cross the same pair of clocks in opposite directions.
   chb_async_fifo_fv u_async_forward (
       .i_wr_clk  (clk[0]),
       .i_rd_clk  (clk[1]),
       .i_wr_valid(wr_valid[0]),
-      .i_wr_data (wr_data[1:0]),
+      .i_wr_data (wr_data[5:0]),
       .i_rd_ready(rd_ready[0]),
       .i_pick    (pick[0])
   );
@@ -281,7 +344,7 @@ module tb;
       .i_wr_clk  (clk[1]),
       .i_rd_clk  (clk[0]),
       .i_wr_valid(wr_valid[1]),
-      .i_wr_data (wr_data[3:2]),
+      .i_wr_data (wr_data[11:6]),
       .i_rd_ready(rd_ready[1]),
       .i_pick    (pick[1])
   );
@@ -454,20 +517,66 @@ module tb;
       .i_break      (ring_break),
       .i_word_vld   (ring_word_vld),
       .i_word       (ring_word),
+      .i_wide_word  ('0),
       .i_corr_vld   (ring_read[0]),
-      .i_corr_stream(ring_read[1]),
+      .i_corr_stream({1'b0, ring_read[1]}),
       .i_corr_run   (ring_run[0]),
       .i_corr_word  (ring_word_idx[0]),
       .i_acq_vld    (ring_read[2]),
-      .i_acq_stream (ring_read[3]),
+      .i_acq_stream ({1'b0, ring_read[3]}),
       .i_acq_run    (ring_run[1]),
       .i_acq_word   (ring_word_idx[1]),
       .i_pick       (ring_pick[0]),
-      .i_pick_stream(ring_pick[1])
+      .i_pick_stream({1'b0, ring_pick[1]})
   );
 
   assign ring_wr_word = u_ring.wr_word;
   assign ring_run_now = u_ring.run;
+
+  // The wide ring has the same main rings and twice their words, 16 in 4 banks.
+  chb_buf_fv #(
+      .NUM_STREAMS(2),
+      .HAS_WIDE   (1'b1),
+      .DEPTH      (8),
+      .BANKS      (4)
+  ) u_ring_wide (
+      .i_clk        (wide_clk),
+      .i_rst_n      (wide_rst_n),
+      .i_break      (wide_break),
+      .i_word_vld   (wide_word_vld),
+      .i_word       (wide_main_word),
+      .i_wide_word  (wide_word),
+      .i_corr_vld   (wide_read[0]),
+      .i_corr_stream(wide_stream[0]),
+      .i_corr_run   (wide_run[0]),
+      .i_corr_word  (wide_word_idx[0]),
+      .i_acq_vld    (wide_read[1]),
+      .i_acq_stream (wide_stream[1]),
+      .i_acq_run    (wide_run[1]),
+      .i_acq_word   (wide_word_idx[1]),
+      .i_pick       (wide_pick[0]),
+      .i_pick_stream(wide_pick[2:1])
+  );
+
+  assign wide_wr_word  = u_ring_wide.wr_word;
+  assign wide_wr_word2 = u_ring_wide.wr_word2;
+  assign wide_run_now  = u_ring_wide.run;
+
+  // The front end's FIFO entry at its own widths, an index, two main words and two wide words.
+  chb_async_fifo_fv #(
+      .IDX_W     (WIDX_W),
+      .WORD_W    (WORD_W),
+      .MAIN_WORDS(2),
+      .WIDE_WORDS(2),
+      .ADDR_W    (3)
+  ) u_async_entry (
+      .i_wr_clk  (clk[0]),
+      .i_rd_clk  (clk[1]),
+      .i_wr_valid(entry_valid),
+      .i_wr_data (entry_data),
+      .i_rd_ready(entry_ready),
+      .i_pick    (entry_pick)
+  );
 
   // The transform runs with the fixed-delay pipelines of dv/formal at frames of 2 to 8 points,
   // the fold at rows of 4 to 16 bins.
@@ -533,6 +642,9 @@ module tb;
   int ring_passed = 0;
   int ring_lost = 0;
   int ring_picked = 0;
+  int wide_passed = 0;
+  int wide_lost = 0;
+  int wide_picked = 0;
   int rows_out = 0;
   int code_rows_filled = 0;
   int inverse_full = 0;
@@ -607,6 +719,20 @@ module tb;
     end
   end
 
+  // Only answers to reads of the wide stream are counted.
+  always @(posedge wide_clk) begin
+    if (u_ring_wide.rst_n && u_ring_wide.corr_rsp.vld && u_ring_wide.corr_due.wide) begin
+      wide_passed += int'(u_ring_wide.corr_rsp.ok);
+      wide_lost += int'(u_ring_wide.corr_due.lost && !u_ring_wide.corr_rsp.ok);
+      wide_picked += int'(u_ring_wide.corr_due.picked && u_ring_wide.corr_rsp.ok);
+    end
+    if (u_ring_wide.rst_n && u_ring_wide.acq_rsp.vld && u_ring_wide.acq_due.wide) begin
+      wide_passed += int'(u_ring_wide.acq_rsp.ok);
+      wide_lost += int'(u_ring_wide.acq_due.lost && !u_ring_wide.acq_rsp.ok);
+      wide_picked += int'(u_ring_wide.acq_due.picked && u_ring_wide.acq_rsp.ok);
+    end
+  end
+
   always @(posedge clk[12]) begin
     if (u_frames.rst_n && u_frames.pick_end && !u_frames.pick_code_row_r) begin
       rows_out++;
@@ -644,7 +770,7 @@ module tb;
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
-        || !u_sync_data.pick_read_r) begin
+        || !u_async_entry.pick_read_r || !u_sync_data.pick_read_r) begin
       $error("a tracked word was never read");
     end else if (pulses_out == 0) begin
       $error("no pulse crossed");
@@ -663,6 +789,10 @@ module tb;
       $error("no two tracked rate updates were applied in turn, or no stop or overrun stop");
     end else if (ring_passed == 0 || ring_lost == 0 || ring_picked == 0) begin
       $error("the ring passed no held word, failed no overwritten word or read no tracked word");
+    end else if (wide_passed == 0 || wide_lost == 0 || wide_picked == 0) begin
+      $error(
+          "wide ring: %0d reads passed, %0d of overwritten words failed, %0d of the tracked word",
+          wide_passed, wide_lost, wide_picked);
     end else if (rows_out == 0 || code_rows_filled == 0 || inverse_full == 0) begin
       $error(
           "no followed data row left the transform, no code row filled or the queue never filled");
@@ -675,6 +805,9 @@ module tb;
     end else begin
       $display("%0d ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
                ring_passed, ring_lost, ring_picked);
+      $display(
+          "%0d wide ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
+          wide_passed, wide_lost, wide_picked);
       $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
                records_published, markers_published);
       $display("%0d measurement records published", meas_published);
