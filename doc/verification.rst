@@ -1088,11 +1088,12 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
      - Properties
      - Result
    * - ``chb_async_fifo``
-     - 4 words of 2 bits, two free clocks
-     - Words leave in order and once each, no read when empty, no write when
-       full, each gray pointer changes by at most one bit per edge, a written
-       word is offered within 2 read-clock edges, and freed space is seen
-       within 2 write-clock edges
+     - 4 entries of 6 bits in the front end's layout (a 2-bit word index, two
+       main words and two wide words of one bit each), two free clocks
+     - Entries leave in order and once each with every field intact, no read
+       when empty, no write when full, each gray pointer changes by at most
+       one bit per edge, a written entry is offered within 2 read-clock edges,
+       and freed space is seen within 2 write-clock edges
      - Proved
    * - ``chb_fifo``
      - 3 and 4 words of 2 bits
@@ -1178,8 +1179,9 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        exact, and the head refilled within two cycles of an issue
      - Proved
    * - ``chb_buf``
-     - Rings of 8 words in 4 banks with two streams, and of 4 words in 2
-       banks with one stream, at the package's word and index widths
+     - Rings of 8 words in 4 banks with two streams, of 4 words in 2 banks
+       with one stream, and of 8 words in 4 banks with one stream and a wide
+       ring of 16 words, at the package's word and index widths
      - Every read of either reader is answered 3 cycles later. A read fails
        when it is tagged with an ended run, presented in a break, of an
        absent stream, of a word not yet offered, or of a word whose
@@ -1187,8 +1189,9 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        run of a word counted in ``RING_WR_WORD`` passes while the word that
        would overwrite it has not been offered. A failed read returns zeros,
        a passed read of the tracked word returns exactly that word, and
-       ``RING_OVERRUNS`` counts every failed read.
-     - Proved (k-induction, 6 steps)
+       ``RING_OVERRUNS`` counts every failed read. The same rules hold for
+       the wide ring on entry ``v / 2`` of wide word ``v``.
+     - Proved (k-induction, 6 steps). Wide ring bounded, 10 cycles
 
 The unbounded proofs use IC3 (the abc pdr engine), all but the spectrum
 cache's, which is by k-induction. k-induction does
@@ -1200,6 +1203,18 @@ in reset for its first two edges and runs once both sides have had them, so a
 reset of one side alone is not covered. The synchronous FIFO may be reset in
 any cycle. The proof script brings the gray pointers out to the wrapper as
 ports.
+
+The front end's sample FIFO holds 8 entries of 556 bits: the 44-bit word
+index, the two main words and the two wide words of 128 bits, packed in that
+order. Its proof runs the FIFO at 4 entries of 6 bits in the same layout,
+with one bit for each word and two for the index. No control of the FIFO
+reads its data, and every bit of an entry is written and read under the same
+address and enable, so the width of a field does not enter the argument. For
+the same reason only the tracked entry carries data and every other entry is
+zero, since a lost, repeated or reordered entry then puts zeros where a
+nonzero tracked entry is due. The tracked entry is compared whole, which
+covers every field. The simulator runs the same wrapper at the front end's
+own widths and 8 entries, beside the two 6-bit wrappers.
 
 The ring writer's check is bounded at 20 cycles (abc bmc3), because IC3 had
 not converged after several minutes and each further cycle roughly doubles the
@@ -1422,9 +1437,10 @@ read. The wrapper plays the writer and both readers by the port's rules:
   the index never wraps.
 * A word is offered only while fewer than 4 words (the stage depth) are
   ahead of ``RING_WR_WORD``, so the writer's stage never overflows.
-* The correlator reads any word, stream and run in any cycle, but never
-  one bank in three cycles running, because the unit expects its writer to
-  wait at most two cycles.
+* The correlator reads any word, stream (0 to 3) and run in any cycle, but
+  never holds off the entry waiting to be written for more than two cycles
+  running, or four with the wide ring, because the unit expects its writer
+  to wait no longer.
 * The capture reads any word, stream and run, and holds a refused request
   unchanged until it is taken.
 * Resets and breaks come in any cycle.
@@ -1448,6 +1464,24 @@ induction within a minute, and a bounded check of the same fault found a
 stale word returned as data at cycle 12. The same wrapper runs in the
 simulator at 8 words with two streams (dv/formal/tb_fv.sv), where the
 unit's own concurrent assertions are live too.
+
+The task ``wide`` adds the wide ring to a one-stream build of 8 words in 4
+banks. Every offered entry brings main word ``w`` and wide words ``2w`` and
+``2w + 1``, which go to a pair of banks in the wide ring of 16 words. A read
+of wide word ``v`` is judged by the rules above on entry ``v / 2``, since the
+wide window is the main one doubled, and ``RING2_WR_WORD`` must be twice
+``RING_WR_WORD``. Either wide word of an entry may be picked as well as the
+main word. Entries stop below 2^43, because the wide word index doubles the
+entry index. k-induction had not converged on the wide ring after 20
+minutes with two streams, 20 minutes with one stream, nor 12 minutes at 4
+words in 2 banks, so this task is a bounded check (smtbmc with yices) to 10
+cycles, which took 4 minutes on the loaded machine. That depth writes
+entries into both bank pairs and both rows of a pair, but does not take the
+ring round, so overwritten wide words and the lower edge of the wide window
+are checked only in the simulator. There the same wrapper runs with two
+main streams and the wide ring, beside the two-stream wrapper without it. A
+planted fault that writes both wide words of every entry to the even row
+fails there at once.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked
