@@ -1481,7 +1481,8 @@ ring round, so overwritten wide words and the lower edge of the wide window
 are checked only in the simulator. There the same wrapper runs with two
 main streams and the wide ring, beside the two-stream wrapper without it. A
 planted fault that writes both wide words of every entry to the even row
-fails there at once.
+of its pair fails the bounded check at cycle 8 (``pick_kept_in_ring``), and
+the simulator on seed 1, where the readers' data checks fire as well.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked

@@ -8,22 +8,22 @@ module chb_buf_fv
     parameter int DEPTH       = 8,
     parameter int BANKS       = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_break,
-    input logic i_word_vld,
-    input logic [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
-    input logic [1:0][WORD_W-1:0] i_wide_word,
-    input logic i_corr_vld,
-    input stream_t i_corr_stream,
-    input ring_run_t i_corr_run,
-    input widx_t i_corr_word,
-    input logic i_acq_vld,
-    input stream_t i_acq_stream,
-    input ring_run_t i_acq_run,
-    input widx_t i_acq_word,
-    input logic i_pick,
-    input logic [1:0] i_pick_stream  // wide, then stream 1 or word 2w + 1
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_break,
+    input logic                                    i_word_vld,
+    input logic      [NUM_STREAMS-1:0][WORD_W-1:0] i_word,
+    input logic      [            1:0][WORD_W-1:0] i_wide_word,
+    input logic                                    i_corr_vld,
+    input stream_t                                 i_corr_stream,
+    input ring_run_t                               i_corr_run,
+    input widx_t                                   i_corr_word,
+    input logic                                    i_acq_vld,
+    input stream_t                                 i_acq_stream,
+    input ring_run_t                               i_acq_run,
+    input widx_t                                   i_acq_word,
+    input logic                                    i_pick,
+    input logic      [            1:0]             i_pick_stream
 );
 
   localparam int BANK_W = $clog2(BANKS);
@@ -245,7 +245,8 @@ module chb_buf_fv
 
   // TRACKED WORD
   // Any one word of one stream may be picked as its entry is offered, a main word or one of the
-  // two wide words. It stays tracked until the next break, and a read of it in its own run that
+  // two wide words. The upper bit of i_pick_stream picks the wide ring, and the lower one stream 1
+  // or word 2w + 1. It stays tracked until the next break, and a read of it in its own run that
   // passes must return it.
   logic                 picked_r;
   logic                 pick_live_r;
