@@ -1476,7 +1476,7 @@ entry index. k-induction had not converged on the wide ring after 20
 minutes with two streams, 20 minutes with one stream, nor 12 minutes at 4
 words in 2 banks, so this task is a bounded check (smtbmc with yices) to 10
 cycles, which took 4 minutes on the loaded machine. That depth writes
-entries into both bank pairs and both rows of a pair, but does not take the
+entries into both bank pairs and into a second row, but does not take the
 ring round, so overwritten wide words and the lower edge of the wide window
 are checked only in the simulator. There the same wrapper runs with two
 main streams and the wide ring, beside the two-stream wrapper without it. A
