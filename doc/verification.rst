@@ -1458,7 +1458,9 @@ count, stage and held-window registers, and the picked word to its stage
 entry or ring word. The script renames these registers and the RAM words
 and brings them out as ports. Alone, the one-stream task took 4 minutes
 and the two-stream task 9, most of it in the last induction step. Side by
-side under ``make formal`` on a busy machine they took 29 minutes. A planted
+side under ``make formal`` on a busy machine they took 29 minutes. With
+reads of all four stream numbers and the correlator rule above, the two
+tasks took 8 and 12 minutes side by side on a loaded machine. A planted
 fault that lets the capture pass the word just below the window failed the
 induction within a minute, and a bounded check of the same fault found a
 stale word returned as data at cycle 12. The same wrapper runs in the
