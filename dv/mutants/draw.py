@@ -3,7 +3,8 @@
 
 Lines are drawn once with shuf from each unit's candidate lines, half from
 control logic and half from data paths. Each drawn line gets the first
-operator of OPERATORS that changes it. Later draws only append rows.
+operator of OPERATORS that changes it. Later draws only append rows. With
+--since, only lines added or changed after that commit are drawn.
 """
 import argparse
 import pathlib
@@ -55,6 +56,8 @@ CONTROL = re.compile(r"\b(if|case|state|\w*_(vld|valid|ready|first|last|full|emp
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|function"
                   r"|end|begin|assert|assume|cover|genvar|\w+\s*:\s*assert|$"
                   r"|(logic|wire|reg|bit|int|\w+_t)\b(?!\s*(<=|=)))")
+# Lint sinks that gather unread bits drive nothing, so a fault there is equivalent by construction.
+SINK = re.compile(r"^\s*assign\s+unused_\w*\s*=")
 
 
 def split_rhs(text):
@@ -80,19 +83,38 @@ def mutate(text):
     return None
 
 
-def candidates(pattern):
+def changed_lines(commit, pattern):
+    """Line numbers of the working tree that differ from commit, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", pattern], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+    lines = {}
+    file = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            start, _, count = re.match(r"@@ -\S+ \+(\S+) @@", text).group(1).partition(",")
+            count = int(count) if count else 1
+            lines.setdefault(file, set()).update(range(int(start), int(start) + count))
+    return lines
+
+
+def candidates(pattern, changed=None):
     """(file, line, text, kind) of every line outside the assertions that an operator changes."""
     rows = []
     for path in sorted(ROOT.glob(pattern)):
+        name = str(path.relative_to(ROOT))
         in_assertions = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             if re.match(r"\s*// ASSERTIONS", line):
                 in_assertions = True
             body = line.split("//")[0].rstrip()
-            if in_assertions or SKIP.match(body) or mutate(body) is None:
+            if in_assertions or SKIP.match(body) or SINK.match(body) or mutate(body) is None:
+                continue
+            if changed is not None and number not in changed.get(name, ()):
                 continue
             kind = "control" if CONTROL.search(body) or re.search(r"<=\s*1'b[01]\s*;", body) else "data"
-            rows.append((str(path.relative_to(ROOT)), number, body, kind))
+            rows.append((name, number, body, kind))
     return rows
 
 
@@ -110,19 +132,24 @@ def main():
     parser.add_argument("--units", nargs="+", default=list(UNITS))
     parser.add_argument("--per-unit", type=int, default=4, help="faults per unit, half control, half data")
     parser.add_argument("--seed-name", default="cahaba-mutant-draw-one")
+    parser.add_argument("--since", metavar="COMMIT", help="draw only lines added or changed since this commit")
     args = parser.parse_args()
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
     taken = {tuple(r.split("\t")[2:4]) for r in rows[2:]}
+    # Ids continue from the highest one, since earlier draws left gaps.
+    number = max((int(r.split("\t")[0][1:]) for r in rows[2:]), default=0)
     for unit in args.units:
         pattern, test = UNITS[unit]
-        pool = {f"{f}:{n}": (t, k) for f, n, t, k in candidates(pattern) if (f, str(n)) not in taken}
+        changed = changed_lines(args.since, pattern) if args.since else None
+        pool = {f"{f}:{n}": (t, k) for f, n, t, k in candidates(pattern, changed) if (f, str(n)) not in taken}
         for kind, count in (("control", (args.per_unit + 1) // 2), ("data", args.per_unit // 2)):
             keys = [key for key, (_, k) in pool.items() if k == kind]
             for key in shuf(keys, count, f"{args.seed_name}-{unit}-{kind}"):
-                file, number = key.rsplit(":", 1)
+                file, line = key.rsplit(":", 1)
                 text = pool[key][0]
-                rows.append(f"M{len(rows) - 1:02d}\t{unit}\t{file}\t{number}\t{kind}\t{text.strip()}\t"
+                number += 1
+                rows.append(f"M{number:02d}\t{unit}\t{file}\t{line}\t{kind}\t{text.strip()}\t"
                             f"{mutate(text).strip()}\t{test}\n")
     TABLE.write_text("".join(rows))
     print(f"{len(rows) - 2} rows in {TABLE.relative_to(ROOT)}")
