@@ -637,9 +637,14 @@ COVERAGE_RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result)
 
+# The wide stream's cover points cannot be reached in the minimal build, which has none.
+COVER_ABSENT_minimal := wide_command_last_lane wide_epoch_first_run wide_overrun_main_kept_up \
+  sched_wide_word_wrap
+
 coverage_report = python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.tsv \
   --cover $(COVER_POINTS) --out build/coverage --units $(COVERAGE_UNIT_DATA) \
-  $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
+  $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build))) \
+  $(foreach build,$(BUILDS),$(if $(COVER_ABSENT_$(build)),--absent $(build) $(COVER_ABSENT_$(build))))
 
 coverage: $(HARNESSES) $(COVERAGE_RESULTS)
 	@$(coverage_report)

@@ -178,8 +178,119 @@ module chb_cover_corr
   cover property (@(posedge i_clk) i_rst_n && o_dump_vld && o_dump.head.int_len > INT_LEN_W'(1));
 endmodule
 
+// WIDE CHANNELS
+// A run that begins with a start block is the channel's first run, and its blocks follow one
+// another until the last. The main streams keep up while no main-stream channel has been stopped
+// for overrun since reset. A failed read of the wide ring stops its channel the same way.
+module chb_cover_wide
+  import chb_pkg::*;
+  import chb_sched_pkg::*;
+#(
+    parameter int CHANNELS = NUM_CHAN
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input blk_t                      o_blk,
+    input logic       [CHANNELS-1:0] overrun_set,
+    input chan_view_t [CHANNELS-1:0] view,
+    input widx_t                     wr_word_r,
+    input widx_t                     wr_word2_r
+);
+  localparam lane_t LAST_LANE = lane_t'(LANES - 1);
+
+  logic                 wide_blk;
+  logic                 last_lane;
+  logic                 start_run;
+  logic                 start_run_r = 1'b0;
+  logic  [CHANNELS-1:0] wide_stop;
+  logic  [CHANNELS-1:0] main_stop;
+  logic                 main_lost = 1'b0;  // a main-stream channel overran since reset
+  widx_t                word_q = '0;
+  widx_t                word2_q = '0;
+
+  assign wide_blk = o_blk.vld && o_blk.stream == STREAM_WIDE;
+  assign last_lane = o_blk.start_vld && o_blk.start_lane == LAST_LANE
+      || o_blk.stop_vld && o_blk.stop_lane == LAST_LANE
+      || o_blk.upd_vld[0] && o_blk.upd_lane[0] == LAST_LANE
+      || o_blk.upd_vld[1] && o_blk.upd_lane[1] == LAST_LANE;
+  assign start_run = o_blk.first ? o_blk.start_vld : start_run_r;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      wide_stop[c] = overrun_set[c] && view[c].stream == STREAM_WIDE;
+      main_stop[c] = overrun_set[c] && view[c].stream != STREAM_WIDE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_run_r <= 1'b0;
+      main_lost   <= 1'b0;
+    end else begin
+      if (o_blk.vld) start_run_r <= start_run && !o_blk.last;
+      if (main_stop != '0) main_lost <= 1'b1;
+    end
+    word_q  <= wr_word_r;
+    word2_q <= wr_word2_r;
+  end
+
+  wide_command_last_lane :
+  cover property (@(posedge i_clk) i_rst_n && wide_blk && last_lane);
+
+  wide_epoch_first_run :
+  cover property (@(posedge i_clk) i_rst_n && wide_blk && start_run && o_blk.latch_vld);
+
+  wide_overrun_main_kept_up :
+  cover property (@(posedge i_clk) i_rst_n && wide_stop != '0 && main_stop == '0 && !main_lost);
+
+  // The word counts step by one main word, so a wrap goes from all ones straight to zero.
+  sched_main_word_wrap :
+  cover property (@(posedge i_clk) i_rst_n && word_q == '1 && wr_word_r == '0);
+
+  sched_wide_word_wrap :
+  cover property (@(posedge i_clk) i_rst_n && word2_q == {{(WIDX_W - 1) {1'b1}}, 1'b0} && wr_word2_r == '0);
+endmodule
+
+// TIME BASE INDEX WRAP
+// A restart may set the index back, but only while it is not valid.
+module chb_cover_time_base
+  import chb_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  o_valid,
+    input sidx_t o_index
+);
+  logic valid_q = 1'b0;
+  logic top_q = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    valid_q <= i_rst_n && o_valid;
+    top_q   <= o_index[SIDX_W-1];
+  end
+
+  time_index_wrap :
+  cover property (@(posedge i_clk) i_rst_n && valid_q && o_valid && top_q && !o_index[SIDX_W-1]);
+endmodule
+
+// ACQUISITION GRID REFUSAL
+module chb_cover_acq_regs
+  import chb_acq_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         decide,
+    input acq_refusal_e refusal
+);
+  acq_refused_grid :
+  cover property (@(posedge i_clk) i_rst_n && decide && refusal == ACQ_REF_GRID);
+endmodule
+
 bind chb_top chb_cover_top u_cover_top (.*);
 bind chb_corr_nco chb_cover_nco u_cover_nco (.*);
 bind chb_sched chb_cover_sched u_cover_sched (.*);
 bind chb_buf chb_cover_buf u_cover_buf (.*);
 bind chb_corr chb_cover_corr u_cover_corr (.*);
+bind chb_sched chb_cover_wide #(.CHANNELS(CHANNELS)) u_cover_wide (.*);
+bind chb_time_base chb_cover_time_base u_cover_time_base (.*);
+bind chb_acq_regs chb_cover_acq_regs u_cover_acq_regs (.*);

@@ -153,7 +153,7 @@ def report(build, top_runs, unit_runs, exclusions, out):
 
 # Cover points of the bound checker, by label, summed over the build's runs and the unit runs.
 # Unit builds bind only the checkers whose unit they hold.
-def cover_points(build, runs, source, labels):
+def cover_points(build, runs, source, labels, absent):
     hits = dict.fromkeys(labels, 0)
     seen = set()
     for path in runs:
@@ -169,8 +169,10 @@ def cover_points(build, runs, source, labels):
     missed = []
     for label in labels:
         state = f"{hits[label]} hits" if label in seen else "not in the data"
+        if label in absent:
+            state += ", absent from the build"
         print(f"  {label:40} {state}")
-        if not hits[label]:
+        if not hits[label] and label not in absent:
             missed.append(f"{build} {label}")
     return missed
 
@@ -190,6 +192,8 @@ def main():
     parser.add_argument("--units", type=pathlib.Path, nargs="+", required=True)
     parser.add_argument("--cover", type=pathlib.Path, required=True, help="source of the cover points")
     parser.add_argument("--build", nargs="+", action="append", required=True, metavar="NAME DAT")
+    parser.add_argument("--absent", nargs="+", action="append", default=[], metavar="NAME LABEL",
+                        help="cover points that the build cannot reach")
     args = parser.parse_args()
 
     try:
@@ -199,6 +203,12 @@ def main():
             raise Failure(f"{args.cover}: no cover points")
         missed = []
         builds = {build[0]: [pathlib.Path(path) for path in build[1:]] for build in args.build}
+        absent = collections.defaultdict(set)
+        for build, *names in args.absent:
+            unknown = set(names) - set(labels)
+            if build not in builds or unknown:
+                raise Failure(f"--absent {build}: no such build or cover point {sorted(unknown)}")
+            absent[build].update(names)
         problems = check_runs(args.units + [path for runs in builds.values() for path in runs])
         for problem in problems:
             print(problem)
@@ -208,7 +218,7 @@ def main():
         for build, runs in builds.items():
             present = [path for path in runs if path.is_file()]
             line, branch = report(build, present, units, exclusions, args.out)
-            missed += cover_points(build, present + units, args.cover, labels)
+            missed += cover_points(build, present + units, args.cover, labels, absent[build])
             for kind, value in (("lines", line), ("branches", branch)):
                 if value < GOAL:
                     below.append(f"{build} {kind} {value:.1f}%")
