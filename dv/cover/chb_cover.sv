@@ -181,20 +181,21 @@ endmodule
 // WIDE CHANNELS
 // A run that begins with a start block is the channel's first run, and its blocks follow one
 // another until the last. The main streams keep up while no main-stream channel has been stopped
-// for overrun since reset. A failed read of the wide ring stops its channel the same way.
+// for overrun since reset. A failed read of the wide ring stops its channel the same way. The
+// scheduler's view type comes in as a parameter, since not every unit testbench has its package.
 module chb_cover_wide
   import chb_pkg::*;
-  import chb_sched_pkg::*;
 #(
-    parameter int CHANNELS = NUM_CHAN
+    parameter int  CHANNELS = NUM_CHAN,
+    parameter type VIEW_T   = logic
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input blk_t                      o_blk,
-    input logic       [CHANNELS-1:0] overrun_set,
-    input chan_view_t [CHANNELS-1:0] view,
-    input widx_t                     wr_word_r,
-    input widx_t                     wr_word2_r
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input blk_t                 o_blk,
+    input logic  [CHANNELS-1:0] overrun_set,
+    input VIEW_T [CHANNELS-1:0] view,
+    input widx_t                wr_word_r,
+    input widx_t                wr_word2_r
 );
   localparam lane_t LAST_LANE = lane_t'(LANES - 1);
 
@@ -274,16 +275,17 @@ module chb_cover_time_base
 endmodule
 
 // ACQUISITION GRID REFUSAL
-module chb_cover_acq_regs
-  import chb_acq_pkg::*;
-(
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input logic         decide,
-    input acq_refusal_e refusal
+// The refusal is taken as its code, since not every unit testbench has the acquisition package.
+module chb_cover_acq_regs (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       decide,
+    input logic [3:0] refusal
 );
+  localparam logic [3:0] REFUSED_GRID = 4'd8;
+
   acq_refused_grid :
-  cover property (@(posedge i_clk) i_rst_n && decide && refusal == ACQ_REF_GRID);
+  cover property (@(posedge i_clk) i_rst_n && decide && refusal == REFUSED_GRID);
 endmodule
 
 bind chb_top chb_cover_top u_cover_top (.*);
@@ -291,6 +293,9 @@ bind chb_corr_nco chb_cover_nco u_cover_nco (.*);
 bind chb_sched chb_cover_sched u_cover_sched (.*);
 bind chb_buf chb_cover_buf u_cover_buf (.*);
 bind chb_corr chb_cover_corr u_cover_corr (.*);
-bind chb_sched chb_cover_wide #(.CHANNELS(CHANNELS)) u_cover_wide (.*);
+bind chb_sched chb_cover_wide #(
+    .CHANNELS(CHANNELS),
+    .VIEW_T  (chan_view_t)
+) u_cover_wide (.*);
 bind chb_time_base chb_cover_time_base u_cover_time_base (.*);
 bind chb_acq_regs chb_cover_acq_regs u_cover_acq_regs (.*);
