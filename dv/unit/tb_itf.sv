@@ -404,6 +404,24 @@ module tb;
     wide_im[601][1]   = 65535;
     wide_en_at[9000]  = '{blank: 1'b1, notch0: 1'b1, notch1: 1'b0};
     wide_en_at[15000] = '{blank: 1'b1, notch0: 1'b0, notch1: 1'b1};
+
+    // Exactly at the threshold
+    // The blanker takes only a sample whose magnitude is above 128 * T, so with T = 60 a sample
+    // of magnitude 7,680 passes. Quiet samples before it let the hold of 3 run out first.
+    for (int n = 10500; n < 10508; n++) begin
+      in_re[n] = 128;
+      in_im[n] = -256;
+      for (int e = 0; e < PAIR; e++) begin
+        wide_re[n][e] = -256;
+        wide_im[n][e] = 128;
+      end
+    end
+    in_re[10504]      = 3840;
+    in_im[10504]      = -3840;
+    wide_re[10504][0] = -5000;
+    wide_im[10504][0] = 2680;
+    wide_re[10505][1] = 7680;
+    wide_im[10505][1] = 0;
   endtask
 
   int wide_angle_hits = 0;  // pairs through notch 0 of the wide stream at the coarse angle 154
