@@ -145,6 +145,19 @@ unit rows have the outcomes that release 1.0 recorded on Verilator rebuilds of
 the copies: M03 and M45 survive and are proved equivalent, M18 survives and
 is waived, and every other row is killed.
 
+A second draw took rows M51 to M62 from the lines that the wide stream added
+or changed since main (``draw.py --since main --per-unit 2`` with the seed
+name ``cahaba-mutant-draw-wide``), one control and one data row in each of
+the front end, interference, ring, scheduler, time and acquisition units.
+The draw skips the lint sinks (``unused_*``), which nothing reads. Ten rows
+were killed by their unit testbenches as they stood. M54 let the wide
+blanker take a sample exactly at ``128 * T`` and survived, because no wide
+sample met the threshold exactly, so tb_itf now feeds such a sample on both
+stream types, which kills it. M60 runs the loop of ``slot_time`` in
+``chb_time_epoch`` once past the end of the array and is proved equivalent.
+The proof reads a constant index past an array's end as the simulator does,
+with a warning, and took 11 minutes over 795 partitions.
+
 L5 codes
 --------
 
@@ -1735,7 +1748,10 @@ fails, and the annotated sources are written to build/coverage/annotated.
 The cover points of the test plan are SVA cover properties in checker
 modules bound into ``chb_top`` and its units (dv/cover/chb_cover.sv). The
 RTL files are not touched. ``make coverage`` fails if a point is not hit in a
-build, and names it.
+build, and names it. The wide stream's points cannot be reached in the
+minimal build, so the Makefile lists them as absent there
+(``COVER_ABSENT_minimal``), and the report shows their hits without
+requiring any.
 
 .. list-table::
    :header-rows: 1
@@ -1773,6 +1789,31 @@ build, and names it.
      - ``chb_top``
      - the sample reset falls alone while samples run, and an AXI4-Lite
        request is offered in the first core cycle after it ends
+   * - ``wide_command_last_lane``
+     - ``chb_sched``
+     - a block of a wide channel carries a start, stop or rate update at
+       lane 15
+   * - ``wide_epoch_first_run``
+     - ``chb_sched``
+     - a measurement epoch is latched in a block of a wide channel's first
+       run, the run that begins with its start
+   * - ``wide_overrun_main_kept_up``
+     - ``chb_sched``
+     - a wide channel is stopped for overrun (lag or a failed read of the
+       wide ring) while no main-stream channel has been stopped for overrun
+       since reset
+   * - ``sched_main_word_wrap``
+     - ``chb_sched``
+     - the scheduler's copy of ``RING_WR_WORD`` wraps from 2^44 - 1 to 0
+   * - ``sched_wide_word_wrap``
+     - ``chb_sched``
+     - the scheduler's copy of ``RING2_WR_WORD`` wraps to 0
+   * - ``time_index_wrap``
+     - ``chb_time_base``
+     - the live sample index wraps past 2^48 while it stays valid
+   * - ``acq_refused_grid``
+     - ``chb_acq_regs``
+     - an acquisition start is refused as ``grid`` (refusal 8)
 
 The first cycle after a reset is the one that follows the first core edge
 that sees the reset high, as the reset tests count it. A request already

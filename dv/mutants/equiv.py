@@ -5,6 +5,8 @@ The mutants are deliberate test bugs. The module that holds the mutated line is
 read twice, as it is and with the fault, with the default build's files and
 without assertions (they drive no output), the RAM wrappers below it kept as
 black boxes, and eqy proves the two equal. The outcome is "proved" only when eqy passes.
+A constant index past the end of an array is read as the simulator reads it, with a warning:
+the write is dropped and the read gives the default value.
 """
 import argparse
 import pathlib
@@ -17,7 +19,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 
 EQY = """[gold]
-read_slang -DSYNTHESIS --ignore-assertions {boxes} {gold_files} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions -Wno-error=index-oob {boxes} {gold_files} --top {top}
 hierarchy -top {top}
 proc -norom
 flatten
@@ -25,7 +27,7 @@ memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS --ignore-assertions {boxes} {gate_files} --top {top}
+read_slang -DSYNTHESIS --ignore-assertions -Wno-error=index-oob {boxes} {gate_files} --top {top}
 hierarchy -top {top}
 proc -norom
 flatten
