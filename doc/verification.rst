@@ -891,6 +891,73 @@ both the design and the model. A test adds the wide sky through the bench
 (``add_l5``, ``add_wide``) and starts wide channels with ``stream`` 2, in
 wide samples. The bench's header lists the calls.
 
+The top-level tests of the wide stream are in dv/tb/tests_wide.cpp and run
+in the default build at a 65.4704 MHz sample clock (130.9408 Msps on the
+wide stream). Each compares every record with the model word by word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``wide_track``
+     - I5 with NH10 and data, Q5 with NH20 and a 10,230-chip memory code on
+       wide channels beside a C/A channel on each antenna. Rate updates step
+       through all 16 lanes of a wide block, and stops and restarts fall on
+       odd wide samples.
+   * - ``wide_epoch``, ``wide_epoch_real_if``
+     - Epochs latching channels of all three streams, with the main streams
+       in complex and in real-IF mode. At one epoch ``E`` a wide code epoch
+       falls at ``2E``, with updates at ``2E`` and ``2E + 1``, a start at
+       ``2E`` (valid entry), a start at ``2E + 1`` (invalid) and a stop at
+       ``2E + 1`` (valid). The model's entries are also checked against
+       phases computed from the commands alone.
+   * - ``wide_index_wrap``
+     - Run twice, from ``2^48 - 30000`` (both indices wrap together) and
+       from ``2^47 - 30000`` (the wide index wraps alone). Commands around
+       the wrap (lane 15, order, discard, late), ``start_epoch`` against
+       ``2E = 0``, an epoch at the wrap, and a search whose capture straddles
+       the wrap with its handoff after it.
+   * - ``wide_short_cycle``
+     - Starts on both sides of chip 8,190, past it and at chip 10,229, at a
+       quarter chip per sample over several periods, and a start in the past.
+   * - ``wide_acq``
+     - Q5 at 45 dB-Hz found at 4,096 bins, four phases and four coherent
+       periods on one Doppler bin, handed off and tracked. A one-phase
+       handoff request refused as ``grid``, and a signal on a bin edge whose
+       second peak lies more than one bin away.
+   * - ``wide_starts_ahead``
+     - Sixteen wide starts armed 1 ms ahead, one on each lane, all start at
+       their sample. The usage limit at its edge: ``53 k`` words for
+       10,230-chip codes and ``84 k`` for 16,383 chips, with the start chip
+       near the end of the code.
+   * - ``wide_loop``
+     - A loop-owned Q5 channel in closed loop. Loop records match the model
+       and the carrier phase error stays under 0.08 cycle.
+   * - ``wide_itf``
+     - Pulse pairs 12 us apart and a notched CW tone on the wide stream.
+       The status at 0x240 to 0x24C and the histograms of all three streams
+       match the model, and the dumps are bit-exact.
+   * - ``wide_smp_reset``, ``wide_rate_refused``
+     - A sample-domain reset stops every channel of the three streams with
+       the break flag and restarts the wide write count. Code rates of
+       2^30 + 1 and the largest word refused as ``range`` on a start and an
+       update, and 2^30 accepted.
+   * - ``wide_mixed_load``, ``wide_overload``
+     - 32 channels on stream 0 and 16 wide channels with random updates, at
+       most 70% and no overrun. 56 wide channels started just inside the
+       ``start_old`` limit beside 8 main channels: every channel that stops
+       shows ``CH_STATUS.overrun`` and the interrupt, and every record before
+       the closing break is bit-exact.
+   * - ``wide_absent``
+     - In both builds. The minimal build refuses streams 1, 2 and 3 as
+       ``stream`` for a start and a search and reads the wide registers as
+       0. The default build refuses stream 3 and reports ``HAS_WIDE``.
+
+Each test runs one seed. ``wide_acq`` needs four coherent periods for a
+detection at 45 dB-Hz, and with one Doppler bin it simulates 5.2 ms in about
+four minutes with coverage counters.
+
 Index wrap
 ----------
 
