@@ -27,6 +27,36 @@ inline chb::gen::Satellite satellite(Env& env, int prn, double cn0 = 45.0)
   return sat;
 }
 
+// An L5 signal: I5 with NH10 and data, or Q5 (pilot) with NH20
+inline chb::gen::Satellite l5_sat(Env& env, int prn, bool pilot, double cn0, double doppler)
+{
+  chb::gen::Satellite sat;
+  sat.prn = 0;
+  sat.chips = chb::gen::SigGen::l5_code(prn, pilot);
+  sat.secondary = chb::gen::SigGen::nh_code(pilot);
+  sat.chip_hz = chb::gen::kL5ChipHz;
+  sat.carrier_hz = chb::gen::kL5Hz;
+  sat.code_phase =
+      double(env.rand(chb::kL5Length * 64)) / 64.0 + chb::kL5Length * 20.0 * double(1 + env.rand(4));
+  sat.carr_phase = double(env.rand(1000)) / 1000.0;
+  sat.doppler_hz = doppler;
+  sat.cn0_dbhz = cn0;
+  if (!pilot) {
+    sat.bit_periods = 10;
+    for (int k = 0; k < 64; k++) sat.data.push_back(uint8_t(env.rand(2)));
+  }
+  return sat;
+}
+
+// A random 10,230-chip memory code on the L5 carrier
+inline chb::gen::Satellite l5_memory_sat(Env& env, double cn0, double doppler)
+{
+  chb::gen::Satellite sat = l5_sat(env, 1, true, cn0, doppler);
+  sat.chips = chb::gen::SigGen::random_code(chb::kL5Length, env.rand(1u << 30) + 1);
+  sat.secondary.clear();
+  return sat;
+}
+
 // Length of a run in samples: the option if given, else the test's default.
 inline uint64_t run_samples(Env& env, double default_ms)
 {

@@ -22,35 +22,6 @@ double chips_at(const chb::gen::Satellite& sat, double fs, double n)
   return sat.code_phase + sat.chip_hz * t * (1.0 + sat.doppler_hz / sat.carrier_hz);
 }
 
-// An L5 signal: I5 with NH10 and data, or Q5 (pilot) with NH20
-chb::gen::Satellite l5_sat(Env& env, int prn, bool pilot, double cn0, double doppler)
-{
-  chb::gen::Satellite sat;
-  sat.prn = 0;
-  sat.chips = chb::gen::SigGen::l5_code(prn, pilot);
-  sat.secondary = chb::gen::SigGen::nh_code(pilot);
-  sat.chip_hz = chb::gen::kL5ChipHz;
-  sat.carrier_hz = chb::gen::kL5Hz;
-  sat.code_phase = double(env.rand(L5_LENGTH * 64)) / 64.0 + L5_LENGTH * 20.0 * double(1 + env.rand(4));
-  sat.carr_phase = double(env.rand(1000)) / 1000.0;
-  sat.doppler_hz = doppler;
-  sat.cn0_dbhz = cn0;
-  if (!pilot) {
-    sat.bit_periods = 10;
-    for (int k = 0; k < 64; k++) sat.data.push_back(uint8_t(env.rand(2)));
-  }
-  return sat;
-}
-
-// A random 10,230-chip memory code on the L5 carrier
-chb::gen::Satellite l5_memory_sat(Env& env, double cn0, double doppler)
-{
-  chb::gen::Satellite sat = l5_sat(env, 1, true, cn0, doppler);
-  sat.chips = chb::gen::SigGen::random_code(L5_LENGTH, env.rand(1u << 30) + 1);
-  sat.secondary.clear();
-  return sat;
-}
-
 void load_bits(Bench& bench, uint32_t base, const std::vector<uint8_t>& bits)
 {
   for (uint32_t w = 0; w * 32 < bits.size(); w++) {
