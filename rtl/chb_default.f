@@ -50,8 +50,6 @@ rtl/chb_det_thresh.sv
 rtl/chb_fe.sv
 rtl/chb_itf.sv
 rtl/chb_itf_notch.sv
-rtl/chb_itf_wide.sv
-rtl/chb_itf_wide_notch.sv
 rtl/chb_itf_regs.sv
 rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv

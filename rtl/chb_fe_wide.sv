@@ -149,7 +149,9 @@ module chb_fe_wide
   d_t   [PAIR-1:0] mid_q;
 
   if (HAS_ITF) begin : g_itf
-    chb_itf_wide u_itf (
+    chb_itf #(
+        .SAMPLES(PAIR)
+    ) u_itf (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_start   (i_start),

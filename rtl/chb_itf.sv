@@ -2,25 +2,26 @@
 module chb_itf
   import chb_pkg::*;
   import chb_itf_pkg::*;
-(
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_start,     // clear the state for a new run
-    input  logic      i_valid,
-    input  logic      i_apply,     // this sample carries the new settings
-    input  itf_en_t   i_new_en,
-    input  itf_cfg_t  i_new_cfg,
-    input  itf_v_t    i_d_re,
-    input  itf_v_t    i_d_im,
-    output logic      o_valid,
-    output logic      o_apply,
-    output itf_v_t    o_e_re,
-    output itf_v_t    o_e_im,
-    output logic      o_snap_vld,
-    output itf_snap_t o_snap
+#(
+    parameter int SAMPLES = 1  // samples a clock, element 0 the earliest
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_start,     // clear the state for a new run
+    input  logic                    i_valid,
+    input  logic                    i_apply,     // these samples carry the new settings
+    input  itf_en_t                 i_new_en,
+    input  itf_cfg_t                i_new_cfg,
+    input  itf_v_t    [SAMPLES-1:0] i_d_re,
+    input  itf_v_t    [SAMPLES-1:0] i_d_im,
+    output logic                    o_valid,
+    output logic                    o_apply,
+    output itf_v_t    [SAMPLES-1:0] o_e_re,
+    output itf_v_t    [SAMPLES-1:0] o_e_im,
+    output logic                    o_snap_vld,
+    output itf_snap_t               o_snap
 );
 
-  localparam int MAG_W = ITF_V_W + 1;
   localparam int THRESHOLD_SHIFT = 7;  // the threshold counts 128 LSB of d
 
   if ($bits(
@@ -53,6 +54,7 @@ module chb_itf
   end
 
   // WINDOW
+  // The index counts clocks, so a window of the wide stream holds 8,192 samples.
   logic [ITF_WINDOW_W-1:0] index_r;
   logic                    window_end;
 
@@ -67,47 +69,54 @@ module chb_itf
   end
 
   // BLANKER
-  logic [      MAG_W-1:0] level;
-  logic                   over;
-  logic                   blanked;
+  // The hold count runs through the samples of a clock in index order.
+  logic [  ITF_MAG_W-1:0] level_max;
+  logic [    SAMPLES-1:0] over;
+  logic [    SAMPLES-1:0] blanked;
   logic [ ITF_HOLD_W-1:0] hold_r;
+  logic [ ITF_HOLD_W-1:0] hold_nxt;
   logic [ITF_COUNT_W-1:0] count_r;
-  logic [    ITF_V_W-1:0] abs_re;
-  logic [    ITF_V_W-1:0] abs_im;
+  logic [  ITF_COUNT_W:0] count_sum;
 
-  assign abs_re  = i_d_re < 0 ? ITF_V_W'(-i_d_re) : ITF_V_W'(i_d_re);
-  assign abs_im  = i_d_im < 0 ? ITF_V_W'(-i_d_im) : ITF_V_W'(i_d_im);
-  assign level   = MAG_W'(abs_re) + MAG_W'(abs_im);
-  assign over    = level > MAG_W'({cfg.threshold, THRESHOLD_SHIFT'(0)});
-  assign blanked = en.blank && (over || hold_r != '0);
+  assign level_max = ITF_MAG_W'({cfg.threshold, THRESHOLD_SHIFT'(0)});
 
+  always_comb begin
+    hold_nxt  = hold_r;
+    count_sum = {1'b0, count_r};
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
+      over[sample] = itf_magnitude(i_d_re[sample], i_d_im[sample]) > level_max;
+      blanked[sample] = en.blank && (over[sample] || hold_nxt != '0);
+      if (!en.blank) begin
+        hold_nxt = '0;
+      end else if (over[sample]) begin
+        hold_nxt = cfg.hold;
+      end else if (hold_nxt != '0) begin
+        hold_nxt = hold_nxt - 1'b1;
+      end
+      count_sum = count_sum + (ITF_COUNT_W + 1)'(blanked[sample]);
+    end
+  end
+
+  // The count stops at its top, which the samples of one clock can pass together.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       hold_r  <= '0;
       count_r <= '0;
     end else if (i_valid) begin
-      if (!en.blank) begin
-        hold_r <= '0;
-      end else if (over) begin
-        hold_r <= cfg.hold;
-      end else if (hold_r != '0) begin
-        hold_r <= hold_r - 1'b1;
-      end
-      if (blanked && count_r != '1) begin
-        count_r <= count_r + 1'b1;
-      end
+      hold_r  <= hold_nxt;
+      count_r <= count_sum[ITF_COUNT_W] ? '1 : count_sum[ITF_COUNT_W-1:0];
     end
   end
 
   // BLANKER OUTPUT AND NOTCH 0 SETTINGS
-  logic                                           b_valid_r;
-  logic                                           b_apply_r;
-  logic                                           b_end_r;
-  logic signed [    ITF_V_W-1:0]                  b_re_r;
-  logic signed [    ITF_V_W-1:0]                  b_im_r;
-  logic        [ITF_NOTCHES-1:0]                  b_enable_r;
-  logic        [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_pole_r;
-  logic        [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_step_r;
+  logic                                      b_valid_r;
+  logic                                      b_apply_r;
+  logic                                      b_end_r;
+  itf_v_t [    SAMPLES-1:0]                  b_re_r;
+  itf_v_t [    SAMPLES-1:0]                  b_im_r;
+  logic   [ITF_NOTCHES-1:0]                  b_enable_r;
+  logic   [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_pole_r;
+  logic   [ITF_NOTCHES-1:0][ITF_SHIFT_W-1:0] b_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -123,22 +132,26 @@ module chb_itf
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      b_re_r <= blanked ? '0 : i_d_re;
-      b_im_r <= blanked ? '0 : i_d_im;
+      for (int sample = 0; sample < SAMPLES; sample ++) begin
+        b_re_r[sample] <= blanked[sample] ? '0 : i_d_re[sample];
+        b_im_r[sample] <= blanked[sample] ? '0 : i_d_im[sample];
+      end
       b_enable_r <= {en.notch1, en.notch0};
-      b_pole_r <= cfg.pole;
-      b_step_r <= cfg.step;
+      b_pole_r   <= cfg.pole;
+      b_step_r   <= cfg.step;
     end
   end
 
   // NOTCH 0
-  logic                         n0_valid;
-  logic signed [   ITF_V_W-1:0] n0_re;
-  logic signed [   ITF_V_W-1:0] n0_im;
-  logic        [ITF_FREQ_W-1:0] n0_freq;
-  logic                         n0_lock;
+  logic                    n0_valid;
+  itf_v_t [   SAMPLES-1:0] n0_re;
+  itf_v_t [   SAMPLES-1:0] n0_im;
+  logic   [ITF_FREQ_W-1:0] n0_freq;
+  logic                    n0_lock;
 
-  chb_itf_notch u_notch0 (
+  chb_itf_notch #(
+      .SAMPLES(SAMPLES)
+  ) u_notch0 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (i_start),
@@ -186,7 +199,9 @@ module chb_itf
   logic [ITF_FREQ_W-1:0] n1_freq;
   logic                  n1_lock;
 
-  chb_itf_notch u_notch1 (
+  chb_itf_notch #(
+      .SAMPLES(SAMPLES)
+  ) u_notch1 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (i_start),
@@ -221,9 +236,9 @@ module chb_itf
   assign o_apply = out_apply_r;
 
   // SNAPSHOT
-  // Each estimate is taken when the window's last sample is one stage ahead
-  // of its notch, which is the estimate the next sample will use. The lock
-  // results follow one and two cycles after the last sample leaves each notch.
+  // Each estimate is taken when the window's last samples are one stage ahead
+  // of their notch, which is the estimate the next samples will use. The lock
+  // results follow one and two cycles after the last samples leave each notch.
   logic [ ITF_FREQ_W-1:0] freq0_r;
   logic [ ITF_FREQ_W-1:0] freq1_r;
   logic [ITF_COUNT_W-1:0] blanked_r;

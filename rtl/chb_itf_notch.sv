@@ -2,22 +2,24 @@
 module chb_itf_notch
   import chb_itf_pkg::*;
   import chb_itf_table_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_start,
-    input  logic                          i_valid,
-    input  logic                          i_enable,
-    input  logic        [ITF_SHIFT_W-1:0] i_pole,
-    input  logic        [ITF_SHIFT_W-1:0] i_step,
-    input  logic                          i_window_end,
-    input  logic signed [    ITF_V_W-1:0] i_v_re,
-    input  logic signed [    ITF_V_W-1:0] i_v_im,
-    output logic                          o_valid,
-    output logic signed [    ITF_V_W-1:0] o_y_re,
-    output logic signed [    ITF_V_W-1:0] o_y_im,
-    output logic        [ ITF_FREQ_W-1:0] o_freq,
-    output logic                          o_lock
+#(
+    parameter int SAMPLES = 1  // samples a clock, element 0 the earliest
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_start,
+    input  logic                     i_valid,
+    input  logic                     i_enable,
+    input  logic   [ITF_SHIFT_W-1:0] i_pole,
+    input  logic   [ITF_SHIFT_W-1:0] i_step,
+    input  logic                     i_window_end,
+    input  itf_v_t [    SAMPLES-1:0] i_v_re,
+    input  itf_v_t [    SAMPLES-1:0] i_v_im,
+    output logic                     o_valid,
+    output itf_v_t [    SAMPLES-1:0] o_y_re,
+    output itf_v_t [    SAMPLES-1:0] o_y_im,
+    output logic   [ ITF_FREQ_W-1:0] o_freq,
+    output logic                     o_lock
 );
 
   localparam int Z_W = 16;  // rotation component, 2^14 is one
@@ -27,9 +29,13 @@ module chb_itf_notch
   localparam int W_W = 30;  // prediction, at most 2^28 in magnitude
   localparam int SUM_W = W_W + 2;
   localparam int G_W = ITF_V_W + W_W + 1;
-  localparam int L1_W = ITF_V_W + 1;
-  localparam int ACC_W = 32;  // 4,096 samples of at most 2^17, times four
+  localparam int GS_W = G_W + $clog2(SAMPLES);  // the errors of one clock summed
+  localparam int ACC_W = 32;  // up to 8,192 samples of at most 2^17, times four
   localparam int LOCK_W = ACC_W + 2;
+
+  typedef logic signed [ITF_S_W-1:0] state_t;
+  typedef logic signed [W_W-1:0] pred_t;
+  typedef logic signed [G_W-1:0] error_t;
 
   function automatic logic signed [ITF_S_W-1:0] saturate_state(
       input logic signed [SUM_W-1:0] value);
@@ -50,15 +56,6 @@ module chb_itf_notch
     end else begin
       return ITF_V_W'(value);
     end
-  endfunction
-
-  function automatic logic [L1_W-1:0] magnitude(input logic signed [ITF_V_W-1:0] re,
-                                                input logic signed [ITF_V_W-1:0] im);
-    logic [ITF_V_W-1:0] abs_re;
-    logic [ITF_V_W-1:0] abs_im;
-    abs_re = re < 0 ? ITF_V_W'(-re) : ITF_V_W'(re);
-    abs_im = im < 0 ? ITF_V_W'(-im) : ITF_V_W'(im);
-    return L1_W'(abs_re) + L1_W'(abs_im);
   endfunction
 
   // FREQUENCY ESTIMATE
@@ -92,40 +89,75 @@ module chb_itf_notch
   end
 
   // FILTER
-  logic signed [ITF_S_W-1:0] s_re_r;
-  logic signed [ITF_S_W-1:0] s_im_r;
-  logic signed [   SP_W-1:0] w_re_sum;
-  logic signed [   SP_W-1:0] w_im_sum;
-  logic signed [    W_W-1:0] w_re;
-  logic signed [    W_W-1:0] w_im;
-  logic signed [    W_W-1:0] half;
-  logic signed [    W_W-1:0] q_re;
-  logic signed [    W_W-1:0] q_im;
-  logic signed [ITF_V_W-1:0] y_re;
-  logic signed [ITF_V_W-1:0] y_im;
+  // Every sample of a clock uses the same rotation, and the state left by one
+  // sample feeds the next within the clock.
+  typedef struct packed {
+    state_t s_re;
+    state_t s_im;
+    pred_t  q_re;
+    pred_t  q_im;
+    itf_v_t y_re;
+    itf_v_t y_im;
+  } step_t;
 
-  assign w_re_sum = SP_W'(z_re_r) * SP_W'(s_re_r) - SP_W'(z_im_r) * SP_W'(s_im_r)
-                  + SP_W'(1 <<< (FRAC - 1));
-  assign w_im_sum = SP_W'(z_re_r) * SP_W'(s_im_r) + SP_W'(z_im_r) * SP_W'(s_re_r)
-                  + SP_W'(1 <<< (FRAC - 1));
-  assign w_re = W_W'(w_re_sum >>> FRAC);
-  assign w_im = W_W'(w_im_sum >>> FRAC);
-  assign half = W_W'(1) <<< (i_pole - 1'b1);
-  assign q_re = (w_re + half) >>> i_pole;
-  assign q_im = (w_im + half) >>> i_pole;
-  assign y_re = saturate_out(SUM_W'(i_v_re) - SUM_W'(q_re));
-  assign y_im = saturate_out(SUM_W'(i_v_im) - SUM_W'(q_im));
+  function automatic step_t filter(input logic signed [Z_W-1:0] z_re,
+                                   input logic signed [Z_W-1:0] z_im, input state_t s_re,
+                                   input state_t s_im, input itf_v_t v_re, input itf_v_t v_im,
+                                   input logic [ITF_SHIFT_W-1:0] pole);
+    logic signed [SP_W-1:0] w_re_sum;
+    logic signed [SP_W-1:0] w_im_sum;
+    pred_t w_re;
+    pred_t w_im;
+    pred_t half;
+    step_t result;
+    w_re_sum = SP_W'(z_re) * SP_W'(s_re) - SP_W'(z_im) * SP_W'(s_im) + SP_W'(1 <<< (FRAC - 1));
+    w_im_sum = SP_W'(z_re) * SP_W'(s_im) + SP_W'(z_im) * SP_W'(s_re) + SP_W'(1 <<< (FRAC - 1));
+    w_re = W_W'(w_re_sum >>> FRAC);
+    w_im = W_W'(w_im_sum >>> FRAC);
+    half = W_W'(1) <<< (pole - 1'b1);
+    result.q_re = (w_re + half) >>> pole;
+    result.q_im = (w_im + half) >>> pole;
+    result.y_re = saturate_out(SUM_W'(v_re) - SUM_W'(result.q_re));
+    result.y_im = saturate_out(SUM_W'(v_im) - SUM_W'(result.q_im));
+    result.s_re = saturate_state(SUM_W'(v_re) + SUM_W'(w_re) - SUM_W'(result.q_re));
+    result.s_im = saturate_state(SUM_W'(v_im) + SUM_W'(w_im) - SUM_W'(result.q_im));
+    return result;
+  endfunction
 
-  logic                          valid_r;
-  logic                          enable_r;
-  logic                          end_r;
-  logic        [ITF_SHIFT_W-1:0] step_r;
-  logic signed [    ITF_V_W-1:0] v_re_r;
-  logic signed [    ITF_V_W-1:0] v_im_r;
-  logic signed [    ITF_V_W-1:0] y_re_r;
-  logic signed [    ITF_V_W-1:0] y_im_r;
-  logic signed [        W_W-1:0] q_re_r;
-  logic signed [        W_W-1:0] q_im_r;
+  state_t               s_re_r;
+  state_t               s_im_r;
+  state_t               s_re_nxt;
+  state_t               s_im_nxt;
+  step_t                filtered;
+  pred_t  [SAMPLES-1:0] q_re;
+  pred_t  [SAMPLES-1:0] q_im;
+  itf_v_t [SAMPLES-1:0] y_re;
+  itf_v_t [SAMPLES-1:0] y_im;
+
+  always_comb begin
+    s_re_nxt = s_re_r;
+    s_im_nxt = s_im_r;
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
+      filtered = filter(z_re_r, z_im_r, s_re_nxt, s_im_nxt, i_v_re[sample], i_v_im[sample], i_pole);
+      s_re_nxt = filtered.s_re;
+      s_im_nxt = filtered.s_im;
+      q_re[sample] = filtered.q_re;
+      q_im[sample] = filtered.q_im;
+      y_re[sample] = filtered.y_re;
+      y_im[sample] = filtered.y_im;
+    end
+  end
+
+  logic                     valid_r;
+  logic                     enable_r;
+  logic                     end_r;
+  logic   [ITF_SHIFT_W-1:0] step_r;
+  itf_v_t [    SAMPLES-1:0] v_re_r;
+  itf_v_t [    SAMPLES-1:0] v_im_r;
+  itf_v_t [    SAMPLES-1:0] y_re_r;
+  itf_v_t [    SAMPLES-1:0] y_im_r;
+  pred_t  [    SAMPLES-1:0] q_re_r;
+  pred_t  [    SAMPLES-1:0] q_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -135,8 +167,8 @@ module chb_itf_notch
     end else begin
       valid_r <= i_valid;
       if (i_valid && i_enable) begin
-        s_re_r <= saturate_state(SUM_W'(i_v_re) + SUM_W'(w_re) - SUM_W'(q_re));
-        s_im_r <= saturate_state(SUM_W'(i_v_im) + SUM_W'(w_im) - SUM_W'(q_im));
+        s_re_r <= s_re_nxt;
+        s_im_r <= s_im_nxt;
       end else if (i_valid) begin
         s_re_r <= '0;
         s_im_r <= '0;
@@ -163,17 +195,27 @@ module chb_itf_notch
   assign o_y_im  = y_im_r;
 
   // SIGN LMS
-  logic signed [       G_W-1:0] error;
+  // One step a clock, by the sign of the summed phase errors of its samples.
+  error_t      [   SAMPLES-1:0] error;
+  logic signed [      GS_W-1:0] error_sum;
   logic        [ITF_FREQ_W-1:0] step;
 
-  assign error = G_W'(y_re_r) * G_W'(q_im_r) - G_W'(y_im_r) * G_W'(q_re_r);
-  assign step  = ITF_FREQ_W'(1) << step_r;
+  always_comb begin
+    error_sum = '0;
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
+      error[sample] = G_W'(y_re_r[sample]) * G_W'(q_im_r[sample])
+                    - G_W'(y_im_r[sample]) * G_W'(q_re_r[sample]);
+      error_sum = error_sum + GS_W'(error[sample]);
+    end
+  end
+
+  assign step = ITF_FREQ_W'(1) << step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       freq_r <= '0;
-    end else if (valid_r && enable_r && error != '0) begin
-      freq_r <= error > 0 ? freq_r - step : freq_r + step;
+    end else if (valid_r && enable_r && error_sum != '0) begin
+      freq_r <= error_sum > 0 ? freq_r - step : freq_r + step;
     end
   end
 
@@ -186,8 +228,14 @@ module chb_itf_notch
   logic [ACC_W-1:0] sum_y;
   logic             lock_r;
 
-  assign sum_v = acc_v_r + ACC_W'(magnitude(v_re_r, v_im_r));
-  assign sum_y = acc_y_r + ACC_W'(magnitude(y_re_r, y_im_r));
+  always_comb begin
+    sum_v = acc_v_r;
+    sum_y = acc_y_r;
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
+      sum_v = sum_v + ACC_W'(itf_magnitude(v_re_r[sample], v_im_r[sample]));
+      sum_y = sum_y + ACC_W'(itf_magnitude(y_re_r[sample], y_im_r[sample]));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin

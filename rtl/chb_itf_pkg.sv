@@ -13,6 +13,8 @@ package chb_itf_pkg;
   localparam logic [ITF_SHIFT_W-1:0] ITF_POLE_MIN = 4'd2;
   localparam logic [ITF_SHIFT_W-1:0] ITF_POLE_MAX = 4'd10;
 
+  localparam int ITF_MAG_W = ITF_V_W + 1;  // L1 magnitude of a sample
+
   typedef logic signed [ITF_V_W-1:0] itf_v_t;
 
   // REGISTER OFFSETS
@@ -55,5 +57,14 @@ package chb_itf_pkg;
     logic [ITF_COUNT_W-1:0]                 blanked;
     logic [ITF_NOTCHES-1:0]                 lock;
   } itf_snap_t;
+
+  // MAGNITUDE
+  function automatic logic [ITF_MAG_W-1:0] itf_magnitude(input itf_v_t re, input itf_v_t im);
+    logic [ITF_V_W-1:0] abs_re;
+    logic [ITF_V_W-1:0] abs_im;
+    abs_re = re < 0 ? ITF_V_W'(-re) : ITF_V_W'(re);
+    abs_im = im < 0 ? ITF_V_W'(-im) : ITF_V_W'(im);
+    return ITF_MAG_W'(abs_re) + ITF_MAG_W'(abs_im);
+  endfunction
 
 endpackage

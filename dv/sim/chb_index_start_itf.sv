@@ -13,7 +13,8 @@ module chb_index_start_itf
   initial enabled = $value$plusargs("chb_index_start=%d", start_value) != 0;
 
   // The window counter is cleared with the sample index, so it takes the low bits of N at the
-  // same falling edge.
+  // same falling edge. The wide stream's unit counts pairs, and pair N starts at wide sample 2N,
+  // so the same low bits of N serve it too.
   logic started_r;
 
   always_ff @(posedge i_clk) started_r <= i_start;

@@ -34,8 +34,7 @@ TB_SIM_F := $(TB_DIR)/rtl.f
 # multiple of 16 below 2^48) every run starts at sample index N, and without it at 0. The
 # interference windows' parts go only into a build that has the units.
 TB_INDEX_START := dv/sim/chb_index_start.sv dv/sim/chb_index_start_core.sv dv/sim/chb_index_start_ring.sv \
-  $(if $(filter rtl/chb_itf.sv,$(shell cat $(TB_RTL_F) 2>/dev/null)),dv/sim/chb_index_start_itf.sv) \
-  $(if $(filter rtl/chb_itf_wide.sv,$(shell cat $(TB_RTL_F) 2>/dev/null)),dv/sim/chb_index_start_itf_wide.sv)
+  $(if $(filter rtl/chb_itf.sv,$(shell cat $(TB_RTL_F) 2>/dev/null)),dv/sim/chb_index_start_itf.sv)
 
 # A gate-level harness takes a synthesized netlist (TB_NETLIST) with its cell and macro models
 # (TB_NETLIST_MODELS) in place of the RTL. The netlist has no parameters, and the synchronizer

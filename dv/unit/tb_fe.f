@@ -7,8 +7,6 @@ rtl/common/chb_sync_data.sv
 rtl/common/chb_async_fifo.sv
 rtl/chb_itf_notch.sv
 rtl/chb_itf.sv
-rtl/chb_itf_wide_notch.sv
-rtl/chb_itf_wide.sv
 rtl/chb_fe_path.sv
 rtl/chb_fe_wide.sv
 rtl/chb_fe_hist.sv

@@ -3,7 +3,5 @@ rtl/chb_itf_pkg.sv
 rtl/chb_itf_table_pkg.sv
 rtl/chb_itf_notch.sv
 rtl/chb_itf.sv
-rtl/chb_itf_wide_notch.sv
-rtl/chb_itf_wide.sv
 rtl/chb_itf_regs.sv
 dv/unit/tb_itf.sv

@@ -60,7 +60,9 @@ module tb;
   );
 
   // The wide stream's unit takes a pair a clock, with its own enables and the shared settings.
-  chb_itf_wide dut_wide (
+  chb_itf #(
+      .SAMPLES(PAIR)
+  ) dut_wide (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_start   (start),
@@ -709,7 +711,9 @@ module tb;
   itf_snap_t       sat_snap;
   bit              sat_checked = 1'b0;
 
-  chb_itf_wide dut_sat (
+  chb_itf #(
+      .SAMPLES(PAIR)
+  ) dut_sat (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_start   (sat_start),
