@@ -55,7 +55,6 @@ rtl/chb_fe_core.sv
 rtl/chb_fe_hist.sv
 rtl/chb_fe_path.sv
 rtl/chb_fe_smp.sv
-rtl/chb_fe_wide.sv
 rtl/chb_host.sv
 rtl/chb_host_axil.sv
 rtl/chb_host_dumpq.sv

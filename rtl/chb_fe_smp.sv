@@ -222,16 +222,19 @@ module chb_fe_smp
   logic [PAIR-1:0][SMP_W-1:0] wide_q_q;
 
   if (HAS_WIDE) begin : g_wide
-    chb_fe_wide #(
+    chb_fe_path #(
         .HAS_ITF(HAS_ITF),
         .GAIN_W (GAIN_W),
-        .SHIFT_W(SHIFT_W)
+        .SHIFT_W(SHIFT_W),
+        .SAMPLES(PAIR)
     ) u_wide (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_start       (clear),
         .i_take        (run_r),
         .i_apply       (apply_take),
+        .i_mode        (1'b0),
+        .i_if_step     ('0),
         .i_smp_i       (i_wide_i),
         .i_smp_q       (i_wide_q),
         .i_new_gain    (new_wide_gain_r),

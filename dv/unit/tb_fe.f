@@ -8,7 +8,6 @@ rtl/common/chb_async_fifo.sv
 rtl/chb_itf_notch.sv
 rtl/chb_itf.sv
 rtl/chb_fe_path.sv
-rtl/chb_fe_wide.sv
 rtl/chb_fe_hist.sv
 rtl/chb_fe_smp.sv
 rtl/chb_fe_core.sv

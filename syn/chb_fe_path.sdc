@@ -1,12 +1,12 @@
 # CLOCK
-# The wide stream's sample path alone, in the sample domain. Times are in ps.
+# One sample path alone, in the sample domain. Times are in ps.
 set sample_period 15274
 
 create_clock -name smp_clk -period $sample_period [get_ports i_clk]
 set_clock_uncertainty 50 [all_clocks]
 
 # PORTS
-# The path registers the pins first and hands its pairs to the word packing.
+# The path registers the pins first and hands its samples to the word packing.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max [expr {0.2 * $sample_period}] -clock smp_clk $data_inputs
