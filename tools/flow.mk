@@ -79,14 +79,20 @@ synth-build-%: check-top-%
 	  status=$$?; cat build/synth/$*/check.txt; exit $$status
 
 # One unit of the default build alone, at the slow corner, with its own constraints in
-# syn/<unit>.sdc (synth-chb_itf).
+# syn/<unit>.sdc (synth-chb_itf). UNIT_PARAMS overrides its parameters
+# (synth-chb_itf UNIT_PARAMS=SAMPLES=2), and the reports then go to build/synth-<unit>-<values>
+# (build/synth-chb_itf-SAMPLES2).
+UNIT_PARAMS ?=
+unit_tag = $(if $(strip $(UNIT_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(UNIT_PARAMS)))))
+
 synth-%: syn/%.sdc
-	@mkdir -p build/synth-$*
-	$(GATESYN) tools/synth.tcl build/synth-$* $* $(SYNTH_THREADS) syn/$*.sdc $(FILES_default) \
-	  '' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' '$(ASAP7_DONT_USE)' \
-	  > build/synth-$*/$*.log 2>&1 || { tail -40 build/synth-$*/$*.log; exit 1; }
-	@tail -5 build/synth-$*/$*.stat
-	@grep -h 'FLOW-040' build/synth-$*/$*.log
+	@mkdir -p build/synth-$*$(unit_tag)
+	$(GATESYN) tools/synth.tcl build/synth-$*$(unit_tag) $* $(SYNTH_THREADS) syn/$*.sdc \
+	  $(FILES_default) '$(UNIT_PARAMS)' CHB_ASAP7_MACROS '$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+	  '$(ASAP7_DONT_USE)' > build/synth-$*$(unit_tag)/$*.log 2>&1 \
+	  || { tail -40 build/synth-$*$(unit_tag)/$*.log; exit 1; }
+	@tail -5 build/synth-$*$(unit_tag)/$*.stat
+	@grep -h 'FLOW-040' build/synth-$*$(unit_tag)/$*.log
 
 # The acquisition control unit alone, same corner and libraries, for its timing figure.
 ACQ_SYNTH_FILES := $(shell grep -E '^rtl/(chb_pkg|chb_code_pkg|chb_acq_pkg|chb_acq_core_pkg|common/chb_ram_sp|chb_acq(_[a-z]+)?)\.sv$$' $(FILES_default) 2>/dev/null)
