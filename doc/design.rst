@@ -517,13 +517,15 @@ one-cycle reset of either domain still ends in a full restart at index 0.
 Wide sample path
 ----------------
 
-The wide stream has a path of its own, ``chb_fe_wide``, beside the main paths
-in ``chb_fe_smp``. It takes both wide samples of an edge together and spends
-the stages that the main paths use on mixing and decimation as plain delays,
-so a pair leaves the path with the main sample of the same edge in either
-mode. With the interference unit the pair passes ``chb_itf_wide``, three
-stages like ``chb_itf``. Its DC accumulators take both steps in one sample
-clock, two subtract-and-add steps in series, which the 15.3 ns period allows.
+The wide stream has a ``chb_fe_path`` of its own beside the main paths in
+``chb_fe_smp``, built with ``SAMPLES = 2``. It takes both wide samples of an
+edge together and spends the stages that the main paths use on mixing and
+decimation as plain delays, so a pair leaves the path with the main sample of
+the same edge in either mode. From DC removal on, the path is the main
+paths' logic, repeated for each sample of the clock. The DC accumulators take
+both steps in one sample clock, two subtract-and-add steps in series, which
+the 15.3 ns period allows. With the interference unit the pair passes a
+``chb_itf`` of two samples a clock, three stages like the main streams'.
 
 The pair then shares the main paths' histogram window, word count and
 packing. Sixteen clocks fill one word per main stream and a 256-bit register
@@ -860,13 +862,16 @@ are a generated constant table (``rtl/gen/chb_itf_table.py``). Each stream's
 unit collects its snapshot at the end of every 4,096-sample window, and
 ``chb_fe`` sends both streams' snapshots to ``chb_itf_regs`` in one transfer.
 
-The wide stream's ``chb_itf_wide`` takes a pair a clock through the blanker
-and two ``chb_itf_wide_notch`` stages. A wide notch holds its rotation for
-the pair and hands the state of the first sample to the second within the
-clock, so its recurrence has two complex multiplies in series, which fits the
-sample clock only. The sign-LMS step takes the sign of the pair's summed
-errors, and the estimate is taken for the snapshot at the same points as in
-``chb_itf``, so the wide status joins the main streams' transfer.
+The wide stream's unit is the same ``chb_itf`` with ``SAMPLES = 2``, and
+its notches are ``chb_itf_notch`` with the same parameter. It takes a pair a
+clock, and the blanker's hold count runs through both samples in order. A
+wide notch holds its rotation for the pair and hands the state of the first
+sample to the second within the clock, so its recurrence has two complex
+multiplies in series, which fits the sample clock only. The sign-LMS step
+takes the sign of the pair's summed errors, and the snapshot is taken at the
+same points of the pipeline, so the wide status joins the main streams'
+transfer. The blanker and the lock test share one magnitude function
+(``itf_magnitude`` in ``chb_itf_pkg``).
 
 Clock crossings
 ---------------
@@ -1022,15 +1027,15 @@ Budgets
        per run of at least 8 cycles.
    * - Interference unit at 15.27 ns
      - One stream's ``chb_itf`` synthesized alone (``make synth-chb_itf``) at
-       the slow corner: 17,119 cells, 2,317 um^2, and an estimated 9.1 ns to
-       spare on the notch 1 step from its output to its frequency estimate.
+       the slow corner: 17,068 cells, 2,316 um^2, and an estimated 9.2 ns to
+       spare on the notch 0 step from its output to its frequency estimate.
    * - Wide stream at 15.27 ns
-     - Synthesized alone at the slow corner (``make synth-chb_itf_wide`` and
-       ``synth-chb_fe_wide``): ``chb_itf_wide`` 27,788 cells, 3,850 um^2,
-       3.9 ns to spare on the two filter steps of notch 1 from its rotation to
-       its state; ``chb_fe_wide`` without the unit 2,920 cells, 411 um^2,
-       8.0 ns to spare on the two DC steps from the applied shift to the
-       accumulator.
+     - Synthesized alone at the slow corner with ``UNIT_PARAMS=SAMPLES=2``
+       (``make synth-chb_itf`` and ``synth-chb_fe_path``): the unit 27,711
+       cells, 3,847 um^2, 3.9 ns to spare on the two filter steps of notch 1
+       from its rotation to its state; the path without the unit 2,922 cells,
+       411 um^2, 8.0 ns to spare on the two DC steps from the applied shift to
+       the accumulator.
    * - Acquisition units at 2.5 ns
      - Each unit synthesized alone at the slow corner, aiming at 0.9 of the
        period: ``chb_fft`` 159,112 cells, 255 ps to spare; ``chb_acq``

@@ -1663,16 +1663,16 @@ Every run in the table routed every net.
      - Equivalence
      - Run time (s)
    * - ``chb_fe``
-     - 4df481d
+     - acb9750
      - 30
-     - 44,952
-     - 5,577
-     - 663.7 / 0
-     - 24.9 / 0
-     - 45,089
+     - 72,685
+     - 9,081
+     - 692.7 / 0
+     - 23.8 / 0
+     - 72,890
      - 0
      - Proved
-     - 90
+     - 106
    * - ``chb_time``
      - 4df481d
      - 30
@@ -1696,16 +1696,16 @@ Every run in the table routed every net.
      - Proved
      - 194
    * - ``chb_itf``
-     - f173286
+     - acb9750
      - 30
-     - 25,149
-     - 2,987
-     - 92.7 / 0
-     - 25.7 / 0
-     - 27,329
+     - 25,134
+     - 2,991
+     - 92.3 / 0
+     - 26.9 / 0
+     - 27,287
      - 0
      - Proved
-     - 597
+     - 162
    * - ``chb_det``
      - f173286
      - 30
