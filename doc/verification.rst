@@ -158,6 +158,13 @@ stream types, which kills it. M60 runs the loop of ``slot_time`` in
 The proof reads a constant index past an array's end as the simulator does,
 with a warning, and took 11 minutes over 795 partitions.
 
+The wide front end and interference unit were later merged into the main
+units, which now take the samples per clock as a parameter. M51, M53 and M54
+moved with their lines and keep their faults. M52 left the table, because
+its line became the line of M04 with the same fault. M45 now sits in
+``chb_itf_pkg`` and its proof runs through both modules that call the
+function.
+
 L5 codes
 --------
 
