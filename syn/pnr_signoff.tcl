@@ -45,3 +45,45 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $out
+
+# MACRO REPORT
+# Place and worst slack of every RAM macro at each corner, over the paths into its input pins
+# and out of its clock pin. It goes to a file of its own, since pnr_check.py reads every line of
+# the sign-off file.
+set macro_file [file join $::env(REPORTS_DIR) 6_macros.rpt]
+set out [open $macro_file w]
+set units [[ord::get_db_tech] getDbUnitsPerMicron]
+
+foreach inst [[ord::get_db_block] getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  lassign [$inst getLocation] x y
+  set line [format "macro %s %s x %.3f y %.3f" $name [$inst getOrient] \
+    [expr {double($x) / $units}] [expr {double($y) / $units}]]
+
+  set cell [get_cells $name]
+  set inputs [get_pins -of_objects $cell -filter "direction == input"]
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      set worst {}
+      set paths [concat \
+        [find_timing_paths -to $inputs -path_delay $delay -corner $corner -group_path_count 1] \
+        [find_timing_paths -from $cell -path_delay $delay -corner $corner -group_path_count 1]]
+      foreach path $paths {
+        set slack [expr {[$path slack] * 1e12}]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      if {$worst eq ""} {
+        append line " ${corner}_$delay -"
+      } else {
+        append line [format " %s_%s %.1f" $corner $delay $worst]
+      }
+    }
+  }
+  puts $out $line
+}
+close $out
