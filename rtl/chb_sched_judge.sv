@@ -200,7 +200,6 @@ module chb_sched_judge
   logic f_order;
   logic f_late;
   logic f_old;
-  logic f_epoch;
   logic [1:0] remove;
   logic upd_entry;
   logic [2*INT_LEN_W+CODE_INT_W-1:0] period_prod;
@@ -250,9 +249,6 @@ module chb_sched_judge
     f_late = late_vs_t;
 
     f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r);
-    // a wide start compares with the epoch's wide sample 2E
-    f_epoch = i_epoch_done_vld && !sidx_later(
-        arm_r.idx, arm_r.start.stream == STREAM_WIDE ? wide_idx(i_epoch_done) : i_epoch_done);
 
     for (int e = 0; e < 2; e++) begin
       remove[e] = view_r.q_vld[e] && !sidx_earlier(view_r.q_idx[e], arm_r.idx);
@@ -274,7 +270,6 @@ module chb_sched_judge
     logic f_order;
     logic f_late;
     logic f_old;
-    logic f_epoch;
     logic [1:0] remove;
     logic upd_entry;
     logic loop_check;
@@ -324,7 +319,6 @@ module chb_sched_judge
         f_order: f_order,
         f_late: f_late,
         f_old: f_old,
-        f_epoch: f_epoch,
         remove: remove,
         upd_entry: upd_entry,
         loop_check: owner_loop_r && (is_start || is_update)
@@ -338,6 +332,28 @@ module chb_sched_judge
     q_vld2_r <= view_r.q_vld;
     src2_r <= src_r;
   end
+
+  // EPOCH RULE
+  // The completed epoch is taken into flops at the port and compared in stage 3, where those
+  // flops hold the value that stage 2 saw at the port, so every ruling stays in its cycle. In
+  // stage 2 the index compare sat behind the port's input delay and the layout's hold buffers,
+  // and missed setup.
+  sidx_t epoch_done_r;
+  logic  epoch_done_vld_r;
+  logic  f_epoch;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_done_vld_r <= 1'b0;
+    end else begin
+      epoch_done_vld_r <= i_epoch_done_vld;
+    end
+    epoch_done_r <= i_epoch_done;
+  end
+
+  // a wide start compares with the epoch's wide sample 2E
+  assign f_epoch = epoch_done_vld_r && !sidx_later(
+      arm2_r.idx, arm2_r.start.stream == STREAM_WIDE ? wide_idx(epoch_done_r) : epoch_done_r
+  );
 
   // STAGE 3: DECISION IN RULE ORDER
   cmd_result_e res;
@@ -362,7 +378,7 @@ module chb_sched_judge
     else if (op_update && fl_r.f_order) res = RES_ORDER;
     else if ((op_stop || op_update) && fl_r.f_late) res = RES_LATE;
     else if (op_start && fl_r.f_old) res = RES_START_OLD;
-    else if (op_start && fl_r.f_epoch) res = RES_START_EPOCH;
+    else if (op_start && f_epoch) res = RES_START_EPOCH;
     else res = RES_ACCEPTED;
   end
 
