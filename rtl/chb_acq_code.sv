@@ -110,6 +110,12 @@ module chb_acq_code
   assign advance = ADV_W'(rem_step >> shift);
   assign produce = state_r == ST_RUN && chips_ready;
 
+  // The step reads below are clamped to the last chip on hand. Without the clamp an advance past
+  // STEPS reads beyond the arrays, which the netlist may fill with any value, and the layout's
+  // equivalence check then finds no proof.
+  logic [ADV_W-1:0] step_count;
+  assign step_count = advance > ADV_W'(STEPS) ? ADV_W'(STEPS) : advance;
+
   // STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -146,10 +152,10 @@ module chb_acq_code
       bin_r       <= bin_r + 1'b1;
       rem_r       <= POS_W'(rem_step & pos_mask);
       chip_pos_r  <= chip_pos_r + 5'(advance);
-      g1_r        <= g1_state[advance];
-      g2_r        <= g2_state[advance];
+      g1_r        <= g1_state[step_count];
+      g2_r        <= g2_state[step_count];
       g1_left_r   <= g1_left_next(g1_left_r, advance, 1'b0, 2'd0, code_r.short_cycle, short_less);
-      g1_reload_r <= g1_ahead[advance+:STEPS];
+      g1_reload_r <= g1_ahead[step_count+:STEPS];
     end
   end
 
