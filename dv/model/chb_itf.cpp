@@ -166,8 +166,9 @@ void ItfUnit::step(const FeSettings& settings, int32_t& re, int32_t& im) {
 }
 
 bool Model::itf_snapshot(int stream, uint32_t q, ItfSnapshot& out) {
-  if (!build_.has_itf || stream < 0 || !stream_present(build_, uint32_t(stream)) || q == 0) return false;
-  // ITF_SEQ is the window number modulo 2^32, so the first window of the run with that number is meant
+  if (!build_.has_itf || stream < 0 || !stream_present(build_, uint32_t(stream))) return false;
+  // ITF_SEQ is the window number modulo 2^32, so the first window of the run with that number is meant.
+  // It reads 0 after a window that ends on a multiple of 2^44 samples, the one at the index wrap included.
   uint64_t last = kNever;
   for (uint64_t k = 0; k < 16; ++k)
     last = std::min(last, (kItfWindow * (q + (k << 32)) - 1 - first_index_) & kIndexMask);

@@ -851,6 +851,7 @@ void test_index_wrap() {
   ItfSnapshot snap;
   check(m.itf_snapshot(0, 1, snap) && snap.last_sample == 30000 + 4095, "itf_window_after_the_wrap");
   check(m.itf_snapshot(0, uint32_t(-7), snap) && snap.last_sample == 1327, "itf_window_before_the_wrap");
+  check(m.itf_snapshot(0, 0, snap) && snap.last_sample == 29999, "itf_window_on_the_wrap");
 }
 
 // RECORDS AND RINGS
