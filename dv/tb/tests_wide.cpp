@@ -457,7 +457,9 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
   double chips_per_sample = i5.chip_hz * (1.0 + i5.doppler_hz / i5.carrier_hz) / wide_rate(env);
   i5.code_phase = L5_LENGTH * 20.0 - std::fmod(chips_per_sample * double(wrap + 3000), double(L5_LENGTH));
   bench.add_wide(i5);
-  bench.add_wide(fast_ca_sat(env, 14, 58.0, 1500.0));
+  // The search has one 0.1 ms period, so the C/A signal is at 64 dB-Hz. At 58 dB-Hz its peak is as
+  // little as 3.2 times the mean on some seeds, under the threshold of 3.25.
+  bench.add_wide(fast_ca_sat(env, 14, 64.0, 1500.0));
   bench.gen.add(satellite(env, 4, 47.0));
   bench.bring_up();
   program_sub_step(env);
