@@ -949,6 +949,15 @@ wide stream). Each compares every record with the model word by word.
        ``start_old`` limit beside 8 main channels: every channel that stops
        shows ``CH_STATUS.overrun`` and the interrupt, and every record before
        the closing break is bit-exact.
+   * - ``wide_itf_wrap``
+     - Run from ``2^48 - 16000``. Both wide notches and the wide blanker
+       across the wrap, with a second apply that takes effect on the wrap
+       or a word either side of it, and pulses whose hold crosses the wrap
+       and the next window end. Every window's ``ITF_SEQ`` (0 for the window
+       that ends on the wrap) and the status of all three streams match the
+       model, and the wide ``ITF_BLANKED`` equals the blanker rule counted
+       on the wide pins. The histograms and ``RING2_WR_WORD`` follow the
+       wrap, and the dumps and epoch records are bit-exact.
    * - ``wide_absent``
      - In both builds. The minimal build refuses streams 1, 2 and 3 as
        ``stream`` for a start and a search and reads the wide registers as
