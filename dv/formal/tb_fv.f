@@ -39,5 +39,7 @@ dv/formal/chb_fft_fv.sv
 dv/formal/chb_acq_fold_fv.sv
 dv/formal/chb_det_power_fv.sv
 dv/formal/chb_sched_fv.sv
+dv/formal/chb_sched_tree_fv.sv
+dv/formal/chb_sched_starve_fv.sv
 dv/formal/chb_buf_fv.sv
 dv/formal/tb_fv.sv

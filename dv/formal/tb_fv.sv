@@ -329,6 +329,90 @@ module tb;
     end
   end
 
+  // CANDIDATE TREE STIMULUS
+  // Drawn after all others, as the ring's. Positions fall mostly a few dozen words behind the
+  // write count of their ring, so most channels are runnable and their lags tie now and then.
+  localparam int CHOICE_CHANNELS = 4;
+  localparam int STARVE_CHANNELS = 4;
+
+  logic tree_clk = 1'b0;
+
+  initial begin
+    forever begin
+      #($urandom_range(7, 1));
+      tree_clk = !tree_clk;
+    end
+  end
+
+  logic                               tree_rst_n;
+  logic    [CHOICE_CHANNELS-1:0][1:0] tree_st;
+  logic    [CHOICE_CHANNELS-1:0]      tree_busy;
+  logic    [CHOICE_CHANNELS-1:0]      tree_primed;
+  stream_t [CHOICE_CHANNELS-1:0]      tree_stream;
+  widx_t   [CHOICE_CHANNELS-1:0]      tree_pos;
+  logic    [CHOICE_CHANNELS-1:0][1:0] tree_slot_op;
+  sidx_t   [CHOICE_CHANNELS-1:0]      tree_slot_idx;
+  logic    [CHOICE_CHANNELS-1:0]      tree_hold_vld;
+  widx_t   [CHOICE_CHANNELS-1:0]      tree_hold_word;
+  logic    [CHOICE_CHANNELS-1:0]      tree_loop_owned;
+  widx_t                              tree_wr_word = '0;
+  widx_t                              tree_wr_word2;
+  logic    [                6:0]      tree_min_run;
+  logic    [                6:0]      tree_loop_cap;
+  logic                               starve_rst_n;
+  logic    [STARVE_CHANNELS-1:0]      starve_wide;
+  logic    [STARVE_CHANNELS-1:0]      starve_second;
+  logic    [                6:0]      starve_min_run;
+  logic    [                1:0]      starve_track;
+  widx_t                              starve_wr_word = '0;
+  logic                               starve_advance;
+  logic                               starve_take;
+  logic    [                6:0]      starve_run;
+  logic    [STARVE_CHANNELS-1:0]      starve_retire;
+
+  initial begin
+    #0.5;
+    forever begin
+      tree_rst_n = $urandom_range(999) != 0;
+      if ($urandom_range(2) == 0) tree_wr_word += widx_t'(1);
+      if ($urandom_range(999) == 0) tree_wr_word = {12'($urandom), 32'($urandom)};
+      tree_wr_word2 = $urandom_range(99) == 0 ? {12'($urandom), 32'($urandom)} : tree_wr_word << 1;
+      for (int c = 0; c < CHOICE_CHANNELS; c++) begin
+        tree_st[c] = $urandom_range(3) == 0 ? 2'($urandom) : 2'(CH_ACTIVE);
+        tree_busy[c] = $urandom_range(3) == 0;
+        tree_primed[c] = $urandom_range(3) != 0;
+        tree_stream[c] = 2'($urandom_range(2));
+        tree_pos[c] = (tree_stream[c] == STREAM_WIDE ? tree_wr_word2 : tree_wr_word)
+            - widx_t'($urandom_range(40));
+        if ($urandom_range(49) == 0) tree_pos[c] -= widx_t'($urandom_range(20000));
+        if ($urandom_range(49) == 0) tree_pos[c] += widx_t'($urandom_range(20));
+        tree_slot_op[c] = $urandom_range(3) == 0 ? 2'($urandom_range(2)) : 2'd0;
+        tree_slot_idx[c] = {tree_pos[c] + widx_t'($urandom_range(40)), 4'($urandom)};
+        tree_hold_vld[c] = $urandom_range(4) == 0;
+        tree_hold_word[c] = tree_pos[c] + widx_t'($urandom_range(40));
+        tree_loop_owned[c] = $urandom_range(2) == 0;
+      end
+      tree_min_run = $urandom_range(3) == 0 ? 7'($urandom) : 7'(8);
+      tree_loop_cap = 7'($urandom_range(64));
+      starve_rst_n = $urandom_range(1999) != 0;
+      starve_wide = 4'($urandom);
+      starve_second = 4'($urandom);
+      starve_min_run = 7'($urandom_range(9));
+      starve_track = 2'($urandom);
+      starve_wr_word = $urandom_range(99) == 0 ? {12'($urandom), 32'($urandom)} : starve_wr_word;
+      starve_advance = $urandom_range(1) == 0;
+      starve_take = $urandom_range(1) == 0;
+      starve_run = 7'($urandom_range(70));
+      starve_retire = {
+        $urandom_range(3) == 0,
+        $urandom_range(3) == 0,
+        $urandom_range(3) == 0,
+        $urandom_range(3) == 0
+      };
+      #1;
+    end
+  end
+
   // WRAPPERS
   // The two gray-pointer FIFOs cross the same pair of clocks in opposite directions.
   chb_async_fifo_fv u_async_forward (
@@ -624,6 +708,43 @@ module tb;
       .i_pick     (det_pick)
   );
 
+  chb_sched_tree_fv #(
+      .CHANNELS(CHOICE_CHANNELS)
+  ) u_tree (
+      .i_clk       (tree_clk),
+      .i_rst_n     (tree_rst_n),
+      .i_st        (tree_st),
+      .i_busy      (tree_busy),
+      .i_primed    (tree_primed),
+      .i_stream    (tree_stream),
+      .i_pos       (tree_pos),
+      .i_slot_op   (tree_slot_op),
+      .i_slot_idx  (tree_slot_idx),
+      .i_hold_vld  (tree_hold_vld),
+      .i_hold_word (tree_hold_word),
+      .i_loop_owned(tree_loop_owned),
+      .i_wr_word   (tree_wr_word),
+      .i_wr_word2  (tree_wr_word2),
+      .i_min_run   (tree_min_run),
+      .i_loop_cap  (tree_loop_cap)
+  );
+
+  chb_sched_starve_fv #(
+      .CHANNELS(STARVE_CHANNELS)
+  ) u_starve (
+      .i_clk    (tree_clk),
+      .i_rst_n  (starve_rst_n),
+      .i_wide   (starve_wide),
+      .i_second (starve_second),
+      .i_min_run(starve_min_run),
+      .i_track  (starve_track),
+      .i_wr_word(starve_wr_word),
+      .i_advance(starve_advance),
+      .i_take   (starve_take),
+      .i_run    (starve_run),
+      .i_retire (starve_retire)
+  );
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
@@ -653,6 +774,11 @@ module tb;
   int fold_code_rows = 0;
   int det_frames_out = 0;
   int det_frames_late = 0;
+  int tree_choices = 0;
+  int tree_mixed = 0;
+  int starve_watches = 0;
+  int starve_waits = 0;
+  int starve_longest = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -767,6 +893,25 @@ module tb;
     end
   end
 
+  always @(posedge tree_clk) begin
+    if (u_tree.rst_n && &u_tree.running_r && u_tree.cand_vld) begin
+      tree_choices++;
+      if (u_tree.mixed_r[u_tree.CHOICE_LAT-2]) begin
+        tree_mixed++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.take && u_starve.cand_chan == u_starve.track_r
+        && u_starve.counted) begin
+      starve_watches++;
+      if (u_starve.others_r != '0) begin
+        starve_waits++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.other_taken && int'(u_starve.others_r) + 1 > starve_longest) begin
+      starve_longest = int'(u_starve.others_r) + 1;
+    end
+  end
+
   initial begin
     #(RUN_NS);
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
@@ -802,6 +947,9 @@ module tb;
     end else if (det_frames_late == 0 || det_frames_late == det_frames_out) begin
       $error("detector: %0d followed frames out, %0d of them late", det_frames_out,
              det_frames_late);
+    end else if (tree_mixed == 0 || starve_waits == 0) begin
+      $error("tree: %0d choices, %0d across streams, %0d watches ended with %0d after a wait",
+             tree_choices, tree_mixed, starve_watches, starve_waits);
     end else begin
       $display("%0d ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
                ring_passed, ring_lost, ring_picked);
@@ -823,6 +971,9 @@ module tb;
                fold_rows_out, fold_two_pass_rows, fold_code_rows);
       $display("%0d followed frames out of the detector's realignment, %0d of them late",
                det_frames_out, det_frames_late);
+      $display("%0d candidates, %0d of them across streams", tree_choices, tree_mixed);
+      $display("%0d watched channels chosen, %0d after other choices, longest wait %0d choices",
+               starve_watches, starve_waits, starve_longest);
       $display("PASS");
     end
     $finish;
