@@ -6,7 +6,8 @@ module chb_buf_fv
     parameter bit HAS_WIDE    = 1'b0,
     parameter int STAGE_DEPTH = 4,
     parameter int DEPTH       = 8,
-    parameter int BANKS       = 4
+    parameter int BANKS       = 4,
+    parameter int DATA_BITS   = WORD_W  // free low bits of every word, the others zero
 ) (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
@@ -45,6 +46,18 @@ module chb_buf_fv
     logic wide;
     logic picked;
   } expect_t;
+
+  // DATA
+  logic [NUM_STREAMS-1:0][WORD_W-1:0] word;
+  logic [            1:0][WORD_W-1:0] wide_word;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_word
+    assign word[stream] = i_word[stream] & WORD_W'({DATA_BITS{1'b1}});
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_wide_word
+    assign wide_word[half] = i_wide_word[half] & WORD_W'({DATA_BITS{1'b1}});
+  end
 
   // RESET
   // The first two cycles are a reset, so the unit never leaves reset from an unknown state.
@@ -167,8 +180,8 @@ module chb_buf_fv
       .i_break       (i_break),
       .i_word_vld    (offer),
       .i_word_idx    (offered_r),
-      .i_word        (i_word),
-      .i_wide_word   (i_wide_word),
+      .i_word        (word),
+      .i_wide_word   (wide_word),
       .o_wr_word     (wr_word),
       .o_wr_word2    (wr_word2),
       .o_run         (run),
@@ -200,8 +213,8 @@ module chb_buf_fv
       .i_break       (i_break),
       .i_word_vld    (offer),
       .i_word_idx    (offered_r),
-      .i_word        (i_word),
-      .i_wide_word   (i_wide_word),
+      .i_word        (word),
+      .i_wide_word   (wide_word),
       .o_wr_word     (wr_word),
       .o_wr_word2    (wr_word2),
       .o_run         (run),
@@ -278,12 +291,12 @@ module chb_buf_fv
           pick_index_r  <= {offered_r[WIDX_W-2:0], pick_second};
           pick_stream_r <= STREAM_WIDE;
           pick_slot_r   <= SLOT_W'(NUM_STREAMS + 32'(pick_second));
-          pick_data_r   <= i_wide_word[pick_second];
+          pick_data_r   <= wide_word[pick_second];
         end else begin
           pick_index_r  <= offered_r;
           pick_stream_r <= stream_t'(pick_main);
           pick_slot_r   <= SLOT_W'(pick_main);
-          pick_data_r   <= i_word[pick_main];
+          pick_data_r   <= word[pick_main];
         end
       end
     end
