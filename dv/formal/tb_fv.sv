@@ -298,51 +298,14 @@ module tb;
   logic                                    entry_ready;
   logic                                    entry_pick;
 
-  initial begin
-    #0.5;
-    forever begin
-      wide_rst_n    = $urandom_range(399) != 0;
-      wide_break    = $urandom_range(599) == 0;
-      wide_word_vld = $urandom_range(1) == 0;
-      for (int part = 0; part < 8; part++) begin
-        wide_main_word[part/4][part%4*32+:32] = $urandom;
-        wide_word[part/4][part%4*32+:32] = $urandom;
-      end
-      wide_read = 2'($urandom);
-      for (int reader = 0; reader < 2; reader++) begin
-        wide_stream[reader] = $urandom_range(15) == 0 ? 2'd3 : 2'($urandom_range(2));
-        wide_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : wide_run_now;
-        if (wide_stream[reader][1]) begin
-          wide_word_idx[reader] = wide_wr_word2 - widx_t'($urandom_range(31)) + widx_t'(6);
-        end else begin
-          wide_word_idx[reader] = wide_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
-        end
-      end
-      wide_pick   = {2'($urandom), $urandom_range(3) == 0};
-      entry_valid = 1'($urandom);
-      for (int part = 0; part < ENTRY_W; part += 32) begin
-        entry_data[part+:32] = $urandom;
-      end
-      entry_ready = 1'($urandom);
-      entry_pick  = $urandom_range(9) == 0;
-      #1;
-    end
-  end
-
   // CANDIDATE TREE STIMULUS
-  // Drawn after all others, as the ring's. Positions fall mostly a few dozen words behind the
-  // write count of their ring, so most channels are runnable and their lags tie now and then.
+  // The two tree wrappers run on the wide ring's clock, and their inputs are drawn in the wide
+  // ring's process from a generator of their own, seeded from that process's first draws. A
+  // process of their own, or any further draw from the simulator, would change the stimulus of
+  // every other wrapper on every seed. Positions fall mostly a few dozen words behind the write
+  // count of their ring, so most channels are runnable and their lags tie now and then.
   localparam int CHOICE_CHANNELS = 4;
   localparam int STARVE_CHANNELS = 4;
-
-  logic tree_clk = 1'b0;
-
-  initial begin
-    forever begin
-      #($urandom_range(7, 1));
-      tree_clk = !tree_clk;
-    end
-  end
 
   logic                               tree_rst_n;
   logic    [CHOICE_CHANNELS-1:0][1:0] tree_st;
@@ -370,45 +333,92 @@ module tb;
   logic    [                6:0]      starve_run;
   logic    [STARVE_CHANNELS-1:0]      starve_retire;
 
+  logic                               tree_seeded = 1'b0;
+  logic    [               63:0]      tree_rng;
+
+  function automatic logic [63:0] xorshift(input logic [63:0] state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
+
+  function automatic logic [31:0] tree_bits();
+    tree_rng = xorshift(tree_rng);
+    return tree_rng[63:32];
+  endfunction
+
+  // A draw from low to high.
+  function automatic int unsigned tree_draw(input int unsigned high, input int unsigned low = 0);
+    return low + tree_bits() % (high - low + 1);
+  endfunction
+
+  task automatic draw_tree_inputs();
+    if (!tree_seeded) begin
+      tree_rng    = xorshift({wide_word[0][31:0], wide_word[1][31:0]} | 64'd1);
+      tree_seeded = 1'b1;
+    end
+    tree_rst_n = tree_draw(999) != 0;
+    if (tree_draw(2) == 0) tree_wr_word += widx_t'(1);
+    if (tree_draw(999) == 0) tree_wr_word = {12'(tree_bits()), 32'(tree_bits())};
+    tree_wr_word2 = tree_draw(99) == 0 ? {12'(tree_bits()), 32'(tree_bits())} : tree_wr_word << 1;
+    for (int c = 0; c < CHOICE_CHANNELS; c++) begin
+      tree_st[c] = tree_draw(3) == 0 ? 2'(tree_bits()) : 2'(CH_ACTIVE);
+      tree_busy[c] = tree_draw(3) == 0;
+      tree_primed[c] = tree_draw(3) != 0;
+      tree_stream[c] = 2'(tree_draw(2));
+      tree_pos[c] = (tree_stream[c] == STREAM_WIDE ? tree_wr_word2 : tree_wr_word)
+          - widx_t'(tree_draw(40));
+      if (tree_draw(49) == 0) tree_pos[c] -= widx_t'(tree_draw(20000));
+      if (tree_draw(49) == 0) tree_pos[c] += widx_t'(tree_draw(20));
+      tree_slot_op[c] = tree_draw(3) == 0 ? 2'(tree_draw(2)) : 2'd0;
+      tree_slot_idx[c] = {tree_pos[c] + widx_t'(tree_draw(40)), 4'(tree_bits())};
+      tree_hold_vld[c] = tree_draw(4) == 0;
+      tree_hold_word[c] = tree_pos[c] + widx_t'(tree_draw(40));
+      tree_loop_owned[c] = tree_draw(2) == 0;
+    end
+    tree_min_run = tree_draw(3) == 0 ? 7'(tree_bits()) : 7'(8);
+    tree_loop_cap = 7'(tree_draw(64));
+    starve_rst_n = tree_draw(1999) != 0;
+    starve_wide = 4'(tree_bits());
+    starve_second = 4'(tree_bits());
+    starve_min_run = 7'(tree_draw(9));
+    starve_track = 2'(tree_bits());
+    starve_wr_word = tree_draw(99) == 0 ? {12'(tree_bits()), 32'(tree_bits())} : starve_wr_word;
+    starve_advance = tree_draw(1) == 0;
+    starve_take = tree_draw(1) == 0;
+    starve_run = 7'(tree_draw(70));
+    starve_retire = {tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0};
+  endtask
+
   initial begin
     #0.5;
     forever begin
-      tree_rst_n = $urandom_range(999) != 0;
-      if ($urandom_range(2) == 0) tree_wr_word += widx_t'(1);
-      if ($urandom_range(999) == 0) tree_wr_word = {12'($urandom), 32'($urandom)};
-      tree_wr_word2 = $urandom_range(99) == 0 ? {12'($urandom), 32'($urandom)} : tree_wr_word << 1;
-      for (int c = 0; c < CHOICE_CHANNELS; c++) begin
-        tree_st[c] = $urandom_range(3) == 0 ? 2'($urandom) : 2'(CH_ACTIVE);
-        tree_busy[c] = $urandom_range(3) == 0;
-        tree_primed[c] = $urandom_range(3) != 0;
-        tree_stream[c] = 2'($urandom_range(2));
-        tree_pos[c] = (tree_stream[c] == STREAM_WIDE ? tree_wr_word2 : tree_wr_word)
-            - widx_t'($urandom_range(40));
-        if ($urandom_range(49) == 0) tree_pos[c] -= widx_t'($urandom_range(20000));
-        if ($urandom_range(49) == 0) tree_pos[c] += widx_t'($urandom_range(20));
-        tree_slot_op[c] = $urandom_range(3) == 0 ? 2'($urandom_range(2)) : 2'd0;
-        tree_slot_idx[c] = {tree_pos[c] + widx_t'($urandom_range(40)), 4'($urandom)};
-        tree_hold_vld[c] = $urandom_range(4) == 0;
-        tree_hold_word[c] = tree_pos[c] + widx_t'($urandom_range(40));
-        tree_loop_owned[c] = $urandom_range(2) == 0;
+      wide_rst_n    = $urandom_range(399) != 0;
+      wide_break    = $urandom_range(599) == 0;
+      wide_word_vld = $urandom_range(1) == 0;
+      for (int part = 0; part < 8; part++) begin
+        wide_main_word[part/4][part%4*32+:32] = $urandom;
+        wide_word[part/4][part%4*32+:32] = $urandom;
       end
-      tree_min_run = $urandom_range(3) == 0 ? 7'($urandom) : 7'(8);
-      tree_loop_cap = 7'($urandom_range(64));
-      starve_rst_n = $urandom_range(1999) != 0;
-      starve_wide = 4'($urandom);
-      starve_second = 4'($urandom);
-      starve_min_run = 7'($urandom_range(9));
-      starve_track = 2'($urandom);
-      starve_wr_word = $urandom_range(99) == 0 ? {12'($urandom), 32'($urandom)} : starve_wr_word;
-      starve_advance = $urandom_range(1) == 0;
-      starve_take = $urandom_range(1) == 0;
-      starve_run = 7'($urandom_range(70));
-      starve_retire = {
-        $urandom_range(3) == 0,
-        $urandom_range(3) == 0,
-        $urandom_range(3) == 0,
-        $urandom_range(3) == 0
-      };
+      wide_read = 2'($urandom);
+      for (int reader = 0; reader < 2; reader++) begin
+        wide_stream[reader] = $urandom_range(15) == 0 ? 2'd3 : 2'($urandom_range(2));
+        wide_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : wide_run_now;
+        if (wide_stream[reader][1]) begin
+          wide_word_idx[reader] = wide_wr_word2 - widx_t'($urandom_range(31)) + widx_t'(6);
+        end else begin
+          wide_word_idx[reader] = wide_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
+        end
+      end
+      wide_pick   = {2'($urandom), $urandom_range(3) == 0};
+      entry_valid = 1'($urandom);
+      for (int part = 0; part < ENTRY_W; part += 32) begin
+        entry_data[part+:32] = $urandom;
+      end
+      entry_ready = 1'($urandom);
+      entry_pick  = $urandom_range(9) == 0;
+      draw_tree_inputs();
       #1;
     end
   end
@@ -711,7 +721,7 @@ module tb;
   chb_sched_tree_fv #(
       .CHANNELS(CHOICE_CHANNELS)
   ) u_tree (
-      .i_clk       (tree_clk),
+      .i_clk       (wide_clk),
       .i_rst_n     (tree_rst_n),
       .i_st        (tree_st),
       .i_busy      (tree_busy),
@@ -732,7 +742,7 @@ module tb;
   chb_sched_starve_fv #(
       .CHANNELS(STARVE_CHANNELS)
   ) u_starve (
-      .i_clk    (tree_clk),
+      .i_clk    (wide_clk),
       .i_rst_n  (starve_rst_n),
       .i_wide   (starve_wide),
       .i_second (starve_second),
@@ -845,7 +855,7 @@ module tb;
     end
   end
 
-  // Only answers to reads of the wide stream are counted.
+  // Only answers to reads of the wide stream are counted. The tree wrappers share the clock.
   always @(posedge wide_clk) begin
     if (u_ring_wide.rst_n && u_ring_wide.corr_rsp.vld && u_ring_wide.corr_due.wide) begin
       wide_passed += int'(u_ring_wide.corr_rsp.ok);
@@ -856,6 +866,22 @@ module tb;
       wide_passed += int'(u_ring_wide.acq_rsp.ok);
       wide_lost += int'(u_ring_wide.acq_due.lost && !u_ring_wide.acq_rsp.ok);
       wide_picked += int'(u_ring_wide.acq_due.picked && u_ring_wide.acq_rsp.ok);
+    end
+    if (u_tree.rst_n && &u_tree.running_r && u_tree.cand_vld) begin
+      tree_choices++;
+      if (u_tree.mixed_r[u_tree.CHOICE_LAT-2]) begin
+        tree_mixed++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.take && u_starve.cand_chan == u_starve.track_r
+        && u_starve.counted) begin
+      starve_watches++;
+      if (u_starve.others_r != '0) begin
+        starve_waits++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.other_taken && int'(u_starve.others_r) + 1 > starve_longest) begin
+      starve_longest = int'(u_starve.others_r) + 1;
     end
   end
 
@@ -890,25 +916,6 @@ module tb;
       if (u_det.pick_late_r) begin
         det_frames_late++;
       end
-    end
-  end
-
-  always @(posedge tree_clk) begin
-    if (u_tree.rst_n && &u_tree.running_r && u_tree.cand_vld) begin
-      tree_choices++;
-      if (u_tree.mixed_r[u_tree.CHOICE_LAT-2]) begin
-        tree_mixed++;
-      end
-    end
-    if (u_starve.rst_n && u_starve.take && u_starve.cand_chan == u_starve.track_r
-        && u_starve.counted) begin
-      starve_watches++;
-      if (u_starve.others_r != '0) begin
-        starve_waits++;
-      end
-    end
-    if (u_starve.rst_n && u_starve.other_taken && int'(u_starve.others_r) + 1 > starve_longest) begin
-      starve_longest = int'(u_starve.others_r) + 1;
     end
   end
 
