@@ -298,6 +298,99 @@ module tb;
   logic                                    entry_ready;
   logic                                    entry_pick;
 
+  // CANDIDATE TREE STIMULUS
+  // The two tree wrappers run on the wide ring's clock, and their inputs are drawn in the wide
+  // ring's process from a generator of their own, seeded from that process's first draws. A
+  // process of their own, or any further draw from the simulator, would change the stimulus of
+  // every other wrapper on every seed. Positions fall mostly a few dozen words behind the write
+  // count of their ring, so most channels are runnable and their lags tie now and then.
+  localparam int CHOICE_CHANNELS = 4;
+  localparam int STARVE_CHANNELS = 4;
+
+  logic                               tree_rst_n;
+  logic    [CHOICE_CHANNELS-1:0][1:0] tree_st;
+  logic    [CHOICE_CHANNELS-1:0]      tree_busy;
+  logic    [CHOICE_CHANNELS-1:0]      tree_primed;
+  stream_t [CHOICE_CHANNELS-1:0]      tree_stream;
+  widx_t   [CHOICE_CHANNELS-1:0]      tree_pos;
+  logic    [CHOICE_CHANNELS-1:0][1:0] tree_slot_op;
+  sidx_t   [CHOICE_CHANNELS-1:0]      tree_slot_idx;
+  logic    [CHOICE_CHANNELS-1:0]      tree_hold_vld;
+  widx_t   [CHOICE_CHANNELS-1:0]      tree_hold_word;
+  logic    [CHOICE_CHANNELS-1:0]      tree_loop_owned;
+  widx_t                              tree_wr_word = '0;
+  widx_t                              tree_wr_word2;
+  logic    [                6:0]      tree_min_run;
+  logic    [                6:0]      tree_loop_cap;
+  logic                               starve_rst_n;
+  logic    [STARVE_CHANNELS-1:0]      starve_wide;
+  logic    [STARVE_CHANNELS-1:0]      starve_second;
+  logic    [                6:0]      starve_min_run;
+  logic    [                1:0]      starve_track;
+  widx_t                              starve_wr_word = '0;
+  logic                               starve_advance;
+  logic                               starve_take;
+  logic    [                6:0]      starve_run;
+  logic    [STARVE_CHANNELS-1:0]      starve_retire;
+
+  logic                               tree_seeded = 1'b0;
+  logic    [               63:0]      tree_rng;
+
+  function automatic logic [63:0] xorshift(input logic [63:0] state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
+
+  function automatic logic [31:0] tree_bits();
+    tree_rng = xorshift(tree_rng);
+    return tree_rng[63:32];
+  endfunction
+
+  // A draw from low to high.
+  function automatic int unsigned tree_draw(input int unsigned high, input int unsigned low = 0);
+    return low + tree_bits() % (high - low + 1);
+  endfunction
+
+  task automatic draw_tree_inputs();
+    if (!tree_seeded) begin
+      tree_rng    = xorshift({wide_word[0][31:0], wide_word[1][31:0]} | 64'd1);
+      tree_seeded = 1'b1;
+    end
+    tree_rst_n = tree_draw(999) != 0;
+    if (tree_draw(2) == 0) tree_wr_word += widx_t'(1);
+    if (tree_draw(999) == 0) tree_wr_word = {12'(tree_bits()), 32'(tree_bits())};
+    tree_wr_word2 = tree_draw(99) == 0 ? {12'(tree_bits()), 32'(tree_bits())} : tree_wr_word << 1;
+    for (int c = 0; c < CHOICE_CHANNELS; c++) begin
+      tree_st[c] = tree_draw(3) == 0 ? 2'(tree_bits()) : 2'(CH_ACTIVE);
+      tree_busy[c] = tree_draw(3) == 0;
+      tree_primed[c] = tree_draw(3) != 0;
+      tree_stream[c] = 2'(tree_draw(2));
+      tree_pos[c] = (tree_stream[c] == STREAM_WIDE ? tree_wr_word2 : tree_wr_word)
+          - widx_t'(tree_draw(40));
+      if (tree_draw(49) == 0) tree_pos[c] -= widx_t'(tree_draw(20000));
+      if (tree_draw(49) == 0) tree_pos[c] += widx_t'(tree_draw(20));
+      tree_slot_op[c] = tree_draw(3) == 0 ? 2'(tree_draw(2)) : 2'd0;
+      tree_slot_idx[c] = {tree_pos[c] + widx_t'(tree_draw(40)), 4'(tree_bits())};
+      tree_hold_vld[c] = tree_draw(4) == 0;
+      tree_hold_word[c] = tree_pos[c] + widx_t'(tree_draw(40));
+      tree_loop_owned[c] = tree_draw(2) == 0;
+    end
+    tree_min_run = tree_draw(3) == 0 ? 7'(tree_bits()) : 7'(8);
+    tree_loop_cap = 7'(tree_draw(64));
+    starve_rst_n = tree_draw(1999) != 0;
+    starve_wide = 4'(tree_bits());
+    starve_second = 4'(tree_bits());
+    starve_min_run = 7'(tree_draw(9));
+    starve_track = 2'(tree_bits());
+    starve_wr_word = tree_draw(99) == 0 ? {12'(tree_bits()), 32'(tree_bits())} : starve_wr_word;
+    starve_advance = tree_draw(1) == 0;
+    starve_take = tree_draw(1) == 0;
+    starve_run = 7'(tree_draw(70));
+    starve_retire = {tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0};
+  endtask
+
   initial begin
     #0.5;
     forever begin
@@ -325,6 +418,7 @@ module tb;
       end
       entry_ready = 1'($urandom);
       entry_pick  = $urandom_range(9) == 0;
+      draw_tree_inputs();
       #1;
     end
   end
@@ -624,6 +718,43 @@ module tb;
       .i_pick     (det_pick)
   );
 
+  chb_sched_tree_fv #(
+      .CHANNELS(CHOICE_CHANNELS)
+  ) u_tree (
+      .i_clk       (wide_clk),
+      .i_rst_n     (tree_rst_n),
+      .i_st        (tree_st),
+      .i_busy      (tree_busy),
+      .i_primed    (tree_primed),
+      .i_stream    (tree_stream),
+      .i_pos       (tree_pos),
+      .i_slot_op   (tree_slot_op),
+      .i_slot_idx  (tree_slot_idx),
+      .i_hold_vld  (tree_hold_vld),
+      .i_hold_word (tree_hold_word),
+      .i_loop_owned(tree_loop_owned),
+      .i_wr_word   (tree_wr_word),
+      .i_wr_word2  (tree_wr_word2),
+      .i_min_run   (tree_min_run),
+      .i_loop_cap  (tree_loop_cap)
+  );
+
+  chb_sched_starve_fv #(
+      .CHANNELS(STARVE_CHANNELS)
+  ) u_starve (
+      .i_clk    (wide_clk),
+      .i_rst_n  (starve_rst_n),
+      .i_wide   (starve_wide),
+      .i_second (starve_second),
+      .i_min_run(starve_min_run),
+      .i_track  (starve_track),
+      .i_wr_word(starve_wr_word),
+      .i_advance(starve_advance),
+      .i_take   (starve_take),
+      .i_run    (starve_run),
+      .i_retire (starve_retire)
+  );
+
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
@@ -653,6 +784,11 @@ module tb;
   int fold_code_rows = 0;
   int det_frames_out = 0;
   int det_frames_late = 0;
+  int tree_choices = 0;
+  int tree_mixed = 0;
+  int starve_watches = 0;
+  int starve_waits = 0;
+  int starve_longest = 0;
 
   always @(posedge clk[5]) begin
     if (u_sync_pulse.dst_pulse) begin
@@ -719,7 +855,7 @@ module tb;
     end
   end
 
-  // Only answers to reads of the wide stream are counted.
+  // Only answers to reads of the wide stream are counted. The tree wrappers share the clock.
   always @(posedge wide_clk) begin
     if (u_ring_wide.rst_n && u_ring_wide.corr_rsp.vld && u_ring_wide.corr_due.wide) begin
       wide_passed += int'(u_ring_wide.corr_rsp.ok);
@@ -730,6 +866,22 @@ module tb;
       wide_passed += int'(u_ring_wide.acq_rsp.ok);
       wide_lost += int'(u_ring_wide.acq_due.lost && !u_ring_wide.acq_rsp.ok);
       wide_picked += int'(u_ring_wide.acq_due.picked && u_ring_wide.acq_rsp.ok);
+    end
+    if (u_tree.rst_n && &u_tree.running_r && u_tree.cand_vld) begin
+      tree_choices++;
+      if (u_tree.mixed_r[u_tree.CHOICE_LAT-2]) begin
+        tree_mixed++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.take && u_starve.cand_chan == u_starve.track_r
+        && u_starve.counted) begin
+      starve_watches++;
+      if (u_starve.others_r != '0) begin
+        starve_waits++;
+      end
+    end
+    if (u_starve.rst_n && u_starve.other_taken && int'(u_starve.others_r) + 1 > starve_longest) begin
+      starve_longest = int'(u_starve.others_r) + 1;
     end
   end
 
@@ -802,6 +954,9 @@ module tb;
     end else if (det_frames_late == 0 || det_frames_late == det_frames_out) begin
       $error("detector: %0d followed frames out, %0d of them late", det_frames_out,
              det_frames_late);
+    end else if (tree_mixed == 0 || starve_waits == 0) begin
+      $error("tree: %0d choices, %0d across streams, %0d watches ended with %0d after a wait",
+             tree_choices, tree_mixed, starve_watches, starve_waits);
     end else begin
       $display("%0d ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
                ring_passed, ring_lost, ring_picked);
@@ -823,6 +978,9 @@ module tb;
                fold_rows_out, fold_two_pass_rows, fold_code_rows);
       $display("%0d followed frames out of the detector's realignment, %0d of them late",
                det_frames_out, det_frames_late);
+      $display("%0d candidates, %0d of them across streams", tree_choices, tree_mixed);
+      $display("%0d watched channels chosen, %0d after other choices, longest wait %0d choices",
+               starve_watches, starve_waits, starve_longest);
       $display("PASS");
     end
     $finish;
