@@ -79,28 +79,50 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
   wide_mixed_load wide_overload
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
-# A top-level test in PLAIN_TOPS reached no line, branch or cover point of its build that the
-# other runs of make test missed, when every run counted coverage on the RTL of release 1.0. It
-# runs on the harness without counters, about 2.7 times as fast, and writes no coverage data.
-PLAIN_TOPS := default.loop_coherent_rule default.loop_phase_lock default.acq_handoff \
-  default.loop_break_overrun default.code_epoch_lane15 default.loop_secondary_sync \
-  default.ring_fill default.acq_handoff_wrap default.data_bit_edge default.loop_bit_sync \
-  default.acq_weak_detect default.acq_exponents_apart default.code_ram_in_use \
-  default.gain_dc_under_traffic default.loop_data_bit_edge default.start_stop_every_lane \
-  default.two_updates_one_block default.overrun_lagging default.loop_lock_loss \
-  default.ca_one_channel_16m default.negative_doppler_wrap default.loop_restart \
-  default.real_if_track default.ca_one_channel default.same_block_events \
-  default.loop_negative_doppler default.gain_dc_all64 default.pps_edges_16m \
-  default.loop_delay_stop_edge default.acq_target default.acq_abort_break default.itf_latency \
-  default.acq_overrun default.throughput_loaded_short default.acq_target_loaded \
-  default.acq_refusals default.start_old_margin default.itf_apply_traffic_16m \
-  default.acq_memory_code default.itf_notch_clamp default.acq_noise_only default.itf_cw_track \
-  default.itf_apply_traffic default.acq_strong_4096 default.generation_restart \
-  default.power_on_reset_order default.loop_min_delay_all64 default.itf_pulses \
-  default.itf_moving_tone default.epoch_not_ahead default.ring_end_bursts default.itf_two_tones \
-  default.meas_overrun default.sched_through_limits default.quiesce_resume \
-  default.meas_ring_errors default.itf_time_pps default.watermark_irq default.time_mark_16m \
-  default.time_mark_lost
+# A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
+# and writes no coverage data. The runs left out of it reach every line, branch and cover point
+# of their build that the runs of make test reach together. dv/coverage/choose_runs.py chose
+# them, cheapest first, from the data of every run that counted in a complete make ci on tree
+# d642a3b, whose RTL and cover points are those of this tree. The 60 runs that were plain then
+# had been chosen the same way on the RTL of release 1.0, with every run counting. A new test
+# counts until it is added here. After a change to the RTL or the cover points the choice is
+# made again with every run counting:
+#   make test PLAIN_TOPS= && make choose-coverage-runs PLAIN_TOPS=
+PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
+  default.acq_exponents_apart default.acq_gps_detect default.acq_handoff default.acq_handoff_epoch \
+  default.acq_handoff_wrap default.acq_memory_code default.acq_noise_only default.acq_noncoherent2 \
+  default.acq_overrun default.acq_reader_load default.acq_reader_overrun default.acq_refusals \
+  default.acq_sizes default.acq_start_step default.acq_strong_4096 default.acq_target \
+  default.acq_target_loaded default.acq_weak_detect default.all64_random_updates \
+  default.axi_errors default.ca_one_channel default.ca_one_channel_16m default.cancel_pending \
+  default.code_epoch_lane15 default.code_ram_in_use default.core_reset_quiesce \
+  default.data_bit_edge default.epoch_not_ahead default.gain_dc_all64 \
+  default.gain_dc_under_traffic default.generation_restart default.index_wrap_acq \
+  default.index_wrap_loop default.index_wrap_loop_catch_up default.index_wrap_track \
+  default.itf_apply_traffic default.itf_apply_traffic_16m default.itf_blank_index \
+  default.itf_cw_track default.itf_latency default.itf_moving_tone default.itf_notch_clamp \
+  default.itf_pulses default.itf_registers default.itf_time_pps default.itf_two_tones \
+  default.l5_acq default.l5_short_cycle default.l5_track default.loop_all64 default.loop_bit_sync \
+  default.loop_break_overrun default.loop_catch_up default.loop_coherent_rule default.loop_configs \
+  default.loop_data_bit_edge default.loop_delay_stop_edge default.loop_lock_loss \
+  default.loop_min_delay_all64 default.loop_negative_doppler default.loop_phase_lock \
+  default.loop_restart default.loop_secondary_sync default.loop_ss_bounds default.meas_overrun \
+  default.meas_ring_errors default.multi_channel default.negative_doppler_wrap \
+  default.overrun_lagging default.power_on_reset_order default.pps_edges default.pps_edges_16m \
+  default.quiesce_resume default.real_if_track default.refused_reasons default.ring_end_bursts \
+  default.ring_fill default.same_block_events default.sched_through_limits \
+  default.smp_reset_mid_traffic default.start_limits default.start_old_margin \
+  default.start_stop_every_lane default.throughput_loaded_short default.throughput_short \
+  default.time_mark default.time_mark_16m default.time_mark_lost default.two_updates_one_block \
+  default.watermark_irq default.wide_absent default.wide_acq default.wide_epoch \
+  default.wide_epoch_real_if default.wide_index_wrap default.wide_itf default.wide_loop \
+  default.wide_mixed_load default.wide_rate_refused default.wide_short_cycle \
+  default.wide_starts_ahead default.wide_track minimal.acq_handoff_epoch minimal.acq_refusals \
+  minimal.acq_target minimal.ca_one_channel minimal.itf_apply_traffic minimal.itf_latency \
+  minimal.itf_registers minimal.power_on_reset_order minimal.pps_edges minimal.pps_edges_16m \
+  minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
+  minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
+  minimal.wide_absent
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -165,7 +187,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
   build/top/itf_latency_builds.result
 
-.PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage formal formal-sim synth pnr gate-test mutants mutants-ci \
+.PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
   format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
@@ -656,6 +678,11 @@ coverage_report = python3 dv/coverage/report.py --exclusions dv/coverage/exclusi
 
 coverage: $(HARNESSES) $(COVERAGE_RESULTS)
 	@$(coverage_report)
+
+# The runs that must count, from the data that make test wrote (see PLAIN_TOPS)
+choose-coverage-runs:
+	@python3 dv/coverage/choose_runs.py --exclusions dv/coverage/exclusions.tsv \
+	  --units $(COVERAGE_UNIT_DATA) $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
 
 FORCE:
 

@@ -1823,16 +1823,30 @@ Notes on the runs:
 Coverage
 --------
 
-Every Verilator build of ``make test`` counts line and branch coverage
-(``--coverage-line``) and cover points (``--coverage-user``), so the unit
-testbenches, both top-level harnesses and the loop harness are built once
-and each run writes its own coverage data beside its result. The counters
+The unit testbenches, the loop harness and one top-level harness of each
+build count line and branch coverage (``--coverage-line``) and cover points
+(``--coverage-user``), so ``make test`` writes the data of ``make coverage``
+and each run writes its own beside its result. The counters
 make a top-level run 2.7 times as slow (101 against 38 CPU seconds for
-``refused_reasons``). We ran every top-level test of release 1.0 with them
-and moved the default build's runs that reached no point that the other runs
-missed onto a second harness without counters (``PLAIN_TOPS`` in the
-Makefile, 60 runs). Those runs write no coverage data. The minimal build runs
-22 tests (the README says which and why), all with counters.
+``refused_reasons``), so only the runs that reach a point which the other
+runs miss keep them. The rest run on a second harness of their build without
+counters (``PLAIN_TOPS`` in the Makefile) and write no coverage data.
+
+We chose the counting runs from the data of a complete ``make ci`` on tree
+d642a3b, whose RTL and cover points are those of this tree, with
+dv/coverage/choose_runs.py. It takes the points that the unit and loop
+harness runs leave unreached, covers them by a greedy choice of the runs that
+reach the most of them per second of run time, and then drops every chosen
+run whose points the others reach as well. Eleven runs of the default build
+and six of the minimal build were left, which together reach every line,
+branch and cover point that the 79 counting runs of that make ci reached. The 60 runs
+that were plain in that make ci had been chosen the same way on release 1.0,
+with every run counting. A new test counts until it is added to
+``PLAIN_TOPS``. After a change to the RTL or to the cover points, the choice
+is made again with ``make test PLAIN_TOPS=`` and
+``make choose-coverage-runs PLAIN_TOPS=``. The minimal build runs 22 tests
+(the README says which and why).
+
 ``make coverage`` reads those files and merges them over the files in rtl/
 for each build. A top-level run counts for its own build, and a unit or loop
 harness run counts for both, on the points that the build's harness holds. A
