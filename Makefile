@@ -152,24 +152,28 @@ TOP_ARGS_wide_smp_reset := --test wide_smp_reset +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built, in the order of
-# their run times. A test left off the list starts after them.
-TOP_LONGEST := wide_acq loop_coherent_rule l5_acq wide_starts_ahead wide_loop wide_overload \
-  loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
-  l5_short_cycle code_epoch_lane15 wide_smp_reset wide_itf wide_track wide_epoch wide_short_cycle \
-  wide_mixed_load wide_epoch_real_if \
-  loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
-  acq_weak_detect acq_exponents_apart code_ram_in_use multi_channel loop_delay_fixed \
-  gain_dc_under_traffic loop_data_bit_edge start_stop_every_lane core_reset_quiesce loop_lock_loss \
-  overrun_lagging loop_restart loop_negative_doppler acq_target_loaded throughput_loaded_short \
-  two_updates_one_block loop_configs ca_one_channel_16m gain_dc_all64 negative_doppler_wrap \
-  all64_random_updates ca_one_channel stop_discards_updates real_if_track itf_latency loop_all64 \
-  same_block_events smp_reset_mid_traffic acq_reader_load acq_target acq_abort_break start_limits \
-  axi_errors acq_overrun pps_edges_16m acq_cache acq_core_reset pps_edges refused_reasons \
-  start_old_margin acq_noncoherent2 cancel_pending itf_apply_traffic_16m acq_gps_detect \
-  itf_apply_traffic acq_noise_only acq_memory_code generation_restart acq_sizes acq_refusals \
-  itf_notch_clamp itf_cw_track power_on_reset_order acq_start_step acq_strong_4096 \
-  loop_min_delay_all64 throughput_short itf_pulses ring_end_bursts epoch_not_ahead itf_moving_tone \
-  itf_two_tones
+# their run times on the harness that runs them. A test left off the list starts after them.
+TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_causes loop_phase_lock \
+  acq_handoff l5_acq loop_break_overrun core_reset_quiesce acq_confirm code_epoch_lane15 l5_track \
+  loop_secondary_sync acq_core_reset ring_fill loop_bit_sync stop_discards_updates data_bit_edge \
+  wide_overload smp_reset_mid_traffic wide_acq acq_handoff_epoch acq_handoff_wrap acq_weak_detect \
+  loop_ss_bounds l5_short_cycle acq_exponents_apart acq_target_loaded gain_dc_under_traffic \
+  code_ram_in_use multi_channel loop_data_bit_edge overrun_lagging start_stop_every_lane \
+  loop_lock_loss two_updates_one_block loop_restart negative_doppler_wrap loop_negative_doppler \
+  ca_one_channel_16m same_block_events all64_random_updates ca_one_channel real_if_track \
+  loop_configs itf_latency acq_overrun gain_dc_all64 pps_edges_16m axi_errors acq_abort_break \
+  throughput_loaded_short acq_target loop_delay_stop_edge wide_smp_reset loop_all64 pps_edges \
+  acq_refusals acq_cache start_old_margin acq_noncoherent2 refused_reasons wide_index_wrap_47 \
+  itf_apply_traffic_16m start_limits acq_memory_code wide_starts_ahead itf_restart wide_loop \
+  itf_apply_traffic acq_gps_detect acq_noise_only acq_reader_load generation_restart \
+  index_wrap_acq cancel_pending itf_notch_clamp acq_sizes acq_strong_4096 itf_cw_track \
+  loop_min_delay_all64 wide_short_cycle irq_w1c power_on_reset_order acq_start_step \
+  wide_mixed_load index_wrap_loop wide_itf index_wrap_loop_catch_up loop_catch_up itf_pulses \
+  itf_two_tones throughput_short epoch_not_ahead itf_moving_tone wide_epoch_real_if \
+  ring_end_bursts wide_track wide_epoch index_wrap_track itf_time_pps loop_ss_after_reset \
+  meas_overrun acq_reader_overrun wide_index_wrap quiesce_resume itf_blank_index \
+  sched_through_limits meas_ring_errors wide_rate_refused itf_registers watermark_irq \
+  time_mark_16m wide_absent time_mark time_mark_lost
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
@@ -200,14 +204,16 @@ all: lint elab test
 # failure, the reports follow in that order, and the last line counts the steps.
 #
 # Make starts every target whose prerequisites are ready before it comes back to those that
-# waited on one, so the proofs and the mutants are held behind the harnesses too. Otherwise they
-# take every job slot while the harnesses compile, and the long top-level tests start last. Once
-# the harnesses are built the waiting targets start in the order of the list: the ten longest
-# top-level tests, the proofs, the other tests, the mutants.
-CI_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(foreach build,$(BUILDS),build/tb/$(build)/harness.status))
+# waited on one, so the proofs and the mutants are held behind the top-level harnesses too.
+# Otherwise they take every job slot while the harnesses compile, and the long top-level tests
+# start last. Once the harnesses are built the waiting targets start in the order of the list:
+# the ten longest top-level tests, the proofs, the other tests, the mutants. The equivalence
+# proofs of the surviving mutant rows wait for nothing and come first, because two of them run
+# for seven to nine minutes and would end a two-core run alone.
+CI_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(filter build/tb/%,$(HARNESSES)))
 CI_FIRST := $(wordlist 1,10,$(RESULTS))
-ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(CI_FIRST) $$(FORMAL_RESULTS) \
-  $(filter-out $(CI_FIRST),$(RESULTS)) $$(FORMAL_SIM_RESULTS) $$(MUTANT_OUTCOMES_CI) $$(MUTANT_PROOFS)
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $$(MUTANT_PROOFS) $(CI_FIRST) \
+  $$(FORMAL_RESULTS) $(filter-out $(CI_FIRST),$(RESULTS)) $$(FORMAL_SIM_RESULTS) $$(MUTANT_OUTCOMES_CI)
 	@passed=0; failed=0; summary=""; \
 	for step in lint elab; do \
 	  cat build/ci/$$step.log; \
