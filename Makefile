@@ -79,28 +79,50 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
   wide_mixed_load wide_overload
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
-# A top-level test in PLAIN_TOPS reached no line, branch or cover point of its build that the
-# other runs of make test missed, when every run counted coverage on the RTL of release 1.0. It
-# runs on the harness without counters, about 2.7 times as fast, and writes no coverage data.
-PLAIN_TOPS := default.loop_coherent_rule default.loop_phase_lock default.acq_handoff \
-  default.loop_break_overrun default.code_epoch_lane15 default.loop_secondary_sync \
-  default.ring_fill default.acq_handoff_wrap default.data_bit_edge default.loop_bit_sync \
-  default.acq_weak_detect default.acq_exponents_apart default.code_ram_in_use \
-  default.gain_dc_under_traffic default.loop_data_bit_edge default.start_stop_every_lane \
-  default.two_updates_one_block default.overrun_lagging default.loop_lock_loss \
-  default.ca_one_channel_16m default.negative_doppler_wrap default.loop_restart \
-  default.real_if_track default.ca_one_channel default.same_block_events \
-  default.loop_negative_doppler default.gain_dc_all64 default.pps_edges_16m \
-  default.loop_delay_stop_edge default.acq_target default.acq_abort_break default.itf_latency \
-  default.acq_overrun default.throughput_loaded_short default.acq_target_loaded \
-  default.acq_refusals default.start_old_margin default.itf_apply_traffic_16m \
-  default.acq_memory_code default.itf_notch_clamp default.acq_noise_only default.itf_cw_track \
-  default.itf_apply_traffic default.acq_strong_4096 default.generation_restart \
-  default.power_on_reset_order default.loop_min_delay_all64 default.itf_pulses \
-  default.itf_moving_tone default.epoch_not_ahead default.ring_end_bursts default.itf_two_tones \
-  default.meas_overrun default.sched_through_limits default.quiesce_resume \
-  default.meas_ring_errors default.itf_time_pps default.watermark_irq default.time_mark_16m \
-  default.time_mark_lost
+# A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
+# and writes no coverage data. The runs left out of it reach every line, branch and cover point
+# of their build that the runs of make test reach together. dv/coverage/choose_runs.py chose
+# them, cheapest first, from the data of every run that counted in a complete make ci on tree
+# d642a3b, whose RTL and cover points are those of this tree. The 60 runs that were plain then
+# had been chosen the same way on the RTL of release 1.0, with every run counting. A new test
+# counts until it is added here. After a change to the RTL or the cover points the choice is
+# made again with every run counting:
+#   make test PLAIN_TOPS= && make choose-coverage-runs PLAIN_TOPS=
+PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
+  default.acq_exponents_apart default.acq_gps_detect default.acq_handoff default.acq_handoff_epoch \
+  default.acq_handoff_wrap default.acq_memory_code default.acq_noise_only default.acq_noncoherent2 \
+  default.acq_overrun default.acq_reader_load default.acq_reader_overrun default.acq_refusals \
+  default.acq_sizes default.acq_start_step default.acq_strong_4096 default.acq_target \
+  default.acq_target_loaded default.acq_weak_detect default.all64_random_updates \
+  default.axi_errors default.ca_one_channel default.ca_one_channel_16m default.cancel_pending \
+  default.code_epoch_lane15 default.code_ram_in_use default.core_reset_quiesce \
+  default.data_bit_edge default.epoch_not_ahead default.gain_dc_all64 \
+  default.gain_dc_under_traffic default.generation_restart default.index_wrap_acq \
+  default.index_wrap_loop default.index_wrap_loop_catch_up default.index_wrap_track \
+  default.itf_apply_traffic default.itf_apply_traffic_16m default.itf_blank_index \
+  default.itf_cw_track default.itf_latency default.itf_moving_tone default.itf_notch_clamp \
+  default.itf_pulses default.itf_registers default.itf_time_pps default.itf_two_tones \
+  default.l5_acq default.l5_short_cycle default.l5_track default.loop_all64 default.loop_bit_sync \
+  default.loop_break_overrun default.loop_catch_up default.loop_coherent_rule default.loop_configs \
+  default.loop_data_bit_edge default.loop_delay_stop_edge default.loop_lock_loss \
+  default.loop_min_delay_all64 default.loop_negative_doppler default.loop_phase_lock \
+  default.loop_restart default.loop_secondary_sync default.loop_ss_bounds default.meas_overrun \
+  default.meas_ring_errors default.multi_channel default.negative_doppler_wrap \
+  default.overrun_lagging default.power_on_reset_order default.pps_edges default.pps_edges_16m \
+  default.quiesce_resume default.real_if_track default.refused_reasons default.ring_end_bursts \
+  default.ring_fill default.same_block_events default.sched_through_limits \
+  default.smp_reset_mid_traffic default.start_limits default.start_old_margin \
+  default.start_stop_every_lane default.throughput_loaded_short default.throughput_short \
+  default.time_mark default.time_mark_16m default.time_mark_lost default.two_updates_one_block \
+  default.watermark_irq default.wide_absent default.wide_acq default.wide_epoch \
+  default.wide_epoch_real_if default.wide_index_wrap default.wide_itf default.wide_loop \
+  default.wide_mixed_load default.wide_rate_refused default.wide_short_cycle \
+  default.wide_starts_ahead default.wide_track minimal.acq_handoff_epoch minimal.acq_refusals \
+  minimal.acq_target minimal.ca_one_channel minimal.itf_apply_traffic minimal.itf_latency \
+  minimal.itf_registers minimal.power_on_reset_order minimal.pps_edges minimal.pps_edges_16m \
+  minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
+  minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
+  minimal.wide_absent
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -130,24 +152,28 @@ TOP_ARGS_wide_smp_reset := --test wide_smp_reset +chb_sync_jitter
 SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built, in the order of
-# their run times. A test left off the list starts after them.
-TOP_LONGEST := wide_acq loop_coherent_rule l5_acq wide_starts_ahead wide_loop wide_overload \
-  loop_phase_lock l5_track loop_break_overrun acq_confirm acq_handoff \
-  l5_short_cycle code_epoch_lane15 wide_smp_reset wide_itf wide_track wide_epoch wide_short_cycle \
-  wide_mixed_load wide_epoch_real_if \
-  loop_secondary_sync ring_fill acq_handoff_epoch loop_bit_sync data_bit_edge acq_handoff_wrap \
-  acq_weak_detect acq_exponents_apart code_ram_in_use multi_channel loop_delay_fixed \
-  gain_dc_under_traffic loop_data_bit_edge start_stop_every_lane core_reset_quiesce loop_lock_loss \
-  overrun_lagging loop_restart loop_negative_doppler acq_target_loaded throughput_loaded_short \
-  two_updates_one_block loop_configs ca_one_channel_16m gain_dc_all64 negative_doppler_wrap \
-  all64_random_updates ca_one_channel stop_discards_updates real_if_track itf_latency loop_all64 \
-  same_block_events smp_reset_mid_traffic acq_reader_load acq_target acq_abort_break start_limits \
-  axi_errors acq_overrun pps_edges_16m acq_cache acq_core_reset pps_edges refused_reasons \
-  start_old_margin acq_noncoherent2 cancel_pending itf_apply_traffic_16m acq_gps_detect \
-  itf_apply_traffic acq_noise_only acq_memory_code generation_restart acq_sizes acq_refusals \
-  itf_notch_clamp itf_cw_track power_on_reset_order acq_start_step acq_strong_4096 \
-  loop_min_delay_all64 throughput_short itf_pulses ring_end_bursts epoch_not_ahead itf_moving_tone \
-  itf_two_tones
+# their run times on the harness that runs them. A test left off the list starts after them.
+TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_causes loop_phase_lock \
+  acq_handoff l5_acq loop_break_overrun core_reset_quiesce acq_confirm code_epoch_lane15 l5_track \
+  loop_secondary_sync acq_core_reset ring_fill loop_bit_sync stop_discards_updates data_bit_edge \
+  wide_overload smp_reset_mid_traffic wide_acq acq_handoff_epoch acq_handoff_wrap acq_weak_detect \
+  loop_ss_bounds l5_short_cycle acq_exponents_apart acq_target_loaded gain_dc_under_traffic \
+  code_ram_in_use multi_channel loop_data_bit_edge overrun_lagging start_stop_every_lane \
+  loop_lock_loss two_updates_one_block loop_restart negative_doppler_wrap loop_negative_doppler \
+  ca_one_channel_16m same_block_events all64_random_updates ca_one_channel real_if_track \
+  loop_configs itf_latency acq_overrun gain_dc_all64 pps_edges_16m axi_errors acq_abort_break \
+  throughput_loaded_short acq_target loop_delay_stop_edge wide_smp_reset loop_all64 pps_edges \
+  acq_refusals acq_cache start_old_margin acq_noncoherent2 refused_reasons wide_index_wrap_47 \
+  itf_apply_traffic_16m start_limits acq_memory_code wide_starts_ahead itf_restart wide_loop \
+  itf_apply_traffic acq_gps_detect acq_noise_only acq_reader_load generation_restart \
+  index_wrap_acq cancel_pending itf_notch_clamp acq_sizes acq_strong_4096 itf_cw_track \
+  loop_min_delay_all64 wide_short_cycle irq_w1c power_on_reset_order acq_start_step \
+  wide_mixed_load index_wrap_loop wide_itf index_wrap_loop_catch_up loop_catch_up itf_pulses \
+  itf_two_tones throughput_short epoch_not_ahead itf_moving_tone wide_epoch_real_if \
+  ring_end_bursts wide_track wide_epoch index_wrap_track itf_time_pps loop_ss_after_reset \
+  meas_overrun acq_reader_overrun wide_index_wrap quiesce_resume itf_blank_index \
+  sched_through_limits meas_ring_errors wide_rate_refused itf_registers watermark_irq \
+  time_mark_16m wide_absent time_mark time_mark_lost
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
@@ -165,7 +191,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
   build/top/itf_latency_builds.result
 
-.PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage formal formal-sim synth pnr gate-test mutants mutants-ci \
+.PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
   format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
@@ -178,14 +204,16 @@ all: lint elab test
 # failure, the reports follow in that order, and the last line counts the steps.
 #
 # Make starts every target whose prerequisites are ready before it comes back to those that
-# waited on one, so the proofs and the mutants are held behind the harnesses too. Otherwise they
-# take every job slot while the harnesses compile, and the long top-level tests start last. Once
-# the harnesses are built the waiting targets start in the order of the list: the ten longest
-# top-level tests, the proofs, the other tests, the mutants.
-CI_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(foreach build,$(BUILDS),build/tb/$(build)/harness.status))
+# waited on one, so the proofs and the mutants are held behind the top-level harnesses too.
+# Otherwise they take every job slot while the harnesses compile, and the long top-level tests
+# start last. Once the harnesses are built the waiting targets start in the order of the list:
+# the ten longest top-level tests, the proofs, the other tests, the mutants. The equivalence
+# proofs of the surviving mutant rows wait for nothing and come first, because two of them run
+# for seven to nine minutes and would end a two-core run alone.
+CI_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(filter build/tb/%,$(HARNESSES)))
 CI_FIRST := $(wordlist 1,10,$(RESULTS))
-ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $(CI_FIRST) $$(FORMAL_RESULTS) \
-  $(filter-out $(CI_FIRST),$(RESULTS)) $$(FORMAL_SIM_RESULTS) $$(MUTANT_OUTCOMES_CI) $$(MUTANT_PROOFS)
+ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $$(MUTANT_PROOFS) $(CI_FIRST) \
+  $$(FORMAL_RESULTS) $(filter-out $(CI_FIRST),$(RESULTS)) $$(FORMAL_SIM_RESULTS) $$(MUTANT_OUTCOMES_CI)
 	@passed=0; failed=0; summary=""; \
 	for step in lint elab; do \
 	  cat build/ci/$$step.log; \
@@ -656,6 +684,11 @@ coverage_report = python3 dv/coverage/report.py --exclusions dv/coverage/exclusi
 
 coverage: $(HARNESSES) $(COVERAGE_RESULTS)
 	@$(coverage_report)
+
+# The runs that must count, from the data that make test wrote (see PLAIN_TOPS)
+choose-coverage-runs:
+	@python3 dv/coverage/choose_runs.py --exclusions dv/coverage/exclusions.tsv \
+	  --units $(COVERAGE_UNIT_DATA) $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
 
 FORCE:
 
