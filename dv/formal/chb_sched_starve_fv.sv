@@ -121,9 +121,13 @@ module chb_sched_starve_fv
   // As the builder, a take needs a candidate that is not busy and three free cycles after the
   // take before. The chosen channel moves on by a run of 1 to 64 words within its lag and is
   // busy until a free retire.
-  logic [$clog2(GAP+1)-1:0] gap_r;
-  logic                     take;
-  lag_t                     run;
+  // A retire comes no sooner than the tree's latency after the take, or a candidate formed
+  // before the take could choose the channel again on its old lag. The unit retires a run at
+  // least 18 cycles after its last block.
+  logic [$clog2(GAP+1)-1:0]                           gap_r;
+  logic                                               take;
+  lag_t                                               run;
+  logic [     CHANNELS-1:0][$clog2(CHOICE_LAT+1)-1:0] retire_wait_r;
 
   assign take = rst_n && i_take && cand_vld && !busy_r[cand_chan] && gap_r == '0;
 
@@ -137,8 +141,9 @@ module chb_sched_starve_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      gap_r  <= '0;
-      busy_r <= '0;
+      gap_r         <= '0;
+      busy_r        <= '0;
+      retire_wait_r <= '0;
       for (int c = 0; c < CHANNELS; c++) lag_r[c] <= lag_t'(0);
     end else begin
       gap_r <= take ? ($clog2(GAP + 1))'(GAP) : gap_r - (gap_r != '0);
@@ -146,8 +151,14 @@ module chb_sched_starve_fv
         automatic logic chosen = take && cand_chan == SEL_W'(c);
         lag_r[c] <= lag_r[c] + (advance ? lag_t'(wide[c] ? 2 : 1) : lag_t'(0))
             - (chosen ? run : lag_t'(0));
-        if (chosen) busy_r[c] <= 1'b1;
-        else if (i_retire[c]) busy_r[c] <= 1'b0;
+        if (chosen) begin
+          busy_r[c]        <= 1'b1;
+          retire_wait_r[c] <= ($clog2(CHOICE_LAT + 1))'(CHOICE_LAT);
+        end else if (retire_wait_r[c] != '0) begin
+          retire_wait_r[c] <= retire_wait_r[c] - 1'b1;
+        end else if (i_retire[c]) begin
+          busy_r[c] <= 1'b0;
+        end
       end
     end
   end
