@@ -1166,8 +1166,9 @@ Formal proofs
 
 ``make formal`` checks four wrappers of rtl/common, the ring writer, the
 spectrum cache, the frame queues of the acquisition pipeline, the scheduler
-(its channel state alone and the whole unit), the dump queue of the loop
-engine and the host, and the sample ring's readers with SymbiYosys, each
+(its channel state alone, its candidate tree alone and the whole unit), the
+dump queue of the loop engine and the host, and the sample rings' writer and
+readers with SymbiYosys, each
 through a formal wrapper in dv/formal that counts what goes in and out,
 follows one freely chosen word or record, or keeps a model of the unit's
 state. ``make ci`` runs it, and a proof that ends undecided fails.
@@ -1265,15 +1266,30 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        chooses only a command that holds the slot, and a chosen start or stop
        is applied once at its sample. Blocks stay below the ring writer.
      - Bounded, 28, 27 and 26 cycles
+   * - ``chb_sched_tree``
+     - 2, 3, 4 and 8 channels, free channel views, write counts, minimum run
+       and loop cap
+     - The candidate is the runnable channel with the largest lag in time,
+       the lowest channel among equals, and there is a candidate exactly when
+       a channel is runnable
+     - Proved (k-induction, 6 steps)
+   * - ``chb_sched_tree`` under a model of the run builder
+     - 2, 3, 4 and 5 channels on any mix of streams, lags up to 63 words
+     - Once a runnable channel ``c`` lags at least as much in time as every
+       other channel, at most ``c`` runs of other channels are chosen from
+       later views before ``c`` is chosen (so at most ``N - 1`` for ``N``
+       channels), and each of them goes to a lower channel
+     - Proved (k-induction, 8 steps)
    * - ``chb_ram_queue``
      - 3 and 4 entries of 2 bits
      - One issue per accepted entry, in order and unchanged, the free count
        exact, and the head refilled within two cycles of an issue
      - Proved
    * - ``chb_buf``
-     - Rings of 8 words in 4 banks with two streams, of 4 words in 2 banks
-       with one stream, and of 8 words in 4 banks with one stream and a wide
-       ring of 16 words, at the package's word and index widths
+     - Rings of 8 words in 4 banks with two streams and of 4 words in 2
+       banks with one stream. One stream with a wide ring, at 8 words in 4
+       banks (wide ring of 16 words) and at 4 words in 2 banks (wide ring of 8
+       words). Index widths of the package, one free data bit per word
      - Every read of either reader is answered 3 cycles later. A read fails
        when it is tagged with an ended run, presented in a break, of an
        absent stream, of a word not yet offered, or of a word whose
@@ -1283,10 +1299,68 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        a passed read of the tracked word returns exactly that word, and
        ``RING_OVERRUNS`` counts every failed read. The same rules hold for
        the wide ring on entry ``v / 2`` of wide word ``v``.
-     - Proved (k-induction, 6 steps). Wide ring bounded, 10 cycles
+     - Proved (k-induction, 6 steps), the wide ring included
 
-The unbounded proofs use IC3 (the abc pdr engine), all but the spectrum
-cache's, which is by k-induction. k-induction does
+We timed ``make -j2 formal SBY="sby -j 1"`` on the shared machine while
+other jobs held its load between 11 and 17 on eight cores. Make runs two
+proof files at a time and shares its two job slots with sby. Every task
+passed, and the simulator passed on seeds 1, 2 and 3 in 9 to 12 s each. The
+run took 2,165 s wall and 3,139 s CPU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof file
+     - Tasks
+     - Wall time (s)
+   * - acq_fold
+     - 3
+     - 830
+   * - async_fifo
+     - 1
+     - 368
+   * - det_power
+     - 2
+     - 16
+   * - fft_cache
+     - 2
+     - 135
+   * - fft_frames
+     - 2
+     - 35
+   * - fifo
+     - 2
+     - 28
+   * - host_master
+     - 4
+     - 232
+   * - ram_queue
+     - 2
+     - 30
+   * - ring_read
+     - 2
+     - 529
+   * - ring_wide
+     - 2
+     - 923
+   * - sched
+     - 7
+     - 431
+   * - sched_choice
+     - 8
+     - 397
+   * - sync_data
+     - 1
+     - 15
+   * - sync_pulse
+     - 1
+     - 3
+
+The task ``starve5`` took 319 s of the 397 s of sched_choice.
+
+The unbounded proofs use IC3 (the abc pdr engine), all but those of the
+spectrum cache, the sample rings and the candidate tree, which are by
+k-induction (smtbmc with yices). k-induction does
 not converge on the four wrappers of rtl/common, which see the units only at
 their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
@@ -1499,6 +1573,8 @@ candidate tree read three cycles earlier (a main word counting two wide
 words), and every channel that was eligible then must lag no more than the
 candidate. It holds to the same depths. With a planted fault that drops the
 doubling of the main lag, the wrapper at two channels fails it at cycle 19.
+The candidate tree's own proofs below state the rule unbounded, with a
+bound on the wait of a channel.
 
 The proof reads the unit with its own concurrent assertions left out (they
 sit under ``SYNTHESIS``), but the payload RAMs' checks of the address range
@@ -1506,6 +1582,106 @@ and of a read of the word written in the same cycle stay in and are checked
 from the third cycle, since the RAMs have no reset. The simulator runs the
 same wrapper at three channels with one channel loop-owned or two, where the
 unit's own assertions are live as well.
+
+The choice proof (tasks ``choice2`` to ``choice8`` of
+dv/formal/sched_choice.sby) takes ``chb_sched_tree`` alone at 2, 3, 4 and 8
+channels. Up to four channels fill one level of four leaves and eight
+channels two levels of sixteen, all but four with padding leaves. Every
+input is free in every cycle: each channel's state, busy and primed flags,
+stream (any of the four codes, of which only 2 is wide), position, control
+slot, hold and loop owner, both write counts (the wide one need not be
+twice the main one), the minimum run and the loop cap. The wrapper forms
+its own choice from the same inputs, with distances taken at full width
+modulo 2^44:
+
+* A channel is runnable when it is active, or armed and primed, and not
+  busy, and either lags more than its overrun limit (4,088 main or 8,176
+  wide words) or has a nonzero run and lags at least the minimum run or has
+  a stop within its lag. Its run is the lag cut to 64 words, to the loop cap
+  on a loop-owned channel, to the hold, and to one word past a stop.
+* Its lag in time is its lag in wide words, or twice its lag in main words,
+  and all lags of 16,383 wide words or more count as equal. Every such
+  channel is past its overrun limit and is stopped when chosen.
+* The choice is the runnable channel with the largest lag in time, and the
+  lowest channel among equals.
+
+The candidate must be this choice, and must be absent exactly when no
+channel is runnable. It is compared with the views of ``2 + L`` cycles
+earlier for a tree of ``L`` levels (3 cycles up to four channels, 4 at
+eight) and with the minimum run and loop cap one cycle later, as the tree
+reads them. The one helper invariant says that the padding leaves stay
+empty, because only a reset clears them. The tree is read without its own
+assertion (under ``SYNTHESIS``).
+
+The wait proof (tasks ``starve2`` to ``starve5``) drives the same tree at 2
+to 5 channels, five giving a tree of two levels, from a model of the
+channels and the run builder:
+
+* Every channel is active and primed, with no control slot, hold or loop
+  owner. Its stream (0, 1 or wide), the minimum run and the tracked channel
+  are chosen in reset and held.
+* The model keeps each channel's lag in its own words and places the
+  position that far behind the write count of its ring. The main write
+  count is free in every cycle and the wide one is twice it. A writer step
+  adds one word to every main lag and two to every wide lag, so all lags
+  grow alike in time. Lags stay below 64 words, because no step is taken
+  while one is at 62 or more, so no channel reaches its overrun limit.
+* Like the builder, the model takes a candidate only when it is not busy
+  and no take came in the three cycles before. The channel then moves on by
+  a run of 1 to 64 words within its lag and stays busy until a free retire.
+  That retire comes no sooner than ``3 + L`` cycles after the take, so the
+  channel is still busy when the last candidate formed on its old lag comes
+  out. An earlier retire would let that candidate choose the channel a
+  second time. Up to four channels the three free cycles after a take keep
+  that candidate out, but at five channels without this rule a bounded
+  check chooses channel 0 twice on one lag and fails ``wait_bounded`` at
+  cycle 13. The unit retires a run 18 cycles after its last block at the
+  earliest.
+* The model may also leave any candidate untaken, which stands for a run
+  that the builder drops before its commit.
+
+The watch of a channel ``c`` opens when ``c`` is runnable and no channel,
+busy or not, lags more in time, and it closes when ``c`` is chosen. A
+choice is a take of the model (a committed run), and it counts once its
+candidate was formed from views taken inside the watch. The proof shows
+that every counted choice of another channel goes to a lower channel, and
+that at most ``c`` of them are made, so a channel waits for at most
+``N - 1`` counted choices of others at ``N`` channels. A choice made in the
+first ``2 + L`` cycles of the watch comes from a candidate formed before it
+and is not counted. The rule gives the bound: unchosen lags grow alike, a
+chosen channel falls below ``c`` and stays there, and only a lower channel
+wins a tie. Helper invariants keep ``c`` leading through the watch and count
+the lower channels still tied with it. The bound is tight. A bounded check
+at three channels reaches two counted choices of others at cycle 12 (a
+temporary cover, which finds no third within 16 cycles), and the simulator
+reaches three at four channels on seeds 2 and 3.
+
+The bound counts choices, not cycles, because the cycles between choices
+depend on the builder and the issue stage, which the model leaves free. The
+model has no starts, stops, holds, control slots, loop owners or overrun
+stops. A channel that becomes runnable with a larger lag than ``c`` (a
+start, or a released hold) can still pass it, and the whole-scheduler proof
+covers the tree inside the unit only to its bounded depths.
+
+Planted faults were found by bounded checks of both wrappers. A tree that
+drops the doubling of the main lag fails ``choice_most_lagging_first`` at
+cycle 6 and ``other_choice_lower`` and ``wait_bounded`` at cycle 8, at two
+channels. A tree that prefers the higher channel in a tie fails
+``choice_most_lagging_first`` at cycle 6 and ``other_choice_lower`` and
+``wait_bounded`` at cycle 8, at three channels. Both faults also fail the
+two wrappers in the simulator on seed 1.
+
+In the simulator each tree wrapper runs at four channels on the wide ring's
+clock. Their inputs come from a generator of the testbench's own, drawn in
+the wide ring's process, because a process of their own or any further
+draw from the simulator's generator changed the stimulus of every other
+wrapper. With it the other wrappers see exactly the stimulus they saw
+before on every seed. On each of the 98 seeds of 1 to 100 that pass
+(``make formal-sim``), the choice wrapper sees 19,456 to 19,815
+candidates, 7,734 to 8,065 of them with a main and a wide channel both
+runnable. The wait wrapper sees 316 to 651 watched channels chosen, 6 to
+37 of them after choices of others, and the longest wait is three choices
+on 67 seeds.
 
 The loop engine's and the host's dump queues are one module,
 ``chb_ram_queue``, so its proof covers both. The wrapper offers an entry
@@ -1548,35 +1724,49 @@ counters, so the proof uses k-induction (smtbmc with yices). Helper
 invariants tie the wrapper's count of offered words to the unit's write
 count, stage and held-window registers, and the picked word to its stage
 entry or ring word. The script renames these registers and the RAM words
-and brings them out as ports. Alone, the one-stream task took 4 minutes
-and the two-stream task 9, most of it in the last induction step. Side by
-side under ``make formal`` on a busy machine they took 29 minutes. With
-reads of all four stream numbers and the correlator rule above, the two
-tasks took 8 and 12 minutes side by side on a loaded machine. A planted
-fault that lets the capture pass the word just below the window failed the
+and brings them out as ports. Before the data cut below, a planted fault
+that lets the capture pass the word just below the window failed the
 induction within a minute, and a bounded check of the same fault found a
 stale word returned as data at cycle 12. The same wrapper runs in the
-simulator at 8 words with two streams (dv/formal/tb_fv.sv), where the
-unit's own concurrent assertions are live too.
+simulator at 8 words with two streams (dv/formal/tb_fv.sv), where the unit's
+own concurrent assertions are live too.
 
-The task ``wide`` adds the wide ring to a one-stream build of 8 words in 4
-banks. Every offered entry brings main word ``w`` and wide words ``2w`` and
-``2w + 1``, which go to a pair of banks in the wide ring of 16 words. A read
-of wide word ``v`` is judged by the rules above on entry ``v / 2``, since the
-wide window is the main one doubled, and ``RING2_WR_WORD`` must be twice
-``RING_WR_WORD``. Either wide word of an entry may be picked as well as the
-main word. Entries stop below 2^43, because the wide word index doubles the
-entry index. k-induction had not converged on the wide ring after 20
-minutes with two streams, 20 minutes with one stream, nor 12 minutes at 4
-words in 2 banks, so this task is a bounded check (smtbmc with yices) to 10
-cycles, which took 4 minutes on the loaded machine. That depth writes
-entries into both bank pairs and into a second row, but does not take the
-ring round, so overwritten wide words and the lower edge of the wide window
-are checked only in the simulator. There the same wrapper runs with two
-main streams and the wide ring, beside the two-stream wrapper without it. A
-planted fault that writes both wide words of every entry to the even row
-of its pair fails the bounded check at cycle 8 (``pick_kept_in_ring``), and
-the simulator on seed 1, where the readers' data checks fire as well.
+Only the lowest bit of every offered word is free in the proofs (the
+wrapper's ``DATA_BITS`` parameter), and the other 127 bits are zero. No
+control of the unit reads data, and every bit of a word is written and read
+under the same bank, row and enable, so the width does not enter the
+argument. The script then starts every flop without a reset at zero and
+lets Yosys drop the flops that can only hold zero, which leaves one data bit
+in each RAM word and stage entry. A read that returns another word than the
+picked one is still found, because the solver gives the picked word and the
+other word different bits. Note that an unwritten RAM word now reads zero,
+so a failed read that returned an unwritten word instead of zeros would go
+unseen here. The simulator runs the wrapper at full width, where it would
+show. With the cut, the solvers of the two-stream task ran for 266 s in the
+timed run above, on the loaded machine.
+
+The wide ring has its own file, dv/formal/ring_wide.sby, so that ``make
+formal`` runs it beside the main rings. Its two tasks take a one-stream
+build with the wide ring at 8 words in 4 banks (``wide8``, a wide ring of 16
+words) and at 4 words in 2 banks (``wide4``, a wide ring of 8 words in which
+every entry writes both banks). Every offered entry brings main word ``w``
+and wide words ``2w`` and ``2w + 1``, which go to a pair of banks in the
+wide ring. A read of wide word ``v`` is judged by the rules above on entry
+``v / 2``, since the wide window is the main one doubled, and
+``RING2_WR_WORD`` must be twice ``RING_WR_WORD``. Either wide word of an
+entry may be picked as well as the main word. Entries stop below 2^43,
+because the wide word index doubles the entry index. Both tasks are proved
+by k-induction at 6 steps with the invariants of the main rings, and so the
+writer's order, the held window, overwritten words and the lower edge of
+the wide window are covered for every run length. Before the data cut,
+k-induction had not converged on the wide ring after 20 minutes, and the
+task was a bounded check to 10 cycles. Two planted faults fail the bounded
+check of the same file (``mode bmc``): one that swaps the two wide words of
+every entry fails ``pick_kept_in_ring`` at cycle 6 (8 words), and one that
+moves the held window up by one word fails ``held_window_follows`` at cycle
+9 (4 words). The swap also fails ``corr_word_exact`` and ``acq_word_exact``
+in the simulator on seed 1. There the same wrapper runs with two main
+streams and the wide ring, beside the two-stream wrapper without it.
 
 The Verilog reader of the proofs takes no implication, so the units are read
 without their own assertions and each property is written as a clocked
@@ -1620,8 +1810,12 @@ first. The random stimulus now resets at about one cycle in 100 while the
 writer stands at its last word (one in 800 otherwise), which cuts that time
 to about a tenth. It sends overrun reports at about one cycle in 150 to the
 first channel with a run in the correlator, and the run fails when no
-overrun stop was seen. Seeds 1 to 100 pass, each with at least 2 stops, 5
-overrun stops and 2 pairs of updates applied in turn.
+overrun stop was seen. Seeds 1 to 100 pass, each with at least 2 stops, 9
+overrun stops and 2 pairs of updates applied in turn, but for seeds 34 and
+65. On those two the wide ring's wrapper passed no read of its tracked
+wide word (about 3,000 wide reads passed and 1,850 of overwritten words
+failed), so the run fails its count. The same two seeds fail so without
+the candidate tree wrappers.
 
 Layout
 ------
