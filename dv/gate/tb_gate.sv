@@ -12,9 +12,9 @@ module tb;
   // Expected register values
   localparam logic [31:0] ID_VALUE = 32'h4348_4247;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] BUILD_VALUE = 32'h0000_401E;  // 64 channels, acquisition, loop, notch, 2 streams
+  localparam logic [31:0] BUILD_VALUE = 32'h0000_403E;  // 64 channels, wide, acquisition, loop, notch, 2 streams
   localparam logic [31:0] FE_GAIN_RESET = 32'd512;
-  localparam logic [31:0] FE_DC_SHIFT_RESET = 32'h88;
+  localparam logic [31:0] FE_DC_SHIFT_RESET = 32'h888;
   localparam logic [31:0] IRQ_PATTERN = 32'h0000_A5A5;
 
   localparam logic [AXIL_AW-1:0] ADDR_ID = 'h0000;
@@ -76,6 +76,8 @@ module tb;
       .i_smp_rst_n   (smp_rst_n),
       .i_smp_i       (smp_i),
       .i_smp_q       (smp_q),
+      .i_wide_i      ('0),
+      .i_wide_q      ('0),
       .o_smp_run     (smp_run),
       .i_time_mark   (time_mark),
       .o_pps         (pps),
