@@ -255,34 +255,48 @@ build/gate/reset.result: FORCE
 	  echo "FAIL reset and register test (build/gate/sim.log)" > $@; \
 	fi
 
-# The top-level harness on the same netlist, built by poppy's Verilator front end on the cell
-# models written from the Liberty functions, runs one test from random register and memory
-# contents. Verilator itself had not finished verilating the netlist after 20 minutes, so poppy
-# builds it. GNU time writes the seconds and the peak memory of the build and of the run beside
-# their logs.
-build/gate/top.result: FORCE $(GATE_CELLS)
-	@mkdir -p build/gate/top
+# The top-level harness on the same netlist, built once by poppy's Verilator front end on the cell
+# models written from the Liberty functions, runs each test of GATE_TOP_TEST from random register
+# and memory contents, and each test writes its own result. Verilator itself had not finished
+# verilating the netlist after 20 minutes, so poppy builds it. GNU time writes the seconds and the
+# peak memory of the build and of each run beside their logs.
+GATE_TOP_RESULTS = $(foreach test,$(GATE_TOP_TEST),build/gate/top/$(test).result)
+
+build/gate/top/harness.status: FORCE $(GATE_CELLS)
+	@mkdir -p $(@D)
 	@if [ ! -s $(GATE_NETLIST) ]; then \
-	  echo "FAIL $(GATE_TOP_TEST): $(GATE_NETLIST) is missing, run make synth" > $@; \
-	elif ! $(GATE_TIME) -o build/gate/top/harness.time $(MAKE) --no-print-directory -f dv/tb/tb.mk \
+	  echo "$(GATE_NETLIST) is missing, run make synth" > $@; \
+	elif $(GATE_TIME) -o build/gate/top/harness.time $(MAKE) --no-print-directory -f dv/tb/tb.mk \
 	  TB_DIR=build/gate/top VERILATOR='$(POPPY) verilate' TB_NETLIST=$(GATE_NETLIST) \
 	  TB_NETLIST_MODELS='$(GATE_CELLS) $(MACRO_FILES)' \
 	  TB_VERILATOR_FLAGS='--timescale 1ns/1ps --verilate-jobs $(GATE_TOP_JOBS) --build-jobs $(GATE_TOP_JOBS)' \
 	  build > build/gate/top/harness.out 2>&1; then \
-	  echo "FAIL $(GATE_TOP_TEST): harness build failed (build/gate/top/harness.out)" > $@; \
-	elif $(GATE_TIME) -o build/gate/top/run.time build/gate/top/tb_top --test $(GATE_TOP_TEST) \
-	  > build/gate/top/run.log 2>&1 && tail -n 1 build/gate/top/run.log | grep -q '^PASS '; then \
-	  tail -n 1 build/gate/top/run.log > $@; \
+	  echo ok > $@; \
 	else \
-	  { tail -n 1 build/gate/top/run.log | grep '^FAIL ' \
-	    || echo "FAIL $(GATE_TOP_TEST): no result line (build/gate/top/run.log)"; } > $@; \
+	  echo "harness build failed (build/gate/top/harness.out)" > $@; \
 	fi
 
-gate-test: build/gate/reset.result build/gate/top.result
+build/gate/top/%.result: FORCE | build/gate/top/harness.status
+	@rm -f build/gate/top/$*.log build/gate/top/$*.time
+	@if [ "$$(cat build/gate/top/harness.status)" != ok ]; then \
+	  echo "FAIL $*: $$(cat build/gate/top/harness.status)" > $@; \
+	elif $(GATE_TIME) -o build/gate/top/$*.time build/gate/top/tb_top --test $* \
+	  > build/gate/top/$*.log 2>&1 && tail -n 1 build/gate/top/$*.log | grep -q '^PASS $* '; then \
+	  tail -n 1 build/gate/top/$*.log > $@; \
+	else \
+	  { tail -n 1 build/gate/top/$*.log | grep '^FAIL ' \
+	    || echo "FAIL $*: no result line (build/gate/top/$*.log)"; } > $@; \
+	fi
+
+gate-test: build/gate/reset.result $(GATE_TOP_RESULTS)
 	@cat $^
-	@for step in harness run; do \
-	  sed -n -e "s/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): /gate $$step: wall time /p" \
+	@for step in harness $(GATE_TOP_TEST); do \
+	  sed -n -e "s/^\s*User time (seconds): /gate $$step: CPU time (user) /p" \
+	    -e "s/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): /gate $$step: wall time /p" \
 	    -e "s/^\s*Maximum resident set size (kbytes): /gate $$step: peak kB /p" \
 	    build/gate/top/$$step.time 2>/dev/null; \
 	done
-	@grep -q '^PASS' build/gate/reset.result && grep -q '^PASS' build/gate/top.result
+	@status=0; \
+	for result in $^; do grep -q '^PASS' $$result || status=1; done; \
+	[ -n "$(strip $(GATE_TOP_TEST))" ] || { echo "gate-test: GATE_TOP_TEST names no test"; status=1; }; \
+	exit $$status
