@@ -656,7 +656,8 @@ pnr:
 YOSYS ?= yosys
 GATE_NETLIST := build/synth/default/$(TOP).v
 GATE_CELLS := build/gate/cells.v
-GATE_TOP_TEST := watermark_irq
+# Top-level tests on the netlist. wide_rate_refused is the shortest test that runs wide channels.
+GATE_TOP_TEST := watermark_irq wide_rate_refused
 
 $(GATE_CELLS): syn/asap7.mk
 	@mkdir -p $(@D)
