@@ -76,7 +76,7 @@ TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler lo
 # Wide stream tests, default build only
 TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wide_index_wrap_47 \
   wide_short_cycle wide_acq wide_starts_ahead wide_loop wide_itf wide_smp_reset wide_rate_refused \
-  wide_mixed_load wide_overload
+  wide_mixed_load wide_overload wide_itf_wrap
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
@@ -143,6 +143,9 @@ TOP_ARGS_index_wrap_loop_catch_up := --test index_wrap_loop_catch_up +chb_index_
 # with 2^47 - 30000 the wide index wraps alone.
 TOP_ARGS_wide_index_wrap := --test wide_index_wrap +chb_index_start=281474976680656
 TOP_ARGS_wide_index_wrap_47 := --test wide_index_wrap +chb_index_start=140737488325328
+# The wide interference test starts at 2^48 - 16000, so that both indices wrap on one instant
+# a quarter of a millisecond into the run.
+TOP_ARGS_wide_itf_wrap := --test wide_itf_wrap +chb_index_start=281474976694656
 # The reset tests let some synchronizer changes resolve a cycle late (dv/sim/chb_sync_bit.sv).
 TOP_ARGS_smp_reset_mid_traffic := --test smp_reset_mid_traffic +chb_sync_jitter
 TOP_ARGS_core_reset_quiesce := --test core_reset_quiesce +chb_sync_jitter
@@ -170,8 +173,8 @@ TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_cause
   loop_min_delay_all64 wide_short_cycle irq_w1c power_on_reset_order acq_start_step \
   wide_mixed_load index_wrap_loop wide_itf index_wrap_loop_catch_up loop_catch_up itf_pulses \
   itf_two_tones throughput_short epoch_not_ahead itf_moving_tone wide_epoch_real_if \
-  ring_end_bursts wide_track wide_epoch index_wrap_track itf_time_pps loop_ss_after_reset \
-  meas_overrun acq_reader_overrun wide_index_wrap quiesce_resume itf_blank_index \
+  ring_end_bursts wide_track wide_epoch wide_itf_wrap index_wrap_track itf_time_pps \
+  loop_ss_after_reset meas_overrun acq_reader_overrun wide_index_wrap quiesce_resume itf_blank_index \
   sched_through_limits meas_ring_errors wide_rate_refused itf_registers watermark_irq \
   time_mark_16m wide_absent time_mark time_mark_lost
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
