@@ -898,9 +898,10 @@ both the design and the model. A test adds the wide sky through the bench
 (``add_l5``, ``add_wide``) and starts wide channels with ``stream`` 2, in
 wide samples. The bench's header lists the calls.
 
-The top-level tests of the wide stream are in dv/tb/tests_wide.cpp and run
-in the default build at a 65.4704 MHz sample clock (130.9408 Msps on the
-wide stream). Each compares every record with the model word by word.
+The top-level tests of the wide stream are in dv/tb/tests_wide.cpp, with
+``wide_itf_wrap`` in dv/tb/tests_wide_wrap.cpp. They run in the default build
+at a 65.4704 MHz sample clock (130.9408 Msps on the wide stream). Each
+compares every record with the model word by word.
 
 .. list-table::
    :header-rows: 1
@@ -973,6 +974,14 @@ wide stream). Each compares every record with the model word by word.
 Each test runs one seed. ``wide_acq`` needs four coherent periods for a
 detection at 45 dB-Hz, and with one Doppler bin it simulates 5.2 ms in about
 four minutes with coverage counters.
+
+We also ran ``wide_itf_wrap``, ``wide_index_wrap`` from both starts and
+``wide_itf`` on seeds 1 to 4 (``--seed``) on the harness with counters. All
+pass except ``wide_index_wrap`` on seed 2, which fails from both starts
+because channel 12 gives no dump. That main C/A channel starts on a satellite
+whose code phase is drawn from the seed, and on seed 2 its first code epoch
+falls at main sample 64,239, after the run ends at 55,489. This is a fault of
+the test's stimulus and not of the design, and the test's own seed passes.
 
 Index wrap
 ----------
