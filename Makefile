@@ -335,11 +335,16 @@ build/tb/%/harness.status: FORCE
 	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* build > $(@D)/harness.out 2>&1; \
 	  then echo ok > $@; else echo failed > $@; fi
 
-# The same harness without the coverage counters, which run about 2.7 times as fast
+# The same harness without the coverage counters, which run about 2.7 times as fast. The default
+# build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs about
+# two more builds, which its 105 runs are to repay (README.rst), so the minimal build's is not.
+PLAIN_PROFILE_default := 1
+
 build/tb/%-plain/harness.status: FORCE
 	@mkdir -p $(@D)
-	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* TB_DIR=$(@D) TB_COVERAGE= build \
-	  > $(@D)/harness.out 2>&1; then echo ok > $@; else echo failed > $@; fi
+	@if $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$* TB_DIR=$(@D) TB_COVERAGE= \
+	  TB_PROFILE=$(PLAIN_PROFILE_$*) build > $(@D)/harness.out 2>&1; \
+	  then echo ok > $@; else echo failed > $@; fi
 
 top_harness = build/tb/$(call top_build,$(1))$(if $(filter $(1),$(PLAIN_TOPS)),-plain)
 

@@ -64,7 +64,7 @@ TB_CFLAGS := -std=c++17 -Wall -Wextra -DTB_NUM_STREAMS=$(TB_STREAMS) -DTB_HAS_WI
   -DTB_WIDE_PORTS=$(TB_WIDE_PORTS) \
   -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/sw/include
 
-.PHONY: build test throughput-full
+.PHONY: build test throughput-full FORCE
 build: $(TB_DIR)/tb_top
 
 ifneq ($(TB_NETLIST),)
@@ -79,16 +79,56 @@ $(TB_SIM_F): $(TB_RTL_F) dv/tb/tb.mk
 	printf '%s\n' $(TB_INDEX_START) >> $@
 endif
 
-$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(filter %.sv,$(TB_COVERAGE)) $(TB_DESIGN_SRCS)
+TB_VERILATE = $(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique \
+  --x-initial unique --output-split 5000 --output-split-cfuncs 5000 \
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(TB_OPT)" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
+  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/$(1) \
+  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS))
+
+# PROFILE-GUIDED BUILD
+# With TB_PROFILE=1 the harness is first built with GCC's profiling as tb_profile, which runs
+# TB_PROFILE_RUNS and leaves its profile beside the objects, and tb_top is then compiled from that
+# profile. Every object is compiled afresh in both steps, because make cannot tell a profiling
+# object from an optimized one. A failed profile run is printed and the build goes on, because
+# the same test also runs on its own and fails there. Each object of the fast code that found
+# no profile is printed too.
+TB_PROFILE ?=
+TB_PROFILE_RUNS := "--test ca_one_channel --length-ms 1" "--test acq_noise_only" \
+  "--test loop_min_delay_all64" "--test itf_cw_track"
+TB_CLEAN_OBJECTS = rm -f $(TB_DIR)/obj/*.o $(TB_DIR)/obj/*.a $(TB_DIR)/obj/*.gch
+
+# A change of TB_PROFILE alone rebuilds the harness from clean objects
+$(TB_DIR)/profile.mode: FORCE
+	@mkdir -p $(@D)
+	@echo '$(TB_PROFILE)' | cmp -s - $@ || echo '$(TB_PROFILE)' > $@
+
+$(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(filter %.sv,$(TB_COVERAGE)) $(TB_DESIGN_SRCS) \
+  $(TB_DIR)/profile.mode
 	@mkdir -p $(TB_DIR)
-	+$(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique --x-initial unique \
-	  --output-split 5000 --output-split-cfuncs 5000 \
-	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(TB_OPT)" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
-	  -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/tb_top \
-	  $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS)) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+ifeq ($(TB_PROFILE),1)
+	rm -f $@ $(TB_DIR)/tb_profile $(TB_DIR)/profile.log $(TB_DIR)/obj/*.gcda
+	$(TB_CLEAN_OBJECTS)
+	+$(call TB_VERILATE,tb_profile) -CFLAGS -fprofile-generate -LDFLAGS -fprofile-generate \
+	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+	@for run in $(TB_PROFILE_RUNS); do \
+	  echo "tb_profile $$run" >> $(TB_DIR)/profile.log; \
+	  $(TB_DIR)/tb_profile $$run >> $(TB_DIR)/profile.log 2>&1 \
+	    || echo "profile run '$$run' failed, see $(TB_DIR)/profile.log"; \
+	done
+	$(TB_CLEAN_OBJECTS)
+	+$(call TB_VERILATE,tb_top) -CFLAGS -fprofile-use \
+	  >> $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+	@sed -n 's#.*/\([^/]*\)\.gcda.* profile count data file not found.*#\1#p' $(TB_DIR)/build.log \
+	  | grep -v '__Slow$$' | sort -u | sed 's/^/compiled without a profile: /'
+else
+	$(if $(filter $(TB_DIR)/profile.mode,$?),$(TB_CLEAN_OBJECTS))
+	+$(call TB_VERILATE,tb_top) > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+endif
 
 test: $(TB_DIR)/tb_top
 	bash dv/tb/run_tests.sh $(TB_DIR)/tb_top dv/tb/tests.list
 
 throughput-full: $(TB_DIR)/tb_top
 	$(TB_DIR)/tb_top --test throughput_loaded --length-ms 20
+
+FORCE:
