@@ -80,13 +80,16 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
-# and writes no coverage data. The runs left out of it reach every line, branch and cover point
-# of their build that the runs of make test reach together. dv/coverage/choose_runs.py chose
-# them, cheapest first, from the data of every run that counted in a complete make ci on tree
-# d642a3b, whose RTL and cover points are those of this tree. The 60 runs that were plain then
-# had been chosen the same way on the RTL of release 1.0, with every run counting. A new test
-# counts until it is added here. After a change to the RTL or the cover points the choice is
-# made again with every run counting:
+# and writes no coverage data. dv/coverage/choose_runs.py chose the runs left out of it, cheapest
+# first, on tree d642a3b from the data of every run that counted in a complete make ci. On that
+# tree they reached every line, branch and cover point of their build that those runs reached
+# together. The 60 runs that were plain then had been chosen the same way on the RTL of release
+# 1.0, with every run counting. The cover points are still those of d642a3b, but the RTL has
+# changed since (the main and wide streams share one front-end path and one interference unit,
+# the scheduler judge registers the completed epoch, the acquisition code generator clamps its
+# step reads) and the choice was not made again, so the coverage report of make ci shows what
+# the counting runs reach on this tree. A new test counts until it is added here. After a change
+# to the RTL or the cover points the choice is made again with every run counting:
 #   make test PLAIN_TOPS= && make choose-coverage-runs PLAIN_TOPS=
 PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
   default.acq_exponents_apart default.acq_gps_detect default.acq_handoff default.acq_handoff_epoch \

@@ -1849,15 +1849,19 @@ runs miss keep them. The rest run on a second harness of their build without
 counters (``PLAIN_TOPS`` in the Makefile) and write no coverage data.
 
 We chose the counting runs from the data of a complete ``make ci`` on tree
-d642a3b, whose RTL and cover points are those of this tree, with
-dv/coverage/choose_runs.py. It takes the points that the unit and loop
+d642a3b with dv/coverage/choose_runs.py. It takes the points that the unit and loop
 harness runs leave unreached, covers them by a greedy choice of the runs that
 reach the most of them per second of run time, and then drops every chosen
 run whose points the others reach as well. Eleven runs of the default build
-and six of the minimal build were left, which together reach every line,
+and six of the minimal build were left, which together reached every line,
 branch and cover point that the 79 counting runs of that make ci reached. The 60 runs
 that were plain in that make ci had been chosen the same way on release 1.0,
-with every run counting. A new test counts until it is added to
+with every run counting. The cover points have not changed since d642a3b, but
+the RTL has: the main and wide streams share one front-end path and one
+interference unit, the scheduler judge registers the completed epoch, and the
+acquisition code generator clamps its step reads. The choice was not made
+again on this tree, so the coverage report of ``make ci`` shows what the
+counting runs reach now. A new test counts until it is added to
 ``PLAIN_TOPS``. After a change to the RTL or to the cover points, the choice
 is made again with ``make test PLAIN_TOPS=`` and
 ``make choose-coverage-runs PLAIN_TOPS=``. The minimal build runs 22 tests
