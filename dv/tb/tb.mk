@@ -91,7 +91,8 @@ TB_VERILATE = $(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0
 # profile. Every object is compiled afresh in both steps, because make cannot tell a profiling
 # object from an optimized one. A failed profile run is printed and the build goes on, because
 # the same test also runs on its own and fails there. Each object of the fast code that found
-# no profile is printed too.
+# no profile is printed too. The profile runs go side by side, and GCC's runtime merges their
+# counts into each profile file under a lock.
 TB_PROFILE ?=
 TB_PROFILE_RUNS := "--test ca_one_channel --length-ms 1" "--test acq_noise_only" \
   "--test loop_min_delay_all64" "--test itf_cw_track"
@@ -106,15 +107,15 @@ $(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(filter %.sv,$(
   $(TB_DIR)/profile.mode
 	@mkdir -p $(TB_DIR)
 ifeq ($(TB_PROFILE),1)
-	rm -f $@ $(TB_DIR)/tb_profile $(TB_DIR)/profile.log $(TB_DIR)/obj/*.gcda
+	rm -f $@ $(TB_DIR)/tb_profile $(TB_DIR)/profile.*.log $(TB_DIR)/obj/*.gcda
 	$(TB_CLEAN_OBJECTS)
 	+$(call TB_VERILATE,tb_profile) -CFLAGS -fprofile-generate -LDFLAGS -fprofile-generate \
 	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
-	@for run in $(TB_PROFILE_RUNS); do \
-	  echo "tb_profile $$run" >> $(TB_DIR)/profile.log; \
-	  $(TB_DIR)/tb_profile $$run >> $(TB_DIR)/profile.log 2>&1 \
-	    || echo "profile run '$$run' failed, see $(TB_DIR)/profile.log"; \
-	done
+	@index=0; for run in $(TB_PROFILE_RUNS); do \
+	  index=$$((index + 1)); \
+	  { $(TB_DIR)/tb_profile $$run > $(TB_DIR)/profile.$$index.log 2>&1 \
+	    || echo "profile run '$$run' failed, see $(TB_DIR)/profile.$$index.log"; } & \
+	done; wait
 	$(TB_CLEAN_OBJECTS)
 	+$(call TB_VERILATE,tb_top) -CFLAGS -fprofile-use \
 	  >> $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
