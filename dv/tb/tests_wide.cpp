@@ -460,7 +460,10 @@ TB_TEST(wide_index_wrap, seed_wide_index_wrap, true)
   // The search has one 0.1 ms period, so the C/A signal is at 64 dB-Hz. At 58 dB-Hz its peak is as
   // little as 3.2 times the mean on some seeds, under the threshold of 3.25.
   bench.add_wide(fast_ca_sat(env, 14, 64.0, 1500.0));
-  bench.gen.add(satellite(env, 4, 47.0));
+  // The main channel starts near sample 2,550, and its first dump needs a code epoch within the run
+  chb::gen::Satellite ca = satellite(env, 4, 47.0);
+  place_main_chip(env, ca, 2600, 1000.0);
+  bench.gen.add(ca);
   bench.bring_up();
   program_sub_step(env);
 
