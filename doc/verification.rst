@@ -976,12 +976,13 @@ detection at 45 dB-Hz, and with one Doppler bin it simulates 5.2 ms in about
 four minutes with coverage counters.
 
 We also ran ``wide_itf_wrap``, ``wide_index_wrap`` from both starts and
-``wide_itf`` on seeds 1 to 4 (``--seed``) on the harness with counters. All
-pass except ``wide_index_wrap`` on seed 2, which fails from both starts
-because channel 12 gives no dump. That main C/A channel starts on a satellite
-whose code phase is drawn from the seed, and on seed 2 its first code epoch
-falls at main sample 64,239, after the run ends at 55,489. This is a fault of
-the test's stimulus and not of the design, and the test's own seed passes.
+``wide_itf`` on seeds 1 to 4 (``--seed``) and on their own seeds, on the
+harness with counters. ``wide_index_wrap`` first failed on seed 2 from both
+starts, because its main C/A channel gave no dump. That satellite's code
+phase was drawn from the seed, and on seed 2 its first code epoch fell at
+main sample 64,239, after the run ends at 55,489. The test now places that
+code epoch shortly after the channel's start, as the other wide tests do,
+and ``wide_index_wrap`` passes from both starts on seeds 1 to 4 and its own.
 
 Index wrap
 ----------
