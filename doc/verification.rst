@@ -2162,3 +2162,61 @@ A data bit belongs to the stimulus and is not visible in the RTL, so
 which such an edge can fall inside, were closed. The tests
 ``data_bit_edge`` and ``loop_data_bit_edge`` place the edges and check the
 dumps against the model.
+
+Harness from a profile
+----------------------
+
+The default build's harness without counters is built in two steps
+(``TB_PROFILE=1`` in dv/tb/tb.mk). It is first compiled with GCC's profiling
+and runs four short tests, and is then compiled again from their profile. A
+failed profile run is printed in the harness's build output
+(build/tb/default-plain/harness.out) and does not stop the build, because
+the same test also runs on its own. We ran five of its tests on it and on the
+same harness built once, both at the same time on a busy shared machine, each
+as ``tb_top --test <name>``. Every result line was the same, as was the
+records digest of itf_latency, and the CPU time fell by 23 to 30%:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU seconds, built once
+     - CPU seconds, from the profile
+     - Less
+   * - acq_target
+     - 98.3
+     - 68.9
+     - 30%
+   * - itf_apply_traffic
+     - 49.6
+     - 35.2
+     - 29%
+   * - loop_all64
+     - 94.5
+     - 69.5
+     - 26%
+   * - itf_latency
+     - 88.3
+     - 65.9
+     - 25%
+   * - wide_mixed_load
+     - 44.9
+     - 34.6
+     - 23%
+
+A second pair of runs, on the harness rebuilt from a fresh profile, took 29%
+off itf_latency (92.5 to 65.5 CPU seconds) and 24% off wide_mixed_load (43.0
+to 32.7).
+
+With two jobs the harness took 1,223 CPU seconds and 929 s of wall time to
+build with its profile, of which the four profile runs, one after the other, took 292 s, and 389
+CPU seconds and 294 s without it. The two builds were::
+
+   make -j2 build/tb/default-plain/harness.status TB_VERILATOR_FLAGS='--verilate-jobs 2'
+   make -f dv/tb/tb.mk TB_DIR=build/tb/base-plain TB_COVERAGE= \
+     TB_BUILD_JOBS='--build-jobs 2' TB_VERILATOR_FLAGS='--verilate-jobs 2' build
+
+The 834 extra CPU seconds are repaid once the 105 runs of this harness take
+more than about 3,600 CPU seconds, which a complete CI run has not yet
+measured. The minimal build's harness without counters, with 17 runs, is
+built once. The four profile runs now go side by side.
