@@ -99,6 +99,12 @@ module chb_code_gen
   );
   assign g1_ahead = g1_reloads(i_ctx.rem, i_ctx.g1_left, i_cfg.short_cycle);
 
+  // The reload read is clamped to STEPS, as the LFSR choice below is. An advance past STEPS would
+  // read beyond g1_ahead, which the netlist may fill with any value, and the equivalence check of
+  // the layout then finds no proof.
+  logic [ADV_W-1:0] step_count;
+  assign step_count = i_advance > ADV_W'(STEPS) ? ADV_W'(STEPS) : i_advance;
+
   // MEMORY-CODE BUFFER
   assign fill_left = i_ctx.fill - FILL_W'(i_advance);
   assign chunk = i_mem_len >= CHUNK_LEN_W'(32) ? i_mem_data :
@@ -161,7 +167,7 @@ module chb_code_gen
       o_ctx.rem = rem_left;
     end
     o_ctx.g1_left = g1_left;
-    o_ctx.g1_reload = g1_ahead[i_advance+:STEPS];
+    o_ctx.g1_reload = g1_ahead[step_count+:STEPS];
 
     // memory-code chips
     // The buffer moves in Gold mode too, where nothing reads it, to spare the mode bit a fan-out.
