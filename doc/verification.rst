@@ -1894,27 +1894,27 @@ Every run in the table routed every net.
      - Proved
      - 106
    * - ``chb_time``
-     - 4df481d
+     - c76f8c6
      - 30
-     - 19,124
-     - 3,112
-     - 394.0 / 0
-     - 25.9 / 0
-     - 19,106
+     - 19,923
+     - 3,151
+     - 183.5 / 0
+     - 26.2 / 0
+     - 19,634
      - 0
      - Proved
-     - 69
+     - 145
    * - ``chb_code``
-     - 4df481d
+     - c76f8c6
      - 30
-     - 95,303
-     - 26,393
-     - 75.8 / 0
-     - 13.6 / 0
-     - 89,153
+     - 103,450
+     - 27,527
+     - 28.6 / 0
+     - 23.7 / 0
+     - 100,236
      - 0
      - Proved
-     - 194
+     - 493
    * - ``chb_itf``
      - acb9750
      - 30
@@ -1927,118 +1927,125 @@ Every run in the table routed every net.
      - Proved
      - 162
    * - ``chb_det``
-     - f173286
+     - a036e03
      - 30
-     - 43,755
-     - 16,048
-     - 233.7 / 0
-     - 14.0 / 0
-     - 42,547
+     - 45,447
+     - 16,244
+     - 236.2 / 0
+     - 20.7 / 0
+     - 44,596
      - 0
      - Proved
-     - 234
+     - 212
    * - ``chb_acq``
-     - 7ddde59
+     - a036e03
      - 30
-     - 48,496
-     - 32,060
-     - 264.4 / 0
-     - 17.5 / 0
-     - 38,192
+     - 47,785
+     - 32,234
+     - 290.0 / 0
+     - 18.9 / 0
+     - 40,016
      - 0
      - Proved
-     - 134
+     - 323
    * - ``chb_fft``
-     - a11719d
+     - c76f8c6
      - 30
-     - 355,394
-     - 107,807
-     - 70.1 / 0
-     - 5.1 / 0
-     - 355,914
+     - 288,216
+     - 102,176
+     - 276.3 / 0
+     - 11.0 / 0
+     - 280,934
      - 0
      - Proved
-     - 1,263
+     - 986
    * - ``chb_corr``
-     - 7ddde59
+     - a036e03
      - 30
-     - 151,539
-     - 22,726
-     - 286.1 / 0
-     - 19.1 / 0
-     - 156,423
+     - 150,850
+     - 22,647
+     - 339.2 / 0
+     - 21.0 / 0
+     - 155,192
      - 0
      - Proved
-     - 409
+     - 531
    * - ``chb_sched``
-     - 7ddde59
+     - a036e03
      - 30
-     - 267,815
-     - 33,429
-     - 34.7 / 0
-     - 18.7 / 0
-     - 266,286
+     - 276,223
+     - 34,321
+     - 27.1 / 0
+     - 20.3 / 0
+     - 273,957
      - 0
      - Proved
-     - 863
+     - 2,670
    * - ``chb_buf``
-     - 60502b3
+     - a036e03
      - 30
-     - 36,747
-     - 48,183
-     - 32.5 / 0
-     - 5.1 / 0
-     - 30,148
+     - 83,729
+     - 96,656
+     - 5.8 / 0
+     - 12.8 / 0
+     - 65,941
      - 0
      - Proved
-     - 139
+     - 672
    * - ``chb_loop``
-     - 75047a2
+     - a036e03
      - 30
-     - 194,110
-     - 34,510
-     - 39.1 / 0
-     - 17.4 / 0
-     - 194,419
+     - 202,066
+     - 35,226
+     - 86.6 / 0
+     - 17.1 / 0
+     - 201,594
      - 0
      - Proved
-     - 499
+     - 874
    * - ``chb_host``
-     - a11719d
+     - c76f8c6
      - 30
-     - 26,131
-     - 4,852
-     - 99.1 / 0
+     - 26,654
+     - 4,885
+     - 135.1 / 0
      - 26.0 / 0
-     - 26,720
+     - 27,000
      - 0
      - Proved
-     - 84
+     - 115
 
 Notes on the runs:
 
-* ``chb_fft`` met setup by 343.9 ps and missed hold by 0.3 ps in its first
-  run after the lookup register (20 ps hold margin, 265,456 cells). The run
-  in the table is on the final tree, with the rotators' new registers, at
-  the 30 ps margin.
-* ``chb_corr`` first ran at a 40 ps hold margin and stopped after the clock
-  tree, with the hold repair out of buffers at 60 percent of the instance
-  count. The run in the table is the second, at 30 ps.
-* ``chb_fe``, ``chb_time`` and ``chb_code`` first ran at a 40 ps hold
-  margin with the cap at 60 percent, and passed. The runs in the table are on
-  the final tree at the final setting. For ``chb_itf`` and ``chb_det`` the
-  final tree changes only assertions of a shared RAM wrapper, and adds a
-  queue module that they do not use.
-* The worst setup path of ``chb_code`` runs from input ``i_ss_chan`` to
-  output ``o_ss_sec_base`` without a register, so the port delays take 80%
-  of the period and the logic between them has 75.8 ps to spare.
-* In ``chb_buf`` the worst setup path is also from port to port, from
-  input ``i_corr_rd`` to output ``o_acq_rd_ready``, 32.5 ps to spare.
-* The worst setup path of ``chb_sched`` starts at input ``i_dump_evt`` and
-  ends in the channel state (``u_ctx.hold_word_r``), 34.7 ps to spare.
-* The worst setup path of ``chb_loop`` had 42.1 ps to spare from the reset
-  input ``i_rst_n`` in the run before the last loop-filter change, and
-  39.1 ps on the final tree.
+* The ten runs on a036e03 and c76f8c6 were made on two cores. ``chb_fe``
+  and ``chb_itf`` were laid out after the two units took their shared form,
+  and the other ten after the wide stream's last RTL change to them. ``chb_fft`` changed only
+  through the packages it reads (the code tag of its spectrum cache gained
+  the short cycle). Commit c76f8c6 changes only the code generator, so the
+  units laid out on a036e03 other than ``chb_code`` have the RTL of the
+  final tree.
+* The equivalence checks of ``chb_acq`` and ``chb_code`` first ended without
+  an answer (after 300 s and 1,109 s). A step read of the code generators
+  could pass the end of its array for advances that never occur, and the
+  check left those bits open in the RTL. Both reads are now clamped to the
+  last step, which changes nothing for a legal advance, and both units then
+  proved equal in 29 and 59 s.
+* ``chb_buf`` holds the two main rings and the wide ring, 64 RAM macros in
+  all, placed by the same flow as the others. The worst macro pin keeps
+  12.8 ps of hold at the fast corner (a wide bank) and 559.6 ps of setup at
+  the slow corner. The worst setup path runs from input ``i_word_vld`` into
+  the staging register, 5.8 ps to spare.
+* The worst setup paths of ``chb_code`` (input ``i_ss_vld`` to output
+  ``o_ss_gnt``, 28.6 ps), ``chb_sched`` (input ``i_overrun`` to output
+  ``o_overrun_stop``, 27.1 ps) and ``chb_host`` (input ``i_acq_rec`` to
+  output ``o_time_rec_ready``, 135.1 ps) run from port to port without a
+  register, so the port delays take 80% of the period.
+* ``chb_fft`` has 288,216 cells against 355,394 in release 1.0, nearly all
+  of the difference in hold buffers. The earlier build was not kept, so the
+  cause was not found.
+* ``chb_time`` is checked on both clocks, and its sample clock paths keep
+  701 ps of setup or more. Its equivalence and that of ``chb_fe`` run
+  without the control rule, so glitches and crossings are not checked there.
 
 Coverage
 --------
