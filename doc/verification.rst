@@ -1115,9 +1115,11 @@ testbenches. The RAM macros run on their models in syn/models.
   reset values of six registers and writes one back. A two-state run cannot
   show an unknown value, so this test carries the check that the design
   leaves reset with every control output known.
-* The top-level harness of dv/tb is built on the netlist in place of the RTL
-  and runs ``watermark_irq``. Yosys writes the cell models from the Liberty
-  functions of the slow corner, one assignment or register a cell. Every
+* The top-level harness of dv/tb is built once on the netlist in place of
+  the RTL and runs each test of ``GATE_TOP_TEST`` (``watermark_irq`` and
+  ``wide_rate_refused``), each with its own result line. Yosys writes the
+  cell models from the Liberty functions of the slow corner, one assignment
+  or register a cell. Every
   register and memory starts from a seeded random value, as in the RTL runs,
   and every record in memory is compared word by word with the model. The
   cover points of dv/cover and the synchronizer model of dv/sim bind to RTL
@@ -1130,7 +1132,11 @@ each channel closes a dump every 256 samples. It then lets both rings fill
 with reading paused until their watermark interrupts rise, and checks
 ``o_irq`` against ``IRQ_STATUS`` and ``IRQ_ENABLE`` over three passes. The
 tests on GPS C/A codes need a millisecond of samples or more for each dump,
-which is three to ten times as many cycles.
+which is three to ten times as many cycles. ``wide_rate_refused`` is the
+shortest test that runs wide channels. Its code rates of 2^30 + 1 and the
+largest word are refused as ``range`` on a wide start and update, and 2^30
+is accepted and tracks an L5 signal. ``wide_itf_wrap`` is
+shorter but needs the index-start hook of dv/sim, which binds to RTL.
 
 Verilator itself did not take the netlist. With the kit's cell models it
 had not finished verilating after 28 minutes at 8.8 GB, and with the Liberty
@@ -1138,9 +1144,9 @@ models after 20 minutes at 9.2 GB, both on a shared machine. Flattening the
 netlist in Yosys first ran out of memory at 14.6 GB. The simulator's
 Verilator front end builds the same harness from the same options instead.
 
-The figures below were measured on the netlist of commit b24ad4b, on eight
-cores shared with other jobs, so the wall times are long against the CPU
-times.
+The figures below were measured on the netlist of commit 5245516, on eight
+cores shared with other jobs, with ``make -j2 gate-test`` after ``make synth
+SYNTH_THREADS=3``. The harness build was the second on a changed netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1148,28 +1154,29 @@ times.
    * - Run
      - Target
      - Result
-   * - Synthesis of the default build, 4 threads
-     - ``make synth-build-default``
-     - 713,664 cells, 225 s CPU, 2.9 GB peak
-   * - Harness build on the netlist, 3 jobs
+   * - Synthesis of the default build, 3 threads
+     - ``make synth``
+     - 790,510 cells, 358 s CPU, 2.8 GB peak
+   * - Harness build on the netlist, 2 jobs
      - ``make gate-test``
-     - 5.5 and 10.5 minutes wall in two builds, 7.5 GB peak
+     - 316 s CPU, 2.1 minutes wall, 8.2 GB peak. The first build on an
+       earlier netlist took 285 s CPU, 5.6 minutes wall, 8.8 GB
    * - ``watermark_irq`` on the netlist
      - ``make gate-test``
      - PASS, 102 dumps and 16 epoch records, 345.8 us simulated
-       (138,325 core cycles), 389 to 397 s CPU and 10 to 14 minutes wall
-       in three runs, 35 MB peak
-   * - ``watermark_irq`` in RTL
-     - harness of ``make test``, run alone
-     - PASS, the same 102 dumps and 16 epoch records in 345.8 us simulated
-   * - ``quiesce_resume`` on the netlist, eight channels
-     - ``build/gate/top/tb_top --test quiesce_resume`` after ``make gate-test``
-     - PASS, 685 dumps, 20 epoch records and 469 drops as in RTL, 702.7 us
-       simulated (281,071 core cycles), 729 s CPU, 17 minutes wall, 35 MB
-       peak
+       (138,325 core cycles), 371 s CPU, 6.2 minutes wall, 41 MB peak
+   * - ``wide_rate_refused`` on the netlist
+     - ``make gate-test``
+     - PASS, 3 dumps as in RTL, 619.1 us simulated, 649 s CPU, 10.9
+       minutes wall, 41 MB peak
    * - Reset and register test
      - ``make gate-test``
-     - PASS, 22 s wall, 1.7 GB peak
+     - PASS
+
+Release 1.0's netlist also passed ``quiesce_resume`` (eight channels, 685
+dumps, 20 epoch records and 469 drops as in RTL, 702.7 us simulated, 729 s
+CPU), run by hand as ``build/gate/top/tb_top --test quiesce_resume`` after
+``make gate-test``. It was not run on this tree's netlist.
 
 Formal proofs
 -------------
