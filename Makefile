@@ -343,7 +343,7 @@ build/tb/%/harness.status: FORCE
 
 # The same harness without the coverage counters, which run about 2.7 times as fast. The default
 # build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs about
-# two more builds, which its 105 runs are to repay (README.rst), so the minimal build's is not.
+# two more builds, which its 105 runs are to repay (doc/verification.rst), so the minimal build's is not.
 PLAIN_PROFILE_default := 1
 
 build/tb/%-plain/harness.status: FORCE
