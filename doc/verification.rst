@@ -2231,6 +2231,8 @@ CPU seconds and 294 s without it. The two builds were::
      TB_BUILD_JOBS='--build-jobs 2' TB_VERILATOR_FLAGS='--verilate-jobs 2' build
 
 The 834 extra CPU seconds are repaid once the 105 runs of this harness take
-more than about 3,600 CPU seconds, which a complete CI run has not yet
-measured. The minimal build's harness without counters, with 17 runs, is
+more than about 3,600 CPU seconds. In a complete ``.ci/run`` on eight cores
+they took 6,960 s together by their result lines, and the harness was ready
+859 s into the run, 283 s after the default build's harness with counters.
+A complete run without the profile was not made for comparison. The minimal build's harness without counters, with 17 runs, is
 built once. The four profile runs now go side by side.
