@@ -391,6 +391,21 @@ module tb;
     starve_retire = {tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0, tree_draw(3) == 0};
   endtask
 
+  // TRACKED WIDE WORD READS
+  // The wrapper tracks one word per reset, and a wide word leaves the window once eight more
+  // entries are written, so plain draws read the tracked wide word only a few times in a run and
+  // on some seeds never. A quarter of the wide reads drawn while it lies in their band are aimed
+  // at it. Their choice comes from a generator of its own, as the tree's inputs do, so every
+  // other input keeps its draws.
+  logic        aim_seeded = 1'b0;
+  logic [63:0] aim_rng;
+  logic        aim_tracked;
+
+  function automatic int unsigned aim_draw(input int unsigned high);
+    aim_rng = xorshift(aim_rng);
+    return aim_rng[63:32] % (high + 1);
+  endfunction
+
   initial begin
     #0.5;
     forever begin
@@ -401,12 +416,22 @@ module tb;
         wide_main_word[part/4][part%4*32+:32] = $urandom;
         wide_word[part/4][part%4*32+:32] = $urandom;
       end
+      if (!aim_seeded) begin
+        aim_rng    = xorshift({wide_main_word[0][31:0], wide_main_word[1][31:0]} | 64'd1);
+        aim_seeded = 1'b1;
+      end
+      aim_tracked = u_ring_wide.pick_live_r && u_ring_wide.pick_stream_r == STREAM_WIDE
+          && widx_t'(wide_wr_word2 + widx_t'(6) - u_ring_wide.pick_index_r) <= widx_t'(31);
+
       wide_read = 2'($urandom);
       for (int reader = 0; reader < 2; reader++) begin
         wide_stream[reader] = $urandom_range(15) == 0 ? 2'd3 : 2'($urandom_range(2));
         wide_run[reader] = $urandom_range(7) == 0 ? RING_RUN_W'($urandom) : wide_run_now;
         if (wide_stream[reader][1]) begin
           wide_word_idx[reader] = wide_wr_word2 - widx_t'($urandom_range(31)) + widx_t'(6);
+          if (wide_stream[reader] == STREAM_WIDE && aim_tracked && aim_draw(3) == 0) begin
+            wide_word_idx[reader] = u_ring_wide.pick_index_r;
+          end
         end else begin
           wide_word_idx[reader] = wide_wr_word - widx_t'($urandom_range(15)) + widx_t'(3);
         end
