@@ -1693,8 +1693,8 @@ clock. Their inputs come from a generator of the testbench's own, drawn in
 the wide ring's process, because a process of their own or any further
 draw from the simulator's generator changed the stimulus of every other
 wrapper. With it the other wrappers see exactly the stimulus they saw
-before on every seed. On each of the 98 seeds of 1 to 100 that pass
-(``make formal-sim``), the choice wrapper sees 19,456 to 19,815
+before on every seed. On each of seeds 1 to 100 (``make formal-sim``), the
+choice wrapper sees 19,456 to 19,815
 candidates, 7,734 to 8,065 of them with a main and a wide channel both
 runnable. The wait wrapper sees 316 to 651 watched channels chosen, 6 to
 37 of them after choices of others, and the longest wait is three choices
@@ -1827,12 +1827,53 @@ first. The random stimulus now resets at about one cycle in 100 while the
 writer stands at its last word (one in 800 otherwise), which cuts that time
 to about a tenth. It sends overrun reports at about one cycle in 150 to the
 first channel with a run in the correlator, and the run fails when no
-overrun stop was seen. Seeds 1 to 100 pass, each with at least 2 stops, 9
-overrun stops and 2 pairs of updates applied in turn, but for seeds 34 and
-65. On those two the wide ring's wrapper passed no read of its tracked
-wide word (about 3,000 wide reads passed and 1,850 of overwritten words
-failed), so the run fails its count. The same two seeds fail so without
-the candidate tree wrappers.
+overrun stop was seen.
+
+Seeds 34 and 65 still failed. On those two the wide ring's wrapper passed
+no read of its tracked wide word (about 3,000 wide reads passed and 1,850
+of overwritten words failed), so the run failed its count, and seeds 1, 2
+and 3 passed only 2 or 3 such reads. The wrapper tracks one word per reset
+(about one in 400 cycles), and a wide word leaves the window once eight
+more entries are written, so the tracked wide word is seldom in the band
+that the wide reads are drawn from (25 words below ``RING2_WR_WORD`` to 6
+above it). While it lies in that band, a quarter of the wide reads are now
+aimed at it. That choice is drawn from a generator of the testbench's own,
+as the tree inputs are, so every other input keeps its draws. On seeds 1,
+2 and 3 every count but the wide ring's is unchanged, and they pass 27 to
+29 reads of the tracked wide word. The check and its floor (at least one
+such read) are as before.
+
+We ran seeds 1 to 100 two at a time (``make -j2 formal-sim
+FORMAL_SIM_SEEDS="1 2 ... 100"``) on the final stimulus, and every seed
+passed. The runs had these extremes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count in the run's summary
+     - Fewest
+     - Most
+   * - Passed reads of the wide ring's tracked wide word
+     - 18
+     - 56
+   * - Passed reads of the main ring's tracked word
+     - 6
+     - 40
+   * - Stops applied
+     - 2
+     - 14
+   * - Overrun stops
+     - 9
+     - 32
+   * - Pairs of tracked updates applied in turn
+     - 2
+     - 15
+
+A seed took 8.05 s of CPU on average in that run (4.9 to 12.6 s) on the
+shared machine. Ten runs of the old stimulus (seeds 1, 2, 3, 34 and 65,
+twice each) averaged 8.18 s, and the same ten of the new one 8.34 s, each
+run beside its pair. The aimed reads cost no time that the machine's
+spread would show.
 
 Layout
 ------
