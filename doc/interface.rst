@@ -1852,6 +1852,9 @@ Acquisition result record (type 0x03, ``10 + D`` words for ``D`` dwells run):
    * - 1
      - 47:0
      - ``C0``
+   * - 1
+     - 49:48
+     - stream of the search, ``ACQ_CODE.stream`` of the request
    * - 2
      - 45:0
      - code phase ``phi0`` at ``C0``, 14.32 chips
@@ -1922,8 +1925,10 @@ zero unless the judge accepted the start. The search fields (word 2 to 6 and
 word 3 bits 38:0) are set once the search's verdict is reached, a dwell word
 and the dwell counts once that dwell's verdict is reached, and ``detected``
 once the detection is decided. Fields a search did not reach before an error
-are zero. The sequence number is filled in by the ring writer, so word 0 of
-``ACQ_RESULT`` reads it as 0.
+are zero. Word 1 (``C0`` and the stream) is taken from the request at the
+start, so it is filled in every record, whatever the end of the search or the
+judge's outcome of the handoff. The sequence number is filled in by the ring
+writer, so word 0 of ``ACQ_RESULT`` reads it as 0.
 
 Loop record (type 0x05, 4 words), written directly after the dump record it
 was computed from: header bits 53:48 channel, 57:54 generation, 58 phase

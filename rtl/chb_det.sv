@@ -497,7 +497,7 @@ module chb_det
     };
     head = '0;
     head[0] = header;
-    head[1] = 64'(i_req.cap_idx);
+    head[1] = 64'({i_req.stream, i_req.cap_idx});
     if (search_done_r) begin
       head[2] = 64'({search_peak_r.bin, search_peak_r.phase, phase0_r});
       head[3] = 64'({dwells_r, passed_r, 1'b0, search_above_r, search_peak_r.dopp, dopp_rate_r});
@@ -597,6 +597,10 @@ module chb_det
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+
+  // Word 1 and the handoff read the request at the end of the search, aborted or not.
+  request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != ST_IDLE |=> $stable(i_req));
 
   verdict_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict.vld |=> !o_verdict.vld);

@@ -561,4 +561,12 @@ static inline unsigned chb_epoch_entry_stream(uint64_t word0, uint64_t word2)
                     (((word2 >> CHB_EPOCH_STREAM1_SHIFT) & 1u) << 1));
 }
 
+/* Acquisition result record word 1 bits 49:48 */
+#define CHB_ACQ_REC_STREAM_SHIFT    48
+#define CHB_ACQ_REC_STREAM_MASK     0x3u
+static inline unsigned chb_acq_rec_stream(uint64_t word1)
+{
+  return (unsigned)(word1 >> CHB_ACQ_REC_STREAM_SHIFT) & CHB_ACQ_REC_STREAM_MASK;
+}
+
 #endif
