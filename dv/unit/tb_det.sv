@@ -210,6 +210,8 @@ module tb;
   int hand_seen = 0;
   int wide_hands = 0;  // handoffs of wide searches
   int wrapped_hands = 0;  // of those, S_h past 2^48 and C0 before it
+  int stream_records[4];  // records by stream
+  int stream_error_records = 0;  // records of an error on stream 1 or 2
   arm_t hand_seen_arm;
 
   always @(posedge i_clk) begin
@@ -470,7 +472,7 @@ module tb;
     expected.push_back({4'(hand_seen != 0 ? outcome : 0), 4'(error), detected, armed,
                         6'(hand_seen != 0 ? i_req.hand_chan : 0), 16'd0, 12'd0,
                         12'(10 + dwells), 8'h03});
-    expected.push_back(64'(i_req.cap_idx));
+    expected.push_back({14'd0, 2'(i_req.stream), 48'(i_req.cap_idx)});
     if (error == 0 || abort_row >= ABORT_DWELL) begin
       expected.push_back({4'd0, 12'(peak_bin), 2'(peak_phase), 46'(phase0)});
       expected.push_back({16'd0, 4'(dwells), 4'(passed), 1'b0, search_above, 6'(peak_dopp),
@@ -504,6 +506,8 @@ module tb;
       if (i_req.stream == STREAM_WIDE && sh < 64'(i_req.cap_idx)) wrapped_hands++;
       check("hand phase", longint'(hand_seen_arm.start.code_phase), phih);
     end
+    stream_records[i_req.stream]++;
+    if (error != 0 && i_req.stream != 0) stream_error_records++;
     check("exclusion", longint'(dut.excl_r), longint'(excl_eff));
     check("handoff offered", longint'(hand_seen),
           longint'(error == 0 && detected && hand_en ? 1 : 0));
@@ -591,6 +595,12 @@ module tb;
     if (wide_hands == 0 || wrapped_hands == 0) begin
       $display("ERROR: %0d wide handoffs, %0d of them past the end of the index", wide_hands,
                wrapped_hands);
+      errors++;
+    end
+    $display("records of streams 0, 1 and 2: %0d, %0d, %0d, errors on stream 1 or 2 %0d",
+             stream_records[0], stream_records[1], stream_records[2], stream_error_records);
+    if (stream_records[1] == 0 || stream_records[2] == 0 || stream_error_records == 0) begin
+      $display("ERROR: the stream field was not seen on stream 1, stream 2 and an error");
       errors++;
     end
     if (saturated_dwells == 0) begin
