@@ -256,8 +256,14 @@ builds.
        10,229 and at chip 0, each where the sky passes that chip, then
        several periods of tracking. Generic pairs with ``SC`` of 1 and 100,
        ``SC = L`` and ``SC > L``, and a 16,383-chip code without a short
-       cycle. An idle channel starts in the past just before chip 8,190 and
-       is primed while the writer moves on. ``CH_CFG`` reads back with its
+       cycle. The channel at chip 8,190 is stopped 1,000 samples after one
+       of its code epochs and started again just before chip 8,190 ahead of
+       that epoch, as soon as the run that holds the stop is chosen, so the
+       samples between run again in the new generation. An idle channel
+       takes the same start, and the new generation's dumps must equal the
+       idle channel's in every word but the header and the noise tap. The
+       overlap lies between two measurement epochs, because a start before a
+       completed epoch is refused. ``CH_CFG`` reads back with its
        ``short`` field. A search of a C/A pair whose ``G1`` restarts every
        600 chips, followed by searches with ``SC`` of 0, 1,023 and 0 again,
        checks the code row and the cache tag: the second of these misses

@@ -23,6 +23,9 @@ int64_t floor_mod(int64_t a, int64_t b) {
 
 int sext4(int v) { return (v & 8) ? (v | ~15) : (v & 15); }
 
+// End of the samples advance_to(last) covers, in the session's stream
+uint64_t stream_end(const Session& s, uint64_t last) { return s.start.stream == kStreamWide ? 2 * last + 2 : last + 1; }
+
 }  // namespace
 
 // CHANNEL
@@ -193,6 +196,13 @@ void ChannelModel::process(const Session& s, uint64_t n, std::map<uint64_t, Comm
   }
 }
 
+// A later start that already has samples to run
+bool ChannelModel::taken_over(uint64_t last) const {
+  for (size_t k = proc_ + 1; k < sessions.size(); ++k)
+    if (!sessions[k].cancelled) return sessions[k].start.idx < stream_end(sessions[k], last);
+  return false;
+}
+
 void ChannelModel::advance(uint64_t last) {
   while (proc_ < sessions.size()) {
     const Session& s = sessions[proc_];
@@ -203,7 +213,13 @@ void ChannelModel::advance(uint64_t last) {
     }
     if (!started_) init(s);
     bool wide = s.start.stream == kStreamWide;
-    uint64_t end = std::min(wide ? 2 * last + 2 : last + 1, s.stop);
+    uint64_t end = std::min(stream_end(s, last), s.stop);
+
+    // A start before this session's stop runs only after the stop, so the design writes every
+    // dump of this generation first. Run this session through its stop now, ahead of last, so
+    // that the new generation's dumps through last are not held back behind it. A loop register
+    // write that the harness holds for a cut inside this stretch reaches it too late.
+    if (s.stop != kNever && end < s.stop && taken_over(last)) end = model_.prepare(s.start.stream, s.stop);
     if (next_ < end) {
       auto upd = s.updates.lower_bound(next_);
       std::map<uint64_t, uint64_t>::const_iterator ep =
@@ -270,6 +286,7 @@ void Model::fe_start(bool real_if, uint32_t if_step, uint64_t first_index) {
   epochs_.clear();
   epoch_at_.clear();
   epoch_at_wide_.clear();
+  epochs_to_ = 0;
   epoch_step_ = EpochStepper(epoch_cfg_);
   for (auto& c : ch_) c->reset_run();
 }
@@ -364,7 +381,7 @@ void Model::set_epochs(const EpochConfig& cfg, bool enable) {
   epoch_en_ = enable;
   epoch_step_ = EpochStepper(cfg);
   // epochs already latched stay; later ones follow the new settings
-  while (enable && epoch_step_.sample() < advanced_) epoch_step_.next();
+  while (enable && epoch_step_.sample() < std::max(advanced_, epochs_to_)) epoch_step_.next();
 }
 
 bool Model::epoch(uint64_t k, Epoch& out) const {
@@ -372,6 +389,28 @@ bool Model::epoch(uint64_t k, Epoch& out) const {
   if (it == epochs_.end()) return false;
   out = it->second;
   return true;
+}
+
+void Model::open_epochs(uint64_t last) {
+  while (epoch_en_ && epoch_step_.sample() <= last) {
+    Epoch& e = epochs_[epoch_step_.k()];
+    e.k = epoch_step_.k();
+    e.sample = epoch_step_.sample();
+    epoch_at_[e.sample] = e.k;
+    epoch_at_wide_[2 * e.sample] = e.k;
+    epoch_step_.next();
+  }
+  epochs_to_ = std::max(epochs_to_, last + 1);
+}
+
+uint64_t Model::prepare(uint32_t stream, uint64_t end) {
+  bool wide = stream == kStreamWide;
+  uint64_t main_end = wide ? (end + 1) / 2 : end;
+  if (main_end == 0) return 0;
+  fe_run_to(main_end - 1);
+  main_end = std::min(main_end, fe_done_);
+  if (main_end) open_epochs(main_end - 1);
+  return wide ? std::min(end, 2 * main_end) : main_end;
 }
 
 void Model::advance_to(uint64_t last) {
@@ -383,24 +422,27 @@ void Model::advance_to(uint64_t last) {
     if (fe_done_ == 0) return;
     last = fe_done_ - 1;
   }
-  while (epoch_en_ && epoch_step_.sample() <= last) {
-    Epoch& e = epochs_[epoch_step_.k()];
-    e.k = epoch_step_.k();
-    e.sample = epoch_step_.sample();
-    epoch_at_[e.sample] = e.k;
-    epoch_at_wide_[2 * e.sample] = e.k;
-    epoch_step_.next();
-  }
+  open_epochs(last);
   for (auto& c : ch_) c->advance(last);
   advanced_ = std::max(advanced_, last + 1);
 }
 
 std::vector<Dump> Model::take_dumps() {
-  std::vector<Dump> out(dumps_.begin(), dumps_.end());
+  // A channel restarted before its stop closes dumps out of sample order, and they keep the
+  // order in which they were closed
+  std::vector<std::pair<uint64_t, Dump>> keyed;
+  std::array<uint64_t, kChannels> latest{};
+  for (const Dump& d : dumps_) {
+    uint64_t& key = latest[d.channel & 63];
+    key = std::max(key, d.epoch_sample);
+    keyed.push_back({key, d});
+  }
   dumps_.clear();
-  std::stable_sort(out.begin(), out.end(), [](const Dump& a, const Dump& b) {
-    return a.epoch_sample != b.epoch_sample ? a.epoch_sample < b.epoch_sample : a.channel < b.channel;
+  std::stable_sort(keyed.begin(), keyed.end(), [](const auto& a, const auto& b) {
+    return a.first != b.first ? a.first < b.first : a.second.channel < b.second.channel;
   });
+  std::vector<Dump> out;
+  for (const auto& k : keyed) out.push_back(k.second);
   return out;
 }
 

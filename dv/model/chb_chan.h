@@ -61,6 +61,7 @@ class ChannelModel {
 
  private:
   void init(const Session& s);
+  bool taken_over(uint64_t last) const;
   void process(const Session& s, uint64_t n, std::map<uint64_t, Command>::const_iterator& upd,
                std::map<uint64_t, uint64_t>::const_iterator& ep);
   void close(const Session& s, uint64_t n, uint32_t int_len, int32_t carr_rate, uint32_t code_rate);

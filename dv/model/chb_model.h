@@ -563,7 +563,8 @@ class Model {
   void advance_to(uint64_t last_sample);
   uint64_t advanced() const { return advanced_; } // next sample to process
 
-  // Dumps produced so far, in order of closing sample then channel
+  // Dumps produced so far, in order of closing sample then channel. A channel restarted at a
+  // sample before its stop gives every dump of the old generation ahead of the new one's.
   std::vector<Dump> take_dumps();
   const std::deque<Dump>& pending_dumps() const { return dumps_; }
   ChannelView channel(int ch) const;
@@ -581,6 +582,9 @@ class Model {
  private:
   friend class ChannelModel;
   void fe_run_to(uint64_t last_sample);
+  void open_epochs(uint64_t last_sample);
+  // Front end and epochs made ready for a stream's samples below end; returns how far they reach
+  uint64_t prepare(uint32_t stream, uint64_t end);
   void loop_dump(Session& session, const Dump& dump);
 
   BuildConfig build_;
@@ -600,6 +604,7 @@ class Model {
   bool epoch_en_ = false;
   EpochConfig epoch_cfg_;
   EpochStepper epoch_step_;
+  uint64_t epochs_to_ = 0; // epochs before this main sample are opened
   std::map<uint64_t, Epoch> epochs_;
   std::deque<Dump> dumps_;
   std::map<uint64_t, uint64_t> epoch_at_; // sample to k

@@ -671,6 +671,109 @@ void test_channel_view() {
   check(ok && m.take_dumps().empty() && m.errors().empty(), "channel_view_states");
 }
 
+// A channel started again at a sample before its pending stop: the old generation runs through
+// its stop, then the new one from its own start, and each matches a channel run alone. The new
+// generation's dumps through the sample the model has reached are out before it reaches the stop.
+void test_restart_before_stop(uint32_t stream) {
+  const uint64_t seed_restart = 0x5e570001;
+  const bool wide = stream == kStreamWide;
+  const uint64_t scale = wide ? 2 : 1;  // channel samples per main sample
+  const uint64_t edges = 40000;
+  std::mt19937_64 rng(seed_restart);
+  std::vector<int8_t> in_i, in_q;
+  for (uint64_t n = 0; n < 2 * edges; ++n) {
+    in_i.push_back(int8_t(int(rng() % 81) - 40));
+    in_q.push_back(int8_t(int(rng() % 81) - 40));
+  }
+
+  auto make = [&](Model& m) {
+    m.fe_start(false, 0);
+    for (uint64_t n = 0; n < edges; ++n) {
+      int8_t i[2] = {in_i[n], in_q[n]}, q[2] = {in_q[n], in_i[n]};
+      m.fe_input(i, q, &in_i[2 * n], &in_q[2 * n]);
+    }
+    EpochConfig ec;
+    ec.first = 17000;
+    ec.per_int = 5000;
+    m.set_epochs(ec, true);
+    ChannelConfig cfg;
+    cfg.set_gps_ca(5);
+    m.set_channel_config(3, cfg);
+    m.set_channel_config(4, cfg);
+  };
+  auto start = [&](uint64_t idx) {
+    Command c = start_command(3, scale * idx, 64);
+    c.stream = stream;
+    c.code_rate = 1u << 28;  // period 1,024 samples
+    c.carr_rate = 0x01234567;
+    return c;
+  };
+  Command stop;
+  stop.op = kOpStop;
+  stop.channel = 3;
+  stop.idx = scale * 20000;
+  const BuildConfig build{2, false, false, true};
+
+  // Old generation alone, new generation alone
+  Model old_only(build), new_only(build);
+  make(old_only);
+  make(new_only);
+  old_only.accept(start(100));
+  old_only.accept(stop);
+  old_only.advance_to(edges - 1);
+  std::vector<Dump> old_dumps = old_only.take_dumps();
+  new_only.accept(start(12000));
+  new_only.advance_to(edges - 1);
+  std::vector<Dump> new_dumps = new_only.take_dumps();
+
+  // Both on one channel, with a second channel running throughout
+  Model m(build);
+  make(m);
+  m.accept(start(100));
+  Command steady = start_command(4, 50, 64);
+  steady.code_rate = 1u << 28;
+  m.accept(steady);
+  m.accept(stop);
+  m.advance_to(11000);
+  m.accept(start(12000));
+  m.advance_to(16000);
+  std::vector<Dump> early = m.take_dumps();
+  bool timely = false;
+  for (const Dump& d : early) timely = timely || (d.channel == 3 && d.generation == 2);
+  for (const Dump& d : new_dumps)
+    if (d.epoch_sample <= scale * 16001 && d.epoch_sample >= scale * 12000)
+      timely = timely && std::count_if(early.begin(), early.end(), [&](const Dump& x) {
+                           return x.channel == 3 && x.generation == 2 && x.epoch_sample == d.epoch_sample;
+                         }) == 1;
+  m.advance_to(edges - 1);
+  std::vector<Dump> all = early;
+  for (const Dump& d : m.take_dumps()) all.push_back(d);
+
+  std::vector<Dump> mine, other;
+  for (const Dump& d : all) (d.channel == 3 ? mine : other).push_back(d);
+  bool same = mine.size() == old_dumps.size() + new_dumps.size() && !new_dumps.empty();
+  for (size_t k = 0; same && k < mine.size(); ++k) {
+    Dump want = k < old_dumps.size() ? old_dumps[k] : new_dumps[k - old_dumps.size()];
+    if (k >= old_dumps.size()) want.generation = 2;
+    same = mine[k].generation == want.generation && mine[k].epoch_sample == want.epoch_sample &&
+           mine[k].seq == want.seq && mine[k].first == want.first && mine[k].code_periods == want.code_periods &&
+           mine[k].acc == want.acc;
+  }
+  bool ordered = !other.empty();
+  for (size_t k = 1; k < other.size(); ++k) ordered = ordered && other[k].epoch_sample > other[k - 1].epoch_sample;
+
+  // The epoch inside the overlap holds the new generation's latch
+  Epoch both, alone;
+  bool latch = m.epoch(0, both) && new_only.epoch(0, alone) && both.sample == 17000 && both.entry[3].valid &&
+               both.entry[3].generation == 2 && both.entry[3].code_phase == alone.entry[3].code_phase &&
+               both.entry[3].carr_phase == alone.entry[3].carr_phase;
+  std::string name = wide ? "restart_before_stop_wide" : "restart_before_stop";
+  check(timely, name + "_dumps_in_time");
+  check(same, name + "_generations_in_order", fmt("%g dumps, %g and %g alone", mine.size(), old_dumps.size(),
+                                                  new_dumps.size()));
+  check(ordered && latch && m.errors().empty(), name + "_other_channel_and_latch");
+}
+
 // COMMAND JUDGE
 
 void test_judge() {
@@ -1497,6 +1600,8 @@ int main() {
   test_latch_validity();
   test_update_on_epoch();
   test_channel_view();
+  test_restart_before_stop(0);
+  test_restart_before_stop(kStreamWide);
   test_judge();
   test_index_wrap();
   test_records();

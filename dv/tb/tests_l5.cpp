@@ -241,20 +241,62 @@ TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
     expect_outcome(env, issue(bench, cmd), chb::kAccepted, strf("generic SC %u", g.short_cycle).c_str());
     at += 2 + 2 * env.rand(20);
   }
-  bench.set_epochs(epochs_1ms(env, now + 40000), true);
+  chb::EpochConfig epochs = epochs_1ms(env, now + 40000);
+  bench.set_epochs(epochs, true);
   bench.release(now);
-  bench.run_to(now + run_samples(env, 3.0));
+  bench.run_to(now + run_samples(env, 2.0));
 
-  // An idle channel starts in the past just before the reload, primed while the writer moves on
-  uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
-  uint64_t newest = bench.now() - 16 * 200;
-  uint64_t oldest = std::max(bench.now() - 16 * 3800, done + 32);
-  uint64_t past = oldest < newest ? sample_at_chip(bench, 0, oldest, 8189.5, newest - oldest) : ~0ull;
-  chb::Command redo = start_l5(bench, 13, 0, past == ~0ull ? odd(oldest + 16 * 100) : past, 1, 1);
-  if (past != ~0ull) redo.code_phase = 8190 * one - 0x80000000u;
-  expect_outcome(env, issue(bench, redo), chb::kAccepted, "start in the past before chip 8,190");
-  env.note(strf("start in the past at %llu, %llu samples behind, chip phase 0x%llx", (unsigned long long)redo.idx,
-                (unsigned long long)(bench.now() - redo.idx), (unsigned long long)redo.code_phase));
+  // Channel 6 stops 1,000 samples after its code epoch X and is started again before X, just
+  // before the reload. The start must fall after the last measurement epoch and be judged
+  // before the next one completes, so both epochs are kept outside the overlap.
+  uint64_t from = bench.now() + 4000;
+  uint64_t x = from;
+  while (!bench.track(6).epoch_at(x) && x < from + 80000) x++;
+  env.check(bench.track(6).epoch_at(x), "harness: no code epoch of channel 6");
+  uint64_t before = 0, after = 0;
+  for (uint64_t k = 0; after < x; k++) {
+    before = after;
+    after = chb::EpochStepper::sample_of(epochs, k);
+  }
+  uint64_t stop = after > x + 3500 ? odd(x + 1000) : odd(std::max(before + 1000, after - 2500));
+  uint64_t earliest = std::max(before + 64, x > 16 * 3700 ? x - 16 * 3700 : 0);
+  uint64_t restart_at = sample_at_chip(bench, 0, earliest, 8189.5, x - earliest);
+  bool at_reload = restart_at != ~0ull;
+  if (!at_reload) restart_at = odd(earliest);
+  env.note(strf("channel 6: code epoch at %llu, measurement epochs at %llu and %llu, stop at %llu, start at %llu%s",
+                (unsigned long long)x, (unsigned long long)before, (unsigned long long)after,
+                (unsigned long long)stop, (unsigned long long)restart_at, at_reload ? " before chip 8,190" : ""));
+  expect_outcome(env, issue(bench, Bench::stop_at(6, stop)), chb::kAccepted, "stop of chip 8,190");
+
+  // Start as soon as the run that holds the stop is chosen, trying from four words before it.
+  // Until then the channel is not stopping and the start is refused as state. The old dump at X
+  // is read first, because the phase arithmetic of the harness follows the latest start.
+  auto ready = [&] {
+    const std::vector<Record>& dumps = bench.design_dumps(6);
+    bool old_read = stop < x || (!dumps.empty() && bench.record_sample(dumps.back()) >= x);
+    return old_read && env.ring_wr_word() + 4 >= stop / 16;
+  };
+  bench.run_to(stop - 16 * 40);
+  for (int k = 0; k < 4000 && !ready(); k++) bench.run_cycles(50);
+  env.check(ready(), "harness: the ring never reached the stop of channel 6");
+  chb::Command restart = start_l5(bench, 6, 0, restart_at, 1, 1);
+  if (at_reload) restart.code_phase = 8190 * one - 0x80000000u;
+  unsigned refused = 0;
+  uint32_t outcome = issue(bench, restart);
+  while (outcome == chb::kState && refused < 400) {
+    refused++;
+    bench.run_cycles(20);
+    outcome = issue(bench, restart);
+  }
+  expect_outcome(env, outcome, chb::kAccepted, "start before the pending stop");
+  const uint32_t generation = bench.model.channel(6).generation;
+
+  // An idle channel takes the same start, primed while the writer moves on
+  chb::Command idle = restart;
+  idle.channel = 13;
+  expect_outcome(env, issue(bench, idle), chb::kAccepted, "start in the past on an idle channel");
+  env.note(strf("start %llu samples behind, %llu before the stop, after %u refusals as state",
+                (unsigned long long)(bench.now() - restart_at), (unsigned long long)(stop - restart_at), refused));
   bench.run_to(bench.now() + run_samples(env, 1.5));
 
   // The acquisition code row takes ACQ_SHORT, and the cache tags it as written: SC of 0 and of
@@ -278,6 +320,24 @@ TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
   for (const Case& c : cases)
     env.check(bench.dumps_seen(c.ch) >= 2, strf("channel %d (%s): fewer than two dumps", c.ch, c.what));
   env.check(bench.dumps_seen(13) >= 1, "channel 13 (start in the past): no dump");
+
+  // The new generation runs the overlap again, and matches the idle channel but for the noise tap
+  std::map<uint64_t, const Record*> alone;
+  for (const Record& r : bench.design_dumps(13)) alone[r.data[1] & chb::kIndexMask] = &r;
+  unsigned again = 0, matched = 0;
+  for (const Record& r : bench.design_dumps(6)) {
+    if (((r.data[0] >> 54) & 15) != generation) continue;
+    uint64_t sample = bench.record_sample(r);
+    again += sample < stop;
+    auto twin = alone.find(r.data[1] & chb::kIndexMask);
+    bool same = twin != alone.end();
+    for (int w = 2; same && w <= 8; w++) same = r.data[w] == twin->second->data[w];
+    env.check(same, strf("channel 6 dump at %llu differs from channel 13's", (unsigned long long)sample));
+    matched += same;
+  }
+  env.check(matched >= 1 && (stop < x || again >= 1),
+            strf("channel 6: %u dumps of the new generation match channel 13, %u of them before the stop", matched,
+                 again));
   report(env, bench);
 }
 
