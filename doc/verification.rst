@@ -886,8 +886,9 @@ The self-tests check the new arithmetic against separate computations:
   with whole histories of ``g``, the step shift and ``F`` per pair, over
   40,000 samples with two tones, pulses, a change of step shift and a notch
   disabled for a while;
-* the two-bit stream fields of ``CMD_CODE``, ``ACQ_CODE``, the dump record
-  and the epoch entry, the ``stream`` refusal with and without ``HAS_WIDE``,
+* the two-bit stream fields of ``CMD_CODE``, ``ACQ_CODE``, the dump record,
+  the epoch entry and the acquisition result record (word 1, with every
+  error code and on a search ended before its verdict), the ``stream`` refusal with and without ``HAS_WIDE``,
   the wide ``start_old`` and ``start_epoch`` limits and the wide ``old``
   limit of a search;
 * a wide channel on a tone latches at ``2E``, a loop-owned wide channel arms

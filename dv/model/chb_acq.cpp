@@ -485,7 +485,7 @@ std::vector<uint64_t> AcqResult::record(uint32_t ring_seq, uint64_t origin) cons
                       (uint32_t(detected) << 7) | ((error & 15) << 8) | ((hand_tried ? hand_outcome & 15 : 0) << 12);
   w[0] = record_header(kRecAcq, uint32_t(w.size()), ring_seq, specific);
   origin = stream_origin(stream, origin);
-  w[1] = (origin + c0) & kIndexMask;
+  w[1] = ((origin + c0) & kIndexMask) | (uint64_t(stream & 3) << 48);
   if (searched) {
     w[2] = (phi0 & ((uint64_t(1) << 46) - 1)) | (uint64_t(pk_phase & 3) << 46) | (uint64_t(pk_bin & 0xFFF) << 48);
     w[3] = uint64_t(uint32_t(pk_rate)) | (uint64_t(pk_dopp & 0x3F) << 32) | (uint64_t(above) << 38) |

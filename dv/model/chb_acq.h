@@ -231,7 +231,7 @@ struct AcqDwell {
 
 struct AcqResult {
   uint32_t error = kAcqErrNone;
-  uint32_t stream = 0;  // the searched stream: C0 and S_h are in its index
+  uint32_t stream = 0;  // the searched stream, in word 1 of every record: C0 and S_h are in its index
   uint64_t c0 = 0;
   bool searched = false;  // every row of the search done
   uint32_t pk_bin = 0, pk_phase = 0, pk_dopp = 0;

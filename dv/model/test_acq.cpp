@@ -1220,7 +1220,48 @@ void test_wide_search() {
   err = std::min(err, double(gen::kL5Chips) - err);
   check(err < 0.4, "wide_l5_handoff_phase", fmt("%.3f chips off", err));
   std::vector<uint64_t> w = r.record(0, 1 << 20);
-  check(w[1] == (uint64_t(2) << 20) + q.c0 && w[7] == (uint64_t(2) << 20) + r.s_h, "wide_l5_record_indices");
+  check(w[1] == (((uint64_t(2) << 20) + q.c0) | uint64_t(2) << 48) && w[7] == (uint64_t(2) << 20) + r.s_h,
+        "wide_l5_record_indices");
+}
+
+// RECORD STREAM
+
+// Word 1 holds the searched stream at 49:48 above C0 in every record, whatever the outcome
+void test_record_stream() {
+  const uint64_t origin = 0xFFFFFFFFF000ull;
+  const uint32_t errors[] = {kAcqErrNone, kAcqErrOverrun, kAcqErrBreak, kAcqErrAborted, kAcqErrPeriod};
+  bool built = true;
+  for (uint32_t stream = 0; stream < 3; ++stream)
+    for (uint32_t error : errors) {
+      AcqResult r;
+      r.stream = stream;
+      r.c0 = 0x0FFFF0001234ull;
+      r.error = error;
+      r.searched = error != kAcqErrBreak;
+      r.above = r.detected = error == kAcqErrNone;
+      r.pk_bin = 77;
+      std::vector<uint64_t> w = r.record(0, origin);
+      uint64_t c0 = (stream_origin(stream, origin) + r.c0) & kIndexMask;
+      built = built && w[1] == (c0 | uint64_t(stream) << 48) && ((w[0] >> 56) & 15) == error;
+    }
+  check(built, "record_stream_every_outcome");
+
+  // The harness's path: a search of stream 1 aborted before its verdict
+  AcqRequest q = gps_request(3, 0, 16 * 5000);
+  q.stream = 1;
+  AcqEngine engine;
+  engine.begin(q);
+  AcqEngine::Seen seen;
+  seen.words.assign(10, 0);
+  seen.words[0] = record_header(kRecAcq, 10, 0, kAcqErrAborted << 8);
+  seen.words[1] = q.c0 | uint64_t(1) << 48;
+  seen.wr_word_min = seen.wr_word_max = 6000;
+  std::vector<std::string> problems;
+  AcqResult r = engine.finish(q, [](uint64_t) { return uint8_t(0); }, 16 * 6000, std::vector<uint32_t>(8192, 0),
+                              seen, problems);
+  std::vector<uint64_t> w = r.record(0);
+  check(problems.empty() && r.error == kAcqErrAborted && w == seen.words, "record_stream_aborted",
+        fmt("%zu problems, word 1 0x%llx", problems.size(), (unsigned long long)w[1]));
 }
 
 }  // namespace
@@ -1242,6 +1283,7 @@ int main(int argc, char** argv) {
   test_searches(dir);
   test_confirmation_and_handoff();
   test_wide_search();
+  test_record_stream();
   std::printf("%d known issues\n", known);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -1509,7 +1509,8 @@ void test_wide() {
   ar.hand_armed = true;
   ar.s_h = 3200;
   std::vector<uint64_t> aw = ar.record(0, 1000);
-  check(aw[1] == 2160 && aw[7] == 5200 && acq_handoff_command(wide_req, ar).stream == 2, "wide_acq_record_handoff");
+  check(aw[1] == (2160 | uint64_t(2) << 48) && aw[7] == 5200 && acq_handoff_command(wide_req, ar).stream == 2,
+        "wide_acq_record_handoff");
 
   // A wide channel on a tone: dumps and latches in wide samples, the latch at 2E
   Model t(build);
