@@ -405,10 +405,14 @@ acq-coherent10: build/tb/default/harness.status
 	build/tb/default/tb_top --test acq_threshold_wide
 
 # Detection and false-alarm rates of the model over fixed seeds, against the square-law
-# detector's theory. It takes about five minutes, so it runs outside CI.
+# detector's theory, then the threshold and C/N0 of l5_acq from searches of its own setting and
+# the false alarm of wide_acq. The two parts take about 5 and 12 minutes of two cores, so they
+# run outside CI.
 ACQ_SENSITIVITY_TRIALS ?= 200
+ACQ_SENSITIVITY_L5_TRIALS ?= 2000
 acq-sensitivity: build/model/test_acq
 	$< --sensitivity $(ACQ_SENSITIVITY_TRIALS)
+	$< --sensitivity-l5 $(ACQ_SENSITIVITY_L5_TRIALS)
 
 # The blank count of the interference unit saturates after 2^32 blanked samples, about 36
 # minutes at the unit alone, so this run stays outside CI too.

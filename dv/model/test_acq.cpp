@@ -55,14 +55,19 @@ std::string fmt(const char* f, ...) {
 }
 
 constexpr double kFs = 65.4704e6;
+constexpr double kHarnessFs = 1e12 / 15274.0;  // sample clock of the top-level harness
+
+// ACQ_THRESH and the C/N0 of Q5 in the top-level test l5_acq, from its sensitivity point
+constexpr uint32_t kL5AcqThresh = 14 * 256;
+constexpr double kL5AcqCn0 = 49.0;
 
 // Ring samples of a generated sky, through the model's front end
 struct Sky {
   Model model;
   gen::SigGen gen;
-  explicit Sky(uint64_t seed, const BuildConfig& build = BuildConfig()) : model(build), gen([&] {
+  explicit Sky(uint64_t seed, const BuildConfig& build = BuildConfig(), double fs = kFs) : model(build), gen([&] {
     gen::GenConfig cfg;
-    cfg.fs = kFs;
+    cfg.fs = fs;
     cfg.noise_sigma = 8.0;
     cfg.seed = seed;
     return cfg;
@@ -709,9 +714,7 @@ void run_case(const Case& c, uint64_t seed, const std::string& dir) {
     q.code.set_gps_l5(-c.prn, c.pilot);
     q.code.size = c.size;
     q.excl = 1;
-    // A threshold of 11 over the 49,152 cells of the weak L5 search lets about half the searches
-    // of noise alone through, the price of detecting at 45 dB-Hz in 4 ms
-    q.thresh = 11 * 256;
+    q.thresh = kL5AcqThresh;
   } else if (!c.prn) {
     q.code.mode = 1;
     q.code.len = len;
@@ -800,7 +803,7 @@ void test_searches(const std::string& dir) {
       {"boc_1024", 0, 511, true, 52.0, 0, -900.0, 100.4, 0, 8, 2, 1, 1, 1},
       {"boc_4096", 0, 2000, true, 52.0, 0, 1100.0, 1500.2, 2, 4, 1, 1, 1, 1},
       {"boc_half_1024", 0, 512, true, 52.0, 0, 600.0, 3.3, 0, 4, 2, 1, 1, 1},
-      {"l5_4096", -1, 0, false, 45.0, 0, 1200.0, 300.7, 2, 3, 4, 4, 1, 1, false, true},
+      {"l5_4096", -1, 0, false, kL5AcqCn0, 0, 1200.0, 300.7, 2, 3, 4, 4, 1, 1, false, true},
       {"l5_noise_4096", -1, 0, false, -100.0, 0, 1200.0, 300.7, 2, 3, 4, 4, 1, 0, false, true},
       {"l5_strong_4096", -2, 0, false, 60.0, 0, -2500.0, 9000.2, 2, 2, 4, 1, 1, 1},
       {"mem4000_1024", 0, 4000, false, 55.0, 0, 300.0, 3999.6, 0, 2, 4, 1, 1, 1},
@@ -1147,6 +1150,236 @@ int run_sensitivity(uint32_t trials) {
   return 0;
 }
 
+// L5 POINT
+// The search of l5_acq at the harness's sample clock. Doppler bins of 125 Hz overlap at 4 ms, so its
+// 49,152 cells are not independent and its threshold is taken from noise searches, not the theory.
+
+constexpr uint64_t seed_sens_l5 = 0x5E45'1504'0000;
+constexpr uint64_t seed_sens_wide = 0x5E45'1505'0000;
+constexpr double kL5AcqCn0Before = 45.0;  // the test's earlier setting, for comparison
+constexpr uint32_t kL5AcqThreshBefore = 11 * 256;
+
+struct L5Trial {
+  bool placed = false;  // peak within three quarter-bins of the code offset and one Doppler bin
+  bool centred = false; // and in the satellite's own Doppler bin
+  bool above = false;   // at kL5AcqThresh, as the model judged it
+  double ratio = 0;     // peak * ND * NP * 256 / (T >> N_B): every thresh below it is passed
+};
+
+L5Trial l5_trial(double cn0, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  const double fs = kHarnessFs, doppler = 1125.0;
+  auto word = [fs](double hz, uint32_t ds) {
+    return int32_t(std::llround(hz / (fs * ds / 4294967296.0) * 4294967296.0));
+  };
+  AcqRequest q;
+  q.code.set_gps_l5(2, true);
+  q.code.size = 2;
+  q.c0 = 1000 + rng() % 4096;
+  q.dec_step = uint32_t(std::llround(4.0 * q.bins() / (fs * 1e-3) * 4294967296.0));
+  q.quant = 3;
+  q.coh = 4;
+  q.ncoh = 1;
+  q.dopp_count = 3;
+  q.phases = 4;
+  q.dopp_step = word(125.0, q.dec_step);
+  q.dopp_start = int32_t(word(doppler, q.dec_step) - q.dopp_step);
+  q.thresh = kL5AcqThresh;
+  q.conf_n = 0;
+  q.conf_m = 0;
+  q.excl = 1;
+  q.chip_rate = uint32_t(std::llround(gen::kL5ChipHz / fs * 4294967296.0));
+  q.aid = uint32_t(4294967296.0 / 115.0);
+
+  // Q5 300 chips into the first of the five zeros of its NH20 at C0, and I5 with NH10 and data
+  BuildConfig one_stream;
+  one_stream.num_streams = 1;
+  one_stream.has_itf = false;
+  one_stream.has_loop = false;
+  Sky sky(seed, one_stream, fs);
+  gen::Satellite weak;
+  weak.prn = 0;
+  weak.chips = gen::SigGen::l5_code(2, true);
+  weak.secondary = gen::SigGen::nh_code(true);
+  weak.chip_hz = gen::kL5ChipHz;
+  weak.carrier_hz = gen::kL5Hz;
+  weak.doppler_hz = doppler;
+  weak.cn0_dbhz = cn0;
+  weak.carr_phase = double(rng() % 1000) / 1000.0;
+  const double at_c0 = 60.0 * gen::kL5Chips + 300.0;
+  weak.code_phase = at_c0 - weak.chip_hz * (1.0 + doppler / weak.carrier_hz) * double(q.c0) / fs;
+  gen::Satellite other = weak;
+  other.chips = gen::SigGen::l5_code(3, false);
+  other.secondary = gen::SigGen::nh_code(false);
+  other.doppler_hz = 0.0;
+  other.cn0_dbhz = 55.0;
+  other.code_phase = double(rng() % (gen::kL5Chips * 64)) / 64.0 + 20.0 * gen::kL5Chips;
+  other.bit_periods = 10;
+  for (int k = 0; k < 64; ++k) other.data.push_back(uint8_t(rng() & 1));
+  if (cn0 > 0) {
+    sky.gen.add(weak);
+    sky.gen.add(other);
+  }
+  sky.run(acq::last_input(0, q.capture_samples(), q.c0, q.dec_step) + 16);
+
+  AcqEngine engine;
+  AcqResult r = engine.run(q, sky.stream(0), std::vector<uint32_t>(8192, 0), [](uint32_t, uint32_t floor) { return floor; },
+                           0);
+  L5Trial t;
+  uint32_t want = expected_offset(at_c0, gen::kL5Chips, q.bins());
+  t.placed = circ(4 * r.pk_bin + r.pk_phase, want, 4 * q.bins()) <= 3 && r.pk_dopp <= 2;
+  t.centred = t.placed && r.pk_dopp == 1;
+  t.above = r.detected;
+  t.ratio = r.mean ? double(r.peak) * q.dopp_count * q.phases * 256.0 / double(r.mean) : 1e300;
+  return t;
+}
+
+std::vector<L5Trial> run_l5_trials(double cn0, uint64_t first, uint32_t trials) {
+  std::vector<L5Trial> out(trials);
+  auto work = [&](uint32_t begin) {
+    for (uint32_t t = begin; t < trials; t += 2) out[t] = l5_trial(cn0, first + t);
+  };
+  std::thread other(work, 1);
+  work(0);
+  other.join();
+  return out;
+}
+
+// wide_acq's search on noise alone: one Doppler bin, four phases and four coherent periods at
+// 4,096 bins of the wide stream
+double wide_noise_ratio(uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  BuildConfig build;
+  build.has_wide = true;
+  build.has_itf = false;
+  build.has_loop = false;
+  Model model(build);
+  gen::GenConfig main_cfg;
+  main_cfg.fs = kHarnessFs;
+  main_cfg.noise_sigma = 8.0;
+  main_cfg.seed = seed;
+  gen::SigGen wide(gen::SigGen::wide_config(main_cfg));
+  const double fs = 2.0 * kHarnessFs;
+  AcqRequest q;
+  q.code.set_gps_l5(2, true);
+  q.code.size = 2;
+  q.stream = kStreamWide;
+  q.c0 = 6000 + rng() % 4096;
+  q.dec_step = uint32_t(std::llround(4294967296.0 / (fs * 1e-3 / (4.0 * q.bins()))));
+  auto word = [&](double hz) { return int32_t(std::llround(hz / (fs * double(q.dec_step) / 4294967296.0) * 4294967296.0)); };
+  q.quant = 3;
+  q.thresh = 11 * 256;
+  q.conf_n = 0;
+  q.excl = 1;
+  q.dopp_count = 1;
+  q.phases = 4;
+  q.coh = 4;
+  q.ncoh = 1;
+  q.dopp_step = word(125.0);
+  q.dopp_start = word(1125.0);
+  q.chip_rate = uint32_t(std::llround(gen::kL5ChipHz / fs * 4294967296.0));
+  q.aid = uint32_t(4294967296.0 / 115.0);
+
+  uint64_t need = acq::last_input(0, q.capture_samples(), q.c0, q.dec_step) + 16;
+  model.fe_start(false, 0, 1 << 20);
+  std::vector<gen::Edge> edges = wide.generate(need + 1);
+  for (uint64_t n = 0; 2 * n < need; ++n) {
+    int8_t zero[2] = {0, 0};
+    int8_t wi[2] = {edges[2 * n].i, edges[2 * n + 1].i}, wq[2] = {edges[2 * n].q, edges[2 * n + 1].q};
+    model.fe_input(zero, zero, wi, wq);
+  }
+  AcqEngine engine;
+  AcqResult r = engine.run(q, [&model](uint64_t n) { return model.ring_sample(kStreamWide, n); },
+                           std::vector<uint32_t>(8192, 0), [](uint32_t, uint32_t floor) { return floor; }, 0);
+  return r.mean ? double(r.peak) * q.dopp_count * q.phases * 256.0 / double(r.mean) : 1e300;
+}
+
+// One-sided 95% Wilson bound of a rate of k in n
+double wilson_bound(uint32_t k, uint32_t n, bool upper) {
+  const double z = 1.645, p = double(k) / n, z2n = z * z / n;
+  double centre = (p + z2n / 2) / (1 + z2n), half = z * std::sqrt(p * (1 - p) / n + z2n / (4 * n)) / (1 + z2n);
+  return upper ? centre + half : centre - half;
+}
+
+// Threshold that 5% of noise searches pass, with the ranks of a 95% interval, from their ratios
+void print_noise_threshold(std::vector<double> ratios, double cells) {
+  std::sort(ratios.rbegin(), ratios.rend());
+  size_t n = ratios.size(), rank = n / 20, spread = size_t(std::ceil(1.96 * std::sqrt(n * 0.05 * 0.95)));
+  auto at = [&](size_t k) { return std::ceil(ratios[std::min(k, n - 1)]) / 256.0; };
+  std::printf("thresh for 5%% false alarm: %.2f (95%% interval %.2f to %.2f), theory of independent cells %.2f\n",
+              at(rank), at(rank + spread), at(rank > spread ? rank - spread : 0), threshold_for(1, 0.05, cells));
+}
+
+void print_false_alarm(const std::vector<double>& ratios, uint32_t thresh, double cells) {
+  uint32_t n = uint32_t(ratios.size()), alarms = 0;
+  for (double ratio : ratios) alarms += ratio > thresh;
+  double p = double(alarms) / n;
+  std::printf("false alarm at thresh %u: %u of %u, %.3f (sd %.3f, 95%% bound %.3f), theory of independent cells %.3f\n",
+              thresh, alarms, n, p, std::sqrt(p * (1 - p) / n), wilson_bound(alarms, n, true),
+              false_alarm_theory(1, thresh / 256.0, cells));
+}
+
+int run_l5_sensitivity(uint32_t trials) {
+  double cells = 4096.0 * 4 * 3;
+  std::printf("l5_acq search: %u searches per row, 4,096 bins, 4 phases, 3 Doppler bins of 125 Hz, 4 ms coherent, "
+              "%.0f cells\n", trials, cells);
+
+  // Noise alone
+  std::vector<double> ratios;
+  uint32_t alarms = 0, disagree = 0;
+  for (const L5Trial& t : run_l5_trials(-100.0, seed_sens_l5 + seed_sens_noise, trials)) {
+    ratios.push_back(t.ratio);
+    alarms += t.ratio > kL5AcqThresh;
+    disagree += t.above != (t.ratio > kL5AcqThresh);
+  }
+  print_noise_threshold(ratios, cells);
+  print_false_alarm(ratios, kL5AcqThresh, cells);
+  print_false_alarm(ratios, kL5AcqThreshBefore, cells);
+  bool met = wilson_bound(alarms, trials, true) <= 0.05;
+
+  // Q5 with I5 beside it
+  std::printf("%6s %7s %9s %9s %9s %12s\n", "C/N0", "thresh", "Pd", "sd", "95% low", "own Doppler");
+  for (double cn0 : {kL5AcqCn0Before, kL5AcqCn0 - 2.0, kL5AcqCn0}) {
+    std::vector<L5Trial> signal = run_l5_trials(cn0, seed_sens_l5 + uint64_t(cn0 * 10) * 0x10000, trials);
+    std::vector<double> peaks;
+    for (uint32_t thresh : {kL5AcqThreshBefore, kL5AcqThresh}) {
+      uint32_t found = 0, centred = 0;
+      for (const L5Trial& t : signal) {
+        found += t.placed && t.ratio > thresh;
+        centred += t.centred && t.ratio > thresh;
+        disagree += thresh == kL5AcqThresh && t.above != (t.ratio > thresh);
+      }
+      double pd = double(found) / trials;
+      std::printf("%6.1f %7u %9.3f %9.3f %9.3f %12.3f\n", cn0, thresh, pd, std::sqrt(pd * (1 - pd) / trials),
+                  wilson_bound(found, trials, false), double(centred) / trials);
+      if (cn0 == kL5AcqCn0 && thresh == kL5AcqThresh) met = met && wilson_bound(found, trials, false) >= 0.95;
+    }
+    for (const L5Trial& t : signal) peaks.push_back(t.ratio / 256.0);
+    std::sort(peaks.begin(), peaks.end());
+    std::printf("%6.1f peak over the mean cell: median %.1f, tenth percentile %.1f\n", cn0, peaks[trials / 2],
+                peaks[trials / 10]);
+    std::fflush(stdout);
+  }
+
+  // wide_acq keeps a threshold of 11, measured here only
+  cells = 4096.0 * 4;
+  std::vector<double> wide(trials);
+  auto work = [&](uint32_t begin) {
+    for (uint32_t t = begin; t < trials; t += 2) wide[t] = wide_noise_ratio(seed_sens_wide + t);
+  };
+  std::thread other(work, 1);
+  work(0);
+  other.join();
+  std::printf("wide_acq search on noise alone: %u searches, 4,096 bins, 4 phases, 1 Doppler bin, 4 ms coherent, "
+              "%.0f cells\n", trials, cells);
+  print_noise_threshold(wide, cells);
+  print_false_alarm(wide, 11 * 256, cells);
+
+  if (disagree) std::printf("FAIL %u searches judged against the threshold otherwise than by their ratio\n", disagree);
+  if (!met) std::printf("FAIL l5_acq: false alarm above 5%% or detection below 0.95 at its settings\n");
+  return met && !disagree ? 0 : 1;
+}
+
 // WIDE STREAM
 
 // An L5 search of the wide ring at 130.9408 Msps: the generator's I5 and Q5 through the wide
@@ -1228,6 +1461,7 @@ void test_wide_search() {
 int main(int argc, char** argv) {
   std::string dir = argc > 1 ? argv[1] : "";
   if (dir == "--sensitivity") return run_sensitivity(argc > 2 ? uint32_t(std::atoi(argv[2])) : 200);
+  if (dir == "--sensitivity-l5") return run_l5_sensitivity(argc > 2 ? uint32_t(std::atoi(argv[2])) : 1000);
   test_twiddles();
   test_transform_accuracy();
   test_capture_and_rows();
