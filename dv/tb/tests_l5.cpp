@@ -287,15 +287,15 @@ TB_TEST(l5_acq, seed_l5_acq, true)
 {
   Bench bench(env, gen_config(env));
   double fs = bench.gen.config().fs;
-  const uint64_t capture = 16 * 5000 + 3;
+  const uint64_t capture = 16 * 1200 + 3;
 
-  // Q5 of PRN 2 at 45 dB-Hz, in the first five periods of its NH20 (all zero) from the capture
+  // Q5 of PRN 2 at 49 dB-Hz, in the first five periods of its NH20 (all zero) from the capture
   // on, so that four periods add coherently
   AcqDriver probe(bench);
   uint32_t ds = probe.dec_step(4096);
   double bin_hz = 125.0;
   double doppler = bin_hz * 9.0;
-  chb::gen::Satellite weak = l5_sat(env, 2, true, 45.0, doppler);
+  chb::gen::Satellite weak = l5_sat(env, 2, true, 49.0, doppler);
   weak.code_phase = 0.0;
   weak.code_phase = 20.0 * L5_LENGTH * 3 + 300.0 - chips_at(weak, fs, double(capture));
   bench.gen.add(weak);
@@ -318,8 +318,8 @@ TB_TEST(l5_acq, seed_l5_acq, true)
   q.phases = 4;
   q.dopp_step = acq.dopp_word(bin_hz, ds);
   q.dopp_start = int32_t(acq.dopp_word(doppler, ds) - q.dopp_step);
-  // About half the searches of noise alone cross 11 over these 49,152 cells, the cost of 45 dB-Hz in 4 ms
-  q.thresh = 11 * 256;
+  // From the model's noise searches of exactly this setting (make acq-sensitivity)
+  q.thresh = 14 * 256;
   q.conf_n = 0;
   q.conf_m = 0;
   q.excl = 1;
@@ -346,16 +346,18 @@ TB_TEST(l5_acq, seed_l5_acq, true)
                                              chb::acq_refusal_name(refusal)));
   }
 
-  // Search, handoff and tracking. Most of the capture is read from the ring.
+  // Search and handoff. The first 3,800 words of the capture are read from the ring.
   bench.run_to(capture + 16 * 3800);
-  AcqOutcome out = acq.search(q, "Q5 at 45 dB-Hz", 20000000);
-  acq.expect_found(q, out, 0, "Q5 at 45 dB-Hz", L5_LENGTH);
+  AcqOutcome out = acq.search(q, "Q5 at 49 dB-Hz", 20000000);
+  acq.expect_found(q, out, 0, "Q5 at 49 dB-Hz", L5_LENGTH);
+  // The shared check allows a Doppler bin either side, which any of the three rows meets
+  uint32_t truth_bin = acq.truth_dopp(q, 0);
+  env.check(out.result.pk_dopp == truth_bin,
+            strf("Q5 at 49 dB-Hz: peak in Doppler bin %u, the sky's is %u", out.result.pk_dopp, truth_bin));
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
-  env.note(strf("Q5 at 45 dB-Hz: bin %u phase %u Doppler bin %u, peak %llu mean %llu, %u cycles", out.result.pk_bin,
+  env.note(strf("Q5 at 49 dB-Hz: bin %u phase %u Doppler bin %u, peak %llu mean %llu, %u cycles", out.result.pk_bin,
                 out.result.pk_phase, out.result.pk_dopp, (unsigned long long)out.result.peak,
                 (unsigned long long)out.result.mean, out.acq_cycles));
-  bench.run_to(bench.now() + run_samples(env, 1.5));
-  env.check(bench.dumps_seen(33) >= 1, "no dump from the handed-off channel");
 
   // One phase, no handoff: a capture start that puts the code halfway between two bins, so that
   // the peak's neighbour holds about as much as the peak and the exclusion must pass it over. The
@@ -389,5 +391,12 @@ TB_TEST(l5_acq, seed_l5_acq, true)
   env.note(strf("I5 on a bin edge: offset error %.3f samples, peak %llu at bin %u, second %llu at bin %u", best_error,
                 (unsigned long long)out.result.peak, out.result.pk_bin, (unsigned long long)out.result.second,
                 out.result.second_bin));
+
+  // The handed-off channel runs through the second search, and on to its first dump if it has none yet
+  uint64_t limit = bench.now() + run_samples(env, 1.5);
+  while (bench.dumps_seen(33) == 0 && bench.now() < limit) bench.run_cycles(20000);
   bench.finish();
+  env.check(bench.dumps_seen(33) >= 1, "no dump from the handed-off channel");
+  env.note(strf("%llu dumps from the handed-off channel", (unsigned long long)bench.dumps_seen(33)));
+  report(env, bench);
 }
