@@ -78,10 +78,10 @@ without BOC, and builds the widest threshold product.
      - 0.043%, 0.049%
    * - 4,096
      - 0.08
-     - 0.26%
+     - 0.27%
      - 0.15%, 0.17%
 
-The worst row at 4,096 bins is that of Q5 at 45 dB-Hz, and before it that of
+The worst row at 4,096 bins is that of Q5 at 49 dB-Hz, and before it that of
 the BOC code of 2,000 chips, whose code bins mostly straddle a half-chip edge.
 At 1,024 bins it is the 4,000-chip memory code. The largest inverse component of the
 full-scale rows is 50,195 at 1,024 bins, 57,455 at 2,048 and 61,087 at 4,096. The widest threshold product found
@@ -223,10 +223,11 @@ serve the channel replica at any start chip and the acquisition code row.
 takes codes of up to ``4B`` chips, refuses a handoff request with
 ``L > B * NP`` as ``grid``, after ``range`` and before ``step``, and keeps
 the second peak more than ``max(ACQ_EXCL, floor(B / L))`` bins from the
-peak. The acquisition self-test adds Q5 of PRN 1 at 45 dB-Hz with four
-coherent periods, the same search on noise alone, I5 of PRN 2 at 60 dB-Hz
-and a 4,000-chip memory code at 1,024 bins, each against the double-precision
-correlation, and the surfaces go through ``make acq-numpy`` like the others.
+peak. The acquisition self-test adds Q5 of PRN 1 at 49 dB-Hz with four
+coherent periods and the threshold of ``l5_acq``, the same search on noise
+alone, I5 of PRN 2 at 60 dB-Hz and a 4,000-chip memory code at 1,024 bins,
+each against the double-precision correlation, and the surfaces go through
+``make acq-numpy`` like the others.
 
 The new exclusion rule changes expected results of existing tests, which
 take them from the model. At 2,048 bins a C/A search has ``X = 2`` and at
@@ -264,34 +265,42 @@ builds.
        although both values mean no short cycle, and the third hits.
    * - ``l5_acq``
      - Handoff requests with one and two phases are refused as ``grid``.
-       Q5 of PRN 2 at 45 dB-Hz is searched at 4,096 bins, four phases,
-       three Doppler bins and four coherent periods that lie in the zeros
-       of its NH20, and handed off to a channel that is then tracked. A
-       one-phase search of I5 of PRN 3 at 55 dB-Hz, with the capture start
-       chosen so that the code lies halfway between two bins and the
-       capture within one code period, must keep its second peak more than
-       one bin from the peak.
+       Q5 of PRN 2 at 49 dB-Hz is searched at 4,096 bins, four phases,
+       three Doppler bins of 125 Hz and four coherent periods that lie in
+       the zeros of its NH20, with a threshold of 14 over the mean cell. The
+       peak must lie in the satellite's own Doppler bin and within three
+       quarter-bins of its code offset, and the search hands off to a
+       channel that must give a dump. A one-phase search of I5 of PRN 3 at
+       55 dB-Hz, with the capture start chosen so that the code lies halfway
+       between two bins and the capture within one code period, must keep
+       its second peak more than one bin from the peak.
 
-The threshold of ``l5_acq`` is 11 over the mean cell. At 45 dB-Hz the signal
-cell is near 13 times the mean, while the largest of 49,152 noise cells
-exceeds 11 in about half the searches, so the test shows a detection at
-that C/N0 rather than a useful false-alarm rate. The folding of 2.5 chips
-into a bin costs about 4 dB against a C/A code at the same size.
+The threshold and C/N0 of ``l5_acq`` come from the model's searches of
+exactly its setting (see `Threshold of the L5 search`_). A threshold of 14
+gives a false alarm of 2.5%, and at 49 dB-Hz the model finds the satellite
+with its peak in its own Doppler bin in 99.6% of its searches, so the pass
+of the test's one seed does not rest on a lucky draw. At 45 dB-Hz the same
+search finds it in only 44%, because the folding of 2.5 chips into a bin
+costs about 4 dB against a C/A code at the same size.
 
 The L5 period of 1 ms sets the length of these tests. In the default build
-``l5_track`` simulates 6.9 ms, ``l5_short_cycle`` 5.1 ms and ``l5_acq`` 7.6
-ms, of which the four-period capture takes 4 ms, and each took four to seven
-minutes on a machine shared with other runs.
+``l5_track`` simulates 6.9 ms and ``l5_short_cycle`` 5.1 ms, and each took
+four to seven minutes on a machine shared with other runs. ``l5_acq``
+simulates 5.6 ms, of which the four-period capture takes 4 ms, in 223 to
+234 CPU seconds over three runs on the default build's harness without
+counters, built without the profile. Its capture starts at sample 19,203, and the handed-off channel
+is checked after the second search, which runs while it tracks.
 
 Acquisition sensitivity
 -----------------------
 
 ``make acq-sensitivity`` runs the model on generated skies over fixed seeds
 and compares the detection and false-alarm rates with those of a
-non-coherent square-law detector. It takes about five minutes, so it runs
-outside CI. Each search has 1,024 bins, 8 Doppler bins spaced ``1 / T``
-apart (1 kHz at 1 ms, 100 Hz at 10 ms) and one phase, 8,192 cells in all, so
-that the cells hold nearly independent noise. The satellite (GPS PRN 5) sits
+non-coherent square-law detector. Its first part, described here, takes
+about five minutes, and the whole target runs outside CI. Each search has
+1,024 bins, 8 Doppler bins spaced ``1 / T`` apart (1 kHz at 1 ms, 100 Hz at
+10 ms) and one phase, 8,192 cells in all, so that the cells hold nearly
+independent noise. The satellite (GPS PRN 5) sits
 on a Doppler bin centre and on a bin edge of its code, so that its power
 falls in one cell. The threshold factor ``thresh / 256`` is the one whose
 false-alarm probability is 5% by the theory below. Each row of the table is
@@ -390,6 +399,69 @@ the satellite's Doppler bin and within one bin of its code offset.
 With 200 searches a rate has a standard deviation of at most 0.035, and every
 measured rate lies within 1.5 of them of its theory. The false-alarm rates
 come from the same noise-alone searches for both C/N0 values of a row pair.
+
+Threshold of the L5 search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second part of ``make acq-sensitivity`` repeats the search of ``l5_acq``
+at the harness's sample period of 15,274 ps: Q5 of PRN 2 at 4,096 bins, four
+phases, three Doppler bins of 125 Hz centred on the satellite's Doppler of
+1,125 Hz, four coherent periods and ``K = 1``, 49,152 cells. The satellite is
+placed as in the test, 300 chips into the first period of the zeros of its
+NH20 at ``C0``, with I5 of PRN 3 at 55 dB-Hz beside it, and only the noise,
+the carrier phases and ``C0`` change from search to search. It runs 2,000
+searches of noise alone and 2,000 at each C/N0, on seeds counted up from
+``seed_sens_l5``, and takes about 12 minutes of two cores.
+
+Doppler bins 125 Hz apart overlap at 4 ms coherent, so the cells are not
+independent and the theory above overstates the false alarm. We therefore
+take the threshold from the noise searches. Each search gives the ratio
+``peak * ND * NP * 256 / (T >> N_B)``, and exactly the thresholds below it
+are passed, so one set of searches gives the false alarm of every
+threshold. The 5% point of the 2,000 ratios is 13.18 over the mean cell
+(13.02 to 13.50 as a 95% interval of its rank), against 13.77 for 49,152
+independent cells. The test takes 14.
+
+A detection counts with the peak in one of the three Doppler bins and within
+three quarter-bins of the code offset, as the test requires. The last column
+counts those in the satellite's own Doppler bin, which the test also
+requires. Bounds are one-sided 95% Wilson bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``thresh``
+     - False alarm (bound)
+     - Theory, independent cells
+     - ``P_d`` 45 dB-Hz
+     - ``P_d`` 47 dB-Hz
+     - ``P_d`` 49 dB-Hz (bound)
+     - Own Doppler bin, 49 dB-Hz
+   * - 2,816 (11)
+     - 0.436 (0.454)
+     - 0.560
+     - 0.650
+     - 0.932
+     - 1.000 (0.998)
+     - 0.999
+   * - 3,584 (14)
+     - 0.025 (0.031)
+     - 0.040
+     - 0.441
+     - 0.852
+     - 0.997 (0.994)
+     - 0.996
+
+The standard deviation is 0.003 for the false alarm at 14 and at most 0.011
+for any rate of the table. The peak over the mean cell has a median of 13.5,
+20.3 and 31.3 at 45, 47 and 49 dB-Hz. The run fails if the false-alarm bound
+at 14 exceeds 5% or the detection bound at 49 dB-Hz falls below 0.95.
+
+The same run measures the search of ``wide_acq`` on noise alone (one
+Doppler bin, four phases, four coherent periods at 4,096 bins of the wide
+stream, 16,384 cells), which keeps a threshold of 11. Of 2,000 searches, 16.2%
+pass it (standard deviation 0.008), and its 5% point is 12.21 (12.09 to
+12.43), so that test shows a detection rather than a usable false-alarm rate.
 
 Loop engine
 -----------
