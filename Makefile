@@ -342,8 +342,9 @@ build/tb/%/harness.status: FORCE
 	  then echo ok > $@; else echo failed > $@; fi
 
 # The same harness without the coverage counters, which run about 2.7 times as fast. The default
-# build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs about
-# two more builds, which its 105 runs are to repay (doc/verification.rst), so the minimal build's is not.
+# build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs the
+# profile runs and a second compile of the design's fast code, about 500 CPU seconds in all, which
+# its 105 runs repay (doc/verification.rst). The minimal build's 17 runs would not.
 PLAIN_PROFILE_default := 1
 
 build/tb/%-plain/harness.status: FORCE

@@ -55,6 +55,7 @@ TB_HDRS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) $(wildcard dv/gen/*.h)
 # Under a parallel make the C++ compile takes its jobs from that make, so the two builds and
 # the tests share the machine. Alone, it takes every core.
 TB_BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
+TB_MAKE_JOBS = $(if $(TB_BUILD_JOBS),-j$(patsubst 0,$(shell nproc),$(lastword $(TB_BUILD_JOBS))))
 
 # Optimization levels go in OPT_FAST, OPT_SLOW and OPT_GLOBAL, never in the C flags, which come
 # later on the compile line and would override them. The slow files hold the coverage table, which
@@ -81,22 +82,26 @@ endif
 
 TB_VERILATE = $(VERILATOR) --cc --exe --build $(TB_BUILD_JOBS) --verilate-jobs 0 -O2 --assert --x-assign unique \
   --x-initial unique --output-split 5000 --output-split-cfuncs 5000 \
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(TB_OPT)" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "$(TB_OPT) $(2)" --top-module chb_top $(TB_PARAMS) -f $(TB_SIM_F) $(TB_COVERAGE) \
   -CFLAGS "$(TB_CFLAGS)" --Mdir $(TB_DIR)/obj -o $(ROOT)/$(TB_DIR)/$(1) \
   $(TB_VERILATOR_FLAGS) $(addprefix $(ROOT)/,$(TB_SRCS))
 
 # PROFILE-GUIDED BUILD
 # With TB_PROFILE=1 the harness is first built with GCC's profiling as tb_profile, which runs
 # TB_PROFILE_RUNS and leaves its profile beside the objects, and tb_top is then compiled from that
-# profile. Every object is compiled afresh in both steps, because make cannot tell a profiling
-# object from an optimized one. A failed profile run is printed and the build goes on, because
-# the same test also runs on its own and fails there. Each object of the fast code that found
-# no profile is printed too. The profile runs go side by side, and GCC's runtime merges their
-# counts into each profile file under a lock.
+# profile. Only the design's fast objects and the Verilator runtime take the profile flags
+# (dv/tb/fast.mk), so the harness, model, generator and the slow objects are compiled once and kept
+# for the second link, which runs the Verilator makefile again without verilating. A failed profile run is
+# printed and the build goes on, because the same test also runs on its own and fails there. Each
+# fast object that found no profile is printed too. The profile runs go side by side, and GCC's
+# runtime merges their counts into each profile file under a lock.
 TB_PROFILE ?=
 TB_PROFILE_RUNS := "--test ca_one_channel --length-ms 1" "--test acq_noise_only" \
   "--test loop_min_delay_all64" "--test itf_cw_track"
 TB_CLEAN_OBJECTS = rm -f $(TB_DIR)/obj/*.o $(TB_DIR)/obj/*.a $(TB_DIR)/obj/*.gch
+TB_FAST_MAKEFLAGS = -f $(ROOT)/dv/tb/fast.mk TB_FAST_FLAGS=$(1)
+TB_CLEAN_FAST = find $(TB_DIR)/obj -maxdepth 1 \( -name 'Vchb_top*.o' ! -name '*Slow*.o' \
+  -o -name 'verilated*.o' -o -name '*.a' -o -name '*.fast.gch' \) -delete
 
 # A change of TB_PROFILE alone rebuilds the harness from clean objects
 $(TB_DIR)/profile.mode: FORCE
@@ -109,16 +114,17 @@ $(TB_DIR)/tb_top: dv/tb/tb.mk $(TB_SRCS) $(TB_HDRS) $(TB_SIM_F) $(filter %.sv,$(
 ifeq ($(TB_PROFILE),1)
 	rm -f $@ $(TB_DIR)/tb_profile $(TB_DIR)/profile.*.log $(TB_DIR)/obj/*.gcda
 	$(TB_CLEAN_OBJECTS)
-	+$(call TB_VERILATE,tb_profile) -CFLAGS -fprofile-generate -LDFLAGS -fprofile-generate \
+	+$(call TB_VERILATE,tb_top,$(call TB_FAST_MAKEFLAGS,-fprofile-generate)) -LDFLAGS -fprofile-generate \
 	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+	mv $@ $(TB_DIR)/tb_profile
 	@index=0; for run in $(TB_PROFILE_RUNS); do \
 	  index=$$((index + 1)); \
 	  { $(TB_DIR)/tb_profile $$run > $(TB_DIR)/profile.$$index.log 2>&1 \
 	    || echo "profile run '$$run' failed, see $(TB_DIR)/profile.$$index.log"; } & \
 	done; wait
-	$(TB_CLEAN_OBJECTS)
-	+$(call TB_VERILATE,tb_top) -CFLAGS -fprofile-use \
-	  >> $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+	$(TB_CLEAN_FAST)
+	+$(MAKE) -C $(TB_DIR)/obj -f Vchb_top.mk $(TB_OPT) $(call TB_FAST_MAKEFLAGS,-fprofile-use) VM_USER_LDLIBS= \
+	  $(TB_MAKE_JOBS) >> $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 	@sed -n 's#.*/\([^/]*\)\.gcda.* profile count data file not found.*#\1#p' $(TB_DIR)/build.log \
 	  | grep -v '__Slow$$' | sort -u | sed 's/^/compiled without a profile: /'
 else
