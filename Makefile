@@ -294,22 +294,43 @@ unit_cover = $(if $(filter rtl/chb_pkg.sv,$(call unit_sources,dv/unit/$(1).f)),$
 # the default optimization and ran the correlator testbench as fast. The coverage table stays at -O0.
 UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+UNIT_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
+  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb
+
+# The Verilator runtime objects are the same for every unit testbench, so they are compiled once,
+# from the makefile of an empty testbench with one delay (without one the runtime is built without
+# timing), and each testbench links them in place of its own.
+UNIT_RUNTIME := build/unit-runtime
+
+$(UNIT_RUNTIME)/flags: FORCE
+	@mkdir -p $(@D)
+	@echo '$(UNIT_VERILATOR_FLAGS) $(UNIT_OPT)' | cmp -s - $@ || echo '$(UNIT_VERILATOR_FLAGS) $(UNIT_OPT)' > $@
+
+# A failed build leaves no objects, so every testbench fails to link and names the missing
+# symbols, and the flags are removed so that the next make tries again.
+$(UNIT_RUNTIME)/runtime.status: $(UNIT_RUNTIME)/flags
+	@rm -f $(@D)/*.o
+	@printf 'module tb;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/tb.sv
+	@if { $(VERILATOR) $(UNIT_VERILATOR_FLAGS) $(@D)/tb.sv --Mdir $(@D) -o tb \
+	  && $(MAKE) -C $(@D) -f Vtb.mk $(UNIT_OPT) --eval '.SECONDEXPANSION:' \
+	    --eval 'runtime: $$$$(VK_GLOBAL_OBJS)' runtime; } > $(@D)/build.log 2>&1; \
+	  then echo ok > $@; else rm -f $(@D)/*.o $<; echo failed > $@; fi
+
 # Verilator writes its C++ into gen, and only the files that changed are copied into obj. A
 # mutant's copy of the tree starts from this obj, so it compiles only what the mutant changed.
 # Under a parallel make the compile takes its jobs from that make.
-build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) $(COVER_POINTS)
+build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) $(COVER_POINTS) $(UNIT_RUNTIME)/runtime.status
 	@mkdir -p $(@D)/obj
-	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
-	    --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb -f $< \
-	    $(call unit_cover,$*) \
-	    --Mdir $(@D)/gen -o ../tb \
+	@{ $(VERILATOR) $(UNIT_VERILATOR_FLAGS) -f $< $(call unit_cover,$*) --Mdir $(@D)/gen -o ../tb \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
 	  done \
-	  && $(MAKE) -C $(@D)/obj -f Vtb.mk $(UNIT_OPT) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
+	  && $(MAKE) -C $(@D)/obj -f Vtb.mk $(UNIT_OPT) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+	    USER_LDLIBS="$$(echo $(CURDIR)/$(UNIT_RUNTIME)/*.o)" $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
 
-build/%/build.status: FORCE
+# The runtime is built here, before the builds of the testbenches, which run side by side.
+build/%/build.status: FORCE | $(UNIT_RUNTIME)/runtime.status
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory build/$*/tb > $(@D)/build.out 2>&1; \
 	  then echo ok > $@; else echo failed > $@; fi
