@@ -2177,18 +2177,108 @@ which such an edge can fall inside, were closed. The tests
 ``data_bit_edge`` and ``loop_data_bit_edge`` place the edges and check the
 dumps against the model.
 
-Harness from a profile
-----------------------
+CI time
+-------
+
+The top-level harness is the largest part of a ``make ci``. Its 140 runs and
+four builds take about half of the run's CPU time, and the builds of the 13
+unit testbenches took another 1,650 CPU seconds in a complete ``make ci`` on
+a loaded machine. The figures below are CPU seconds (user plus system) on the
+eight-core machine shared with other jobs, where a single run can vary by 20%
+or more from one start to the next, so two harnesses were compared by running
+them side by side on the same test.
+
+Where a run's time goes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We profiled two long tests on the default build's harness without counters
+and one on the harness with counters, each built alone by dv/tb/tb.mk without
+a profile, with ``perf record -F 499``. The samples were sorted by symbol into
+the Verilated design (``Vchb_top*``), the Verilator runtime, the harness
+(``tb::``), the reference model (``chb::``), the signal generator
+(``chb::gen``) and the rest (the C library and the kernel). The counters are
+the difference between the design's time in the two runs of
+loop_delay_fixed, which simulate the same cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - loop_delay_fixed, plain
+     - loop_delay_fixed, counting
+     - acq_handoff, plain
+   * - Verilated design
+     - 176.2 s (93.8%)
+     - 176.2 s (43.5%)
+     - 282.6 s (94.1%)
+   * - Coverage counters
+     - none
+     - 195.0 s (48.1%)
+     - none
+   * - Verilator runtime
+     - 7.6 s (4.0%)
+     - 27.7 s (6.8%)
+     - 11.5 s (3.8%)
+   * - Harness
+     - 2.3 s (1.2%)
+     - 3.3 s (0.8%)
+     - 3.7 s (1.2%)
+   * - Reference model
+     - 0.23 s (0.12%)
+     - 0.20 s (0.05%)
+     - 0.24 s (0.08%)
+   * - Signal generator
+     - 0.11 s (0.06%)
+     - 0.12 s (0.03%)
+     - 0.15 s (0.05%)
+   * - Rest
+     - 1.5 s (0.8%)
+     - 2.8 s (0.7%)
+     - 2.1 s (0.7%)
+   * - Total
+     - 187.9 s
+     - 405.2 s
+     - 300.2 s
+
+The model, the generator and the harness take under 1.5% together, so their
+C++ was left as it is. Nearly all of the runtime's part is
+``VerilatedContext::assertCtlGet``, which the design's code calls for every
+assertion it evaluates (3.5% of the plain runs and 6.3% of the counting run).
+The design's time is spread over a few dozen large functions, and the
+hottest of them holds the scheduler tree's loop over its 64 channel views.
+
+The counting run made 21.2 billion counter increments, about 12,500 per core
+cycle, 53% of them on branch points. Most come from loops inside clocked
+blocks, where a line or branch point counts once per iteration. The bit count
+of ``chb_loop_ss`` (line 263) alone makes 8% of them, and the sum stage of
+``chb_corr_acc`` 18%. None of these can be dropped without losing points of the
+report. The counters on the files of dv/ (the synchronizer and index models
+of dv/sim and the checkers of dv/cover), which the report does not read, made
+2.2% of the increments, and 5.6% in tb_sched, whose testbench holds its own
+model. Leaving them out (``coverage_off`` for dv/) gained less than the
+spread of our runs of tb_sched, so it was not kept.
+
+Profile build
+~~~~~~~~~~~~~
 
 The default build's harness without counters is built in two steps
 (``TB_PROFILE=1`` in dv/tb/tb.mk). It is first compiled with GCC's profiling
-and runs four short tests, and is then compiled again from their profile. A
+and runs a few short tests, and is then compiled again from their profile. A
 failed profile run is printed in the harness's build output
 (build/tb/default-plain/harness.out) and does not stop the build, because
-the same test also runs on its own. We ran five of its tests on it and on the
-same harness built once, both at the same time on a busy shared machine, each
-as ``tb_top --test <name>``. Every result line was the same, as was the
-records digest of itf_latency, and the CPU time fell by 23 to 30%:
+the same test also runs on its own. Only the design's fast code and the
+Verilator runtime take the profile flags (dv/tb/fast.mk). The harness, model
+and generator, the slow code and the verilation are done once, and the
+second step runs the Verilator makefile again on the same objects.
+
+The runtime must stay in the profile. Built without it, the runtime took 6.4%
+of loop_all64 against 2.9% with it, nearly all in ``assertCtlGet``. The harness, model and generator
+gain under 0.5% from a profile, less than their compile costs.
+
+We ran five of its tests on it and on the same harness built once, both at
+the same time on a busy shared machine, each as ``tb_top --test <name>``.
+Every result line was the same, as was the records digest of itf_latency,
+and the CPU time fell by 23 to 30%:
 
 .. list-table::
    :header-rows: 1
@@ -2222,17 +2312,88 @@ A second pair of runs, on the harness rebuilt from a fresh profile, took 29%
 off itf_latency (92.5 to 65.5 CPU seconds) and 24% off wide_mixed_load (43.0
 to 32.7).
 
-With two jobs the harness took 1,223 CPU seconds and 929 s of wall time to
-build with its profile, of which the four profile runs, one after the other, took 292 s, and 389
-CPU seconds and 294 s without it. The two builds were::
+The profile build now takes 919 CPU seconds and 462 s of wall time with two
+jobs (``make -j2 build/tb/default-plain/harness.status``). The old flow took
+1,223 CPU seconds measured the same way, and 1,270 in a complete ``make ci``
+on a loaded machine. The files that the second step no longer compiles took
+196 CPU seconds in a build with two jobs: 151 for the harness, model and
+generator, 25 for the slow code and its header, and 21 for the verilation.
+We ran the old and the new harness side by side on three tests, as
+``tb_top --test <name>``. The result lines and the records digest of
+itf_latency were the same, and the CPU times differed by less than the spread
+of the runs:
 
-   make -j2 build/tb/default-plain/harness.status TB_VERILATOR_FLAGS='--verilate-jobs 2'
-   make -f dv/tb/tb.mk TB_DIR=build/tb/base-plain TB_COVERAGE= \
-     TB_BUILD_JOBS='--build-jobs 2' TB_VERILATOR_FLAGS='--verilate-jobs 2' build
+.. list-table::
+   :header-rows: 1
 
-The 834 extra CPU seconds are repaid once the 105 runs of this harness take
-more than about 3,600 CPU seconds. In a complete ``.ci/run`` on eight cores
-they took 6,960 s together by their result lines, and the harness was ready
-859 s into the run, 283 s after the default build's harness with counters.
-A complete run without the profile was not made for comparison. The minimal build's harness without counters, with 17 runs, is
-built once. The four profile runs now go side by side.
+   * - Test
+     - CPU seconds, old flow
+     - CPU seconds, new flow
+   * - itf_latency
+     - 69.7
+     - 66.8
+   * - acq_target
+     - 64.2
+     - 64.8
+   * - loop_all64, three pairs
+     - 42.2, 36.7, 68.1
+     - 50.9, 43.7, 41.6
+
+A harness built once takes 408 CPU seconds (387 for the compile with two jobs
+and 21 for the verilation), so the profile costs about 511 more. The 105 runs
+on this harness take most of the 3,800 CPU seconds that the 123 runs without
+counters took in a complete ``make ci`` on this tree. At 23 to 30% the profile
+saves 1,000 CPU seconds or more, so it repays itself about twice over and
+would still repay runs half as long. The minimal build's harness without
+counters, with 17 runs, is built once.
+
+The profile must cover every path that the tests take. Without
+ca_one_channel among the profile runs (acq_noise_only, loop_min_delay_all64
+at 0.7 ms and itf_cw_track), ca_one_channel itself ran in 84.4 CPU seconds
+against 44.3 on the harness from all four runs, side by side, while
+acq_target and loop_all64 ran 22% and 10% faster. Shorter runs of the same
+four tests fail their own checks (at 0.6 ms ca_one_channel has fewer than two
+epoch records and itf_cw_track misses its notch check), so the four profile
+runs stay as they are.
+
+Unit testbench builds
+~~~~~~~~~~~~~~~~~~~~~
+
+The 13 unit testbenches are built with the same Verilator options, so the
+five files of the Verilator runtime were compiled 13 times with the same
+flags, about 23 CPU seconds each time in tb_sched's build. They are now
+compiled once into build/unit-runtime, from the makefile of an empty
+testbench verilated with the same options and one delay, because without a
+delay Verilator leaves the timing runtime out and compiles the rest with
+other flags. Each testbench links those objects in place of its own
+(``make build/unit-runtime/runtime.status`` took 18.2 CPU seconds). The
+compile lines of the runtime are the same as in a unit build, and tb_sched
+passed and wrote the same coverage data before and after.
+
+We built tb_sched from clean in 233 CPU seconds before and 206 after, and the
+runtime costs 22.8 CPU seconds in each build that compiles it, so a complete
+``make ci`` saves about 13 × 22.8 - 18.2 = 278 CPU seconds. The coverage
+data of tb_itf, tb_async_fifo and tb_loop_queue after the change are the
+same, byte for byte, as those of a complete ``make ci`` before it.
+
+Changes
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Applies to
+     - CPU seconds saved in a complete ``make ci``
+   * - Profile build compiles only the design's fast code and the runtime
+       twice
+     - the default build's harness without counters
+     - 196
+   * - Verilator runtime of the unit testbenches compiled once
+     - 13 unit builds
+     - 278
+
+These save about 470 CPU seconds of a complete ``make ci``. The runs
+themselves were not made cheaper, because more than 90% of their time is the
+Verilated design's own. Other compiler and Verilator options for the design's
+code (optimization levels, ``--output-split`` sizes) were not tried.
