@@ -36,7 +36,7 @@ Builds and parameters
    * - ``HAS_LOOP``
      - 1
      - 0
-     - Hardware tracking loops
+     - Hardware tracking loops and vector tracking (see `Vector tracking`_)
 
 Registers of an absent unit read as zero and ignore writes. The ``BUILD``
 register reports the options.
@@ -153,9 +153,11 @@ while the logic behind it is in reset.
   master holds ``awvalid``, ``wvalid`` and ``bready`` low. These outputs are
   flops with no path from any input in the same cycle, so they are low from
   the first clock edge that samples the reset, not before it. Every register returns to its
-  reset value (the loop coefficients ``LOOP_K`` excepted, see `Loop engine
-  (0x0800, default build)`_), so the front end is disabled, every channel is
-  idle and the time base is invalid. A transfer in flight on either AXI port is abandoned.
+  reset value (the loop coefficients ``LOOP_K`` and the geometry table
+  ``VEC_GEOM`` excepted, see `Loop engine (0x0800, default build)`_), so the
+  front end is disabled, every channel is idle and the time base is invalid.
+  Every vector set is freed and a sweep stops (`Retirement and clearing`_).
+  A transfer in flight on either AXI port is abandoned.
   The integrator must quiesce the block before a core reset (see
   `Quiesce and idle`_) and reset the interconnect port with the core.
 * Every core reset is a stream break, so ``IRQ_STATUS.stream_break`` is set
@@ -168,7 +170,9 @@ while the logic behind it is in reset.
   front end ignores its sample inputs and ``o_smp_run`` is low. The core sees
   a stream break (see `Stream break and restart`_) within 16 core cycles after
   the reset is sampled, and the front end stays out of service until
-  ``FE_STATUS.ready`` is set again.
+  ``FE_STATUS.ready`` is set again. The break aborts a sweep and clears the
+  vector sets, and the vector tables keep their contents (`Retirement and
+  clearing`_).
 
 Stream break and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -181,7 +185,8 @@ enable). On a break the core:
   channel that was armed or active, with no dump for the open integration;
 * aborts an acquisition in progress with the stream-break error;
 * drops the loop updates of dumps already taken by the loop engine (see
-  `Updates, records and refusals`_);
+  `Updates, records and refusals`_), clears the vector sets and aborts a
+  sweep (see `Retirement and clearing`_);
 * marks the time base invalid (``STATUS.time_valid`` = 0, ``TIME_NOW`` reads
   0), closes open measurement epochs without a record and clears
   ``TIME_CTRL.pps_en``, so the host arms the PPS again;
@@ -927,7 +932,8 @@ Inputs and prescaling
 
 The engine uses the dump's channel, generation, ``first``, epoch sample
 ``X``, ``int_len`` (``N``), secondary index, carrier rate ``Rc``, code rate
-``Rp`` and the I and Q sums of E, P, L and noise. VE and VL are not used.
+``Rp``, stream and the I and Q sums of E, P, L and noise. VE and VL are not
+used.
 Each of the eight sums ``v`` is prescaled with ``PS = LOOP_CFG.prescale``:
 
 * ``r = v`` if ``PS = 0``, else ``r = (v + 2^(PS-1)) >>> PS`` (round half up,
@@ -1048,6 +1054,9 @@ discriminator slope in 2^-12 per chip (negative, -8,192 for the coherent
 discriminator), and ``D1`` 0. The factor ``1 / (1 + 2 Bn T)`` is the
 correction of the discrete loop, 9% at 5 Hz and 10 ms.
 
+A vector channel with a usable set changes these steps as given in `Loops of
+a vector channel`_.
+
 Lock detectors and C/N0
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1082,8 +1091,9 @@ sets ``LOOP_STATUS.lock_lost``, raises ``IRQ_STATUS.lock_lost`` and puts the
 channel in freewheel until its next dump with ``first`` set. In freewheel,
 from the losing dump on, the filters and ``Rc0`` hold their values and every
 update carries the dump's own rates ``Rc`` and ``Rp``, which are the rates of
-the last update, so the channel keeps running on them. The detectors, C/N0,
-bit sync and sign history go on.
+the last update, so the channel keeps running on them. A vector channel with
+a usable set keeps its prediction instead (`Loops of a vector channel`_).
+The detectors, C/N0, bit sync and sign history go on.
 
 Bit and secondary-code sync
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1206,6 +1216,326 @@ Its first update is judged against the new generation only, and the
 scheduler's hold of the new generation is released by its own updates alone.
 A host stop is not such an event, and updates of a host-stopped generation
 are judged and refused as above.
+
+Vector tracking
+~~~~~~~~~~~~~~~
+
+In the default build the loop engine can drive loop-owned channels from a
+common receiver state. The host's navigation filter writes a geometry row per
+channel and a common state, and commits them for a main sample index ``S``. A
+sweep turns them into a set, which holds for every channel a carrier rate and
+slope and a code rate and slope at ``S``. At each dump of a vector channel the
+engine predicts the channel's rates for the update sample from the newest set
+that applies. A channel whose signal is blocked keeps following the
+receiver's motion. The scheduler, the correlator and the hold are unchanged,
+and every dump still gives one update armed at ``X + LOOP_DELAY`` and one loop
+record.
+
+Below, a rate unit is the LSB of the rate registers, 2^-32 cycles (or chips)
+per sample of the channel's own stream. A prediction unit is 2^-64 cycles
+per sample, the LSB of the 64-bit integrators of `Loop filters`_, and a slope
+unit is 2^-64 cycles per sample per sample. A wide channel is one whose start
+named stream 2. Every product and sum is formed exactly before the shift,
+clamp or wrap that is given, and a value wrapped to 64 bits is taken as
+64-bit two's complement.
+
+Modes
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CH_CFG.vec``
+     - Mode
+     - Carrier rate
+     - Code rate
+   * - 0
+     - off
+     - scalar loops
+     - scalar loops
+   * - 1
+     - code
+     - scalar loops
+     - prediction
+   * - 2
+     - code and carrier
+     - prediction plus the channel's own PLL
+     - prediction
+   * - 3
+     - reserved, acts as 0
+     - scalar loops
+     - scalar loops
+
+The engine reads ``CH_CFG.vec`` of the dump's channel when it processes the
+dump, and the field has no effect on a host-owned channel. Like the rest of
+``CH_CFG`` it is written while the channel is idle, and a write while the
+channel is armed or active is ignored and sets ``CH_STATUS.cfg_ignored``. A
+channel in mode 1 or 2 is a vector channel, and it runs its scalar loops
+whenever it has no usable set.
+
+Geometry and common state
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The geometry table has one row of eight words per channel (``VEC_GEOM``).
+The base rates and slopes are those of the row's satellite at ``S`` in the
+channel's own samples, and the gains carry the line of sight, the band and the
+channel's sample rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Term
+     - Format
+   * - 0
+     - ``BC``
+     - carrier base rate, signed, rate units
+   * - 1
+     - ``BP``
+     - code base rate, unsigned, rate units, at most 2^30
+   * - 2
+     - ``SC``
+     - carrier base slope, signed, slope units
+   * - 3
+     - ``SP``
+     - code base slope, signed, slope units
+   * - 4 to 7
+     - ``G0`` to ``G3``
+     - gains, signed
+
+The common state has twelve signed 32-bit terms, for ``i`` = 0 to 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Term
+     - Meaning and unit
+   * - ``VEC_RATE[i]``
+     - ``V_i``
+     - rate terms (velocity and clock drift). ``G_i * V_i`` is in
+       prediction units.
+   * - ``VEC_SLOPE[i]``
+     - ``W_i``
+     - their rates of change per main sample, with 32 more fraction bits
+       than ``V_i``
+   * - ``VEC_CODE[i]``
+     - ``Q_i``
+     - code-only terms (position and clock-bias correction) in the unit of
+       ``V_i``, applied to the code rate only
+
+For example, with the velocity and clock drift in 2^-16 m/s, a gain is
+``round(e * f / (c * fs) * 2^48)`` for a line-of-sight component ``e``, the
+carrier frequency ``f`` and the channel's sample rate ``fs``, and ``W_i`` is
+then in 2^-48 m/s per main sample. Writing the tables never changes a set
+that is held. The geometry table is a RAM that a reset does not clear.
+Firmware must write the row of every channel it puts in vector mode.
+
+Commit
+^^^^^^
+
+The host writes ``S`` to ``VEC_COMMIT_LO`` and ``VEC_COMMIT_HI``, and the
+write of ``VEC_COMMIT_HI`` commits. The commit is judged in one cycle, its
+AXI4-Lite write response is returned after the judgment, and
+``VEC_STATUS.result`` then holds the outcome. A commit is refused by the first
+rule that fails, in this order, and a refusal sets ``IRQ_STATUS.vec_refused``
+and changes no set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Condition for acceptance
+   * - 2
+     - ``stream``
+     - The time base is valid (``STATUS.time_valid``) and no set cleared by
+       a stream break is still held.
+   * - 4
+     - ``busy``
+     - No sweep runs.
+   * - 3
+     - ``full``
+     - Fewer than four sets are held.
+   * - 1
+     - ``late``
+     - ``S`` is later than ``TIME_NOW + LOOP_DELAY`` (modulo 2^48, with
+       both taken in the cycle of the judgment) and later than the ``S`` of
+       every held set.
+
+Outcome code 0 is ``accepted``. ``S`` equal to ``TIME_NOW + LOOP_DELAY`` is
+late, and so is an ``S`` that lies ``2^47`` or more samples ahead, which
+counts as behind (`Sample index`_). The compare is the modular one of every
+index, so a commit across the wrap of the index is an ordinary one. The rule
+keeps the new set away from every update computed before the commit, whose
+``Y`` is at or before ``TIME_NOW + LOOP_DELAY``, and earlier than ``2S`` on
+the wide stream. A set freed in the cycle of the judgment still counts as
+held. A stream break in that cycle comes first, and the commit is refused as
+``stream``.
+
+An accepted commit, in its own cycle:
+
+* copies the twelve terms of the common state into a shadow;
+* latches every channel's generation (``CH_STATUS`` bits 5:2) and the stream
+  of the start that gave it that generation;
+* takes the next set slot in the order 0, 1, 2, 3, 0, and so on (slot 0 is
+  the first after a core reset), and increments ``VEC_STATUS.held``;
+* sets ``VEC_STATUS.busy`` and starts the sweep.
+
+Sets are retired oldest first, which leaves the next slot free whenever fewer
+than four sets are held.
+
+Sweep
+^^^^^
+
+The sweep forms the set's row of each of the 64 channels from its geometry
+row, the shadow and the channel's coefficient ``A`` (``LOOP_K`` word 7, with
+mantissa ``mA`` and shift ``sA``), with ``w = 1`` for a row whose latched
+stream is the wide stream and ``w = 0`` otherwise:
+
+* ``dC = sum(i = 0 .. 3) G_i * V_i``, wrapped to 64 bits;
+* ``dQ = sum(i = 0 .. 3) G_i * Q_i``, wrapped to 64 bits;
+* ``dA = clamp(floor(sum(i = 0 .. 3) G_i * W_i / 2^(32 + w)), -2^31, 2^31 - 1)``;
+* carrier rate ``R0c = BC * 2^32 + dC``, wrapped to 64 bits, in prediction
+  units;
+* carrier slope ``R1c = clamp(SC + dA, -2^31, 2^31 - 1)`` in slope units;
+* code rate ``R0p = BP * 2^32 + k``, wrapped to 64 bits, where ``k`` is the
+  low 64 bits of ``floor(x * mA / 2^sA)`` and ``x`` is ``dC + dQ`` wrapped
+  to 64 bits;
+* code slope ``R1p = clamp(SP + floor(dA * mA / 2^sA), -2^31, 2^31 - 1)``.
+
+Each row also holds the channel's latched generation. The slope terms are per
+main sample, so ``w`` halves their products for a wide channel, whose
+samples are half as long. A row is formed for every channel, and a row whose
+channel is later started again is never used, because its generation no
+longer matches.
+
+``VEC_STATUS.busy`` is 1 from the commit until the last row is written, at
+most 1,100 core cycles, and the set is usable from then on.
+``VEC_STATUS.held`` counts the set from its commit, through the sweep, until
+it is freed (`Retirement and clearing`_). A host write into the geometry
+table during a sweep is held until the sweep ends and then written, and a set
+is therefore exactly the tables at its commit. Its write response comes after
+the sweep. The slave serves one request at a time (`Register map`_), and no
+other register access is answered meanwhile. A read of
+the geometry table is answered during a sweep. The common state may be
+written at any time, and a write after the commit goes to the next commit.
+``LOOP_K`` is written while the channel is idle (`Updates, records and
+refusals`_). A write to the ``A`` of an armed or active channel during a
+sweep gives its row the old or the new ``A``.
+
+The host order for a vector channel is:
+
+1. While the channel is idle, write ``CH_CFG`` (``owner`` 1 and ``vec``),
+   ``LOOP_CFG`` and ``LOOP_K``.
+2. Write its geometry row.
+3. Start the channel, or let the acquisition handoff start it, and learn the
+   outcome (``CMD_RESULT`` or the result record).
+4. Write the common state and commit, with ``S`` a few milliseconds ahead and
+   later than the last commit's ``S``.
+
+Rows and state for the next commit may be written as soon as the commit's
+response has returned. A start accepted in the cycle of a commit may be
+latched with its old or its new generation, and the host therefore commits
+only after it knows the outcome of the start. The generation has four bits.
+A row latched for generation ``g`` also matches ``g + 16``, and a vector
+channel must not be started 16 times during the life of one held set.
+
+Prediction
+^^^^^^^^^^
+
+A dump of a vector channel with epoch sample ``X`` gives the update at
+``Y = X + LOOP_DELAY`` (modulo 2^48) with the ``LOOP_DELAY`` in force when the
+dump is processed, in the channel's own index. A set committed at ``S`` is
+at ``S' = S`` for a main-stream channel and ``S' = 2S`` (modulo 2^48) for a
+wide channel. The engine takes the newest held set (the one committed last)
+whose ``S'`` is at or before ``Y``:
+
+* If that set is still being swept, the dump waits until the sweep ends, and
+  the dumps behind it in the engine's queue wait as well. The scheduler's
+  hold keeps the channel from running past ``Y``, and the update is never
+  late.
+* The channel has a usable set when such a set exists, its sweep was not
+  aborted and its row holds the dump's generation. Otherwise it has no usable
+  set and runs its scalar loops.
+
+With a usable set, ``t = (Y - S') mod 2^48``, the age limit is
+``L = VEC_AGE`` for a main-stream channel and ``L = 2 * VEC_AGE`` for a wide
+channel, the update is stale when ``t > L``, and ``t' = min(t, L)``. The
+predictions, in prediction units, are
+
+* carrier ``Pc = R0c + R1c * t'``, wrapped to 64 bits;
+* code ``Pp = R0p + R1p * t'``, wrapped to 64 bits.
+
+The engine reads ``VEC_AGE`` when it processes the dump. The loop record
+gives the mode, whether a set was used, its slot and the stale flag (`Memory
+rings and records`_). A stale update sets ``IRQ_STATUS.vec_stale``.
+Vector tracking does not slow the engine. It takes one dump every 16 core
+cycles with all 64 channels in vector mode while a sweep runs, except for
+the dumps that wait for a sweep as above.
+
+Loops of a vector channel
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Beside the integrators of `Loop filters`_ each channel has a flag ``r``, set
+while ``F`` holds only the residual of the carrier rate, and ``Pl``, the
+carrier prediction of its last update with ``r`` set. A dump with ``first``
+set clears ``r`` after loading the integrators. With ``cv`` true for mode 2
+with a usable set and ``pv`` true for mode 1 or 2 with a usable set, a dump
+then does the following, in this order:
+
+1. Rebase. If ``cv`` and not ``r``: ``F = F - Pc`` and ``r = 1``. If ``r``
+   and not ``cv``: ``F = F + Pl`` and ``r = 0``. If ``cv``: ``Pl = Pc``. Both
+   sums are wrapped to 64 bits, and this step applies in freewheel too.
+2. Filter steps of `Loop filters`_ for ``G3`` and ``F``, unless the channel
+   is in freewheel (from the dump that loses lock on).
+3. Carrier output. If ``cv``: ``oc = F + t(ePh, C0) + Pc``, or ``F + Pc`` in
+   freewheel, wrapped to 64 bits, and ``Rc'`` is formed from ``oc`` as in
+   `Loop filters`_. Otherwise as in `Loop filters`_, with the dump's own
+   ``Rc`` in freewheel.
+4. Code output. If ``pv``: ``Rp' = clamp((Pp + 2^31) >>> 32, 0, 2^30)``,
+   formed in 65 bits, in freewheel too, and outside freewheel ``H = Pp`` and
+   ``Rc0 = Rc'``. The code filter step, the code proportional term and the
+   aiding are not used. Otherwise as in `Loop filters`_, with the dump's own
+   ``Rp`` in freewheel.
+
+Because the rebase comes before the filter step, the first update with a set
+gives exactly the carrier rate of the scalar loop, and the rate does not jump
+when a set is lost. ``H`` and ``Rc0`` follow the prediction, and a code loop
+that loses its set continues from the last predicted code rate.
+
+Retirement and clearing
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A held set retires once the set committed after it is held and every
+channel has passed that later set's ``S``, by the rule with which a
+measurement epoch completes: the channel is idle, armed for a later start or
+has processed ``S`` (a wide channel ``2S``). The newest set stays held until
+a later commit, and sets retire in the order of their commits.
+
+A retired set still counts as held. It is freed, and ``VEC_STATUS.held``
+decreases, once the loop engine has finished every dump that left the
+correlator before the retirement. A dump therefore always finds the set it
+needs, and a queued dump of a stopped channel still computes its rates from
+it. How long the freeing takes depends on the engine's backlog, and a host
+that needs a free slot reads ``VEC_STATUS.held``.
+
+A stream break clears every set in the same way. It aborts a running sweep
+and clears ``VEC_STATUS.busy`` at once. Dumps that left the correlator before
+the break, or in its cycle, still use the sets, except that a set whose
+sweep was aborted is not usable, which also ends the wait of a dump waiting
+for it. Every set is freed once those dumps have been finished, and until
+then commits are refused as ``stream``. After a break the host waits for
+``VEC_STATUS.held`` to read 0 before it commits again. Dumps of a start
+after the break never match a row of an earlier set.
+
+A core reset frees every set and stops a sweep at once. ``VEC_STATUS`` reads
+0, the next commit takes slot 0, the common state reads 0, ``VEC_AGE`` and
+``CH_CFG`` return to their reset values, and the flag ``r`` of every channel
+is cleared by its next dump with ``first`` set like the rest of its loop
+state. The geometry table keeps its contents. A sample-domain reset alone is a
+stream break as above, and it leaves the geometry table, the common state,
+``VEC_AGE`` and ``CH_CFG.vec`` as they were.
 
 Acquisition
 -----------
@@ -1931,8 +2261,10 @@ lock, 59 code lock, 60 update refused, 61 freewheel, 62 first, 63 update
 dropped (see `Updates, records and refusals`_). Word 1: the
 dump sample ``X`` (47:0), ``eF`` (63:48). Word 2: new carrier rate (31:0),
 new code rate (63:32). Word 3: C/N0 in 2^-8 dB-Hz (15:0), bit-sync offset
-(20:16), bit sync valid (21), clipped (22), ``ePh`` (47:32), ``eC``
-(63:48). Bits not named are 0.
+(20:16), bit sync valid (21), clipped (22), vector mode ``CH_CFG.vec`` as
+read for the dump (24:23), set used (25), slot of the set used (27:26),
+stale (28), ``ePh`` (47:32), ``eC`` (63:48). Bits 28:25 are 0 when no set
+was used (see `Vector tracking`_). Bits not named are 0.
 
 Lost-record marker (type 0xFF): the lost record's length and sequence number,
 with bits 55:48 holding the lost record's type and bits 63:56 zero.
@@ -2014,9 +2346,15 @@ leaves its bit set.
    * - 17
      - ``loop_refused``
      - A loop update was refused (not counting dropped updates)
+   * - 18
+     - ``vec_refused``
+     - A vector commit was refused
+   * - 19
+     - ``vec_stale``
+     - A loop update used a set older than ``VEC_AGE``
 
-Bits 31:18 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` read 0 and ignore writes.
-Without the loop engine, bits 15 and 17 are never set.
+Bits 31:20 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` read 0 and ignore writes.
+Without the loop engine, bits 15, 17, 18 and 19 are never set.
 
 
 Shared resources
@@ -2059,6 +2397,33 @@ Shared resources
    * - ``LOOP_DELAY``
      - write while a loop-owned channel is armed or active
      - Ignored, ``LOOP_DELAY.ignored``
+   * - Vector sweep
+     - ``VEC_COMMIT_HI`` write while a sweep runs
+     - Refused as ``busy``; the running sweep is not disturbed
+   * - Geometry table
+     - host write and a sweep
+     - The write is held until the sweep ends; reads are answered
+   * - Common state
+     - host write during a sweep
+     - Goes to the next commit; the sweep uses the shadow
+   * - ``LOOP_K`` word 7
+     - write during a sweep
+     - The row of that channel uses the old or the new ``A``; write only
+       idle channels
+   * - Vector commit
+     - stream break in the same cycle
+     - The break comes first and the commit is refused as ``stream``
+   * - Vector commit
+     - start of a channel in the same cycle
+     - The row latches the old or the new generation; commit once the start's
+       outcome is known
+   * - Vector set
+     - set freed in the cycle of a commit
+     - The commit counts it as held
+   * - Loop engine queue
+     - dump of a vector channel whose ``Y`` is at or after ``S'`` of the set
+       being swept
+     - The dump, and every dump behind it, waits until the sweep ends
    * - Control slot
      - host and acquisition handoff in one cycle
      - Judged one after the other in a free order; the second finds the slot
@@ -2077,7 +2442,7 @@ Shared resources
      - Bit stays set
    * - ``CH_CFG`` and friends
      - write while the channel is armed or active
-     - Ignored, ``CH_STATUS.cfg_ignored``
+     - Ignored, ``CH_STATUS.cfg_ignored`` (``CH_CFG.vec`` included)
 
 
 Register map
@@ -2113,7 +2478,8 @@ Global (0x0000)
      - ``BUILD``
      - RO
      - 1:0 ``NUM_STREAMS``, 2 ``HAS_ITF``, 3 ``HAS_LOOP``, 4 acquisition
-       present, 5 ``HAS_WIDE``, 15:8 number of channels (64)
+       present, 5 ``HAS_WIDE``, 6 vector tracking present (with
+       ``HAS_LOOP``), 15:8 number of channels (64)
    * - 0x00C
      - ``CTRL``
      - RW
@@ -2719,6 +3085,36 @@ Engine (0x0C00):
      - RO
      - 9:0 secondary index of the newest dump, 26:16 ``hc`` (both of the
        snapshot)
+   * - 0xC40
+     - ``VEC_STATUS``
+     - RO
+     - 2:0 ``held`` (sets held, 0 to 4), 3 ``busy`` (a sweep runs), 7:4
+       ``result`` of the last commit (`Commit`_)
+   * - 0xC44
+     - ``VEC_AGE``
+     - RW
+     - 23:0 age limit in main samples, reset 2,618,816 (40 ms at
+       65.4704 Msps)
+   * - 0xC48
+     - ``VEC_COMMIT_LO``
+     - RW
+     - ``S`` 31:0, taken by the next ``VEC_COMMIT_HI`` write
+   * - 0xC4C
+     - ``VEC_COMMIT_HI``
+     - WO
+     - 15:0 ``S`` 47:32; the write commits
+   * - 0xC50
+     - ``VEC_RATE[0..3]``
+     - RW
+     - 0xC50 + 4i: rate term ``V_i``, signed
+   * - 0xC60
+     - ``VEC_SLOPE[0..3]``
+     - RW
+     - 0xC60 + 4i: slope term ``W_i``, signed
+   * - 0xC70
+     - ``VEC_CODE[0..3]``
+     - RW
+     - 0xC70 + 4i: code-only term ``Q_i``, signed
 
 Coefficients at 0x1000 + 0x20 * ``ch`` + 4 * ``k``, ``LOOP_K`` (RW, held in a
 RAM that a reset does not clear, so firmware writes every word of a channel
@@ -2728,6 +3124,11 @@ proportional), 1 ``C1`` (carrier frequency), 2 ``C2`` (carrier frequency
 rate), 3 ``F0`` (FLL into frequency), 4 ``F1`` (FLL into frequency rate), 5
 ``D0`` (code proportional), 6 ``D1`` (code integral), 7 ``A`` (carrier
 aiding).
+
+Geometry table at 0x1800 + 0x20 * ``ch`` + 4 * ``k``, ``VEC_GEOM`` (RW, 32
+bits, word ``k`` of the row of channel ``ch`` as in `Geometry and common
+state`_, held in a RAM that a reset does not clear). A write during a sweep
+is answered after the sweep.
 
 A search start clears ``done``, ``valid`` and ``tie`` and sets ``busy``,
 which clears with ``done`` set when the result is in ``LOOP_SS_STATUS`` and
@@ -2750,8 +3151,9 @@ Per channel ``ch`` at 0x2000 + 0x20 * ``ch``:
      - ``CH_CFG``
      - RW
      - 0 ``mode`` (0 Gold, 1 memory), 1 ``sec_en``, 2 ``boc_en``, 3
-       ``owner`` (reads 0 without the loop engine), 29:16 ``short``, the
-       short cycle ``SC`` of ``G1`` (`Codes`_), reset 0
+       ``owner`` (reads 0 without the loop engine), 5:4 ``vec``, the vector
+       mode (`Modes`_, reads 0 without the loop engine), 29:16 ``short``,
+       the short cycle ``SC`` of ``G1`` (`Codes`_), reset 0
    * - +0x04
      - ``CH_G1``
      - RW
