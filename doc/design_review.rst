@@ -395,3 +395,94 @@ that the specification already stated for the main streams.
        wide words. Starts armed ahead of the writer are not affected.
      - Top-level ``wide_starts_ahead`` (sixteen wide starts armed together
        1 ms ahead, and the limit at its edge)
+
+The plan's section on vector tracking was reviewed in the same way before any
+of its design work, by a reviewer who had no part in it and had the
+requirements and the whole plan. Rows 19 to 24 came from that review, and
+each fix is in the interface specification under `Vector tracking`. The
+feature has no RTL and no tests yet. The last column names the tests that
+are to cover each row, and none of them has been written or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A satellite at +2,000 Hz is handed off into a code-and-carrier
+       channel. The first dump loads the carrier integrator with the whole
+       rate and the prediction is added on top, so the rate doubles to about
+       4 kHz and a 10 Hz PLL loses the signal. A fallback that ran a channel
+       without a set as in freewheel kept the whole rate in the integrator
+       too.
+     - high
+     - A vector channel with no usable set runs its scalar loops, and its
+       loop record says so. At its first use of a set the carrier integrator
+       is rebased to the residual (rate minus prediction) before the filter
+       step, and a channel that loses its set gets the last prediction added
+       back.
+     - Top-level ``vector_mode_entry`` (handoff into a code-and-carrier
+       channel before and after a commit, the first vector update continuing
+       the scalar rate, every loop record against the model)
+   * - 20
+     - Channel 12 tracked PRN 5 and is stopped. Its geometry row is
+       rewritten for PRN 22, a set is committed 3 ms ahead and the channel
+       is started 1 ms ahead. Its updates before the new ``S`` use the older
+       set's row for PRN 5, kilohertz off, with nothing flagged.
+     - high
+     - Each row of a set carries the channel's generation latched at the
+       commit, and an update uses a row only with its dump's generation. The
+       host writes the row, starts the channel and then commits.
+     - Top-level ``vector_restart`` (a vector channel restarted on another
+       satellite between a commit and its ``S`` runs scalar and flagged
+       until a set of its new generation applies)
+   * - 21
+     - With epochs every second, the last set before ``S_k`` retires, and
+       the host then starts a vector channel 30,000 samples before ``S_k``,
+       which is legal. Its first update wants the retired set, and whether it
+       finds one depends on scheduling that the host cannot see.
+     - medium
+     - The generation tag of row 20. A channel started after a commit never
+       uses that commit's rows, so the outcome does not depend on when a set
+       retires.
+     - Top-level ``vector_restart``, with the start placed before the older
+       set's retirement and after it, and identical records
+   * - 22
+     - A vector channel dumps at ``X`` with ``Y = X + 200`` and is stopped.
+       Its progress becomes infinite while the dump waits in the engine's
+       queue, the set before ``S_k`` retires and a new sweep overwrites its
+       slot, so the record of the refused update carries rates from a set
+       that may be gone. A stream break's clearing of the sets meets queued
+       dumps in the same way.
+     - high
+     - Retirement and a break's clearing pass down the dump path behind
+       every block already issued, and a set is freed only when that marker
+       leaves the engine. A break also aborts a running sweep, and commits
+       are refused until the cleared sets are freed.
+     - Top-level ``vector_stop_queued`` (a stop with a dump queued while its
+       set retires and a new commit follows, and a stream break with dumps
+       queued, every record bit-exact)
+   * - 23
+     - Two sets are committed back to back. The host writes the common state
+       for the second while the first sweep is at row 30, so rows 30 to 63
+       of the first set use the new state.
+     - medium
+     - The commit copies the common state into a shadow in its own cycle,
+       and geometry writes during a sweep are held until it ends.
+     - Top-level ``vector_commit_rules`` (common-state and geometry writes
+       during a sweep, each set equal to the tables at its commit, and the
+       refusals ``late``, ``stream``, ``full`` and ``busy`` at their edges)
+   * - 24
+     - The four gains multiply the rate terms and the slope terms of the
+       common state alike, but a slope per sample squared needs one more
+       factor of the sample rate. A wide channel's slope is off by exactly
+       two, about 0.9 Hz at 10 m/s^2 over a 23 ms set.
+     - low
+     - The common slope terms are per main sample, and the sweep halves
+       their products for a wide channel's row.
+     - Loop-harness case ``vector_wide_slope`` (a wide row with a nonzero
+       slope, every update against the model)
