@@ -10,6 +10,7 @@ module chb_code_cfg
     input  logic      [NUM_CHAN-1:0] i_chan_idle,
     input  logic                     i_has_loop,
     output logic      [NUM_CHAN-1:0] o_owner,
+    output vec_mode_t [NUM_CHAN-1:0] o_vec_mode,
     output chan_evt_t                o_cfg_ignored,
     input  chan_t                    i_pf_chan,
     output code_cfg_t                o_pf_cfg,
@@ -28,6 +29,7 @@ module chb_code_cfg
   logic  [  NUM_CHAN-1:0] sec_en_r;
   logic  [  NUM_CHAN-1:0] boc_en_r;
   logic  [  NUM_CHAN-1:0] owner_r;
+  logic  [           1:0] vec_r           [NUM_CHAN];
   logic  [    LFSR_W-1:0] fb1_r           [NUM_CHAN];
   logic  [    LFSR_W-1:0] init1_r         [NUM_CHAN];
   logic  [    LFSR_W-1:0] fb2_r           [NUM_CHAN];
@@ -85,6 +87,7 @@ module chb_code_cfg
         sec_base_r[ch] <= '0;
         spacing_r[ch]  <= SPACING_RESET;
         short_r[ch]    <= '0;
+        vec_r[ch]      <= VEC_OFF_MODE;
       end
     end else if (write) begin
       case (offset)
@@ -93,6 +96,7 @@ module chb_code_cfg
           sec_en_r[chan] <= wdata[1];
           boc_en_r[chan] <= wdata[2];
           owner_r[chan]  <= wdata[3] && i_has_loop;
+          vec_r[chan]    <= i_has_loop ? wdata[5:4] : VEC_OFF_MODE;
           short_r[chan]  <= wdata[16+:CODE_INT_W];
         end
         CH_G1_OFS: begin
@@ -122,6 +126,7 @@ module chb_code_cfg
       case (offset)
         CH_CFG_OFS: begin
           rdata[3:0] = {owner_r[chan] && i_has_loop, boc_en_r[chan], sec_en_r[chan], mode_r[chan]};
+          rdata[5:4] = i_has_loop ? vec_r[chan] : VEC_OFF_MODE;
           rdata[16+:CODE_INT_W] = short_r[chan];
         end
         CH_G1_OFS: rdata = {2'b00, init1_r[chan], 2'b00, fb1_r[chan]};
@@ -148,6 +153,10 @@ module chb_code_cfg
   end
 
   assign o_owner = owner_r & {NUM_CHAN{i_has_loop}};
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHAN; ch++) o_vec_mode[ch] = i_has_loop ? vec_r[ch] : VEC_OFF_MODE;
+  end
 
   // READ PORTS
   always_comb begin

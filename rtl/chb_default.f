@@ -72,6 +72,10 @@ rtl/chb_loop_front.sv
 rtl/chb_loop_out.sv
 rtl/chb_loop_regs.sv
 rtl/chb_loop_ss.sv
+rtl/chb_loop_vec.sv
+rtl/chb_loop_vec_mul.sv
+rtl/chb_loop_vec_pred.sv
+rtl/chb_loop_vec_sweep.sv
 rtl/chb_sched.sv
 rtl/chb_sched_build.sv
 rtl/chb_sched_ctx.sv

@@ -22,7 +22,7 @@ module chb_host_regs
 );
 
   localparam logic [31:0] BUILD = {
-    16'h0000, 8'(NUM_CHAN), 2'b00, HAS_WIDE, HAS_ACQ, HAS_LOOP, HAS_ITF, 2'(NUM_STREAMS)
+    16'h0000, 8'(NUM_CHAN), 1'b0, HAS_LOOP, HAS_WIDE, HAS_ACQ, HAS_LOOP, HAS_ITF, 2'(NUM_STREAMS)
   };
 
   logic                 quiesce_r;

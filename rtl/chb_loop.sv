@@ -3,33 +3,43 @@ module chb_loop
   import chb_pkg::*;
   import chb_loop_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  reg_req_t                   i_reg,
-    output reg_rsp_t                   o_reg,
-    input  logic        [NUM_CHAN-1:0] i_owner,
-    input  logic                       i_dump_vld,
-    input  dump_t                      i_dump,
-    output logic        [         6:0] o_dump_free,
-    input  logic        [        15:0] i_loop_delay,
-    input  logic                       i_break,
-    input  logic        [NUM_CHAN-1:0] i_overrun_stop,
-    output logic                       o_arm_vld,
-    output arm_t                       o_arm,
-    input  logic                       i_arm_ready,
-    input  arm_result_t                i_arm_result,
-    output rec_word_t                  o_rec,
-    input  logic                       i_rec_ready,
+    input logic i_clk,
+    input logic i_rst_n,
+    input reg_req_t i_reg,
+    output reg_rsp_t o_reg,
+    input logic [NUM_CHAN-1:0] i_owner,
+    input vec_mode_t [NUM_CHAN-1:0] i_vec_mode,  // CH_CFG.vec
+    input gen_t [NUM_CHAN-1:0] i_gen,  // CH_STATUS generation
+    input logic [NUM_CHAN-1:0] i_wide,  // that generation's start named stream 2
+    input logic [NUM_CHAN-1:0] i_chan_busy,  // a run of the channel is in the correlator
+    input logic i_time_valid,
+    input sidx_t i_time_now,
+    input sidx_t i_progress_min,  // wide samples
+    input logic i_progress_vld,
+    input logic i_dump_vld,
+    input dump_t i_dump,
+    output logic [6:0] o_dump_free,
+    input logic [15:0] i_loop_delay,
+    input logic i_break,
+    input logic [NUM_CHAN-1:0] i_overrun_stop,
+    output logic o_arm_vld,
+    output arm_t o_arm,
+    input logic i_arm_ready,
+    input arm_result_t i_arm_result,
+    output rec_word_t o_rec,
+    input logic i_rec_ready,
     // Secondary code in the code RAM
-    output chan_t                      o_ss_chan,
-    input  logic        [ CRAM_AW-1:0] i_sec_base,
-    output logic                       o_code_rd,
-    output logic        [ CRAM_AW-1:0] o_code_addr,
-    input  logic                       i_code_gnt,
-    input  logic                       i_code_rvld,
-    input  logic        [        31:0] i_code_data,
-    output logic                       o_irq_lost,
-    output logic                       o_irq_refused
+    output chan_t o_ss_chan,
+    input logic [CRAM_AW-1:0] i_sec_base,
+    output logic o_code_rd,
+    output logic [CRAM_AW-1:0] o_code_addr,
+    input logic i_code_gnt,
+    input logic i_code_rvld,
+    input logic [31:0] i_code_data,
+    output logic o_irq_lost,
+    output logic o_irq_refused,
+    output logic o_irq_vec_refused,
+    output logic o_irq_vec_stale
 );
 
   localparam int Q_CNT_W = $clog2(QUEUE_DEPTH) + 1;
@@ -46,6 +56,7 @@ module chb_loop
     take_dump.chan       = i_dump.head.chan;
     take_dump.gen        = i_dump.head.gen;
     take_dump.first      = i_dump.head.first;
+    take_dump.stream     = i_dump.head.stream;
     take_dump.epoch_idx  = i_dump.head.epoch_idx;
     take_dump.int_len    = i_dump.head.int_len;
     take_dump.sec_idx    = i_dump.head.sec_idx;
@@ -100,31 +111,134 @@ module chb_loop
   stat_upd_t stat;
   chan_evt_t refused;
   chan_t ofs_chan;
+  reg_req_t vec_reg_req;
+  reg_rsp_t vec_reg_rsp;
+  logic vec_coef_rd;
+  chan_t vec_coef_chan;
+  logic vec_coef_gnt;
+  logic vec_coef_vld;
+  coef_t vec_coef;
 
   chb_loop_regs u_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_reg        (i_reg),
-      .o_reg        (o_reg),
-      .i_cfg_chan   (head.chan),
-      .o_cfg        (head_cfg),
-      .i_ofs_chan   (ofs_chan),
-      .o_cn0_ofs    (cn0_ofs),
-      .o_lock       (lock),
-      .o_cl_thr     (cl_thr),
-      .o_cn0_shift  (cn0_shift),
-      .o_bs_thr     (bs_thr),
-      .i_coef_fetch (coef_fetch),
-      .i_coef_chan  (coef_chan),
-      .o_coef       (coef),
-      .o_ss_start   (ss_start),
-      .o_ss_req     (ss_req),
-      .i_ss_stat    (ss_stat),
-      .i_stat       (stat),
-      .i_refused    (refused),
-      .o_irq_lost   (o_irq_lost),
-      .o_irq_refused(o_irq_refused)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg          (i_reg),
+      .o_reg          (o_reg),
+      .i_cfg_chan     (head.chan),
+      .o_cfg          (head_cfg),
+      .i_ofs_chan     (ofs_chan),
+      .o_cn0_ofs      (cn0_ofs),
+      .o_lock         (lock),
+      .o_cl_thr       (cl_thr),
+      .o_cn0_shift    (cn0_shift),
+      .o_bs_thr       (bs_thr),
+      .i_coef_fetch   (coef_fetch),
+      .i_coef_chan    (coef_chan),
+      .o_coef         (coef),
+      .o_ss_start     (ss_start),
+      .o_ss_req       (ss_req),
+      .i_ss_stat      (ss_stat),
+      .i_stat         (stat),
+      .i_refused      (refused),
+      .o_vec_reg      (vec_reg_req),
+      .i_vec_reg      (vec_reg_rsp),
+      .i_vec_coef_rd  (vec_coef_rd),
+      .i_vec_coef_chan(vec_coef_chan),
+      .o_vec_coef_gnt (vec_coef_gnt),
+      .o_vec_coef_vld (vec_coef_vld),
+      .o_vec_coef     (vec_coef),
+      .o_irq_lost     (o_irq_lost),
+      .o_irq_refused  (o_irq_refused)
   );
+
+  // VECTOR STATE
+  // The delay is fixed while loop-owned channels run, so a copy a cycle late is exact.
+  logic [15:0] loop_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    loop_delay_r <= i_loop_delay;
+  end
+
+  vec_sets_t sets;
+  logic [VEC_AGE_W-1:0] vec_age;
+  vec_row_wr_t row_wr;
+  logic filt_vld;
+
+  chb_loop_vec u_vec (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg         (vec_reg_req),
+      .o_reg         (vec_reg_rsp),
+      .i_break       (i_break),
+      .i_time_valid  (i_time_valid),
+      .i_time_now    (i_time_now),
+      .i_loop_delay  (loop_delay_r),
+      .i_progress_min(i_progress_min),
+      .i_progress_vld(i_progress_vld),
+      .i_chan_busy   (i_chan_busy),
+      .i_gen         (i_gen),
+      .i_wide        (i_wide),
+      .i_take        (take),
+      .i_done        (filt_vld),
+      .o_coef_rd     (vec_coef_rd),
+      .o_coef_chan   (vec_coef_chan),
+      .i_coef_gnt    (vec_coef_gnt),
+      .i_coef_vld    (vec_coef_vld),
+      .i_coef        (vec_coef),
+      .o_sets        (sets),
+      .o_age         (vec_age),
+      .o_row_wr      (row_wr),
+      .o_irq_refused (o_irq_vec_refused)
+  );
+
+  // SWEEP WAIT
+  // A dump waits while the set it needs is being swept. The test takes two cycles from the queue
+  // head, so a dump that finds the queue empty issues two cycles later than it would otherwise.
+  // A commit in those cycles only adds a set later than the head's update, and the test compares
+  // the slot it used with the newest one to see that.
+  logic [1:0] head_age_r;
+  sidx_t y_a_r;
+  vec_mode_t mode_a_r;
+  logic wide_a_r;
+  sidx_t y_b_r;
+  vec_mode_t mode_b_r;
+  logic wide_b_r;
+  logic after_b_r;
+  vec_set_t newest_b_r;
+  vec_set_t newest;
+  sidx_t newest_start;
+  sidx_t y_diff;
+  logic head_ready;
+  logic vec_wait;
+
+  assign newest = sets.oldest + VEC_SET_W'(sets.count - 1'b1);
+  assign newest_start = wide_a_r ? {sets.start[newest][SIDX_W-2:0], 1'b0} : sets.start[newest];
+  assign y_diff = y_a_r - newest_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_age_r <= '0;
+    end else if (!head_valid || issue) begin
+      head_age_r <= '0;
+    end else if (head_age_r != 2'd2) begin
+      head_age_r <= head_age_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_a_r      <= head.epoch_idx + SIDX_W'(loop_delay_r);
+    mode_a_r   <= i_vec_mode[head.chan];
+    wide_a_r   <= head.stream == STREAM_WIDE;
+    y_b_r      <= y_a_r;
+    mode_b_r   <= mode_a_r;
+    wide_b_r   <= wide_a_r;
+    after_b_r  <= !y_diff[SIDX_W-1] || y_diff[SIDX_W-2:0] == '0;
+    newest_b_r <= newest;
+  end
+
+  assign head_ready = head_age_r == 2'd2;
+  assign vec_wait = (mode_b_r == VEC_CODE || mode_b_r == VEC_BOTH) && after_b_r && sets.sweeping
+      && newest_b_r == newest;
 
   // ISSUE
   // One dump every ISSUE_GAP cycles, none while an earlier dump of its channel is in the
@@ -154,7 +268,8 @@ module chb_loop
   chan_t ss_chan;
   logic  clearing;
 
-  assign issue = head_valid && !clearing && gap_r == 5'(ISSUE_GAP) && !conflict
+  assign issue = head_valid && head_ready && !vec_wait && !clearing && gap_r == 5'(ISSUE_GAP)
+      && !conflict
       && !(ss_hold && head.chan == ss_chan)
       && 4'(in_flight) + 4'(out_used) < 4'(OUT_DEPTH);
 
@@ -319,14 +434,33 @@ module chb_loop
       .o_cn0    (cn0)
   );
 
+  // PREDICTION
+  vec_req_t pred_req;
+  logic pred_vld;
+  vec_rsp_t pred_rsp;
+  vec_pred_t pred_r[SLOTS];
+
+  assign pred_req = '{
+          chan: head.chan,
+          gen: head.gen,
+          wide: wide_b_r,
+          mode: mode_b_r,
+          upd_idx: y_b_r
+      };
+
+  chb_loop_vec_pred u_pred (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_issue (issue),
+      .i_req   (pred_req),
+      .i_sets  (sets),
+      .i_age   (vec_age),
+      .i_row_wr(row_wr),
+      .o_vld   (pred_vld),
+      .o_rsp   (pred_rsp)
+  );
+
   // TOKEN SLOTS
-  // The delay is fixed while loop-owned channels run, so a copy a cycle late is exact.
-  logic [15:0] loop_delay_r;
-
-  always_ff @(posedge i_clk) begin
-    loop_delay_r <= i_loop_delay;
-  end
-
   always_ff @(posedge i_clk) begin
     if (issue) begin
       slot_r[next_slot_r] <= '{
@@ -337,6 +471,7 @@ module chb_loop
           carr_rate: head.carr_rate,
           code_rate: head.code_rate,
           cfg: head_cfg,
+          vec: '0,
           clipped: 1'b0,
           bs_valid: 1'b0,
           bs_offset: '0,
@@ -350,6 +485,10 @@ module chb_loop
       slot_r[id_r[FRONT_LAT]].bs_offset <= bs_offset;
     end
     if (cn0_vld) slot_r[id_r[T_CN0]].cn0 <= cn0;
+    if (pred_vld) begin
+      slot_r[id_r[PRED_LAT]].vec <= pred_rsp.tag;
+      pred_r[id_r[PRED_LAT]]     <= pred_rsp.pred;
+    end
     if (div_vld) begin
       e_code_r[id_r[T_DIV]] <= div_quot;
       if (div_clip) slot_r[id_r[T_DIV]].clipped <= 1'b1;
@@ -375,7 +514,6 @@ module chb_loop
     if (div_vld) code_last_r <= div_quot;
   end
 
-  logic filt_vld;
   token_t filt_tok;
   logic [CARR_W-1:0] carr_new;
   logic [CODE_RATE_W-1:0] code_new;
@@ -398,6 +536,7 @@ module chb_loop
       .i_pre_chan (slot_r[id_r[T_FILT-1]].chan),
       .i_vld      (vld_r[T_FILT]),
       .i_tok      (filt_tok),
+      .i_pred     (pred_r[id_r[T_FILT]]),
       .i_e_phase  (phase_last_r),
       .i_e_freq   (cordic_angle),
       .i_e_code   (code_last_r),
@@ -485,6 +624,7 @@ module chb_loop
         pl: pl,
         cl: cl,
         freewheel: freewheel,
+        vec: done_tok.vec,
         clipped: done_tok.clipped,
         bs_valid: done_tok.bs_valid,
         bs_offset: done_tok.bs_offset,
@@ -522,6 +662,15 @@ module chb_loop
       .i_rec_ready (i_rec_ready),
       .o_refused   (refused)
   );
+
+  logic irq_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) irq_stale_r <= 1'b0;
+    else irq_stale_r <= filt_vld && done_tok.vec.stale;
+  end
+
+  assign o_irq_vec_stale = irq_stale_r;
 
   // SECONDARY-CODE SEARCH
   chb_loop_ss u_ss (
@@ -594,6 +743,14 @@ module chb_loop
 
   slot_free_at_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !busy_r[next_slot_r]);
+
+  prediction_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pred_vld == vld_r[PRED_LAT]);
+
+  // The sweep does not slow the engine down: a head that does not wait for a sweep still issues
+  // once the gap and the output buffer allow it.
+  no_wait_without_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_wait |-> sets.sweeping);
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module chb_loop_filt
     input  chan_t                         i_pre_chan,
     input  logic                          i_vld,
     input  token_t                        i_tok,
+    input  vec_pred_t                     i_pred,
     input  logic signed [     DISC_W-1:0] i_e_phase,
     input  logic signed [     DISC_W-1:0] i_e_freq,
     input  logic signed [     DISC_W-1:0] i_e_code,
@@ -280,25 +281,6 @@ module chb_loop_filt
   // STAGES 4 TO 12: CARRIER OUTPUT, AIDING, CODE OUTPUT
   // The two output sums are split in three carry-select parts, because the halves of add_split
   // ended within a few ps of the clock in synthesis of the whole design.
-  localparam int PART_W = INTEG_W / 3;
-  localparam int TOP_PART_W = INTEG_W - 2 * PART_W;
-
-  function automatic integ_t add_thirds(input integ_t a, input integ_t b);
-    logic [PART_W:0] low;
-    logic [PART_W:0] mid0;
-    logic [PART_W:0] mid1;
-    logic [PART_W:0] mid;
-    logic [TOP_PART_W-1:0] top0;
-    logic [TOP_PART_W-1:0] top1;
-    low  = {1'b0, a[PART_W-1:0]} + {1'b0, b[PART_W-1:0]};
-    mid0 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]};
-    mid1 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]} + 1'b1;
-    top0 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W];
-    top1 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W] + 1'b1;
-    mid  = low[PART_W] ? mid1 : mid0;
-    return {mid[PART_W] ? top1 : top0, mid[PART_W-1:0], low[PART_W-1:0]};
-  endfunction
-
   logic   order3_4;
   integ_t hnew_4;
   assign order3_4 = tok_r.cfg.carr_order == 2'd3;
@@ -436,7 +418,7 @@ module chb_loop_filt
 
   // Only the rounded upper halves of the outputs are used
   logic unused_filt;
-  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0], tok_r};
+  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0], tok_r, i_pred};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

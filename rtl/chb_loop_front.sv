@@ -523,7 +523,7 @@ module chb_loop_front
   assign o_clipped   = clip7_r;
 
   logic unused_front;
-  assign unused_front = ^{ctl1_r.sec_idx, i_dump.gen, i_dump.epoch_idx, i_dump.carr_rate,
+  assign unused_front = ^{ctl1_r.sec_idx, i_dump.gen, i_dump.stream, i_dump.epoch_idx, i_dump.carr_rate,
                           i_dump.code_rate};
 
   // ASSERTIONS

@@ -29,6 +29,16 @@ package chb_loop_pkg;
   localparam int OUT_DEPTH = 4;
   localparam int SLOTS = 4;
   localparam int ISSUE_GAP = 16;
+  localparam int VEC_SETS = 4;
+  localparam int VEC_SET_W = $clog2(VEC_SETS);
+  localparam int VEC_TERMS = 4;  // i = 0 to 3 of the common state
+  localparam int GEOM_WORDS = 8;
+  localparam int GEOM_AW = CHAN_W + 3;
+  localparam int VEC_AGE_W = 24;
+  localparam int VEC_T_W = VEC_AGE_W + 1;  // age limit of a wide channel
+  localparam int MARK_W = 8;  // take and finish counts, modulo 2^8
+  localparam int MUL_W = 33;  // vector multiplier operands
+  localparam int MUL_P_W = 2 * MUL_W;
 
   // COEFFICIENT INDICES
   localparam int K_C0 = 0;
@@ -54,6 +64,9 @@ package chb_loop_pkg;
   localparam int FILT_LAT = 13;
   localparam int LOOP_LAT = T_FILT + FILT_LAT;  // output entry written
   localparam int PIPE_LEN = LOOP_LAT + 1;
+  localparam int MUL_LAT = 5;
+  localparam int PRED_LAT = 6 + MUL_LAT;  // prediction written to its token slot
+  localparam int VEC_FRAME = 16;  // sweep cycles per row
 
   // REGISTER MAP
   localparam logic [AXIL_AW-1:0] REG_LOOP_LOCK = 17'h0_0C00;
@@ -64,6 +77,14 @@ package chb_loop_pkg;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_CTRL = 17'h0_0C20;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_STATUS = 17'h0_0C2C;
   localparam logic [AXIL_AW-1:0] REG_LOOP_SS_INFO = 17'h0_0C30;
+  localparam logic [AXIL_AW-1:0] REG_VEC_STATUS = 17'h0_0C40;
+  localparam logic [AXIL_AW-1:0] REG_VEC_AGE = 17'h0_0C44;
+  localparam logic [AXIL_AW-1:0] REG_VEC_COMMIT_LO = 17'h0_0C48;
+  localparam logic [AXIL_AW-1:0] REG_VEC_COMMIT_HI = 17'h0_0C4C;
+  localparam logic [AXIL_AW-1:0] REG_VEC_RATE = 17'h0_0C50;
+  localparam logic [AXIL_AW-1:0] REG_VEC_SLOPE = 17'h0_0C60;
+  localparam logic [AXIL_AW-1:0] REG_VEC_CODE = 17'h0_0C70;
+  localparam logic [AXIL_AW-1:0] REG_VEC_GEOM = 17'h0_1800;
   localparam logic [1:0] LOOP_CFG_OFS = 2'd0;
   localparam logic [1:0] LOOP_CN0_OFS_OFS = 2'd1;
   localparam logic [1:0] LOOP_STATUS_OFS = 2'd2;
@@ -74,6 +95,26 @@ package chb_loop_pkg;
   localparam logic [31:0] LOOP_LOCK_RESET = 32'h1010_1000;
   localparam logic [31:0] LOOP_CN0_CFG_RESET = 32'h0005_1A00;
   localparam logic [7:0] BSYNC_THR_RESET = 8'd16;
+  localparam logic [VEC_AGE_W-1:0] VEC_AGE_RESET = 24'd2618816;
+
+  // GEOMETRY ROW WORDS
+  localparam int GEOM_BC = 0;
+  localparam int GEOM_BP = 1;
+  localparam int GEOM_SC = 2;
+  localparam int GEOM_SP = 3;
+  localparam int GEOM_G0 = 4;
+
+  // VECTOR MODES AND COMMIT OUTCOMES
+  localparam vec_mode_t VEC_CODE = 2'd1;
+  localparam vec_mode_t VEC_BOTH = 2'd2;
+
+  typedef enum logic [3:0] {
+    COMMIT_ACCEPTED = 4'd0,
+    COMMIT_LATE     = 4'd1,
+    COMMIT_STREAM   = 4'd2,
+    COMMIT_FULL     = 4'd3,
+    COMMIT_BUSY     = 4'd4
+  } commit_result_e;
 
   // Correlator sums the engine uses, index 2 * tap + (Q ? 1 : 0)
   localparam int S_IE = 0;
@@ -88,9 +129,13 @@ package chb_loop_pkg;
 
   typedef logic signed [VAL_W-1:0] val_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
+  typedef logic [VEC_SET_W-1:0] vec_set_t;
+  typedef logic signed [31:0] geom_word_t;
+  typedef logic [MARK_W-1:0] mark_t;
 
   // 64-bit sum with the upper half formed for both carries beside the lower half, because
   // synthesis builds one long carry chain for a plain sum and that misses the cycle.
+  // INTEGER HELPERS
   function automatic integ_t add_split(input integ_t a, input integ_t b);
     logic [  INTEG_W/2:0] low;
     logic [INTEG_W/2-1:0] high0;
@@ -99,6 +144,36 @@ package chb_loop_pkg;
     high0 = a[INTEG_W-1:INTEG_W/2] + b[INTEG_W-1:INTEG_W/2];
     high1 = (INTEG_W / 2)'(({a[INTEG_W-1:INTEG_W/2], 1'b1} + {b[INTEG_W-1:INTEG_W/2], 1'b1}) >> 1);
     return {low[INTEG_W/2] ? high1 : high0, low[INTEG_W/2-1:0]};
+  endfunction
+
+  // Three carry-select parts, for a sum that feeds more logic in its own cycle
+  function automatic integ_t add_thirds(input integ_t a, input integ_t b);
+    localparam int PART_W = INTEG_W / 3;
+    localparam int TOP_PART_W = INTEG_W - 2 * PART_W;
+    logic [PART_W:0] low;
+    logic [PART_W:0] mid0;
+    logic [PART_W:0] mid1;
+    logic [PART_W:0] mid;
+    logic [TOP_PART_W-1:0] top0;
+    logic [TOP_PART_W-1:0] top1;
+    low  = {1'b0, a[PART_W-1:0]} + {1'b0, b[PART_W-1:0]};
+    mid0 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]};
+    mid1 = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]} + 1'b1;
+    top0 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W];
+    top1 = a[INTEG_W-1:2*PART_W] + b[INTEG_W-1:2*PART_W] + 1'b1;
+    mid  = low[PART_W] ? mid1 : mid0;
+    return {mid[PART_W] ? top1 : top0, mid[PART_W-1:0], low[PART_W-1:0]};
+  endfunction
+
+  // A clamp to 32 bits, by a sign-extension test of the upper bits
+  function automatic logic signed [31:0] clamp32(input logic signed [63:0] value, input int width);
+    logic upper_same;
+    upper_same = 1'b1;
+    for (int b = 31; b < 64; b++) begin
+      if (b < width && value[b] != value[31]) upper_same = 1'b0;
+    end
+    if (upper_same) return value[31:0];
+    return value[width-1] ? 32'sh8000_0000 : 32'sh7FFF_FFFF;
   endfunction
 
   // Laid out as the LOOP_CFG register
@@ -123,6 +198,7 @@ package chb_loop_pkg;
     chan_t                  chan;
     gen_t                   gen;
     logic                   first;
+    stream_t                stream;
     sidx_t                  epoch_idx;
     logic [INT_LEN_W-1:0]   int_len;
     logic [SEC_W-1:0]       sec_idx;
@@ -165,7 +241,81 @@ package chb_loop_pkg;
     logic [LOCK_W-1:0] cl_cnt;
     logic              cl;
     logic              freewheel;
+    logic              residual;   // r: F holds the residual of the carrier rate
+    integ_t            pred_last;  // Pl
   } late_t;
+
+  // Vector fields of the loop record, zero where no set was used
+  typedef struct packed {
+    vec_mode_t mode;
+    logic      used;
+    vec_set_t  set;
+    logic      stale;
+  } vec_tag_t;
+
+  // Prediction towards the filters
+  typedef struct packed {
+    logic   carr;    // cv
+    logic   code;    // pv
+    integ_t pc;
+    integ_t pc_neg;
+    integ_t pp;
+  } vec_pred_t;
+
+  // Prediction request, taken at the issue of a dump
+  typedef struct packed {
+    chan_t     chan;
+    gen_t      gen;
+    logic      wide;
+    vec_mode_t mode;
+    sidx_t     upd_idx;  // Y
+  } vec_req_t;
+
+  // Prediction result, PRED_LAT cycles after the issue
+  typedef struct packed {
+    vec_tag_t  tag;
+    vec_pred_t pred;
+  } vec_rsp_t;
+
+  // Row of a set
+  typedef struct packed {
+    gen_t               gen;
+    logic signed [31:0] r1p;
+    integ_t             r0p;
+    logic signed [31:0] r1c;
+    integ_t             r0c;
+  } vec_row_t;
+
+  typedef struct packed {
+    logic     vld;
+    vec_set_t set;
+    chan_t    chan;
+    vec_row_t row;
+  } vec_row_wr_t;
+
+  // Held sets as the issue and the prediction see them
+  typedef struct packed {
+    logic [VEC_SETS-1:0]  held;
+    logic [VEC_SETS-1:0]  ready;     // swept, not aborted
+    vec_set_t             oldest;
+    logic [VEC_SET_W:0]   count;     // VEC_STATUS.held
+    logic                 sweeping;  // the newest set is being swept
+    sidx_t [VEC_SETS-1:0] start;     // S
+  } vec_sets_t;
+
+  // Common state, VEC_RATE, VEC_SLOPE and VEC_CODE
+  typedef struct packed {
+    geom_word_t [VEC_TERMS-1:0] code;
+    geom_word_t [VEC_TERMS-1:0] slope;
+    geom_word_t [VEC_TERMS-1:0] rate;
+  } vec_state_t;
+
+  // Laid out as VEC_STATUS
+  typedef struct packed {
+    commit_result_e     result;
+    logic               busy;
+    logic [VEC_SET_W:0] held;
+  } vec_status_t;
 
   // Token data kept from issue to the output entry
   typedef struct packed {
@@ -176,6 +326,7 @@ package chb_loop_pkg;
     logic [CARR_W-1:0]      carr_rate;
     logic [CODE_RATE_W-1:0] code_rate;
     loop_cfg_t              cfg;
+    vec_tag_t               vec;
     logic                   clipped;
     logic                   bs_valid;
     logic [4:0]             bs_offset;
@@ -194,6 +345,7 @@ package chb_loop_pkg;
     logic                     pl;
     logic                     cl;
     logic                     freewheel;
+    vec_tag_t                 vec;
     logic                     clipped;
     logic                     bs_valid;
     logic [4:0]               bs_offset;

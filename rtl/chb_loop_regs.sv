@@ -27,6 +27,14 @@ module chb_loop_regs
     // Events
     input  stat_upd_t                i_stat,
     input  chan_evt_t                i_refused,
+    // Vector registers and geometry table, and the coefficient A of a sweep row
+    output reg_req_t                 o_vec_reg,
+    input  reg_rsp_t                 i_vec_reg,
+    input  logic                     i_vec_coef_rd,
+    input  chan_t                    i_vec_coef_chan,
+    output logic                     o_vec_coef_gnt,
+    output logic                     o_vec_coef_vld,
+    output coef_t                    o_vec_coef,
     output logic                     o_irq_lost,
     output logic                     o_irq_refused
 );
@@ -50,12 +58,14 @@ module chb_loop_regs
   logic req_chan;
   logic req_glob;
   logic req_coef;
+  logic req_vec;
   chan_t req_ch;
   logic [1:0] req_word;
 
   assign req_coef = i_reg.addr[12:11] == 2'b10;
   assign req_chan = i_reg.addr[12:10] == 3'b010;
   assign req_glob = i_reg.addr[12:10] == 3'b011;
+  assign req_vec  = i_reg.addr[12:11] == 2'b11 || (req_glob && i_reg.addr[9:6] == 4'b0001);
   assign req_ch   = req_coef ? i_reg.addr[10:5] : i_reg.addr[9:4];
   assign req_word = i_reg.addr[3:2];
 
@@ -173,14 +183,21 @@ module chb_loop_regs
   logic host_rd_pend_r;
   logic host_rd_back_r;
   logic [COEF_AW-1:0] host_rd_addr_r;
+  logic vec_back_r;
   coef_t [NUM_COEF-1:0] coef_r;
 
-  assign coef_wr_en   = i_reg.vld && i_reg.we && req_coef;
-  assign coef_wr_addr = {req_ch, i_reg.addr[4:2]};
-  assign fetch_word   = 3'(4'd8 - fetch_r);
-  assign fetch_rd     = fetch_r != '0;
-  assign coef_rd_en   = fetch_rd || host_rd_pend_r;
-  assign coef_rd_addr = fetch_rd ? {fetch_chan_r, fetch_word} : host_rd_addr_r;
+  assign coef_wr_en     = i_reg.vld && i_reg.we && req_coef;
+  assign coef_wr_addr   = {req_ch, i_reg.addr[4:2]};
+  assign fetch_word     = 3'(4'd8 - fetch_r);
+  assign fetch_rd       = fetch_r != '0;
+  assign coef_rd_en     = fetch_rd || host_rd_pend_r || i_vec_coef_rd;
+  assign o_vec_coef_gnt = i_vec_coef_rd && !fetch_rd && !host_rd_pend_r;
+
+  always_comb begin
+    if (fetch_rd) coef_rd_addr = {fetch_chan_r, fetch_word};
+    else if (host_rd_pend_r) coef_rd_addr = host_rd_addr_r;
+    else coef_rd_addr = {i_vec_coef_chan, 3'(K_A)};
+  end
 
   // A host write and a read of the same word in one cycle return the old word, which only
   // happens when firmware changes the coefficients of a running channel.
@@ -204,6 +221,7 @@ module chb_loop_regs
       fetch_back_r   <= 1'b0;
       host_rd_pend_r <= 1'b0;
       host_rd_back_r <= 1'b0;
+      vec_back_r     <= 1'b0;
     end else begin
       if (i_coef_fetch) fetch_r <= 4'd8;
       else if (fetch_rd) fetch_r <= fetch_r - 1'b1;
@@ -211,6 +229,7 @@ module chb_loop_regs
       if (i_reg.vld && !i_reg.we && req_coef) host_rd_pend_r <= 1'b1;
       else if (!fetch_rd) host_rd_pend_r <= 1'b0;
       host_rd_back_r <= host_rd_pend_r && !fetch_rd;
+      vec_back_r     <= o_vec_coef_gnt;
     end
   end
 
@@ -222,6 +241,8 @@ module chb_loop_regs
   end
 
   assign o_coef = coef_r;
+  assign o_vec_coef_vld = vec_back_r;
+  assign o_vec_coef = coef_t'(coef_rd_data);
 
   // READ AND RESPONSE
   logic rsp_vld_r;
@@ -283,14 +304,21 @@ module chb_loop_regs
       rsp_vld_r <= 1'b0;
       rdata_r   <= '0;
     end else begin
-      rsp_vld_r <= i_reg.vld && !(req_coef && !i_reg.we);
+      rsp_vld_r <= i_reg.vld && !(req_coef && !i_reg.we) && !req_vec;
       if (i_reg.vld) rdata_r <= rdata;
     end
   end
 
   always_comb begin
-    o_reg.vld   = rsp_vld_r || host_rd_back_r;
-    o_reg.rdata = host_rd_back_r ? 32'(coef_rd_data) : rdata_r;
+    o_reg.vld = rsp_vld_r || host_rd_back_r || i_vec_reg.vld;
+    if (host_rd_back_r) o_reg.rdata = 32'(coef_rd_data);
+    else if (i_vec_reg.vld) o_reg.rdata = i_vec_reg.rdata;
+    else o_reg.rdata = rdata_r;
+  end
+
+  always_comb begin
+    o_vec_reg     = i_reg;
+    o_vec_reg.vld = i_reg.vld && req_vec;
   end
 
   // INTERRUPTS

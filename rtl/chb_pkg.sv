@@ -85,6 +85,9 @@ package chb_pkg;
   typedef logic [WORD_W-1:0] ring_word_t;
   typedef logic [RING_RUN_W-1:0] ring_run_t;
   typedef logic [STREAM_W-1:0] stream_t;  // 0 and 1 main streams, 2 wide stream
+  typedef logic [1:0] vec_mode_t;  // CH_CFG.vec
+
+  localparam vec_mode_t VEC_OFF_MODE = 2'd0;
 
   localparam stream_t STREAM_WIDE = 2'd2;
 
@@ -317,7 +320,7 @@ package chb_pkg;
   } rec_hdr_t;
 
   // INTERRUPTS
-  localparam int IRQ_W = 18;
+  localparam int IRQ_W = 20;
   localparam int IRQ_CMD_REFUSED = 0;
   localparam int IRQ_CHAN_OVERRUN = 1;
   localparam int IRQ_TRK_WM = 2;
@@ -336,6 +339,8 @@ package chb_pkg;
   localparam int IRQ_LOCK_LOST = 15;
   localparam int IRQ_TMARK_LOST = 16;
   localparam int IRQ_LOOP_REFUSED = 17;
+  localparam int IRQ_VEC_REFUSED = 18;
+  localparam int IRQ_VEC_STALE = 19;
 
   // REGISTER OFFSETS
   localparam logic [31:0] CHB_ID = 32'h4348_4247;

@@ -22,6 +22,9 @@ module chb_sched
     input  logic        [CHANNELS-1:0]      i_owner,
     input  chan_evt_t                       i_cfg_ignored,
     output logic        [CHANNELS-1:0]      o_chan_idle,
+    output gen_t        [CHANNELS-1:0]      o_chan_gen,
+    output logic        [CHANNELS-1:0]      o_chan_wide,       // its start named stream 2
+    output logic        [CHANNELS-1:0]      o_chan_busy,       // a run is in the correlator
     output chan_evt_t                       o_pf,
     output blk_t                            o_blk,
     output logic                            o_prime_vld,
@@ -251,6 +254,9 @@ module chb_sched
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       o_chan_idle[c] = view[c].st == CH_IDLE;
+      o_chan_gen[c] = view[c].gen;
+      o_chan_wide[c] = view[c].stream == STREAM_WIDE;
+      o_chan_busy[c] = view[c].busy;
       armed[c] = view[c].st == CH_ARMED;
     end
   end

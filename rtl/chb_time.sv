@@ -16,6 +16,7 @@ module chb_time
     input  logic                 i_break,
     input  widx_t                i_wr_word,
     output logic                 o_time_valid,
+    output sidx_t                o_time_now,
     output logic      [1:0]      o_epoch_vld,
     output sidx_t     [1:0]      o_epoch_idx,
     output logic      [1:0]      o_epoch_open,
@@ -92,6 +93,7 @@ module chb_time
   );
 
   assign o_time_valid = time_valid;
+  assign o_time_now   = time_index;
 
   // REGISTER ACCESS
   logic            reg_rd;

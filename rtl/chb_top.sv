@@ -99,6 +99,11 @@ module chb_top
 
   // SCHEDULER, CODE AND CORRELATOR
   logic       [            NUM_CHAN-1:0] owner;
+  vec_mode_t  [            NUM_CHAN-1:0] vec_mode;
+  gen_t       [            NUM_CHAN-1:0] chan_gen;
+  logic       [            NUM_CHAN-1:0] chan_wide;
+  logic       [            NUM_CHAN-1:0] chan_busy;
+  sidx_t                                 time_now;
   logic       [            NUM_CHAN-1:0] chan_idle;
   chan_evt_t                             cfg_ignored;
   chan_evt_t                             pf;
@@ -147,6 +152,8 @@ module chb_top
   logic       [                     6:0] loop_dump_free;
   logic                                  irq_lock_lost;
   logic                                  irq_loop_refused;
+  logic                                  irq_vec_refused;
+  logic                                  irq_vec_stale;
   logic                                  irq_refused;
   logic                                  irq_overrun;
 
@@ -277,6 +284,9 @@ module chb_top
     .i_owner         (owner),
     .i_cfg_ignored   (cfg_ignored),
     .o_chan_idle     (chan_idle),
+    .o_chan_gen      (chan_gen),
+    .o_chan_wide     (chan_wide),
+    .o_chan_busy     (chan_busy),
     .o_pf            (pf),
     .o_blk           (blk),
     .o_prime_vld     (prime_vld),
@@ -318,6 +328,7 @@ module chb_top
     .i_chan_idle   (chan_idle),
     .i_has_loop    (HAS_LOOP),
     .o_owner       (owner),
+    .o_vec_mode    (vec_mode),
     .o_cfg_ignored (cfg_ignored),
     .i_pf          (pf),
     .i_prime_vld   (prime_vld),
@@ -376,6 +387,7 @@ module chb_top
     .i_break         (fe_break),
     .i_wr_word       (wr_word),
     .o_time_valid    (time_valid),
+    .o_time_now      (time_now),
     .o_epoch_vld     (epoch_vld),
     .o_epoch_idx     (epoch_idx),
     .o_epoch_open    (epoch_open),
@@ -485,6 +497,8 @@ module chb_top
     irq_evt[IRQ_ACQ_ERROR]    = irq_acq_error;
     irq_evt[IRQ_LOCK_LOST]    = irq_lock_lost;
     irq_evt[IRQ_LOOP_REFUSED] = irq_loop_refused;
+    irq_evt[IRQ_VEC_REFUSED]  = irq_vec_refused;
+    irq_evt[IRQ_VEC_STALE]    = irq_vec_stale;
   end
 
   chb_host #(
@@ -614,6 +628,14 @@ module chb_top
       .i_reg       (reg_loop_req),
       .o_reg       (reg_loop_rsp),
       .i_owner     (owner),
+      .i_vec_mode  (vec_mode),
+      .i_gen       (chan_gen),
+      .i_wide      (chan_wide),
+      .i_chan_busy (chan_busy),
+      .i_time_valid(time_valid),
+      .i_time_now  (time_now),
+      .i_progress_min(progress_min),
+      .i_progress_vld(progress_vld),
       .i_dump_vld  (dump_vld),
       .i_dump      (dump),
       .o_dump_free (loop_dump_free),
@@ -634,7 +656,9 @@ module chb_top
       .i_code_rvld (ss_code_rvld),
       .i_code_data (ss_code_data),
       .o_irq_lost   (irq_lock_lost),
-      .o_irq_refused(irq_loop_refused)
+      .o_irq_refused(irq_loop_refused),
+      .o_irq_vec_refused(irq_vec_refused),
+      .o_irq_vec_stale(irq_vec_stale)
     );
   end else begin : g_no_loop
     chb_reg_null u_loop_regs (
@@ -650,13 +674,16 @@ module chb_top
     assign loop_rec       = '0;
     assign irq_lock_lost    = 1'b0;
     assign irq_loop_refused = 1'b0;
+    assign irq_vec_refused  = 1'b0;
+    assign irq_vec_stale    = 1'b0;
     assign ss_chan          = '0;
     assign ss_code_rd       = 1'b0;
     assign ss_code_addr     = '0;
 
     logic unused_loop;
     assign unused_loop = ^{loop_ready, loop_result, loop_delay, loop_rec_ready, overrun_stop,
-                           ss_sec_base, ss_code_gnt, ss_code_rvld, ss_code_data};
+                           ss_sec_base, ss_code_gnt, ss_code_rvld, ss_code_data, vec_mode,
+                           chan_gen, chan_wide, chan_busy, time_now};
   end
 
   // ASSERTIONS
