@@ -48,6 +48,7 @@ module chb_loop
 
   // DUMP QUEUE
   logic take;
+  logic take_r;
   loop_dump_t take_dump;
 
   assign take = i_dump_vld && i_owner[i_dump.head.chan];
@@ -178,7 +179,7 @@ module chb_loop
       .i_chan_busy   (i_chan_busy),
       .i_gen         (i_gen),
       .i_wide        (i_wide),
-      .i_take        (take),
+      .i_take        (take_r),
       .i_done        (filt_vld),
       .o_coef_rd     (vec_coef_rd),
       .o_coef_chan   (vec_coef_chan),
@@ -558,7 +559,6 @@ module chb_loop
   // marked, and the buffer marks its own entries of the channel.
   localparam int FLIGHT_W = 7;
   logic [NUM_CHAN-1:0] stop_r;
-  logic take_r;
   chan_t take_chan_r;
   logic [FLIGHT_W-1:0] inflight_r[NUM_CHAN];
   logic [FLIGHT_W-1:0] cut_r[NUM_CHAN];
@@ -749,6 +749,12 @@ module chb_loop
 
   // The sweep does not slow the engine down: a head that does not wait for a sweep still issues
   // once the gap and the output buffer allow it.
+  // With a second dump queued at an issue, the vector test is done before the gap has passed,
+  // so the engine keeps taking one dump every ISSUE_GAP cycles.
+  engine_rate_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && 32'(QUEUE_DEPTH) - 32'(free) >= 2 |-> ##(ISSUE_GAP - 1) head_ready);
+
   no_wait_without_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_wait |-> sets.sweeping);
 `endif

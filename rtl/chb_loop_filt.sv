@@ -80,6 +80,7 @@ module chb_loop_filt
       late_in.cl_cnt    = '0;
       late_in.cl        = 1'b0;
       late_in.freewheel = 1'b0;
+      late_in.residual  = 1'b0;
     end
     term_err[K_C1] = i_e_phase;
     term_err[K_C2] = i_e_phase;
@@ -124,6 +125,23 @@ module chb_loop_filt
   function automatic logic late_term(input int k);
     return k == K_F0 || k == K_F1 || k == K_C0 || k == K_D0;
   endfunction
+
+  // REBASE
+  // The operand of the rebase is chosen in stage 0 and added in stage 1: the negated prediction
+  // when the carrier integrator takes the residual, the last prediction when it gives it back.
+  vec_pred_t pred_r;
+  integ_t rebase1_r;
+  integ_t freq_rb2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_vld) begin
+      pred_r <= i_pred;
+      if (i_pred.carr && !late_in.residual) rebase1_r <= i_pred.pc_neg;
+      else if (!i_pred.carr && late_in.residual) rebase1_r <= late_in.pred_last;
+      else rebase1_r <= '0;
+    end
+    if (vld_r[1]) freq_rb2_r <= add_split(late1_r.freq, rebase1_r);
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_vld) late1_r <= late_in;
@@ -238,7 +256,7 @@ module chb_loop_filt
       else term3_r[k] <= term2_r[k];
     end
     a1_3_r    <= add_split(late1_r.frate, term2_r[K_C2]);
-    f1_3_r    <= add_split(late1_r.freq, term2_r[K_C1]);
+    f1_3_r    <= add_split(freq_rb2_r, term2_r[K_C1]);
     h1_3_r    <= tok_r.cfg.code_order2 ? add_split(late1_r.code, term2_r[K_D1]) : late1_r.code;
     pl3_r     <= flag_step(late1_r.pl, pl_cnt_nxt, i_lock[23:16]);
     cl3_r     <= cl2_r;
@@ -311,17 +329,19 @@ module chb_loop_filt
 
   always_ff @(posedge i_clk) begin
     // stage 4
-    term_c0_r[5] <= term4_c0_r;
-    frate_r[5]   <= frate4_r;
-    freq_r[5]    <= order3_4 ? add_split(f2_4_r, frate4_r) : f2_4_r;
-    hp_r[5]      <= hp4_r;
-    hnew_r[5]    <= hnew_4;
-    pl_r[5]      <= pl4_r;
-    cl_r[5]      <= cl4_r;
-    lost_r[5]    <= lost4_r;
-    fw_r[5]      <= fw4_r;
-    pl_cnt_r[5]  <= pl_cnt4_r;
-    cl_cnt_r[5]  <= cl_cnt4_r;
+    if (!pred_r.carr) term_c0_r[5] <= term4_c0_r;
+    else if (fw4_r) term_c0_r[5] <= pred_r.pc;
+    else term_c0_r[5] <= add_split(term4_c0_r, pred_r.pc);
+    frate_r[5]  <= frate4_r;
+    freq_r[5]   <= order3_4 ? add_split(f2_4_r, frate4_r) : f2_4_r;
+    hp_r[5]     <= hp4_r;
+    hnew_r[5]   <= hnew_4;
+    pl_r[5]     <= pl4_r;
+    cl_r[5]     <= cl4_r;
+    lost_r[5]   <= lost4_r;
+    fw_r[5]     <= fw4_r;
+    pl_cnt_r[5] <= pl_cnt4_r;
+    cl_cnt_r[5] <= cl_cnt4_r;
     for (int s = 6; s <= 12; s++) begin
       frate_r[s]  <= frate_r[s-1];
       freq_r[s]   <= freq_r[s-1];
@@ -337,7 +357,7 @@ module chb_loop_filt
       hp_r[s] <= hp_r[s-1];
     end
     // stage 5: carrier output
-    oc6_r <= add_thirds(freq_r[5], term_c0_r[5]);
+    oc6_r <= add_thirds(pred_r.carr && fw_r[5] ? freq_rb2_r : freq_r[5], term_c0_r[5]);
     // stage 6: rate, round half up
     rc_7_r <= (CARR_W + 1)'(($signed(oc6_r[INTEG_W-1:CARR_W-1]) + 34'sd1) >>> 1);
     // stage 7: clamp and aiding difference
@@ -360,7 +380,7 @@ module chb_loop_filt
     // stage 10: aiding shift
     aid11_r <= INTEG_W'(($signed({aid10_r, 32'h0})) >>> coef_r[K_A].s);
     // stage 11: code output
-    op12_r <= add_thirds(hp_r[11], aid11_r);
+    op12_r <= pred_r.code ? pred_r.pp : add_thirds(hp_r[11], aid11_r);
   end
 
   // STAGE 12: CODE RATE, WRITE-BACK
@@ -376,11 +396,15 @@ module chb_loop_filt
     else rp_filt = CODE_RATE_W'(rp_round);
 
     late_nxt = late1_r;
+    late_nxt.freq = freq_rb2_r;
     if (!fw_r[12]) begin
       late_nxt.freq  = freq_r[12];
       late_nxt.frate = frate_r[12];
-      late_nxt.code  = hnew_r[12];
+      late_nxt.code  = pred_r.code ? pred_r.pp : hnew_r[12];
+      if (pred_r.code) late_nxt.rc0 = rc_r[12];
     end
+    late_nxt.residual = pred_r.carr;
+    if (pred_r.carr) late_nxt.pred_last = pred_r.pc;
     late_nxt.pl_cnt    = pl_cnt_r[12];
     late_nxt.pl        = pl_r[12];
     late_nxt.cl_cnt    = cl_cnt_r[12];
@@ -400,8 +424,8 @@ module chb_loop_filt
   logic lost_out_r;
 
   always_ff @(posedge i_clk) begin
-    carr_out_r <= fw_r[12] ? tok_r.carr_rate : rc_r[12];
-    code_out_r <= fw_r[12] ? tok_r.code_rate : rp_filt;
+    carr_out_r <= fw_r[12] && !pred_r.carr ? tok_r.carr_rate : rc_r[12];
+    code_out_r <= fw_r[12] && !pred_r.code ? tok_r.code_rate : rp_filt;
     pl_out_r   <= pl_r[12];
     cl_out_r   <= cl_r[12];
     fw_out_r   <= fw_r[12];
@@ -418,7 +442,7 @@ module chb_loop_filt
 
   // Only the rounded upper halves of the outputs are used
   logic unused_filt;
-  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0], tok_r, i_pred};
+  assign unused_filt = ^{oc6_r[CARR_W-2:0], op12_r[CARR_W-2:0], tok_r, pred_r.pc_neg};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -438,6 +462,19 @@ module chb_loop_filt
   code_rate_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_vld && !o_freewheel |-> o_code_rate <= CODE_RATE_MAX);
+
+  // The carrier prediction alone needs the code prediction too, and the residual flag written
+  // back is the carrier mode of the dump.
+  carrier_with_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld && i_pred.carr |-> i_pred.code);
+
+  residual_follows_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_wr_en |-> late_wr_data.residual == pred_r.carr);
+
+  rebase_negation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vld && i_pred.carr |-> i_pred.pc + i_pred.pc_neg == '0);
 `endif
 
 endmodule

@@ -151,7 +151,11 @@ module chb_loop_out
       data = {
         rec_entry.e_code,
         rec_entry.e_phase,
-        9'h0,
+        3'h0,
+        rec_entry.vec.stale,
+        rec_entry.vec.set,
+        rec_entry.vec.used,
+        rec_entry.vec.mode,
         rec_entry.clipped,
         rec_entry.bs_valid,
         rec_entry.bs_offset,
@@ -198,6 +202,11 @@ module chb_loop_out
 
   no_result_when_skipping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !i_arm_result.vld);
+
+  // Bits 28:25 of word 3 are zero unless a set was used.
+  vector_bits_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vld && !i_res.vec.used |-> i_res.vec.set == '0 && !i_res.vec.stale);
 
   record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
