@@ -21,6 +21,7 @@
 #define CHB_BUILD_HAS_LOOP          (1u << 3)
 #define CHB_BUILD_HAS_ACQ           (1u << 4)
 #define CHB_BUILD_HAS_WIDE          (1u << 5)
+#define CHB_BUILD_HAS_VEC           (1u << 6)
 #define CHB_BUILD_NUM_CHAN_SHIFT    8
 #define CHB_BUILD_NUM_CHAN_MASK     0xFFu
 #define CHB_CTRL                    0x000Cu
@@ -54,7 +55,9 @@
 #define CHB_IRQ_LOCK_LOST           (1u << 15)
 #define CHB_IRQ_TMARK_LOST          (1u << 16)
 #define CHB_IRQ_LOOP_REFUSED        (1u << 17)
-#define CHB_IRQ_ALL                 0x3FFFFu
+#define CHB_IRQ_VEC_REFUSED         (1u << 18)
+#define CHB_IRQ_VEC_STALE           (1u << 19)
+#define CHB_IRQ_ALL                 0xFFFFFu
 
 /* FRONT END */
 #define CHB_FE_CTRL                 0x0100u
@@ -446,6 +449,44 @@ static inline uint32_t chb_acq_result(unsigned word, unsigned half)
 #define CHB_LOOP_SS_INFO_HC_MASK    0x7FFu
 #define CHB_LOOP_HIST_LEN           1024u
 
+/* Vector tracking */
+#define CHB_VEC_STATUS              0x0C40u
+#define CHB_VEC_STATUS_HELD_MASK    0x7u
+#define CHB_VEC_STATUS_BUSY         (1u << 3)
+#define CHB_VEC_STATUS_RESULT_SHIFT 4
+#define CHB_VEC_STATUS_RESULT_MASK  0xFu
+#define CHB_VEC_ACCEPTED            0u
+#define CHB_VEC_LATE                1u
+#define CHB_VEC_STREAM              2u
+#define CHB_VEC_FULL                3u
+#define CHB_VEC_BUSY                4u
+#define CHB_VEC_AGE                 0x0C44u
+#define CHB_VEC_AGE_MASK            0xFFFFFFu
+#define CHB_VEC_AGE_RESET           2618816u
+#define CHB_VEC_COMMIT_LO           0x0C48u
+#define CHB_VEC_COMMIT_HI           0x0C4Cu
+#define CHB_VEC_COMMIT_HI_MASK      0xFFFFu
+#define CHB_VEC_RATE                0x0C50u
+#define CHB_VEC_SLOPE               0x0C60u
+#define CHB_VEC_CODE                0x0C70u
+#define CHB_VEC_TERMS               4u
+#define CHB_VEC_SETS                4u
+#define CHB_VEC_SWEEP_CYCLES        1100u
+
+/* Geometry table: row of eight words per channel */
+#define CHB_VEC_GEOM_BASE           0x1800u
+#define CHB_VEC_GEOM_STRIDE         0x20u
+#define CHB_VEC_GEOM_BC             0u
+#define CHB_VEC_GEOM_BP             1u
+#define CHB_VEC_GEOM_SC             2u
+#define CHB_VEC_GEOM_SP             3u
+#define CHB_VEC_GEOM_G0             4u
+
+static inline uint32_t chb_vec_geom(unsigned chan, unsigned k)
+{
+  return CHB_VEC_GEOM_BASE + CHB_VEC_GEOM_STRIDE * chan + 4u * k;
+}
+
 /* Coefficients: 15:0 signed mantissa, 21:16 shift */
 #define CHB_LOOP_K_BASE             0x1000u
 #define CHB_LOOP_K_STRIDE           0x20u
@@ -481,6 +522,11 @@ static inline uint32_t chb_loop_coef_value(int mantissa, unsigned shift)
 #define CHB_CH_CFG_SEC_EN           (1u << 1)
 #define CHB_CH_CFG_BOC_EN           (1u << 2)
 #define CHB_CH_CFG_OWNER_LOOP       (1u << 3)
+#define CHB_CH_CFG_VEC_SHIFT        4
+#define CHB_CH_CFG_VEC_MASK         0x3u
+#define CHB_CH_CFG_VEC_OFF          0u
+#define CHB_CH_CFG_VEC_CODE         1u
+#define CHB_CH_CFG_VEC_BOTH         2u
 #define CHB_CH_CFG_SHORT_SHIFT      16
 #define CHB_CH_CFG_SHORT_MASK       0x3FFFu
 #define CHB_CH_G1                   0x04u
@@ -540,6 +586,14 @@ static inline uint32_t chb_cram_word(unsigned word) { return CHB_CRAM_BASE + 4u 
 #define CHB_REC_ACQ_WORDS           10u  /* plus one word for each dwell run */
 #define CHB_REC_TMARK_WORDS         2u
 #define CHB_REC_LOOP_WORDS          4u
+
+/* Loop record word 3: vector mode 24:23, set used 25, its slot 27:26, stale 28 */
+#define CHB_LOOP_REC_VEC_MODE_SHIFT 23
+#define CHB_LOOP_REC_VEC_MODE_MASK  0x3u
+#define CHB_LOOP_REC_VEC_USED       (1u << 25)
+#define CHB_LOOP_REC_VEC_SET_SHIFT  26
+#define CHB_LOOP_REC_VEC_SET_MASK   0x3u
+#define CHB_LOOP_REC_VEC_STALE      (1u << 28)
 
 static inline unsigned chb_rec_type(uint64_t header) { return (unsigned)(header & 0xFFu); }
 static inline unsigned chb_rec_words(uint64_t header) { return (unsigned)((header >> 8) & 0xFFFu); }
