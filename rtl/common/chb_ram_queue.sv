@@ -25,8 +25,15 @@ module chb_ram_queue #(
   logic [WIDTH-1:0] read_data;
   logic             read_en;
 
+  // The take of a caller often comes late in the cycle, so it only picks one of two counts.
+  logic [CNT_W-1:0] free_same;
+  logic [CNT_W-1:0] free_less;
+
+  assign free_same = free_r + CNT_W'(i_issue);
+  assign free_less = free_r - CNT_W'(!i_issue);
+
   // The head is refilled in the cycle it is issued, so a full queue can issue every cycle.
-  assign read_en = stored_r != '0 && !read_pending_r && (!head_vld_r || i_issue);
+  assign read_en   = stored_r != '0 && !read_pending_r && (!head_vld_r || i_issue);
 
   chb_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -53,7 +60,7 @@ module chb_ram_queue #(
       if (i_take) wr_ptr_r <= wr_ptr_r == PTR_W'(DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
       if (read_en) rd_ptr_r <= rd_ptr_r == PTR_W'(DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
       stored_r       <= stored_r + CNT_W'(i_take) - CNT_W'(read_en);
-      free_r         <= free_r - CNT_W'(i_take) + CNT_W'(i_issue);
+      free_r         <= i_take ? free_less : free_same;
       read_pending_r <= read_en;
       if (read_pending_r) head_vld_r <= 1'b1;
       else if (i_issue) head_vld_r <= 1'b0;
