@@ -351,6 +351,60 @@ channel was loop-owned when it arrived (the engine takes the same
 decision in the same cycle), and after the record of such a dump only the
 loop record may follow.
 
+Vector tracking
+~~~~~~~~~~~~~~~
+
+``chb_loop_vec`` holds the vector registers, the common state and its shadow,
+the commit judge and four set slots in commit order. The request cycle of a
+``VEC_COMMIT_HI`` write forms ``S``, ``S - LOOP_DELAY`` and the compare with
+every held ``S``, and the judge rules in the next cycle against ``TIME_NOW``
+of the request cycle, so no 48-bit sum sits in front of the judgment. An
+accepted commit copies the common state, every channel's generation and its
+wide flag, takes slot ``oldest + held`` and starts the sweep.
+
+``chb_loop_vec_sweep`` forms one row every 16 cycles. In the frame of row
+``r`` it reads the four gains and then the four base words of the channel
+from the geometry table (512 x 32, one port), asks for the channel's ``A``
+on the coefficient RAM's read port below the fetch and the host, and issues
+the twelve gain products on one 33 x 33 multiplier. The products of one
+kind arrive every third cycle, so each of the three sums has a cycle to
+itself. In the next frame a second multiplier forms ``x * mA`` in two halves
+and ``dA * mA``, and the row is written in phase 13, so a sweep takes 65
+frames, 1,040 cycles from the commit. The host reads the table in the eight
+phases the sweep leaves free, and its writes wait for the end of the sweep.
+
+``chb_loop_vec_mul`` cuts its operands into digits of at most 17 x 9 bits,
+since a 16 x 16 product did not fit a cycle elsewhere in the engine, and
+adds them in three more stages (five cycles).
+
+A dump of a vector channel waits at the queue head while the newest set is
+being swept and its ``S'`` is at or before the dump's ``Y``. The test is
+formed over two cycles from the head, which costs a dump that finds the
+queue empty two cycles and costs nothing at full load, where the next head
+is ready long before the 16 cycles have passed. ``chb_loop_vec_pred``
+compares ``Y`` with every held ``S'`` at the issue, picks the newest set
+that applies, reads the channel's row from that set's bank and forms both
+products on its own multiplier. The prediction is in the token slot 11
+cycles after the issue, well before the filters take it at cycle 28. Each
+set has its own single-port bank of 64 x 196 bits. The sweep writes only
+the bank of the set it forms and a dump never reads a set being swept, so
+the two never meet on one port.
+
+The filters take the rebase operand (the negated prediction or the last
+one) at stage 0 and add it at stage 1, add the carrier prediction to the C0
+term at stage 4 and take the code prediction in place of the code sum at
+stage 11, so ``LOOP_LAT`` stays 41. The late state gains the residual flag
+and the last prediction.
+
+A set retires when a later set is held and the scheduler's progress has
+passed that set's ``S``. A channel's progress moves when a run is issued to
+the correlator, so a run still inside it can hold a dump that needs the
+retiring set (a stopped channel's last run, for example). The retirement
+therefore waits until every channel that was busy in the correlator has
+been idle once, and then marks the set with the count of dumps taken. The
+set is freed when the engine has finished that many dumps. A stream break
+marks every held set in the same way.
+
 Secondary-code search
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -939,6 +993,12 @@ because the FIFO crosses clocks.
      - ``chb_ram_sp``
    * - Spectrum cache
      - 32,768 x 36
+     - ``chb_ram_sp``
+   * - Geometry table
+     - 512 x 32
+     - ``chb_ram_sp``
+   * - Vector set banks
+     - 4 x 64 x 196
      - ``chb_ram_sp``
 
 Timing closure
