@@ -451,6 +451,7 @@ void Model::stream_break() {
       s->forced = true;
     }
   }
+  loop_->vec_break();
   fe_running_ = false;
 }
 

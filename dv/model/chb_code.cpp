@@ -64,6 +64,7 @@ uint32_t ChannelConfig::write(uint32_t offset, uint32_t value, bool has_loop) {
       sec_en = (value >> 1) & 1;
       boc_en = (value >> 2) & 1;
       owner = has_loop ? (value >> 3) & 1 : 0;
+      vec = has_loop ? (value >> 4) & 3 : 0;
       short_cycle = (value >> 16) & 0x3FFF;
       break;
     case 0x04:
@@ -96,7 +97,7 @@ uint32_t ChannelConfig::write(uint32_t offset, uint32_t value, bool has_loop) {
 uint32_t ChannelConfig::read(uint32_t offset) const {
   switch (offset) {
     case 0x00:
-      return mode | (uint32_t(sec_en) << 1) | (uint32_t(boc_en) << 2) | (owner << 3) | (short_cycle << 16);
+      return mode | (uint32_t(sec_en) << 1) | (uint32_t(boc_en) << 2) | (owner << 3) | (vec << 4) | (short_cycle << 16);
     case 0x04:
       return g1_fb | (g1_init << 16);
     case 0x08:

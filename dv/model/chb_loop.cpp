@@ -3,6 +3,7 @@
 #include "chb_chan.h"
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 
 namespace chb {
@@ -27,6 +28,16 @@ int32_t sign_of(int64_t v) { return v < 0 ? -1 : 1; }
 // Wraps a 128-bit sum to 64 bits, two's complement
 int64_t wrap64(__int128 v) { return static_cast<int64_t>(static_cast<uint64_t>(static_cast<unsigned __int128>(v))); }
 
+int64_t clamp32(__int128 v) { return v < INT32_MIN ? INT32_MIN : (v > INT32_MAX ? INT32_MAX : static_cast<int64_t>(v)); }
+
+// Code rate from a 64-bit integrator value, rounded half up in 65 bits
+uint32_t round_code_rate(int64_t v) {
+  __int128 rp = (static_cast<__int128>(v) + (static_cast<__int128>(1) << 31)) >> 32;
+  if (rp < 0) rp = 0;
+  if (rp > (1 << 30)) rp = 1 << 30;
+  return static_cast<uint32_t>(rp);
+}
+
 }  // namespace
 
 // RECORD
@@ -40,8 +51,9 @@ std::vector<uint64_t> loop_record(const LoopRecord& r, uint32_t ring_seq, uint64
   w[1] = ((stream_origin(r.stream, origin) + r.dump_sample) & kIndexMask) | (uint64_t(static_cast<uint16_t>(r.e_freq)) << 48);
   w[2] = uint64_t(static_cast<uint32_t>(r.carr_rate)) | (uint64_t(r.code_rate) << 32);
   w[3] = uint64_t(r.cn0 & 0xFFFF) | (uint64_t(r.bit_offset & 0x1F) << 16) | (uint64_t(r.bit_valid) << 21) |
-         (uint64_t(r.clipped) << 22) | (uint64_t(static_cast<uint16_t>(r.e_phase)) << 32) |
+         (uint64_t(r.clipped) << 22) | (uint64_t(r.vec_mode & 3) << 23) | (uint64_t(static_cast<uint16_t>(r.e_phase)) << 32) |
          (uint64_t(static_cast<uint16_t>(r.e_code)) << 48);
+  if (r.set_used) w[3] |= (uint64_t(1) << 25) | (uint64_t(r.slot & 3) << 26) | (uint64_t(r.stale) << 28);
   return w;
 }
 
@@ -64,6 +76,10 @@ bool decode_loop_record(const std::vector<uint64_t>& w, LoopRecord& r, uint64_t 
   r.bit_offset = (w[3] >> 16) & 0x1F;
   r.bit_valid = (w[3] >> 21) & 1;
   r.clipped = (w[3] >> 22) & 1;
+  r.vec_mode = (w[3] >> 23) & 3;
+  r.set_used = (w[3] >> 25) & 1;
+  r.slot = (w[3] >> 26) & 3;
+  r.stale = (w[3] >> 28) & 1;
   r.e_phase = static_cast<int16_t>(w[3] >> 32);
   r.e_code = static_cast<int16_t>(w[3] >> 48);
   return true;
@@ -167,9 +183,23 @@ void LoopEngine::write(uint32_t addr, uint32_t value) {
     cn0_cfg = value & 0x000FFFFF;
   } else if (addr == 0x0C08) {
     bsync = value & 0xFF;
+  } else if (addr == 0x0C44) {
+    age_ = value & 0xFFFFFF;
+  } else if (addr == 0x0C48) {
+    commit_lo_ = value;
+  } else if (addr == 0x0C4C) {
+    commit_hi_ = value & 0xFFFF;
+  } else if (addr >= 0x0C50 && addr < 0x0C80) {
+    uint32_t i = (addr >> 2) & 3;
+    int32_t v = static_cast<int32_t>(value);
+    if (addr < 0x0C60) common_.rate[i] = v;
+    else if (addr < 0x0C70) common_.slope[i] = v;
+    else common_.code[i] = v;
   } else if (addr >= 0x1000 && addr < 0x1800) {
     int ch = (addr - 0x1000) >> 5;
     regs_[ch].coef[(addr >> 2) & 7] = value & 0x003FFFFF;
+  } else if (addr >= 0x1800 && addr < 0x2000) {
+    geom_[(addr - 0x1800) >> 5].set_word((addr >> 2) & 7, value);
   }
 }
 
@@ -196,6 +226,16 @@ uint32_t LoopEngine::read(uint32_t addr) const {
     return v;
   }
   if (addr >= 0x1000 && addr < 0x1800) return regs_[(addr - 0x1000) >> 5].coef[(addr >> 2) & 7];
+  if (addr == 0x0C40) return vec_status();
+  if (addr == 0x0C44) return age_;
+  if (addr == 0x0C48) return commit_lo_;
+  if (addr >= 0x0C50 && addr < 0x0C80) {
+    uint32_t i = (addr >> 2) & 3;
+    if (addr < 0x0C60) return static_cast<uint32_t>(common_.rate[i]);
+    if (addr < 0x0C70) return static_cast<uint32_t>(common_.slope[i]);
+    return static_cast<uint32_t>(common_.code[i]);
+  }
+  if (addr >= 0x1800 && addr < 0x2000) return geom_[(addr - 0x1800) >> 5].word((addr >> 2) & 7);
   return 0;
 }
 
@@ -321,32 +361,70 @@ LoopRecord LoopEngine::process(const Dump& d) {
     rec.lock_lost = true;
   }
 
-  // filters
-  if (st.freewheel) {
-    rec.carr_rate = d.carr_rate;
-    rec.code_rate = d.code_rate;
-  } else {
+  // vector prediction
+  uint32_t mode = vec_mode_[ch];
+  bool vector = mode == 1 || mode == 2;
+  VecPrediction pred;
+  if (vector) pred = vec_predict(ch, d.generation, d.stream, rec.update_sample);
+  bool pv = vector && pred.usable;
+  bool cv = mode == 2 && pred.usable;
+  rec.vec_mode = mode;
+  if (pv) {
+    rec.set_used = true;
+    rec.slot = pred.slot;
+    rec.stale = pred.stale;
+    if (pred.stale) irq_vec_stale = true;
+  }
+
+  // rebase, in freewheel too
+  if (cv && !st.residual) {
+    st.f = wrap64(static_cast<__int128>(st.f) - pred.carr);
+    st.residual = true;
+  } else if (st.residual && !cv) {
+    st.f = wrap64(static_cast<__int128>(st.f) + st.last_pred);
+    st.residual = false;
+  }
+  if (cv) st.last_pred = pred.carr;
+
+  // carrier filter
+  if (!st.freewheel) {
     if (carr_order == 3) {
       st.g3 = wrap64(static_cast<__int128>(st.g3) + term(e_ph, rg.coef[kC2]) + term(e_f, rg.coef[kF1]));
       st.f = wrap64(static_cast<__int128>(st.f) + st.g3 + term(e_ph, rg.coef[kC1]) + term(e_f, rg.coef[kF0]));
     } else {
       st.f = wrap64(static_cast<__int128>(st.f) + term(e_ph, rg.coef[kC1]) + term(e_f, rg.coef[kF0]));
     }
-    int64_t oc = wrap64(static_cast<__int128>(st.f) + term(e_ph, rg.coef[kC0]));
-    __int128 rc = (static_cast<__int128>(oc) + (static_cast<__int128>(1) << 31)) >> 32;
+  }
+
+  // carrier output
+  int32_t rc_new = d.carr_rate;
+  if (cv || !st.freewheel) {
+    __int128 oc = st.f;
+    if (!st.freewheel) oc += term(e_ph, rg.coef[kC0]);
+    if (cv) oc += pred.carr;
+    __int128 rc = (static_cast<__int128>(wrap64(oc)) + (static_cast<__int128>(1) << 31)) >> 32;
     if (rc > 2147483647) rc = 2147483647;
-    int32_t rc_new = static_cast<int32_t>(rc);
+    rc_new = static_cast<int32_t>(rc);
+  }
+
+  // code output
+  uint32_t rp_new = d.code_rate;
+  if (pv) {
+    rp_new = round_code_rate(pred.code);
+    if (!st.freewheel) {
+      st.h = pred.code;
+      st.rc0 = rc_new;
+    }
+  } else if (!st.freewheel) {
     __int128 diff = static_cast<__int128>(rc_new) - st.rc0;
     uint32_t aid_coef = rg.coef[kAid];
     int64_t aid = wrap64(asr(diff * mantissa(aid_coef) * (static_cast<__int128>(1) << 32), shift(aid_coef)));
     if (code_order2) st.h = wrap64(static_cast<__int128>(st.h) + term(e_c, rg.coef[kD1]));
     int64_t op = wrap64(static_cast<__int128>(st.h) + term(e_c, rg.coef[kD0]) + aid);
-    __int128 rp = (static_cast<__int128>(op) + (static_cast<__int128>(1) << 31)) >> 32;
-    if (rp < 0) rp = 0;
-    if (rp > (1 << 30)) rp = 1 << 30;
-    rec.carr_rate = rc_new;
-    rec.code_rate = static_cast<uint32_t>(rp);
+    rp_new = round_code_rate(op);
   }
+  rec.carr_rate = rc_new;
+  rec.code_rate = rp_new;
 
   // bit sync
   if (d.first) {
@@ -431,6 +509,200 @@ uint32_t SecondarySearch::status() const {
 
 uint32_t SecondarySearch::info() const { return (newest_sec & 0x3FF) | ((count & 0x7FF) << 16); }
 
+// VECTOR TRACKING
+
+uint32_t VecGeometry::word(uint32_t k) const {
+  switch (k & 7) {
+    case 0:
+      return static_cast<uint32_t>(bc);
+    case 1:
+      return bp;
+    case 2:
+      return static_cast<uint32_t>(sc);
+    case 3:
+      return static_cast<uint32_t>(sp);
+    default:
+      return static_cast<uint32_t>(g[(k & 7) - 4]);
+  }
+}
+
+void VecGeometry::set_word(uint32_t k, uint32_t value) {
+  int32_t v = static_cast<int32_t>(value);
+  switch (k & 7) {
+    case 0:
+      bc = v;
+      break;
+    case 1:
+      bp = value;
+      break;
+    case 2:
+      sc = v;
+      break;
+    case 3:
+      sp = v;
+      break;
+    default:
+      g[(k & 7) - 4] = v;
+      break;
+  }
+}
+
+VecRow LoopEngine::vec_row(const VecGeometry& geom, const VecCommon& shadow, uint32_t coef_a, bool wide) {
+  __int128 sum_c = 0, sum_q = 0, sum_a = 0;
+  for (int i = 0; i < 4; ++i) {
+    sum_c += static_cast<int64_t>(geom.g[i]) * shadow.rate[i];
+    sum_q += static_cast<int64_t>(geom.g[i]) * shadow.code[i];
+    sum_a += static_cast<int64_t>(geom.g[i]) * shadow.slope[i];
+  }
+  int64_t dc = wrap64(sum_c);
+  int64_t dq = wrap64(sum_q);
+  int64_t da = clamp32(asr(sum_a, 32 + (wide ? 1 : 0)));
+  int32_t ma = mantissa(coef_a);
+  uint32_t sa = shift(coef_a);
+
+  VecRow row;
+  row.wide = wide;
+  row.r0c = wrap64(static_cast<__int128>(geom.bc) * (static_cast<__int128>(1) << 32) + dc);
+  row.r1c = static_cast<int32_t>(clamp32(static_cast<__int128>(geom.sc) + da));
+  int64_t x = wrap64(static_cast<__int128>(dc) + dq);
+  int64_t k = wrap64(asr(static_cast<__int128>(x) * ma, sa));
+  row.r0p = wrap64((static_cast<__int128>(geom.bp) << 32) + k);
+  row.r1p = static_cast<int32_t>(clamp32(static_cast<__int128>(geom.sp) + asr(static_cast<__int128>(da) * ma, sa)));
+  return row;
+}
+
+VecPrediction LoopEngine::vec_predict(int ch, uint32_t generation, uint32_t stream, uint64_t y) const {
+  VecPrediction p;
+  bool wide = stream == static_cast<uint32_t>(kStreamWide);
+  y &= kIndexMask;
+  for (auto it = sets_.rbegin(); it != sets_.rend(); ++it) {
+    uint64_t at = wide ? (2 * it->s) & kIndexMask : it->s;
+    if (index_diff(y, at) < 0) continue;
+    const VecRow& row = it->rows[ch & 63];
+    p.found = true;
+    p.usable = !it->aborted && row.generation == (generation & 15);
+    if (!p.usable) return p;
+    uint64_t limit = wide ? 2 * uint64_t(age_) : age_;
+    p.slot = it->slot;
+    p.age = (y - at) & kIndexMask;
+    p.stale = p.age > limit;
+    uint64_t t = std::min(p.age, limit);
+    p.carr = wrap64(static_cast<__int128>(row.r0c) + static_cast<__int128>(row.r1c) * t);
+    p.code = wrap64(static_cast<__int128>(row.r0p) + static_cast<__int128>(row.r1p) * t);
+    return p;
+  }
+  return p;
+}
+
+uint32_t LoopEngine::vec_status() const {
+  bool busy = !sets_.empty() && !sets_.back().swept && !sets_.back().aborted;
+  return uint32_t(sets_.size() & 7) | (uint32_t(busy) << 3) | ((result_ & 15) << 4);
+}
+
+// Every outcome the timing allows: any run of retired sets may have been
+// freed, oldest first, the sweep may have ended, and TIME_NOW lies within
+// its bounds.
+uint32_t LoopEngine::vec_allowed(uint64_t s, const VecCommitContext& ctx) const {
+  s &= kIndexMask;
+  size_t retired = 0;
+  while (retired < sets_.size() && sets_[retired].retired) retired++;
+  bool sweeping = (vec_status() >> 3) & 1;
+  uint32_t allowed = 0;
+  for (size_t freed = 0; freed <= retired; ++freed) {
+    for (int busy = 0; busy <= int(sweeping); ++busy) {
+      for (uint64_t now : {ctx.time_now_min, ctx.time_now_max}) {
+        bool cleared = false;
+        bool behind = !index_later(s, (now + delay_) & kIndexMask);
+        for (size_t k = freed; k < sets_.size(); ++k) {
+          cleared |= sets_[k].cleared;
+          behind |= !index_later(s, sets_[k].s);
+        }
+        uint32_t outcome = kVecAccepted;
+        if (!ctx.time_valid || cleared)
+          outcome = kVecStream;
+        else if (busy)
+          outcome = kVecBusy;
+        else if (sets_.size() - freed >= kVecSlots)
+          outcome = kVecFull;
+        else if (behind)
+          outcome = kVecLate;
+        allowed |= 1u << outcome;
+      }
+    }
+  }
+  return allowed;
+}
+
+bool LoopEngine::vec_commit(uint64_t s, const VecCommitContext& ctx, uint32_t outcome) {
+  if (outcome > kVecBusy || !((vec_allowed(s, ctx) >> outcome) & 1)) return false;
+  result_ = outcome;
+
+  // What the outcome tells about the sweep and the freeing
+  if (outcome == kVecFull || outcome == kVecLate || outcome == kVecAccepted) {
+    while (!sets_.empty() && sets_.front().cleared) sets_.pop_front();
+    if (!sets_.empty()) sets_.back().swept = true;
+  }
+  if (outcome == kVecLate || outcome == kVecAccepted)
+    while (sets_.size() >= kVecSlots && sets_.front().retired) sets_.pop_front();
+  if (outcome != kVecAccepted) {
+    irq_vec_refused = true;
+    return true;
+  }
+
+  VecSet set;
+  set.number = commits_++;
+  set.slot = next_slot_;
+  next_slot_ = (next_slot_ + 1) % kVecSlots;
+  set.s = s & kIndexMask;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    bool wide = ctx.stream[ch] == static_cast<uint32_t>(kStreamWide);
+    set.rows[ch] = vec_row(geom_[ch], common_, regs_[ch].coef[kAid], wide);
+    set.rows[ch].generation = ctx.generation[ch] & 15;
+  }
+  sets_.push_back(set);
+  return true;
+}
+
+void LoopEngine::vec_sweep_done() {
+  if (!sets_.empty()) sets_.back().swept = true;
+}
+
+bool LoopEngine::vec_retire() {
+  for (size_t k = 0; k + 1 < sets_.size(); ++k) {
+    if (sets_[k].retired) continue;
+    sets_[k].retired = true;
+    return true;
+  }
+  return false;
+}
+
+bool LoopEngine::vec_free(uint32_t held) {
+  if (held > sets_.size()) return false;
+  while (sets_.size() > held) {
+    if (!sets_.front().retired) return false;
+    sets_.pop_front();
+  }
+  return true;
+}
+
+void LoopEngine::vec_break() {
+  for (VecSet& set : sets_) {
+    if (!set.swept) set.aborted = true;
+    set.swept = true;
+    set.retired = true;
+    set.cleared = true;
+  }
+}
+
+void LoopEngine::core_reset() {
+  LoopEngine fresh;
+  fresh.delay_ = delay_;
+  for (int ch = 0; ch < kChannels; ++ch) fresh.regs_[ch].coef = regs_[ch].coef;
+  fresh.geom_ = geom_;
+  fresh.records = std::move(records);
+  *this = std::move(fresh);
+}
+
 }  // namespace chb
 
 namespace chb {
@@ -443,6 +715,7 @@ namespace chb {
 // is a matter of cycles, so the model gives the ruling that update would get
 // without the event and the harness takes a dropped record in its place.
 void Model::loop_dump(Session& s, const Dump& d) {
+  loop_->set_vec_mode(d.channel, s.cfg.vec);
   LoopRecord rec = loop_->process(d);
   uint64_t at = rec.update_sample;
   uint32_t int_len = s.start.int_len;
@@ -470,6 +743,19 @@ void Model::loop_dump(Session& s, const Dump& d) {
     s.updates[at] = cmd;
   }
   loop_->records.push_back(rec);
+}
+
+VecCommitContext Model::vec_context(uint64_t time_now_min, uint64_t time_now_max, bool time_valid) const {
+  VecCommitContext ctx;
+  ctx.time_valid = time_valid;
+  ctx.time_now_min = time_now_min & kIndexMask;
+  ctx.time_now_max = time_now_max & kIndexMask;
+  for (int ch = 0; ch < kChannels; ++ch) {
+    const ChannelModel& m = *ch_[ch];
+    ctx.generation[ch] = m.generation;
+    ctx.stream[ch] = m.sessions.empty() ? 0 : m.sessions.back().start.stream;
+  }
+  return ctx;
 }
 
 // Reads the code RAM here rather than through memory_code, so that the loop

@@ -47,6 +47,10 @@ struct LoopRecord {
   int32_t e_freq = 0;
   int32_t e_code = 0;
   bool lock_lost = false; // this dump lost code lock
+  uint32_t vec_mode = 0;  // CH_CFG.vec as read for the dump
+  bool set_used = false;
+  uint32_t slot = 0;
+  bool stale = false;
 };
 
 std::vector<uint64_t> loop_record(const LoopRecord& rec, uint32_t ring_seq, uint64_t origin = 0);
@@ -66,6 +70,72 @@ struct SecondarySearch {
   uint32_t info() const;    // LOOP_SS_INFO
 };
 
+// VECTOR TRACKING
+constexpr uint32_t kVecAgeReset = 2618816;
+constexpr uint32_t kVecSlots = 4;
+
+enum VecOutcome : uint32_t { kVecAccepted = 0, kVecLate = 1, kVecStream = 2, kVecFull = 3, kVecBusy = 4 };
+
+// One channel's words of the geometry table
+struct VecGeometry {
+  int32_t bc = 0;  // carrier base rate
+  uint32_t bp = 0; // code base rate
+  int32_t sc = 0;  // carrier base slope
+  int32_t sp = 0;  // code base slope
+  std::array<int32_t, 4> g{};
+
+  uint32_t word(uint32_t k) const;
+  void set_word(uint32_t k, uint32_t value);
+};
+
+// Common state, or the shadow a commit takes of it
+struct VecCommon {
+  std::array<int32_t, 4> rate{};  // V
+  std::array<int32_t, 4> slope{}; // W
+  std::array<int32_t, 4> code{};  // Q
+};
+
+// One channel's row of a set
+struct VecRow {
+  int64_t r0c = 0; // prediction units
+  int32_t r1c = 0; // slope units
+  int64_t r0p = 0;
+  int32_t r1p = 0;
+  uint32_t generation = 0;
+  bool wide = false;
+};
+
+struct VecSet {
+  uint64_t number = 0; // commits accepted since the core reset, from 0
+  uint32_t slot = 0;
+  uint64_t s = 0;
+  bool swept = false;   // the sweep has ended, as far as the caller knows
+  bool aborted = false;
+  bool retired = false; // retired or cleared, so it may be freed at any time
+  bool cleared = false; // by a stream break
+  std::array<VecRow, kChannels> rows{};
+};
+
+// What the engine takes from the rest of the block at a commit. TIME_NOW is
+// given as bounds for a caller that cannot name the cycle of the judgment.
+struct VecCommitContext {
+  bool time_valid = true;
+  uint64_t time_now_min = 0;
+  uint64_t time_now_max = 0;
+  std::array<uint32_t, kChannels> generation{};
+  std::array<uint32_t, kChannels> stream{}; // of the start that gave the generation
+};
+
+struct VecPrediction {
+  bool found = false;  // a held set has S' at or before Y
+  bool usable = false;
+  uint32_t slot = 0;
+  uint64_t age = 0;    // t
+  bool stale = false;
+  int64_t carr = 0;    // Pc
+  int64_t code = 0;    // Pp
+};
+
 // Per-channel state of the engine, cleared by a dump with first set
 struct LoopState {
   bool seen = false;
@@ -75,6 +145,8 @@ struct LoopState {
   int32_t ip0 = 0, qp0 = 0;
   int64_t f = 0, g3 = 0, h = 0;
   int32_t rc0 = 0;
+  bool residual = false; // r: F holds the residual of the carrier rate
+  int64_t last_pred = 0; // Pl
   uint32_t phase_cnt = 0, code_cnt = 0;
   bool phase_lock = false, code_lock = false, freewheel = false;
   int64_t a_p = 0, a_n = 0;
@@ -107,7 +179,10 @@ class LoopEngine {
   uint32_t cn0_cfg = kLoopCn0CfgReset;
   uint32_t bsync = kLoopBsyncReset;
 
-  // Processes one dump; the caller judges the update and sets refused
+  // Processes one dump; the caller judges the update and sets refused.
+  // A set cleared by a break stays in use until vec_free(), because a dump
+  // of a later start never holds its generation. A dump that waited for a
+  // sweep the break aborted is therefore processed after vec_break().
   LoopRecord process(const Dump& dump);
   void note_refused(int ch) { state_[ch & 63].refused = true; }
   const LoopState& state(int ch) const { return state_[ch & 63]; }
@@ -120,6 +195,39 @@ class LoopEngine {
   // Records in production order (the model fills it as it closes dumps)
   std::deque<LoopRecord> records;
 
+  // Vector tracking. The model cannot see the sweep end or a set being
+  // freed, so it holds a set until vec_free() and counts a sweep as running
+  // until vec_sweep_done() or a commit outcome says otherwise. An outcome
+  // that depends on such timing shows as more than one bit in the mask of
+  // vec_allowed(). A write of VEC_COMMIT_HI through write() only keeps S,
+  // because a commit needs the context.
+  void set_vec_mode(int ch, uint32_t mode) { vec_mode_[ch & 63] = mode & 3; }
+  uint32_t vec_mode(int ch) const { return vec_mode_[ch & 63]; }
+  uint32_t vec_allowed(uint64_t s, const VecCommitContext& ctx) const;
+  // Takes the design's outcome in, or returns false if it is not allowed
+  bool vec_commit(uint64_t s, const VecCommitContext& ctx, uint32_t outcome);
+  void vec_sweep_done();
+  // The oldest set that is not the newest retires; false if there is none
+  bool vec_retire();
+  // VEC_STATUS.held as read: frees retired sets, oldest first, down to it
+  bool vec_free(uint32_t held);
+  void vec_break();
+  VecPrediction vec_predict(int ch, uint32_t generation, uint32_t stream, uint64_t y) const;
+  uint64_t vec_commit_sample() const { return (uint64_t(commit_hi_) << 32) | commit_lo_; }
+  const std::deque<VecSet>& vec_sets() const { return sets_; }
+  uint32_t vec_status() const;
+  const VecGeometry& geometry(int ch) const { return geom_[ch & 63]; }
+  const VecCommon& common() const { return common_; }
+  uint32_t vec_age() const { return age_; }
+  static VecRow vec_row(const VecGeometry& geom, const VecCommon& shadow, uint32_t coef_a, bool wide);
+  // Sticky causes of IRQ_STATUS bits 18 and 19, cleared by the caller
+  bool irq_vec_refused = false;
+  bool irq_vec_stale = false;
+
+  // Core reset: LOOP_K and the geometry table keep their contents, and
+  // LOOP_DELAY, held outside the engine, is left as it was
+  void core_reset();
+
   // Single steps, exposed for self-tests
   static int32_t prescale(int32_t v, uint32_t shift, bool& clipped);
   static int32_t cordic(int64_t x, int64_t y, bool four_quadrant, bool& clipped);
@@ -130,6 +238,16 @@ class LoopEngine {
   std::array<LoopChannelRegs, kChannels> regs_;
   std::array<LoopState, kChannels> state_;
   uint32_t delay_ = 1024;
+  std::array<uint32_t, kChannels> vec_mode_{};
+  std::array<VecGeometry, kChannels> geom_{};
+  VecCommon common_;
+  uint32_t age_ = kVecAgeReset;
+  uint32_t commit_lo_ = 0;
+  uint32_t commit_hi_ = 0;
+  uint32_t result_ = 0;
+  uint32_t next_slot_ = 0;
+  uint64_t commits_ = 0;
+  std::deque<VecSet> sets_;
 };
 
 }  // namespace chb

@@ -197,6 +197,7 @@ struct ChannelConfig {
   bool sec_en = false;
   bool boc_en = false;
   uint32_t owner = 0; // 0 host, 1 loop engine
+  uint32_t vec = 0;   // vector mode, 0 off, 1 code, 2 code and carrier
   uint32_t g1_fb = 0, g1_init = 0, g1_out = 0;
   uint32_t g2_fb = 0, g2_init = 0, g2_out = 0;
   uint32_t short_cycle = 0; // SC: G1 reloads every SC chips, 0 for none
@@ -480,6 +481,7 @@ struct ChannelView {
 class ChannelModel; // per-channel recurrences, private to the model
 class LoopEngine;   // loop engine of the default build (chb_loop.h)
 struct SecondarySearch;
+struct VecCommitContext;
 struct Session;
 
 class Model {
@@ -577,6 +579,9 @@ class Model {
   LoopEngine& loop() { return *loop_; }
   // Secondary-code search of a channel over the code at its CH_SEC.base
   SecondarySearch loop_search(int ch, uint32_t len_m1, uint32_t dumps = 0) const;
+  // Generations and start streams of every channel for a vector commit, as
+  // the commands taken in so far leave them
+  VecCommitContext vec_context(uint64_t time_now_min, uint64_t time_now_max, bool time_valid = true) const;
 
  private:
   friend class ChannelModel;

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <climits>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -1173,6 +1174,326 @@ void test_loop_engine() {
         "loop_search_empty_history", fmt("%g %g", double(none.status()), double(single.status())));
 }
 
+// VECTOR TRACKING
+
+VecGeometry geometry_of(int32_t bc, uint32_t bp, int32_t sc, int32_t sp, std::array<int32_t, 4> g) {
+  VecGeometry row;
+  row.bc = bc;
+  row.bp = bp;
+  row.sc = sc;
+  row.sp = sp;
+  row.g = g;
+  return row;
+}
+
+uint32_t coef_word(int32_t m, uint32_t s) { return (uint32_t(m) & 0xFFFF) | (s << 16); }
+
+// Each expected value below is worked out by hand from the sweep formulas
+void test_vector_rows() {
+  const int32_t lo = INT32_MIN, hi = INT32_MAX;
+
+  // Sums past 64 bits wrap, dA clamps high, both slopes clamp
+  VecCommon c;
+  c.rate = {lo, 0, 0, 0};
+  c.slope = {lo, lo, lo, lo};
+  c.code = {lo, lo, lo, 0};
+  VecRow r = LoopEngine::vec_row(geometry_of(hi, 0xFFFFFFFFu, hi, lo, {lo, lo, lo, lo}), c, coef_word(-32768, 0), false);
+  check(r.r0c == int64_t(0xBFFFFFFF00000000ull) && r.r1c == hi && r.r0p == int64_t(0xFFFFFFFF00000000ull) && r.r1p == lo,
+        "vec_row_wrap_and_clamp_high");
+
+  // dA clamps low, dC wraps from -2^64 + 2^33 to 2^33, k from a product past 64 bits
+  c = VecCommon();
+  c.rate = {hi, hi, hi, hi};
+  c.slope = {hi, hi, hi, hi};
+  r = LoopEngine::vec_row(geometry_of(lo, 1u << 30, lo, hi, {lo, lo, lo, lo}), c, coef_word(-32768, 0), false);
+  check(r.r0c == int64_t(0x8000000200000000ull) && r.r1c == lo && r.r0p == int64_t(0x3FFF000000000000ull) && r.r1p == hi,
+        "vec_row_clamp_low");
+
+  // Negative sums floor towards minus infinity
+  c = VecCommon();
+  c.rate = {1, 0, 0, 0};
+  c.slope = {1, 0, 0, 0};
+  r = LoopEngine::vec_row(geometry_of(0, 7, 5, 10, {-1, 0, 0, 0}), c, coef_word(3, 2), false);
+  check(r.r0c == -1 && r.r1c == 4 && r.r0p == (int64_t(7) << 32) - 1 && r.r1p == 9, "vec_row_negative_floor",
+        fmt("%g %g %g", double(r.r0c), r.r1c, r.r1p));
+  c.slope = {1 << 16, 0, 0, 0};
+  r = LoopEngine::vec_row(geometry_of(0, 0, 0, 0, {-5 * (1 << 16), 0, 0, 0}), c, coef_word(3, 2), false);
+  check(r.r1c == -5 && r.r1p == -4, "vec_row_negative_slope_floor", fmt("%g %g", r.r1c, r.r1p));
+
+  // x * mA past 64 bits keeps its low 64 bits, and a shift brings it back
+  c = VecCommon();
+  c.rate = {lo, 0, 0, 0};
+  r = LoopEngine::vec_row(geometry_of(0, 0, 0, 0, {lo, 0, 0, 0}), c, coef_word(32767, 0), false);
+  VecRow shifted = LoopEngine::vec_row(geometry_of(0, 0, 0, 0, {lo, 0, 0, 0}), c, coef_word(32767, 16), false);
+  check(r.r0c == int64_t(1) << 62 && r.r0p == int64_t(0xC000000000000000ull) && shifted.r0p == int64_t(0x1FFFC00000000000ull),
+        "vec_row_code_product_wide");
+  c.rate = {-1, 0, 0, 0};
+  r = LoopEngine::vec_row(geometry_of(0, 0, 0, 0, {1, 0, 0, 0}), c, coef_word(1, 63), false);
+  check(r.r0p == -1, "vec_row_code_floor_at_shift_63");
+
+  // A wide row halves the slope sum and nothing else: -3 * 2^32 - 1 floors to -4, or to -2 over 2^33
+  c = VecCommon();
+  c.rate = {7, 0, 0, 0};
+  c.slope = {-3 * (1 << 16), -1, 0, 0};
+  VecGeometry g = geometry_of(0, 0, 0, 0, {1 << 16, 1, 0, 0});
+  VecRow narrow = LoopEngine::vec_row(g, c, coef_word(1, 0), false);
+  VecRow wide = LoopEngine::vec_row(g, c, coef_word(1, 0), true);
+  check(narrow.r1c == -4 && wide.r1c == -2 && narrow.r1p == -4 && wide.r1p == -2 && narrow.r0c == 7 << 16 &&
+            wide.r0c == narrow.r0c && wide.r0p == narrow.r0p,
+        "vec_row_wide_halves_slope", fmt("%g %g", narrow.r1c, wide.r1c));
+}
+
+VecCommitContext commit_context(uint64_t now) {
+  VecCommitContext ctx;
+  ctx.time_now_min = now;
+  ctx.time_now_max = now;
+  return ctx;
+}
+
+void test_vector_commit() {
+  LoopEngine e;
+  const uint32_t d = 1024;
+  e.set_delay(d);
+  VecCommitContext ctx = commit_context(100000);
+  const uint32_t bit = 1;
+  auto mask = [&](uint64_t s) { return e.vec_allowed(s, ctx); };
+
+  // S at TIME_NOW + LOOP_DELAY, and half the index ahead, count as behind
+  check(mask(100000 + d) == bit << kVecLate && mask(100000 + d + 1) == bit << kVecAccepted, "vec_late_at_delay");
+  check(mask(100000 + d + (uint64_t(1) << 47)) == bit << kVecLate &&
+            mask(100000 + d + (uint64_t(1) << 47) - 1) == bit << kVecAccepted,
+        "vec_late_half_range");
+  VecCommitContext wrap = commit_context(kIndexMask - 99);
+  check(e.vec_allowed(1000, wrap) == bit << kVecAccepted && e.vec_allowed(924, wrap) == bit << kVecLate,
+        "vec_commit_across_wrap");
+  VecCommitContext spread = commit_context(100000);
+  spread.time_now_max = 100010;
+  check(e.vec_allowed(100000 + d + 5, spread) == ((bit << kVecLate) | (bit << kVecAccepted)), "vec_late_time_bounds");
+  VecCommitContext invalid = ctx;
+  invalid.time_valid = false;
+  check(e.vec_allowed(200000, invalid) == bit << kVecStream, "vec_stream_time_invalid");
+
+  // The sweep may still run after a commit, so busy or the next rule
+  check(e.vec_commit(200000, ctx, kVecAccepted) && e.vec_status() == 0x9, "vec_commit_status",
+        fmt("0x%x", e.vec_status()));
+  check(mask(300000) == ((bit << kVecBusy) | (bit << kVecAccepted)), "vec_busy_open");
+  check(mask(150000) == ((bit << kVecBusy) | (bit << kVecLate)), "vec_busy_before_late");
+  check(e.vec_allowed(300000, invalid) == bit << kVecStream, "vec_stream_before_busy");
+  e.vec_sweep_done();
+  check(mask(200000) == bit << kVecLate && mask(200001) == bit << kVecAccepted, "vec_late_behind_held_set");
+
+  // Four sets held
+  for (uint64_t s : {300000u, 400000u, 500000u}) {
+    e.vec_commit(s, ctx, kVecAccepted);
+    e.vec_sweep_done();
+  }
+  check(e.vec_status() == 0x4 && mask(150000) == bit << kVecFull && mask(600000) == bit << kVecFull,
+        "vec_full_before_late");
+  check(!e.vec_commit(600000, ctx, kVecAccepted) && e.vec_status() == 0x4, "vec_commit_outcome_not_allowed");
+  check(e.vec_commit(600000, ctx, kVecFull) && e.vec_status() == 0x34 && e.irq_vec_refused, "vec_full_refused");
+
+  // A retired set may be freed at any time until VEC_STATUS says it was
+  check(e.vec_retire() && mask(600000) == ((bit << kVecFull) | (bit << kVecAccepted)), "vec_retired_open");
+  check(!e.vec_free(2) && e.vec_free(3) && mask(600000) == bit << kVecAccepted, "vec_free_to_held");
+  check(e.vec_commit(600000, ctx, kVecAccepted) && e.vec_sets().back().slot == 0 && e.vec_sets().front().slot == 1,
+        "vec_slot_order");
+
+  // A busy refusal with the sweep still open, and a break while it runs
+  check(e.vec_commit(700000, ctx, kVecBusy) && e.vec_status() == 0x4C, "vec_busy_refused", fmt("0x%x", e.vec_status()));
+  e.vec_break();
+  check(e.vec_status() == 0x44 && e.vec_sets().back().aborted && !e.vec_sets().front().aborted, "vec_break_aborts");
+  check(mask(700000) == ((bit << kVecStream) | (bit << kVecAccepted)), "vec_stream_until_freed");
+  check(e.vec_commit(700000, ctx, kVecStream) && e.vec_free(1) && (e.vec_status() & 7) == 1, "vec_stream_held");
+  check(e.vec_free(0) && mask(700000) == bit << kVecAccepted, "vec_freed_after_break");
+  check(e.vec_commit(700000, ctx, kVecAccepted) && e.vec_sets().back().slot == 1, "vec_slot_after_break");
+
+  // Core reset: slot 0 again, tables kept, state and age back to reset values
+  e.write(0x0C44, 0xFF123456);
+  e.write(0x0C54, 0x80000001);
+  e.write(0x1800 + 0x20 * 9 + 4, 0xDEADBEEF);
+  e.write(0x0C48, 0x12345678);
+  e.write(0x0C4C, 0xFFFFABCD);
+  check(e.read(0x0C44) == 0x123456 && e.read(0x0C54) == 0x80000001 && e.read(0x0C48) == 0x12345678 &&
+            e.read(0x0C4C) == 0 && e.vec_commit_sample() == 0xABCD12345678ull && e.read(0x1824 + 0x100) == 0xDEADBEEF,
+        "vec_registers");
+  e.core_reset();
+  check(e.vec_status() == 0 && e.read(0x0C44) == kVecAgeReset && e.read(0x0C54) == 0 && e.read(0x0C48) == 0 &&
+            e.read(0x1824 + 0x100) == 0xDEADBEEF,
+        "vec_core_reset");
+  e.vec_commit(200000, ctx, kVecAccepted);
+  check(e.vec_sets().back().slot == 0, "vec_slot_after_core_reset");
+}
+
+// One channel's dumps with fixed sums, X stepping by 10,000 samples
+Dump vector_dump(int ch, uint32_t generation, uint64_t x, bool first) {
+  Dump d;
+  d.channel = ch;
+  d.generation = generation;
+  d.first = first;
+  d.int_len = 10;
+  d.epoch_sample = x;
+  d.carr_rate = 123456;
+  d.code_rate = 1u << 28;
+  d.acc[2] = 3000;
+  d.acc[3] = 500;
+  d.acc[4] = 8000;
+  d.acc[5] = 1500;
+  d.acc[6] = 2500;
+  d.acc[7] = -300;
+  d.acc[10] = 200;
+  d.acc[11] = -100;
+  return d;
+}
+
+void test_vector_loops() {
+  const uint32_t delay = 1000, age = 20000;
+  const int ch = 5;
+  LoopEngine e, scalar;
+  for (LoopEngine* x : {&e, &scalar}) {
+    x->set_delay(delay);
+    x->write(0x0800 + 0x10 * ch, 3 | (4u << 8));
+    for (uint32_t k = 0; k < 8; ++k) x->write(0x1000 + 0x20 * ch + 4 * k, coef_word(20000 + 1000 * int(k), 24));
+    x->write(0x0C44, age);
+  }
+  // dC = G0 * V0 = 2^31, and k = dC * 27,000 / 2^24 from coefficient A
+  const int64_t dc = int64_t(1) << 31;
+  const int64_t r0c = (int64_t(700000) << 32) + dc, r0p = (int64_t((1 << 28) + 77) << 32) + dc * 27000 / (1 << 24);
+  const int32_t r1c = -40000, r1p = -3;
+  e.write(0x1800 + 0x20 * ch + 0, 700000);
+  e.write(0x1800 + 0x20 * ch + 4, (1u << 28) + 77);
+  e.write(0x1800 + 0x20 * ch + 8, uint32_t(r1c));
+  e.write(0x1800 + 0x20 * ch + 12, uint32_t(r1p));
+  e.write(0x1800 + 0x20 * ch + 16, 1u << 16);
+  e.write(0x0C50, 1u << 15);
+  e.set_vec_mode(ch, 2);
+  VecCommitContext ctx = commit_context(0);
+  ctx.generation[ch] = 3;
+
+  // Scalar until the set applies, then the first vector update keeps the scalar carrier rate
+  LoopRecord a = e.process(vector_dump(ch, 3, 10000, true));
+  LoopRecord b = scalar.process(vector_dump(ch, 3, 10000, true));
+  check(a.carr_rate == b.carr_rate && a.code_rate == b.code_rate && !a.set_used && a.vec_mode == 2,
+        "vec_scalar_without_set");
+  check(e.vec_commit(15000, ctx, kVecAccepted), "vec_loops_commit");
+  e.vec_sweep_done();
+  int64_t f_scalar_before = scalar.state(ch).f;
+  a = e.process(vector_dump(ch, 3, 20000, false));
+  b = scalar.process(vector_dump(ch, 3, 20000, false));
+  int64_t pc1 = r0c + int64_t(r1c) * 6000;
+  check(a.set_used && a.slot == 0 && !a.stale && a.carr_rate == b.carr_rate && e.state(ch).residual &&
+            e.state(ch).f == scalar.state(ch).f - pc1 && e.state(ch).last_pred == pc1,
+        "vec_first_update_keeps_rate", fmt("%g %g %g", a.carr_rate, b.carr_rate, double(f_scalar_before)));
+  int64_t pp1 = r0p + int64_t(r1p) * 6000;
+  check(a.code_rate == uint32_t((pp1 + (int64_t(1) << 31)) >> 32) && e.state(ch).h == pp1, "vec_code_from_prediction",
+        fmt("%g %g", a.code_rate, double((pp1 + (int64_t(1) << 31)) >> 32)));
+
+  // The carrier filter goes on, and the output adds the prediction
+  a = e.process(vector_dump(ch, 3, 30000, false));
+  b = scalar.process(vector_dump(ch, 3, 30000, false));
+  int64_t pc2 = r0c + int64_t(r1c) * 16000;
+  int64_t oc = scalar.state(ch).f + LoopEngine::term(b.e_phase, coef_word(20000, 24)) - pc1 + pc2;
+  check(e.state(ch).f == scalar.state(ch).f - pc1 && a.carr_rate == int32_t((oc + (int64_t(1) << 31)) >> 32),
+        "vec_carrier_residual", fmt("%g %g", a.carr_rate, b.carr_rate));
+
+  // At the age limit and one sample past it
+  a = e.process(vector_dump(ch, 3, 15000 + age - delay, false));
+  scalar.process(vector_dump(ch, 3, 15000 + age - delay, false));
+  check(a.set_used && !a.stale && !e.irq_vec_stale, "vec_at_age_limit");
+  a = e.process(vector_dump(ch, 3, 15001 + age - delay, false));
+  scalar.process(vector_dump(ch, 3, 15001 + age - delay, false));
+  int64_t pc_limit = r0c + int64_t(r1c) * age;
+  check(a.stale && e.irq_vec_stale && e.state(ch).last_pred == pc_limit &&
+            (loop_record(a, 0)[3] >> 23 & 0x3F) == (2u | (1u << 2) | (0u << 3) | (1u << 5)),
+        "vec_past_age_limit");
+
+  // Mode 1 keeps the scalar carrier: the residual is added back, the code stays predicted
+  e.set_vec_mode(ch, 1);
+  a = e.process(vector_dump(ch, 3, 40000, false));
+  b = scalar.process(vector_dump(ch, 3, 40000, false));
+  check(!e.state(ch).residual && e.state(ch).f == scalar.state(ch).f - pc1 + pc_limit && a.set_used && a.vec_mode == 1,
+        "vec_add_back");
+
+  // Mode 3 acts as off and reports its field, with no set
+  e.set_vec_mode(ch, 3);
+  a = e.process(vector_dump(ch, 3, 50000, false));
+  check(!a.set_used && a.vec_mode == 3 && (loop_record(a, 0)[3] >> 23 & 0x3F) == 3, "vec_mode_reserved");
+
+  // Another generation, or an aborted sweep, leaves the channel scalar without falling back to an older set
+  e.set_vec_mode(ch, 2);
+  a = e.process(vector_dump(ch, 4, 60000, true));
+  check(!a.set_used && (loop_record(a, 0)[3] >> 25 & 15) == 0, "vec_generation_mismatch");
+  ctx.generation[ch] = 4;
+  e.vec_commit(65000, ctx, kVecAccepted);
+  e.vec_break();
+  a = e.process(vector_dump(ch, 4, 70000, false));
+  VecPrediction older = e.vec_predict(ch, 4, 0, 64000);
+  check(!a.set_used && older.found && !older.usable, "vec_aborted_set_unused");
+
+  // Freewheel from the losing dump on: F + Pc for the carrier, Pp for the code, H and Rc0 held
+  LoopEngine fw;
+  fw.set_delay(delay);
+  fw.write(0x0C00, (1u << 24) | (1u << 16) | 0x1000);
+  fw.write(0x0C04, 0x200);
+  fw.write(0x0800 + 0x10 * ch, 3 | (1u << 8));
+  for (uint32_t k = 0; k < 8; ++k) fw.write(0x1000 + 0x20 * ch + 4 * k, coef_word(20000, 24));
+  fw.write(0x1800 + 0x20 * ch + 8, uint32_t(r1c));
+  fw.write(0x1800 + 0x20 * ch + 12, 5);
+  fw.set_vec_mode(ch, 2);
+  VecCommitContext fctx = commit_context(0);
+  fctx.generation[ch] = 1;
+  fw.vec_commit(5000, fctx, kVecAccepted);
+  LoopRecord locked = fw.process(vector_dump(ch, 1, 10000, true));
+  int64_t f_locked = fw.state(ch).f, h_locked = fw.state(ch).h;
+  int32_t rc0_locked = fw.state(ch).rc0;
+  Dump weak = vector_dump(ch, 1, 20000, false);
+  weak.acc[4] = weak.acc[5] = 0;
+  LoopRecord lost = fw.process(weak);
+  int64_t pc = int64_t(r1c) * 16000;
+  check(locked.code_lock && lost.lock_lost && lost.freewheel && lost.set_used && fw.state(ch).f == f_locked &&
+            lost.carr_rate == int32_t((f_locked + pc + (int64_t(1) << 31)) >> 32) && lost.code_rate == 0 &&
+            fw.state(ch).h == h_locked && fw.state(ch).rc0 == rc0_locked && h_locked == int64_t(5) * 6000,
+        "vec_freewheel", fmt("%g %g", lost.carr_rate, double((f_locked + pc + (int64_t(1) << 31)) >> 32)));
+  fw.set_vec_mode(ch, 1);
+  lost = fw.process(vector_dump(ch, 1, 30000, false));
+  check(lost.freewheel && lost.carr_rate == 123456 && fw.state(ch).f == f_locked + pc, "vec_freewheel_mode1_add_back",
+        fmt("%g", lost.carr_rate));
+
+  // A wide channel's set is at 2S with twice the age limit
+  LoopEngine w;
+  w.write(0x0C44, 1000);
+  VecCommitContext wctx = commit_context(kIndexMask - 2000);
+  wctx.generation[9] = 1;
+  wctx.stream[9] = kStreamWide;
+  w.write(0x1800 + 0x20 * 9 + 8, uint32_t(-7));
+  w.vec_commit(kIndexMask - 10, wctx, kVecAccepted);
+  uint64_t at = (2 * (kIndexMask - 10)) & kIndexMask;
+  VecPrediction p0 = w.vec_predict(9, 1, kStreamWide, at - 1);
+  VecPrediction p1 = w.vec_predict(9, 1, kStreamWide, (at + 2000) & kIndexMask);
+  VecPrediction p2 = w.vec_predict(9, 1, kStreamWide, (at + 2001) & kIndexMask);
+  check(!p0.found && p1.usable && !p1.stale && p1.age == 2000 && p1.carr == -14000 && p2.stale && p2.carr == -14000 &&
+            w.vec_sets().back().rows[9].wide,
+        "vec_wide_age_limit");
+}
+
+void test_vector_model() {
+  ChannelConfig cfg;
+  check(cfg.write(0x00, 0x38, true) == 0x38 && cfg.vec == 3 && cfg.write(0x00, 0x38, false) == 0, "vec_ch_cfg_field");
+
+  Model m(BuildConfig{2, true, true, true});
+  Command s = start_command(3, 20000);
+  s.stream = kStreamWide;
+  m.accept(s);
+  m.accept(start_command(4, 20000));
+  m.accept(start_command(4, 30000));
+  VecCommitContext ctx = m.vec_context(5, 6);
+  check(ctx.generation[3] == 1 && ctx.stream[3] == kStreamWide && ctx.generation[4] == 2 && ctx.stream[4] == 0 &&
+            ctx.time_now_min == 5 && ctx.time_now_max == 6,
+        "vec_context_latch");
+  m.loop().vec_commit(100000, ctx, kVecAccepted);
+  m.stream_break();
+  check(m.loop().vec_sets().back().cleared && m.loop().vec_sets().back().aborted, "vec_model_break_clears");
+}
+
 // WIDE STREAM
 
 // Blanker and two notches of the wide stream written out from the rules with whole
@@ -1504,6 +1825,10 @@ int main() {
   test_generator();
   test_itf();
   test_loop_engine();
+  test_vector_rows();
+  test_vector_commit();
+  test_vector_loops();
+  test_vector_model();
   test_wide();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
