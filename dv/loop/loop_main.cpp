@@ -1,10 +1,13 @@
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <algorithm>
+#include <array>
 #include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <memory>
 #include <string>
@@ -112,16 +115,41 @@ struct Arm {
   uint32_t int_len, gen;
 };
 
+// What the rest of the block shows the engine beside the dumps
+struct Block {
+  std::array<uint32_t, 64> vec_mode{};
+  std::array<uint32_t, 64> gen{};
+  std::array<bool, 64> wide{};
+  bool time_valid = false;
+  uint64_t time_now = 0;
+  bool progress_vld = false;
+  uint64_t progress_min = 0;  // wide samples
+};
+
 class Engine {
  public:
   virtual ~Engine() = default;
   virtual void write(uint32_t addr, uint32_t value) = 0;
   virtual uint32_t read(uint32_t addr) = 0;
   // Offers every dump, returns the arms and records of all of them
-  virtual void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
-                   std::vector<std::vector<uint64_t>>& records) = 0;
+  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms, std::vector<std::vector<uint64_t>>& records)
+  {
+    offer(dumps);
+    finish(dumps.size(), dumps.size(), arms, records);
+  }
+  // Offers dumps and returns once all have entered the engine
+  virtual void offer(const std::vector<chb::Dump>& dumps) = 0;
+  // Waits for that many arms and records in all since the last finish
+  virtual void finish(size_t arms_wanted, size_t records_wanted, std::vector<Arm>& arms,
+                      std::vector<std::vector<uint64_t>>& records) = 0;
   virtual uint64_t cycles() const { return 0; }
   virtual void set_delay(uint32_t samples) = 0;
+  virtual void set_block(const Block& block) { block_ = block; }
+  const Block& block() const { return block_; }
+  // One cycle of i_break
+  virtual void stream_break() = 0;
+  // Record port held back while set
+  virtual void hold_records(bool hold) { (void)hold; }
   // Core reset of the engine
   virtual void reset() = 0;
   // Cycles with no dump and no register access
@@ -134,39 +162,117 @@ class Engine {
 
   uint32_t code_word(uint32_t word) const { return cram_[word & 8191]; }
   uint32_t sec_base(int ch) const { return sec_base_[ch & 63]; }
+  // Pulses of o_irq_vec_refused and o_irq_vec_stale so far
+  uint64_t vec_refused_pulses = 0;
+  uint64_t vec_stale_pulses = 0;
 
  protected:
   std::function<uint32_t(const Arm&)> refuse_;
   std::vector<uint32_t> cram_ = std::vector<uint32_t>(8192, 0);
   std::array<uint32_t, 64> sec_base_{};
+  Block block_;
 };
+
+// The retirement rule at the engine's ports: each set but the newest retires
+// once the progress minimum is past twice the S of the set after it, or no
+// channel is busy.
+void retire(chb::LoopEngine& model, const Block& block)
+{
+  const auto& sets = model.vec_sets();
+  for (size_t k = 0; k + 1 < sets.size(); k++) {
+    if (sets[k].retired) continue;
+    uint64_t later = (2 * sets[k + 1].s) & chb::kIndexMask;
+    if (block.progress_vld && !chb::index_later(block.progress_min, later)) break;
+    model.vec_retire();
+  }
+}
 
 class ModelEngine : public Engine {
  public:
   chb::LoopEngine engine;
-  void write(uint32_t addr, uint32_t value) override { engine.write(addr, value); }
+  void write(uint32_t addr, uint32_t value) override
+  {
+    engine.write(addr, value);
+    if (addr != 0x0C4C) return;
+    // Sweeps end at once, and retired sets are freed whenever no dump waits
+    engine.vec_sweep_done();
+    if (queue_.empty()) free_retired();
+    chb::VecCommitContext ctx = context();
+    uint32_t allowed = engine.vec_allowed(engine.vec_commit_sample(), ctx);
+    for (uint32_t outcome : {chb::kVecStream, chb::kVecBusy, chb::kVecFull, chb::kVecLate, chb::kVecAccepted}) {
+      if (!((allowed >> outcome) & 1)) continue;
+      engine.vec_commit(engine.vec_commit_sample(), ctx, outcome);
+      engine.vec_sweep_done();
+      vec_refused_pulses += outcome != chb::kVecAccepted;
+      break;
+    }
+  }
   void set_delay(uint32_t samples) override { engine.set_delay(samples); }
+  void set_block(const Block& block) override
+  {
+    block_ = block;
+    for (int ch = 0; ch < 64; ch++) engine.set_vec_mode(ch, block.vec_mode[ch]);
+    retire(engine, block_);
+    if (queue_.empty()) free_retired();
+  }
+  void stream_break() override
+  {
+    engine.vec_break();
+    dropped_ = queue_.size();
+  }
   void reset() override
   {
-    uint32_t delay = engine.delay();
-    engine = chb::LoopEngine();
-    engine.set_delay(delay);
+    engine.core_reset();
+    queue_.clear();
   }
   uint32_t read(uint32_t addr) override { return engine.read(addr); }
-  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
-           std::vector<std::vector<uint64_t>>& records) override
+  void offer(const std::vector<chb::Dump>& dumps) override { queue_.insert(queue_.end(), dumps.begin(), dumps.end()); }
+  void finish(size_t arms_wanted, size_t records_wanted, std::vector<Arm>& arms,
+              std::vector<std::vector<uint64_t>>& records) override
   {
-    for (const chb::Dump& d : dumps) {
+    (void)arms_wanted;
+    (void)records_wanted;
+    for (const chb::Dump& d : queue_) {
       chb::LoopRecord r = engine.process(d);
-      Arm a{r.channel, 3, r.update_sample, r.carr_rate, r.code_rate, false, false, 0, r.generation};
-      arms.push_back(a);
-      if (refuse_ && refuse_(a)) {
-        r.refused = true;
-        engine.note_refused(r.channel);
+      vec_stale_pulses += r.stale;
+      if (dropped_ > 0) {
+        dropped_--;
+        r.dropped = true;
+      } else {
+        Arm a{r.channel, 3, r.update_sample, r.carr_rate, r.code_rate, false, false, 0, r.generation};
+        arms.push_back(a);
+        if (refuse_ && refuse_(a)) {
+          r.refused = true;
+          engine.note_refused(r.channel);
+        }
       }
       records.push_back(chb::loop_record(r, 0));
     }
+    queue_.clear();
+    free_retired();
   }
+
+ private:
+  chb::VecCommitContext context() const
+  {
+    chb::VecCommitContext ctx;
+    ctx.time_valid = block_.time_valid;
+    ctx.time_now_min = ctx.time_now_max = block_.time_now;
+    for (int ch = 0; ch < 64; ch++) {
+      ctx.generation[ch] = block_.gen[ch];
+      ctx.stream[ch] = block_.wide[ch] ? 2 : 0;
+    }
+    return ctx;
+  }
+  void free_retired()
+  {
+    uint32_t held = 0;
+    for (const chb::VecSet& set : engine.vec_sets()) held += !set.retired;
+    engine.vec_free(held);
+  }
+
+  std::vector<chb::Dump> queue_;
+  size_t dropped_ = 0;
 };
 
 #ifndef LOOP_MODEL_ONLY
@@ -177,6 +283,7 @@ class RtlEngine : public Engine {
     top_.reset(new Vtb_loop);
     top_->i_owner = ~0ull;
     top_->i_loop_delay = kDelay;
+    set_block(Block());
     reset();
   }
 
@@ -191,8 +298,11 @@ class RtlEngine : public Engine {
     top_->i_break = 0;
     top_->i_overrun_stop = 0;
     top_->i_code_gnt = 0;
+    top_->i_chan_busy = 0;
     code_rvld_ = false;
     code_next_vld_ = false;
+    pending_.clear();
+    results_.clear();
     for (int k = 0; k < 10; k++) tick();
     top_->i_rst_n = 1;
     tick();
@@ -214,69 +324,102 @@ class RtlEngine : public Engine {
   uint32_t read(uint32_t addr) override { return access(false, addr, 0); }
   uint64_t cycles() const override { return cycle_; }
 
-  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms,
-           std::vector<std::vector<uint64_t>>& records) override
+  void set_block(const Block& block) override
   {
-    size_t next = 0;
-    size_t want = dumps.size();
-    size_t arms_before = arms.size(), recs_before = records.size();
-    std::deque<std::pair<uint64_t, Arm>> results;
-    std::vector<uint64_t> rec;
-    uint64_t limit = cycle_ + 64 * want + 20000;
-    while (arms.size() - arms_before < want || records.size() - recs_before < want) {
+    block_ = block;
+    for (int w = 0; w < 4; w++) top_->i_vec_mode[w] = 0;
+    for (int w = 0; w < 8; w++) top_->i_gen[w] = 0;
+    uint64_t wide = 0;
+    for (int ch = 0; ch < 64; ch++) {
+      top_->i_vec_mode[ch / 16] |= (block.vec_mode[ch] & 3) << (2 * (ch % 16));
+      top_->i_gen[ch / 8] |= (block.gen[ch] & 15) << (4 * (ch % 8));
+      wide |= uint64_t(block.wide[ch]) << ch;
+    }
+    top_->i_wide = wide;
+    top_->i_time_valid = block.time_valid;
+    top_->i_time_now = block.time_now & chb::kIndexMask;
+    top_->i_progress_vld = block.progress_vld;
+    top_->i_progress_min = block.progress_min & chb::kIndexMask;
+  }
+
+  void stream_break() override
+  {
+    top_->i_break = 1;
+    tick();
+    top_->i_break = 0;
+  }
+
+  void hold_records(bool hold) override { hold_records_ = hold; }
+
+  void offer(const std::vector<chb::Dump>& dumps) override
+  {
+    pending_.insert(pending_.end(), dumps.begin(), dumps.end());
+    uint64_t limit = cycle_ + 64 * dumps.size() + 20000;
+    while (!pending_.empty()) {
       if (cycle_ > limit) {
-        std::printf("FAIL: %zu of %zu arms and %zu records after %llu cycles\n", arms.size() - arms_before, want,
-                    records.size() - recs_before, (unsigned long long)(cycle_ - limit + 64 * want + 20000));
+        std::printf("FAIL: %zu dumps not taken after %llu cycles\n", pending_.size(),
+                    (unsigned long long)(64 * dumps.size() + 20000));
         std::exit(1);
       }
-      top_->i_clk = 0;
-      top_->eval();
-      // dump offer
-      top_->i_dump_vld = 0;
-      if (next < dumps.size() && top_->o_dump_free > 0) {
-        drive(dumps[next]);
-        top_->i_dump_vld = 1;
-      }
-      // arm result, three cycles after the arm
-      top_->i_result_vld = 0;
-      if (!results.empty() && results.front().first <= cycle_) {
-        const Arm& a = results.front().second;
-        top_->i_result_vld = 1;
-        top_->i_result_chan = a.chan;
-        top_->i_result_op = a.op;
-        top_->i_result_code = refuse_ ? refuse_(a) : 0;
-        results.pop_front();
-      }
-      // Backpressure on the arm and record ports, and results after 1 to 12 cycles
-      top_->i_arm_ready = (stall_() & 3) != 0;
-      top_->i_rec_ready = (stall_() % 3) != 0;
-      serve_code();
-      if (top_->i_dump_vld) next++;
-      if (top_->o_arm_vld && top_->i_arm_ready) {
-        Arm a{int(top_->o_arm_chan), top_->o_arm_op, top_->o_arm_idx, int32_t(top_->o_arm_carr_rate),
-              top_->o_arm_code_rate, bool(top_->o_arm_set_int), bool(top_->o_arm_restart), top_->o_arm_int_len,
-              top_->o_arm_gen};
-        arms.push_back(a);
-        results.push_back({std::max(cycle_ + 1 + stall_() % 12, results.empty() ? 0 : results.back().first), a});
-      }
-      if (top_->o_rec_vld && top_->i_rec_ready) {
-        if (top_->o_rec_sop) rec.clear();
-        rec.push_back(top_->o_rec_data);
-        if (top_->o_rec_eop) records.push_back(rec);
-      }
-      top_->i_clk = 1;
-      top_->eval();
-      after_edge();
-      cycle_++;
+      tick();
     }
   }
 
+  void finish(size_t arms_wanted, size_t records_wanted, std::vector<Arm>& arms,
+              std::vector<std::vector<uint64_t>>& records) override
+  {
+    uint64_t limit = cycle_ + 64 * records_wanted + 20000;
+    while (arms_.size() < arms_wanted || records_.size() < records_wanted) {
+      if (cycle_ > limit) {
+        std::printf("FAIL: %zu of %zu arms and %zu of %zu records after %llu cycles\n", arms_.size(), arms_wanted,
+                    records_.size(), records_wanted, (unsigned long long)(64 * records_wanted + 20000));
+        std::exit(1);
+      }
+      tick();
+    }
+    arms.insert(arms.end(), arms_.begin(), arms_.end());
+    records.insert(records.end(), records_.begin(), records_.end());
+    arms_.clear();
+    records_.clear();
+  }
+
  private:
+  // One core cycle: dumps offered while any are pending, arm results after 1
+  // to 12 cycles, backpressure on the arm and record ports, and the code RAM
   void tick()
   {
     top_->i_clk = 0;
     top_->eval();
+    top_->i_dump_vld = 0;
+    if (!pending_.empty() && top_->o_dump_free > 0) {
+      drive(pending_.front());
+      top_->i_dump_vld = 1;
+    }
+    top_->i_result_vld = 0;
+    if (!results_.empty() && results_.front().first <= cycle_) {
+      const Arm& a = results_.front().second;
+      top_->i_result_vld = 1;
+      top_->i_result_chan = a.chan;
+      top_->i_result_op = a.op;
+      top_->i_result_code = refuse_ ? refuse_(a) : 0;
+      results_.pop_front();
+    }
+    top_->i_arm_ready = (stall_() & 3) != 0;
+    top_->i_rec_ready = (stall_() % 3) != 0 && !hold_records_;
     serve_code();
+    if (top_->i_dump_vld) pending_.pop_front();
+    if (top_->o_arm_vld && top_->i_arm_ready) {
+      Arm a{int(top_->o_arm_chan), top_->o_arm_op, top_->o_arm_idx, int32_t(top_->o_arm_carr_rate),
+            top_->o_arm_code_rate, bool(top_->o_arm_set_int), bool(top_->o_arm_restart), top_->o_arm_int_len,
+            top_->o_arm_gen};
+      arms_.push_back(a);
+      results_.push_back({std::max(cycle_ + 1 + stall_() % 12, results_.empty() ? 0 : results_.back().first), a});
+    }
+    if (top_->o_rec_vld && top_->i_rec_ready) {
+      if (top_->o_rec_sop) record_.clear();
+      record_.push_back(top_->o_rec_data);
+      if (top_->o_rec_eop) records_.push_back(record_);
+    }
     top_->i_clk = 1;
     top_->eval();
     after_edge();
@@ -301,8 +444,12 @@ class RtlEngine : public Engine {
   {
     code_rvld_ = code_next_vld_;
     code_data_ = code_next_data_;
+    vec_refused_pulses += top_->o_irq_vec_refused;
+    vec_stale_pulses += top_->o_irq_vec_stale;
   }
 
+  // A geometry write during a sweep is answered after it, so the wait covers
+  // the longest sweep
   uint32_t access(bool we, uint32_t addr, uint32_t value)
   {
     top_->i_clk = 0;
@@ -313,7 +460,7 @@ class RtlEngine : public Engine {
     top_->eval();
     tick();
     top_->i_reg_vld = 0;
-    for (int k = 0; k < 16; k++) {
+    for (int k = 0; k < 1200; k++) {
       top_->i_clk = 0;
       top_->eval();
       if (top_->o_reg_vld) {
@@ -352,6 +499,12 @@ class RtlEngine : public Engine {
   bool code_next_vld_ = false;
   uint32_t code_data_ = 0;
   uint32_t code_next_data_ = 0;
+  bool hold_records_ = false;
+  std::deque<chb::Dump> pending_;
+  std::deque<std::pair<uint64_t, Arm>> results_;
+  std::vector<Arm> arms_;
+  std::vector<std::vector<uint64_t>> records_;
+  std::vector<uint64_t> record_;
 };
 #endif
 
@@ -943,6 +1096,607 @@ int run_random(Engine& engine, uint32_t rounds, uint64_t seed)
   return pass ? 0 : 1;
 }
 
+// VECTOR TRACKING
+// Sets committed from random tables, the commit refusals at their edges, and
+// dumps of every mode, stream and generation placed around the sets' samples
+// and age limits, each arm and record against the model. The progress
+// minimum retires sets, and a stream break aborts a sweep that dumps wait for.
+
+// A table word: mostly within the given bits, sometimes anything, sometimes at a limit
+int32_t table_value(std::mt19937_64& rng, int bits)
+{
+  switch (rng() % 10) {
+    case 0:
+      return int32_t(uint32_t(rng()));
+    case 1:
+      return (rng() & 1) ? INT32_MAX - int32_t(rng() % 4) : INT32_MIN + int32_t(rng() % 4);
+    default: {
+      int64_t v = int64_t(rng() % (uint64_t(1) << bits));
+      return int32_t((rng() & 1) ? -v : v);
+    }
+  }
+}
+
+// The tables a set was swept from, to form the row of a set without the halving
+struct Tables {
+  chb::VecCommon common;
+  std::array<chb::VecGeometry, 64> geometry;
+  std::array<uint32_t, 64> coef_a{};
+};
+
+class VectorRun {
+ public:
+  VectorRun(Engine& engine, uint64_t seed, bool slope_case)
+      : engine_(engine), rng_(seed), slope_case_(slope_case)
+  {
+  }
+
+  int run(uint32_t rounds);
+
+ private:
+  static constexpr uint64_t kWindow = 40000;
+
+  uint64_t rnd(uint64_t n) { return n ? rng_() % n : 0; }
+  void write(uint32_t addr, uint32_t value)
+  {
+    engine_.write(addr, value);
+    model_.write(addr, value);
+  }
+  void error(const char* what)
+  {
+    if (errors_++ < 12) std::printf("%s\n", what);
+  }
+  chb::VecCommitContext context() const;
+  void configure(int ch);
+  void restart(int ch, bool settings);
+  void write_tables();
+  void sync();
+  uint32_t commit(uint64_t s_abs, bool fixed);
+  uint64_t next_sample(uint64_t from) const;
+  uint64_t pick_x(int ch, uint64_t end);
+  chb::Dump make_dump(int ch, uint64_t x_abs);
+  void check(const std::vector<chb::Dump>& dumps, const std::vector<Arm>& arms,
+             const std::vector<std::vector<uint64_t>>& records, bool dropped);
+  void gap();
+  void commits();
+  void dump_round();
+  void break_round();
+
+  Engine& engine_;
+  chb::LoopEngine model_;
+  std::mt19937_64 rng_;
+  bool slope_case_;
+  unsigned errors_ = 0;
+  uint32_t delay_ = 1024;
+  uint64_t base_ = 0;
+  uint64_t now_ = 0;  // every dump so far closed at or before it (main samples, not wrapped)
+  bool lagging_ = false;
+  Block block_;
+  std::array<bool, 64> started_{}, first_{};
+  std::array<uint64_t, 64> last_{};  // X of the channel's last dump in its own index, not wrapped
+  std::array<uint32_t, 64> seq_{};
+  std::map<uint64_t, uint64_t> set_sample_;  // S of each set by number, not wrapped
+  std::map<uint64_t, Tables> tables_;
+
+  // What the run reached
+  std::array<uint64_t, 5> outcomes_{};
+  std::array<uint64_t, 4> used_{};  // updates with a set, by mode
+  uint64_t refused_commits_ = 0, stale_ = 0, at_limit_ = 0, at_set_ = 0, other_generation_ = 0;
+  uint64_t wide_used_ = 0, add_back_ = 0, aborted_ = 0, breaks_ = 0, break_skipped_ = 0;
+  uint64_t busy_seen_ = 0, stream_held_seen_ = 0, held_writes_ = 0, sweep_reads_ = 0, max_held_ = 0;
+  uint64_t sensitive_ = 0, wide_sloped_ = 0, clamped_rows_ = 0;
+};
+
+chb::VecCommitContext VectorRun::context() const
+{
+  chb::VecCommitContext ctx;
+  ctx.time_valid = block_.time_valid;
+  ctx.time_now_min = ctx.time_now_max = block_.time_now & chb::kIndexMask;
+  for (int ch = 0; ch < 64; ch++) {
+    ctx.generation[ch] = block_.gen[ch];
+    ctx.stream[ch] = block_.wide[ch] ? chb::kStreamWide : 0;
+  }
+  return ctx;
+}
+
+void VectorRun::configure(int ch)
+{
+  auto coefficient = [&](uint32_t lo, uint32_t hi) {
+    return uint32_t(rng_() & 0xFFFF) | ((lo + uint32_t(rnd(hi - lo + 1))) << 16);
+  };
+  write(0x0800 + 0x10 * ch, uint32_t(rng_()));
+  write(0x0804 + 0x10 * ch, uint32_t(rnd(12000)));
+  for (int k = 0; k < 8; k++) write(0x1000 + 0x20 * ch + 4 * k, coefficient(k == chb::kAid ? 18 : 8, 40));
+}
+
+// A start of the channel: the next generation, its own mode and stream, and
+// at times new loop settings, which are never written while a sweep may run
+// because the sweep reads A
+void VectorRun::restart(int ch, bool settings)
+{
+  static const uint32_t kModes[10] = {0, 1, 1, 1, 2, 2, 2, 2, 2, 3};
+  if (settings && !slope_case_ && rnd(4) == 0) configure(ch);
+  block_.gen[ch] = (block_.gen[ch] + 1) & 15;
+  block_.vec_mode[ch] = slope_case_ ? (rnd(5) == 0 ? 1 : 2) : kModes[rnd(10)];
+  block_.wide[ch] = slope_case_ ? ch % 2 == 0 : rnd(3) == 0;
+  started_[ch] = true;
+  first_[ch] = true;
+  last_[ch] = block_.wide[ch] ? 2 * now_ : now_;
+}
+
+void VectorRun::write_tables()
+{
+  int rows = slope_case_ ? 64 : int(rnd(17));
+  for (int n = 0; n < rows; n++) {
+    int ch = slope_case_ ? n : int(rnd(64));
+    uint32_t base = 0x1800 + 0x20 * uint32_t(ch);
+    if (slope_case_) {
+      // Slopes whose halving moves the rates within an age limit
+      write(base + 0, uint32_t(int32_t(rnd(1u << 27)) - (1 << 26)));
+      write(base + 4, (1u << 28) + uint32_t(rnd(1u << 20)));
+      write(base + 8, uint32_t(int32_t(rnd(1u << 24)) - (1 << 23)));
+      write(base + 12, uint32_t(int32_t(rnd(1u << 20)) - (1 << 19)));
+      for (uint32_t k = 4; k < 8; k++) write(base + 4 * k, uint32_t(int32_t(rnd(1u << 28)) - (1 << 27)));
+      continue;
+    }
+    write(base + 0, uint32_t(table_value(rng_, 27)));
+    write(base + 4, rnd(8) == 0 ? uint32_t(rnd((1u << 30) + 1)) : (1u << 28) + uint32_t(rnd(1u << 22)));
+    write(base + 8, uint32_t(table_value(rng_, 20)));
+    write(base + 12, uint32_t(table_value(rng_, 16)));
+    for (uint32_t k = 4; k < 8; k++) write(base + 4 * k, uint32_t(table_value(rng_, 24)));
+  }
+  if (slope_case_ || rnd(2) == 0) {
+    for (uint32_t i = 0; i < 4; i++) {
+      write(0x0C50 + 4 * i, uint32_t(slope_case_ ? int32_t(rnd(1u << 20)) - (1 << 19) : table_value(rng_, 22)));
+      write(0x0C60 + 4 * i, uint32_t(slope_case_ ? int32_t(rnd(1u << 28)) - (1 << 27) : table_value(rng_, 30)));
+      write(0x0C70 + 4 * i, uint32_t(slope_case_ ? 0 : table_value(rng_, 18)));
+    }
+  }
+  if (!slope_case_ && rnd(20) == 0) write(0x0C44, uint32_t(kWindow / 4 + rnd(3 * kWindow)));
+  uint32_t addr = 0x1800 + 4 * uint32_t(rnd(512));
+  if (engine_.read(addr) != model_.read(addr)) error("geometry word reads back wrong");
+}
+
+// Waits for the sweep to end and for the retired sets to be freed, so that the
+// next commit and the next dumps have one outcome
+void VectorRun::sync()
+{
+  uint32_t status = 0;
+  for (int k = 0; k < 100; k++) {
+    status = engine_.read(0x0C40);
+    if (!(status & 8)) break;
+    engine_.idle(20);
+  }
+  if (status & 8) error("VEC_STATUS.busy set long after the last commit");
+  model_.vec_sweep_done();
+  retire(model_, block_);
+  uint32_t held = 0;
+  for (const chb::VecSet& set : model_.vec_sets()) held += !set.retired;
+  for (int k = 0; k < 100 && (status & 7) != held; k++) {
+    engine_.idle(20);
+    status = engine_.read(0x0C40);
+  }
+  char what[160];
+  if (!model_.vec_free(status & 7) || (status & 7) != held) {
+    std::snprintf(what, sizeof what, "VEC_STATUS 0x%02x, the model holds %zu sets and %u once the retired are freed",
+                  status, model_.vec_sets().size(), held);
+    error(what);
+    model_.vec_free(held);
+  }
+  if ((status >> 4) != (model_.vec_status() >> 4)) {
+    std::snprintf(what, sizeof what, "VEC_STATUS.result %u, model %u", status >> 4, model_.vec_status() >> 4);
+    error(what);
+  }
+  max_held_ = std::max<uint64_t>(max_held_, held);
+}
+
+// A commit for S, judged by the model from what the harness knows. Where the
+// harness has synchronized with VEC_STATUS the outcome must be fixed.
+uint32_t VectorRun::commit(uint64_t s_abs, bool fixed)
+{
+  uint64_t s = s_abs & chb::kIndexMask;
+  chb::VecCommitContext ctx = context();
+  uint32_t allowed = model_.vec_allowed(s, ctx);
+  char what[200];
+  if (fixed && (allowed & (allowed - 1))) {
+    std::snprintf(what, sizeof what, "harness: commit for %llu has the open verdict 0x%x", (unsigned long long)s, allowed);
+    error(what);
+  }
+  Tables tables;
+  tables.common = model_.common();
+  for (int ch = 0; ch < 64; ch++) {
+    tables.geometry[ch] = model_.geometry(ch);
+    tables.coef_a[ch] = model_.read(0x1000 + 0x20 * ch + 4 * chb::kAid);
+  }
+  write(0x0C48, uint32_t(s));
+  write(0x0C4C, uint32_t(s >> 32));
+  uint32_t status = engine_.read(0x0C40);
+  uint32_t seen = status >> 4;
+  if (!model_.vec_commit(s, ctx, seen)) {
+    std::snprintf(what, sizeof what, "commit for %llu: outcome %u, the model allows 0x%x", (unsigned long long)s, seen,
+                  allowed);
+    error(what);
+    return seen;
+  }
+  outcomes_[std::min(seen, 4u)]++;
+  if (seen != chb::kVecAccepted) refused_commits_++;
+  if (seen == chb::kVecAccepted) {
+    uint64_t number = model_.vec_sets().back().number;
+    set_sample_[number] = s_abs;
+    tables_[number] = tables;
+    for (int ch = 0; ch < 64; ch++) {
+      const chb::VecRow& row = model_.vec_sets().back().rows[ch];
+      clamped_rows_ += row.r1c == INT32_MAX || row.r1c == INT32_MIN || row.r1p == INT32_MAX || row.r1p == INT32_MIN;
+    }
+  }
+  bool retired = false;
+  for (const chb::VecSet& set : model_.vec_sets()) retired |= set.retired;
+  if (!(status & 8)) model_.vec_sweep_done();
+  if (!retired && (status & 0xF7) != (model_.vec_status() & 0xF7)) {
+    std::snprintf(what, sizeof what, "VEC_STATUS 0x%02x after the commit, model 0x%02x", status, model_.vec_status());
+    error(what);
+  }
+  return seen;
+}
+
+// The next sample after from that is not within four samples of a round's end,
+// where the progress minimum is placed
+uint64_t VectorRun::next_sample(uint64_t from) const
+{
+  uint64_t s = from + 1;
+  while ((s - base_) % kWindow < 4 || (s - base_) % kWindow > kWindow - 4) s++;
+  return s;
+}
+
+// X of the channel's next dump up to end (main samples): at times one that puts
+// Y at a set's sample or at its age limit, else one at random
+uint64_t VectorRun::pick_x(int ch, uint64_t end)
+{
+  bool wide = block_.wide[ch];
+  uint64_t hi = wide ? 2 * end : end;
+  uint64_t lo = std::max(last_[ch], wide ? 2 * now_ : now_) + 1;
+  if (lo > hi) return 0;
+  uint64_t limit = wide ? 2 * uint64_t(model_.vec_age()) : model_.vec_age();
+  std::vector<uint64_t> edges;
+  for (const chb::VecSet& set : model_.vec_sets()) {
+    uint64_t at = wide ? 2 * set_sample_[set.number] : set_sample_[set.number];
+    for (uint64_t y : {at - 1, at, at + 1, at + limit - 1, at + limit, at + limit + 1}) {
+      uint64_t x = y - delay_;
+      if (x >= lo && x <= hi) edges.push_back(x);
+    }
+  }
+  if (!edges.empty() && rnd(2) == 0) return edges[rnd(edges.size())];
+  uint64_t span = std::min(hi - lo + 1, (wide ? 2 : 1) * kWindow / 2);
+  return lo + rnd(span);
+}
+
+chb::Dump VectorRun::make_dump(int ch, uint64_t x_abs)
+{
+  chb::Dump d;
+  d.channel = ch;
+  d.generation = block_.gen[ch];
+  d.first = first_[ch];
+  d.stream = block_.wide[ch] ? chb::kStreamWide : 0;
+  d.epoch_sample = x_abs & chb::kIndexMask;
+  d.seq = seq_[ch]++ & 0xFFFF;
+  d.int_len = 1 + uint32_t(rnd(20));
+  d.code_periods = uint32_t(rng_());
+  d.sec_index = uint32_t(rnd(1024));
+  d.carr_rate = int32_t(uint32_t(rng_()));
+  d.code_rate = uint32_t(rnd(1u << 30));
+  int scale = int(rnd(24));
+  for (int k = 0; k < 12; k++) {
+    int64_t v = int64_t(rng_() >> 1) >> (62 - scale);
+    d.acc[k] = int32_t(rnd(2) ? -v : v);
+  }
+  last_[ch] = x_abs;
+  first_[ch] = false;
+  return d;
+}
+
+uint32_t refusal_of(const Arm& a) { return uint32_t((a.code_rate ^ a.idx) % 7 == 0 ? 10 : 0); }
+
+// Arms and records against the model, in the order of the dumps. After a break
+// every update is dropped and none is armed.
+void VectorRun::check(const std::vector<chb::Dump>& dumps, const std::vector<Arm>& arms,
+                      const std::vector<std::vector<uint64_t>>& records, bool dropped)
+{
+  char what[240];
+  size_t armed = 0;
+  for (size_t n = 0; n < dumps.size(); n++) {
+    const chb::Dump& d = dumps[n];
+    int ch = d.channel;
+    uint64_t y = (d.epoch_sample + delay_) & chb::kIndexMask;
+    model_.set_vec_mode(ch, block_.vec_mode[ch]);
+    chb::VecPrediction pred = model_.vec_predict(ch, d.generation, d.stream, y);
+    bool residual = model_.state(ch).residual && !d.first;
+    chb::LoopRecord want = model_.process(d);
+    bool vector = want.vec_mode == 1 || want.vec_mode == 2;
+    if (vector && pred.found && !pred.usable) {
+      bool aborted = false;
+      for (const chb::VecSet& set : model_.vec_sets()) aborted |= set.slot == pred.slot && set.aborted;
+      other_generation_ += !aborted;
+      aborted_ += aborted;
+    }
+    if (want.set_used) {
+      used_[want.vec_mode]++;
+      stale_ += want.stale;
+      uint64_t limit = d.stream == chb::kStreamWide ? 2 * uint64_t(model_.vec_age()) : model_.vec_age();
+      at_limit_ += pred.age == limit;
+      at_set_ += pred.age == 0;
+      if (d.stream == chb::kStreamWide) {
+        wide_used_++;
+        // The same row without the halving, as the sensitivity of the case
+        const chb::VecSet* set = nullptr;
+        for (const chb::VecSet& s : model_.vec_sets())
+          if (s.slot == want.slot) set = &s;
+        if (set && pred.age > 0 && tables_.count(set->number)) {
+          const Tables& t = tables_[set->number];
+          chb::VecRow plain = chb::LoopEngine::vec_row(t.geometry[ch], t.common, t.coef_a[ch], false);
+          const chb::VecRow& row = set->rows[ch];
+          uint64_t age = std::min(pred.age, limit);
+          __int128 dc = (__int128(plain.r1c) - row.r1c) * age, dp = (__int128(plain.r1p) - row.r1p) * age;
+          __int128 unit = __int128(1) << 32;
+          wide_sloped_++;
+          sensitive_ += (want.vec_mode == 2 && (dc >= unit || dc <= -unit)) || dp >= unit || dp <= -unit;
+        }
+      }
+    }
+    add_back_ += residual && !model_.state(ch).residual;
+    if (dropped) {
+      want.dropped = true;
+    } else {
+      if (armed >= arms.size()) {
+        error("fewer arms than dumps");
+        continue;
+      }
+      const Arm& a = arms[armed++];
+      if (refusal_of(a)) {
+        want.refused = true;
+        model_.note_refused(ch);
+      }
+      if (a.chan != want.channel || a.op != 3 || a.idx != want.update_sample || a.carr_rate != want.carr_rate ||
+          a.code_rate != want.code_rate || a.set_int || a.restart || a.gen != want.generation) {
+        std::snprintf(what, sizeof what,
+                      "dump %zu: arm ch %d at %llu rates %d %u gen %u, model ch %d at %llu rates %d %u gen %u", n,
+                      a.chan, (unsigned long long)a.idx, a.carr_rate, a.code_rate, a.gen, want.channel,
+                      (unsigned long long)want.update_sample, want.carr_rate, want.code_rate, want.generation);
+        error(what);
+      }
+    }
+    std::vector<uint64_t> want_words = chb::loop_record(want, 0);
+    const std::vector<uint64_t>& got = records[n];
+    for (size_t w = 0; w < 4; w++) {
+      uint64_t mask = w == 0 ? ~(0xFFFFull << 32) : ~0ull;
+      uint64_t seen = w < got.size() ? got[w] : 0;
+      if (got.size() != 4 || (seen & mask) != (want_words[w] & mask)) {
+        std::snprintf(what, sizeof what,
+                      "dump %zu (channel %d, mode %u, stream %u%s): record word %zu 0x%016llx, model 0x%016llx", n, ch,
+                      want.vec_mode, d.stream, d.first ? ", first" : "", w, (unsigned long long)seen,
+                      (unsigned long long)want_words[w]);
+        error(what);
+      }
+    }
+  }
+  if (armed != arms.size()) error("more arms than updates");
+}
+
+// Between rounds, with the engine empty: progress, starts, tables and commits
+void VectorRun::gap()
+{
+  if (!lagging_ || rnd(4) == 0) {
+    block_.progress_min = (2 * now_ + 1) & chb::kIndexMask;
+    lagging_ = !slope_case_ && rnd(6) == 0;
+  }
+  block_.time_now = now_ & chb::kIndexMask;
+  block_.time_valid = true;
+  engine_.set_block(block_);
+  sync();
+
+  for (int ch = 0; ch < 64; ch++) {
+    if (!started_[ch] ? rnd(2) == 0 : rnd(12) == 0) restart(ch, true);
+    else if (!slope_case_ && rnd(60) == 0) block_.vec_mode[ch] = uint32_t(rnd(4));
+  }
+  engine_.set_block(block_);
+  write_tables();
+  commits();
+  if (!slope_case_)
+    for (int ch = 0; ch < 64; ch++)
+      if (started_[ch] && rnd(24) == 0) restart(ch, false);
+  engine_.set_block(block_);
+}
+
+uint64_t newest_sample(const std::map<uint64_t, uint64_t>& samples, const chb::LoopEngine& model)
+{
+  return model.vec_sets().empty() ? 0 : samples.at(model.vec_sets().back().number);
+}
+
+void VectorRun::commits()
+{
+  uint64_t earliest = now_ + delay_;
+  bool held = !model_.vec_sets().empty();
+  uint64_t newest = newest_sample(set_sample_, model_);
+  if (!slope_case_) {
+    // Refusals at their edges
+    if (rnd(6) == 0) commit(earliest, true);
+    if (held && rnd(8) == 0) commit(newest, true);
+    if (rnd(10) == 0) commit(earliest + (uint64_t(1) << 47), true);
+    if (rnd(10) == 0) {
+      block_.time_valid = false;
+      engine_.set_block(block_);
+      commit(next_sample(std::max(earliest, newest)), true);
+      block_.time_valid = true;
+      engine_.set_block(block_);
+    }
+  }
+  if (!slope_case_ && rnd(2) == 0) return;
+  uint64_t s = next_sample(std::max(earliest, held ? newest : earliest) + rnd(kWindow));
+  if (commit(s, true) != chb::kVecAccepted || slope_case_) return;
+
+  // Right behind it, a commit that finds the sweep running, and table accesses during the sweep
+  if (rnd(3) == 0) {
+    uint32_t seen = commit(next_sample(s + kWindow), false);
+    if (seen == chb::kVecBusy) {
+      if (engine_.read(0x0C40) & 8) busy_seen_++;
+      else error("commit refused as busy, VEC_STATUS.busy clear right after");
+    }
+  } else if (rnd(2) == 0) {
+    uint32_t before = engine_.read(0x0C40);
+    uint32_t addr = 0x1800 + 4 * uint32_t(rnd(512));
+    uint64_t start = engine_.cycles();
+    if (engine_.read(addr) != model_.read(addr)) error("geometry word read during the sweep is wrong");
+    if ((before & 8) && engine_.cycles() - start < 40) sweep_reads_++;
+    before = engine_.read(0x0C40);
+    write(addr, uint32_t(rng_()));
+    uint32_t after = engine_.read(0x0C40);
+    if ((before & 8) && (after & 8)) error("geometry write during the sweep answered before the sweep ended");
+    if (before & 8) held_writes_++;
+    model_.vec_sweep_done();
+  }
+}
+
+void VectorRun::dump_round()
+{
+  uint64_t end = now_ + kWindow;
+  std::vector<chb::Dump> dumps;
+  size_t count = 32 + rnd(33);
+  for (size_t n = 0; n < count * 4 && dumps.size() < count; n++) {
+    int ch = int(rnd(64));
+    if (!started_[ch]) continue;
+    uint64_t x = pick_x(ch, end);
+    if (x) dumps.push_back(make_dump(ch, x));
+  }
+  std::vector<Arm> arms;
+  std::vector<std::vector<uint64_t>> records;
+  engine_.run(dumps, arms, records);
+  check(dumps, arms, records, false);
+  now_ = end;
+}
+
+// A commit, dumps that wait for its sweep, and a stream break while it runs.
+// The break is made only if VEC_STATUS still shows the sweep after the dumps
+// went in, so they are certain to wait and their updates to be dropped.
+void VectorRun::break_round()
+{
+  sync();
+  uint64_t end = now_ + kWindow;
+  uint64_t newest = newest_sample(set_sample_, model_);
+  uint64_t s = next_sample(std::max(now_ + delay_, model_.vec_sets().empty() ? 0 : newest) + rnd(kWindow / 4));
+  if (model_.vec_allowed(s & chb::kIndexMask, context()) != 1u << chb::kVecAccepted || s + 8 > end) {
+    dump_round();
+    return;
+  }
+  commit(s, true);
+  std::vector<chb::Dump> dumps;
+  for (int ch = 0; ch < 64 && dumps.empty(); ch++) {
+    if (!started_[ch] || (block_.vec_mode[ch] != 1 && block_.vec_mode[ch] != 2)) continue;
+    uint64_t at = block_.wide[ch] ? 2 * s : s;
+    uint64_t hi = block_.wide[ch] ? 2 * end : end;
+    uint64_t x = std::max(std::max(last_[ch], block_.wide[ch] ? 2 * now_ : now_) + 1, at - delay_);
+    if (x <= hi) dumps.push_back(make_dump(ch, x + rnd(std::min<uint64_t>(hi - x + 1, 64))));
+  }
+  for (int n = 0; n < 8 && !dumps.empty(); n++) {
+    int ch = int(rnd(64));
+    uint64_t x = started_[ch] ? pick_x(ch, end) : 0;
+    if (x) dumps.push_back(make_dump(ch, x));
+  }
+  if (dumps.empty()) {
+    now_ = end;
+    return;
+  }
+  engine_.offer(dumps);
+  std::vector<Arm> arms;
+  std::vector<std::vector<uint64_t>> records;
+  if (!(engine_.read(0x0C40) & 8)) {
+    break_skipped_++;
+    model_.vec_sweep_done();
+    engine_.finish(dumps.size(), dumps.size(), arms, records);
+    check(dumps, arms, records, false);
+    now_ = end;
+    return;
+  }
+  engine_.hold_records(true);
+  engine_.stream_break();
+  model_.vec_break();
+  breaks_++;
+
+  // Cleared sets are held while those dumps are in the engine, and a commit
+  // with the time base invalid is refused whatever is held
+  uint32_t seen = commit(next_sample(s + kWindow), false);
+  stream_held_seen_ += seen == chb::kVecStream;
+  block_.time_valid = false;
+  engine_.set_block(block_);
+  commit(next_sample(s + 2 * kWindow), true);
+  engine_.hold_records(false);
+  engine_.finish(0, dumps.size(), arms, records);
+  check(dumps, arms, records, true);
+  for (int ch = 0; ch < 64; ch++) started_[ch] = false;
+  now_ = end;
+}
+
+int VectorRun::run(uint32_t rounds)
+{
+  delay_ = 128 + uint32_t(rnd(4000));
+  model_.set_delay(delay_);
+  engine_.set_delay(delay_);
+  engine_.set_refusals(refusal_of);
+  for (int ch = 0; ch < 64; ch++) configure(ch);
+  if (slope_case_)
+    for (int ch = 0; ch < 64; ch++) write(0x1000 + 0x20 * ch + 4 * chb::kAid, (25u << 16) | 21789);
+  write(0x0C44, uint32_t(kWindow / 4 + rnd(3 * kWindow)));
+  base_ = chb::kIndexMask + 1 - kWindow * (rounds / 2);
+  now_ = base_;
+  block_.progress_vld = true;
+  block_.time_valid = true;
+
+  uint32_t break_at[2] = {slope_case_ ? rounds : rounds / 3, slope_case_ ? rounds : 2 * rounds / 3};
+  for (uint32_t round = 0; round < rounds; round++) {
+    gap();
+    if (round == break_at[0] || round == break_at[1]) break_round();
+    else dump_round();
+  }
+
+  // Every channel idle: each set but the newest retires
+  block_.progress_vld = false;
+  engine_.set_block(block_);
+  sync();
+  for (int ch = 0; ch < 64; ch++) {
+    uint32_t seen = engine_.read(0x0808 + 0x10 * ch), want = model_.status(ch);
+    if (seen != want) error("LOOP_STATUS differs from the model");
+  }
+  if (engine_.vec_refused_pulses != refused_commits_) error("o_irq_vec_refused pulses differ from the refused commits");
+  if (engine_.vec_stale_pulses != stale_) error("o_irq_vec_stale pulses differ from the stale updates");
+
+  const char* name = slope_case_ ? "vector_wide_slope" : "vector_random";
+  std::printf("%s: %u rounds, commits accepted %llu, late %llu, stream %llu, full %llu, busy %llu, at most %llu held\n",
+              name, rounds, (unsigned long long)outcomes_[0], (unsigned long long)outcomes_[1],
+              (unsigned long long)outcomes_[2], (unsigned long long)outcomes_[3], (unsigned long long)outcomes_[4],
+              (unsigned long long)max_held_);
+  std::printf("%s: updates with a set in modes 1 and 2: %llu %llu, wide %llu, stale %llu, at the age limit %llu, "
+              "at S' %llu, other generation %llu, aborted set %llu, add-backs %llu, rows clamped %llu\n",
+              name, (unsigned long long)used_[1], (unsigned long long)used_[2], (unsigned long long)wide_used_,
+              (unsigned long long)stale_, (unsigned long long)at_limit_, (unsigned long long)at_set_,
+              (unsigned long long)other_generation_, (unsigned long long)aborted_, (unsigned long long)add_back_,
+              (unsigned long long)clamped_rows_);
+  std::printf("%s: breaks %llu (%llu not made, the sweep had ended), busy seen %llu, stream with cleared sets %llu, "
+              "geometry reads in a sweep %llu, writes held %llu, wide updates moved by the halving %llu of %llu, "
+              "%u mismatches\n",
+              name, (unsigned long long)breaks_, (unsigned long long)break_skipped_, (unsigned long long)busy_seen_,
+              (unsigned long long)stream_held_seen_, (unsigned long long)sweep_reads_, (unsigned long long)held_writes_,
+              (unsigned long long)sensitive_, (unsigned long long)wide_sloped_, errors_);
+  // The model engine has no sweep time, so it reaches neither a busy sweep nor a break during one
+  bool timed = engine_.cycles() > 0;
+  bool reached = slope_case_
+                     ? wide_used_ >= 200 && 4 * sensitive_ >= wide_sloped_
+                     : outcomes_[0] >= 10 && outcomes_[1] && outcomes_[2] && outcomes_[3] && used_[1] && used_[2] &&
+                           wide_used_ && stale_ && at_limit_ && at_set_ && other_generation_ && add_back_ &&
+                           (!timed || (outcomes_[4] && busy_seen_ && aborted_ && breaks_ && held_writes_));
+  if (!reached) std::printf("%s: a case the run must reach was not reached\n", name);
+  bool pass = errors_ == 0 && reached;
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
+  return pass ? 0 : 1;
+}
+
 #ifndef LOOP_MODEL_ONLY
 // Registers without a reset start from random values drawn from the case's
 // seed, unless +verilator+rand+reset or +verilator+seed on the command line
@@ -963,7 +1717,7 @@ int main(int argc, char** argv)
   uint32_t dumps = 3000;
   int channels = 64;
   bool model_only = false;
-  uint32_t rounds = 2000;
+  uint32_t rounds = 0;
   uint64_t seed = 0x7A4D0001;
   for (int k = 1; k < argc; k++) {
     std::string arg = argv[k];
@@ -976,7 +1730,7 @@ int main(int argc, char** argv)
     else if (arg.rfind("+verilator+", 0) == 0) continue;
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s\n", c.name);
-      std::printf("random\nreset\nsearch\nreset_search\n");
+      std::printf("random\nreset\nsearch\nreset_search\nvector_random\nvector_wide_slope\n");
       return 0;
     } else {
       std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
@@ -1016,6 +1770,7 @@ int main(int argc, char** argv)
 #endif
   }
   if (name == "random") {
+    if (!rounds) rounds = 2000;
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {
       start_random(argc, argv, seed);
@@ -1025,6 +1780,19 @@ int main(int argc, char** argv)
 #endif
     ModelEngine engine;
     return run_random(engine, rounds, seed);
+  }
+  if (name == "vector_random" || name == "vector_wide_slope") {
+    bool slope = name == "vector_wide_slope";
+    if (!rounds) rounds = slope ? 40 : 240;
+#ifndef LOOP_MODEL_ONLY
+    if (!model_only) {
+      start_random(argc, argv, seed);
+      RtlEngine engine;
+      return VectorRun(engine, seed, slope).run(rounds);
+    }
+#endif
+    ModelEngine engine;
+    return VectorRun(engine, seed, slope).run(rounds);
   }
   for (const Case& c : kCases) {
     if (name != c.name) continue;

@@ -1,6 +1,7 @@
 // Loop engine alone, with its packed ports spread into plain vectors for the C++ harness.
 module tb_loop
   import chb_pkg::*;
+  import chb_loop_pkg::*;
 (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
@@ -11,8 +12,17 @@ module tb_loop
   input  logic [31:0]                i_reg_wdata,
   output logic                       o_reg_vld,
   output logic [31:0]                o_reg_rdata,
-  // dumps
+  // channels and time base
   input  logic [NUM_CHAN-1:0]        i_owner,
+  input  vec_mode_t [NUM_CHAN-1:0]   i_vec_mode,
+  input  gen_t [NUM_CHAN-1:0]        i_gen,
+  input  logic [NUM_CHAN-1:0]        i_wide,
+  input  logic [NUM_CHAN-1:0]        i_chan_busy,
+  input  logic                       i_time_valid,
+  input  sidx_t                      i_time_now,
+  input  sidx_t                      i_progress_min,
+  input  logic                       i_progress_vld,
+  // dumps
   input  logic                       i_dump_vld,
   input  logic [CHAN_W-1:0]          i_dump_chan,
   input  logic [GEN_W-1:0]           i_dump_gen,
@@ -62,7 +72,9 @@ module tb_loop
   input  logic                       i_code_rvld,
   input  logic [31:0]                i_code_data,
   output logic                       o_irq_lost,
-  output logic                       o_irq_refused
+  output logic                       o_irq_refused,
+  output logic                       o_irq_vec_refused,
+  output logic                       o_irq_vec_stale
 );
 
   reg_req_t    reg_req;
@@ -125,6 +137,14 @@ module tb_loop
     .i_reg       (reg_req),
     .o_reg       (reg_rsp),
     .i_owner     (i_owner),
+    .i_vec_mode  (i_vec_mode),
+    .i_gen       (i_gen),
+    .i_wide      (i_wide),
+    .i_chan_busy (i_chan_busy),
+    .i_time_valid(i_time_valid),
+    .i_time_now  (i_time_now),
+    .i_progress_min(i_progress_min),
+    .i_progress_vld(i_progress_vld),
     .i_dump_vld  (i_dump_vld),
     .i_dump      (dump),
     .o_dump_free (o_dump_free),
@@ -145,7 +165,9 @@ module tb_loop
     .i_code_rvld (i_code_rvld),
     .i_code_data (i_code_data),
     .o_irq_lost  (o_irq_lost),
-    .o_irq_refused(o_irq_refused)
+    .o_irq_refused(o_irq_refused),
+    .o_irq_vec_refused(o_irq_vec_refused),
+    .o_irq_vec_stale(o_irq_vec_stale)
   );
 
 endmodule

@@ -580,10 +580,10 @@ VecPrediction LoopEngine::vec_predict(int ch, uint32_t generation, uint32_t stre
     if (index_diff(y, at) < 0) continue;
     const VecRow& row = it->rows[ch & 63];
     p.found = true;
+    p.slot = it->slot;
     p.usable = !it->aborted && row.generation == (generation & 15);
     if (!p.usable) return p;
     uint64_t limit = wide ? 2 * uint64_t(age_) : age_;
-    p.slot = it->slot;
     p.age = (y - at) & kIndexMask;
     p.stale = p.age > limit;
     uint64_t t = std::min(p.age, limit);

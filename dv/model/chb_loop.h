@@ -129,7 +129,7 @@ struct VecCommitContext {
 struct VecPrediction {
   bool found = false;  // a held set has S' at or before Y
   bool usable = false;
-  uint32_t slot = 0;
+  uint32_t slot = 0;   // of the set found
   uint64_t age = 0;    // t
   bool stale = false;
   int64_t carr = 0;    // Pc
