@@ -1149,7 +1149,7 @@ class VectorRun {
   chb::VecCommitContext context() const;
   void configure(int ch);
   void restart(int ch, bool settings);
-  void write_tables();
+  void write_tables(bool every_row);
   void sync();
   uint32_t commit(uint64_t s_abs, bool fixed);
   uint64_t next_sample(uint64_t from) const;
@@ -1157,10 +1157,12 @@ class VectorRun {
   chb::Dump make_dump(int ch, uint64_t x_abs);
   void check(const std::vector<chb::Dump>& dumps, const std::vector<Arm>& arms,
              const std::vector<std::vector<uint64_t>>& records, bool dropped);
-  void gap();
+  void gap(bool edges, bool quiet);
   void commits();
+  bool edges();
   void dump_round();
   void break_round();
+  void reset_round();
 
   Engine& engine_;
   chb::LoopEngine model_;
@@ -1177,6 +1179,7 @@ class VectorRun {
   std::array<uint32_t, 64> seq_{};
   std::map<uint64_t, uint64_t> set_sample_;  // S of each set by number, not wrapped
   std::map<uint64_t, Tables> tables_;
+  std::vector<std::pair<int, uint64_t>> forced_;  // dumps the next round must hold
 
   // What the run reached
   std::array<uint64_t, 5> outcomes_{};
@@ -1184,7 +1187,7 @@ class VectorRun {
   uint64_t refused_commits_ = 0, stale_ = 0, at_limit_ = 0, at_set_ = 0, other_generation_ = 0;
   uint64_t wide_used_ = 0, add_back_ = 0, aborted_ = 0, breaks_ = 0, break_skipped_ = 0;
   uint64_t busy_seen_ = 0, stream_held_seen_ = 0, held_writes_ = 0, sweep_reads_ = 0, max_held_ = 0;
-  uint64_t sensitive_ = 0, wide_sloped_ = 0, clamped_rows_ = 0;
+  uint64_t sensitive_ = 0, wide_sloped_ = 0, clamped_rows_ = 0, edge_updates_ = 0, resets_ = 0;
 };
 
 chb::VecCommitContext VectorRun::context() const
@@ -1224,11 +1227,13 @@ void VectorRun::restart(int ch, bool settings)
   last_[ch] = block_.wide[ch] ? 2 * now_ : now_;
 }
 
-void VectorRun::write_tables()
+// The geometry table is not cleared by a reset, so every row is written before the first commit
+void VectorRun::write_tables(bool every_row)
 {
-  int rows = slope_case_ ? 64 : int(rnd(17));
+  bool all = every_row || slope_case_;
+  int rows = all ? 64 : int(rnd(17));
   for (int n = 0; n < rows; n++) {
-    int ch = slope_case_ ? n : int(rnd(64));
+    int ch = all ? n : int(rnd(64));
     uint32_t base = 0x1800 + 0x20 * uint32_t(ch);
     if (slope_case_) {
       // Slopes whose halving moves the rates within an age limit
@@ -1254,7 +1259,12 @@ void VectorRun::write_tables()
   }
   if (!slope_case_ && rnd(20) == 0) write(0x0C44, uint32_t(kWindow / 4 + rnd(3 * kWindow)));
   uint32_t addr = 0x1800 + 4 * uint32_t(rnd(512));
-  if (engine_.read(addr) != model_.read(addr)) error("geometry word reads back wrong");
+  uint32_t seen = engine_.read(addr);
+  if (seen != model_.read(addr)) {
+    char what[120];
+    std::snprintf(what, sizeof what, "geometry word 0x%04x reads 0x%08x, written 0x%08x", addr, seen, model_.read(addr));
+    error(what);
+  }
 }
 
 // Waits for the sweep to end and for the retired sets to be freed, so that the
@@ -1482,11 +1492,13 @@ void VectorRun::check(const std::vector<chb::Dump>& dumps, const std::vector<Arm
 }
 
 // Between rounds, with the engine empty: progress, starts, tables and commits
-void VectorRun::gap()
+// A quiet gap makes no commit and leaves no channel lagging, for a round that
+// needs a commit of its own
+void VectorRun::gap(bool rounding_edges, bool quiet)
 {
-  if (!lagging_ || rnd(4) == 0) {
+  if (!lagging_ || quiet || rnd(4) == 0) {
     block_.progress_min = (2 * now_ + 1) & chb::kIndexMask;
-    lagging_ = !slope_case_ && rnd(6) == 0;
+    lagging_ = !slope_case_ && !quiet && rnd(6) == 0;
   }
   block_.time_now = now_ & chb::kIndexMask;
   block_.time_valid = true;
@@ -1498,8 +1510,8 @@ void VectorRun::gap()
     else if (!slope_case_ && rnd(60) == 0) block_.vec_mode[ch] = uint32_t(rnd(4));
   }
   engine_.set_block(block_);
-  write_tables();
-  commits();
+  write_tables(false);
+  if (!quiet && !(rounding_edges && edges())) commits();
   if (!slope_case_)
     for (int ch = 0; ch < 64; ch++)
       if (started_[ch] && rnd(24) == 0) restart(ch, false);
@@ -1541,6 +1553,12 @@ void VectorRun::commits()
       else error("commit refused as busy, VEC_STATUS.busy clear right after");
     }
   } else if (rnd(2) == 0) {
+    // The common state goes to the next commit, and a geometry write waits for the sweep's end
+    for (uint32_t i = 0; i < 4; i++) {
+      write(0x0C50 + 4 * i, uint32_t(table_value(rng_, 22)));
+      write(0x0C60 + 4 * i, uint32_t(table_value(rng_, 30)));
+      write(0x0C70 + 4 * i, uint32_t(table_value(rng_, 18)));
+    }
     uint32_t before = engine_.read(0x0C40);
     uint32_t addr = 0x1800 + 4 * uint32_t(rnd(512));
     uint64_t start = engine_.cycles();
@@ -1555,10 +1573,63 @@ void VectorRun::commits()
   }
 }
 
+// Rows whose code prediction falls on a rounding half-point of the code rate, so
+// that each floor of the sweep moves the rate by one unit against a quotient
+// truncated towards zero: dA of a negative sum (channel 60, and 63 on the wide
+// stream), dA * mA / 2^sA (61) and x * mA / 2^sA of a negative x (62). The
+// common state is V0 = 2^15, W1 = 1 and Q2 = -1, and A is 1 or 1/2.
+bool VectorRun::edges()
+{
+  struct Edge {
+    int ch;
+    bool wide;
+    int32_t g0, g1, g2;
+    uint32_t shift, bp_extra;
+  };
+  const Edge kEdges[] = {{60, false, 1 << 16, -1, 0, 0, 0},
+                         {61, false, 1 << 17, -1, 0, 1, 0},
+                         {62, false, -(1 << 17), 0, 1, 1, 1},
+                         {63, true, 1 << 16, -1, 0, 0, 0}};
+  uint64_t s = next_sample(std::max(now_ + delay_, model_.vec_sets().empty() ? 0 : newest_sample(set_sample_, model_)));
+  if (s + 16 >= now_ + kWindow) return false;
+  for (const Edge& e : kEdges) {
+    restart(e.ch, false);
+    block_.vec_mode[e.ch] = 1;
+    block_.wide[e.ch] = e.wide;
+    last_[e.ch] = e.wide ? 2 * now_ : now_;
+    write(0x1000 + 0x20 * e.ch + 4 * chb::kAid, (e.shift << 16) | 1);
+    uint32_t row = 0x1800 + 0x20 * uint32_t(e.ch);
+    uint32_t m = (1u << 28) + uint32_t(rnd(1u << 20));
+    write(row + 0, 0);
+    write(row + 4, m + e.bp_extra);
+    write(row + 8, 0);
+    write(row + 12, 0);
+    write(row + 16, uint32_t(e.g0));
+    write(row + 20, uint32_t(e.g1));
+    write(row + 24, uint32_t(e.g2));
+    write(row + 28, 0);
+  }
+  for (uint32_t i = 0; i < 4; i++) {
+    write(0x0C50 + 4 * i, i == 0 ? 1u << 15 : 0);
+    write(0x0C60 + 4 * i, i == 1 ? 1 : 0);
+    write(0x0C70 + 4 * i, i == 2 ? uint32_t(-1) : 0);
+  }
+  engine_.set_block(block_);
+  if (commit(s, true) != chb::kVecAccepted) return true;
+  for (const Edge& e : kEdges)
+    for (uint64_t t : {0, 1, 2, 9}) forced_.push_back({e.ch, (e.wide ? 2 * s : s) - delay_ + t});
+  return true;
+}
+
 void VectorRun::dump_round()
 {
   uint64_t end = now_ + kWindow;
   std::vector<chb::Dump> dumps;
+  for (const auto& f : forced_) {
+    dumps.push_back(make_dump(f.first, f.second));
+    edge_updates_++;
+  }
+  forced_.clear();
   size_t count = 32 + rnd(33);
   for (size_t n = 0; n < count * 4 && dumps.size() < count; n++) {
     int ch = int(rnd(64));
@@ -1634,6 +1705,41 @@ void VectorRun::break_round()
   now_ = end;
 }
 
+// A core reset with sets held and a sweep running: every set freed, the vector
+// registers at their reset values, the geometry table and LOOP_K kept, and the
+// next commit in slot 0
+void VectorRun::reset_round()
+{
+  sync();
+  uint64_t s = next_sample(std::max(now_ + delay_, model_.vec_sets().empty() ? 0 : newest_sample(set_sample_, model_)));
+  commit(s, true);
+  engine_.reset();
+  model_.core_reset();
+  auto expect = [&](uint32_t addr, uint32_t want) {
+    uint32_t seen = engine_.read(addr);
+    if (seen != want) {
+      char what[120];
+      std::snprintf(what, sizeof what, "after the core reset: register 0x%04x reads 0x%08x, expected 0x%08x", addr,
+                    seen, want);
+      error(what);
+    }
+  };
+  expect(0x0C40, 0);
+  expect(0x0C44, chb::kVecAgeReset);
+  expect(0x0C48, 0);
+  for (uint32_t addr = 0x0C50; addr < 0x0C80; addr += 4) expect(addr, 0);
+  for (int n = 0; n < 16; n++) {
+    int ch = int(rnd(64));
+    uint32_t word = 0x1800 + 0x20 * uint32_t(ch) + 4 * uint32_t(rnd(8));
+    expect(word, model_.read(word));
+    expect(0x0800 + 0x10 * ch, model_.read(0x0800 + 0x10 * ch));
+    expect(0x1000 + 0x20 * ch + 4 * chb::kAid, model_.read(0x1000 + 0x20 * ch + 4 * chb::kAid));
+  }
+  for (int ch = 0; ch < 64; ch++) started_[ch] = false;
+  write(0x0C44, uint32_t(kWindow / 4 + rnd(3 * kWindow)));
+  resets_++;
+}
+
 int VectorRun::run(uint32_t rounds)
 {
   delay_ = 128 + uint32_t(rnd(4000));
@@ -1644,6 +1750,7 @@ int VectorRun::run(uint32_t rounds)
   if (slope_case_)
     for (int ch = 0; ch < 64; ch++) write(0x1000 + 0x20 * ch + 4 * chb::kAid, (25u << 16) | 21789);
   write(0x0C44, uint32_t(kWindow / 4 + rnd(3 * kWindow)));
+  write_tables(true);
   base_ = chb::kIndexMask + 1 - kWindow * (rounds / 2);
   now_ = base_;
   block_.progress_vld = true;
@@ -1651,7 +1758,9 @@ int VectorRun::run(uint32_t rounds)
 
   uint32_t break_at[2] = {slope_case_ ? rounds : rounds / 3, slope_case_ ? rounds : 2 * rounds / 3};
   for (uint32_t round = 0; round < rounds; round++) {
-    gap();
+    bool special = !slope_case_ && (round == break_at[0] || round == break_at[1] || round == rounds / 2);
+    gap(!slope_case_ && round % 40 == 7, special);
+    if (!slope_case_ && round == rounds / 2) reset_round();
     if (round == break_at[0] || round == break_at[1]) break_round();
     else dump_round();
   }
@@ -1680,18 +1789,33 @@ int VectorRun::run(uint32_t rounds)
               (unsigned long long)clamped_rows_);
   std::printf("%s: breaks %llu (%llu not made, the sweep had ended), busy seen %llu, stream with cleared sets %llu, "
               "geometry reads in a sweep %llu, writes held %llu, wide updates moved by the halving %llu of %llu, "
-              "%u mismatches\n",
+              "rounding edges %llu, %u mismatches\n",
               name, (unsigned long long)breaks_, (unsigned long long)break_skipped_, (unsigned long long)busy_seen_,
               (unsigned long long)stream_held_seen_, (unsigned long long)sweep_reads_, (unsigned long long)held_writes_,
-              (unsigned long long)sensitive_, (unsigned long long)wide_sloped_, errors_);
+              (unsigned long long)sensitive_, (unsigned long long)wide_sloped_, (unsigned long long)edge_updates_,
+              errors_);
   // The model engine has no sweep time, so it reaches neither a busy sweep nor a break during one
   bool timed = engine_.cycles() > 0;
-  bool reached = slope_case_
-                     ? wide_used_ >= 200 && 4 * sensitive_ >= wide_sloped_
-                     : outcomes_[0] >= 10 && outcomes_[1] && outcomes_[2] && outcomes_[3] && used_[1] && used_[2] &&
-                           wide_used_ && stale_ && at_limit_ && at_set_ && other_generation_ && add_back_ &&
-                           (!timed || (outcomes_[4] && busy_seen_ && aborted_ && breaks_ && held_writes_));
-  if (!reached) std::printf("%s: a case the run must reach was not reached\n", name);
+  std::vector<std::pair<const char*, bool>> goals;
+  if (slope_case_) {
+    goals = {{"200 wide updates with a set", wide_used_ >= 200},
+             {"a quarter of them moved by the halving", 4 * sensitive_ >= wide_sloped_}};
+  } else {
+    goals = {{"10 accepted commits", outcomes_[0] >= 10}, {"late", outcomes_[1] > 0}, {"stream", outcomes_[2] > 0},
+             {"full", outcomes_[3] > 0}, {"mode 1 with a set", used_[1] > 0}, {"mode 2 with a set", used_[2] > 0},
+             {"wide with a set", wide_used_ > 0}, {"stale", stale_ > 0}, {"t at the age limit", at_limit_ > 0},
+             {"t of 0", at_set_ > 0}, {"another generation", other_generation_ > 0}, {"add-back", add_back_ > 0},
+             {"16 rounding edges", edge_updates_ >= 16}, {"core reset", resets_ > 0}};
+    if (timed)
+      goals.insert(goals.end(), {{"busy", outcomes_[4] > 0 && busy_seen_ > 0}, {"break in a sweep", breaks_ > 0},
+                                 {"aborted set", aborted_ > 0}, {"geometry write held", held_writes_ > 0}});
+  }
+  bool reached = true;
+  for (const auto& goal : goals) {
+    if (goal.second) continue;
+    std::printf("%s: not reached: %s\n", name, goal.first);
+    reached = false;
+  }
   bool pass = errors_ == 0 && reached;
   std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
   return pass ? 0 : 1;
