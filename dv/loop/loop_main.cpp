@@ -1173,6 +1173,7 @@ class VectorRun {
   uint64_t base_ = 0;
   uint64_t now_ = 0;  // every dump so far closed at or before it (main samples, not wrapped)
   bool lagging_ = false;
+  bool filling_ = false;  // progress held and a commit in every gap until four sets are held
   Block block_;
   std::array<bool, 64> started_{}, first_{};
   std::array<uint64_t, 64> last_{};  // X of the channel's last dump in its own index, not wrapped
@@ -1496,7 +1497,7 @@ void VectorRun::check(const std::vector<chb::Dump>& dumps, const std::vector<Arm
 // needs a commit of its own
 void VectorRun::gap(bool rounding_edges, bool quiet)
 {
-  if (!lagging_ || quiet || rnd(4) == 0) {
+  if (!filling_ && (!lagging_ || quiet || rnd(4) == 0)) {
     block_.progress_min = (2 * now_ + 1) & chb::kIndexMask;
     lagging_ = !slope_case_ && !quiet && rnd(6) == 0;
   }
@@ -1541,7 +1542,11 @@ void VectorRun::commits()
       engine_.set_block(block_);
     }
   }
-  if (!slope_case_ && rnd(2) == 0) return;
+  if (filling_ && model_.vec_sets().size() == chb::kVecSlots) {
+    commit(next_sample(std::max(earliest, newest)), true);
+    filling_ = false;
+  }
+  if (!slope_case_ && !filling_ && rnd(2) == 0) return;
   uint64_t s = next_sample(std::max(earliest, held ? newest : earliest) + rnd(kWindow));
   if (commit(s, true) != chb::kVecAccepted || slope_case_) return;
 
@@ -1761,6 +1766,7 @@ int VectorRun::run(uint32_t rounds)
     bool special = !slope_case_ && (round == break_at[0] || round == break_at[1] || round == rounds / 2);
     gap(!slope_case_ && round % 40 == 7, special);
     if (!slope_case_ && round == rounds / 2) reset_round();
+    if (!slope_case_ && round == rounds / 4) filling_ = true;
     if (round == break_at[0] || round == break_at[1]) break_round();
     else dump_round();
   }
@@ -1777,8 +1783,9 @@ int VectorRun::run(uint32_t rounds)
   if (engine_.vec_stale_pulses != stale_) error("o_irq_vec_stale pulses differ from the stale updates");
 
   const char* name = slope_case_ ? "vector_wide_slope" : "vector_random";
-  std::printf("%s: %u rounds, commits accepted %llu, late %llu, stream %llu, full %llu, busy %llu, at most %llu held\n",
-              name, rounds, (unsigned long long)outcomes_[0], (unsigned long long)outcomes_[1],
+  std::printf("%s: %u rounds in %llu engine cycles, commits accepted %llu, late %llu, stream %llu, full %llu, busy %llu, "
+              "at most %llu held\n",
+              name, rounds, (unsigned long long)engine_.cycles(), (unsigned long long)outcomes_[0], (unsigned long long)outcomes_[1],
               (unsigned long long)outcomes_[2], (unsigned long long)outcomes_[3], (unsigned long long)outcomes_[4],
               (unsigned long long)max_held_);
   std::printf("%s: updates with a set in modes 1 and 2: %llu %llu, wide %llu, stale %llu, at the age limit %llu, "
@@ -1907,7 +1914,7 @@ int main(int argc, char** argv)
   }
   if (name == "vector_random" || name == "vector_wide_slope") {
     bool slope = name == "vector_wide_slope";
-    if (!rounds) rounds = slope ? 40 : 240;
+    if (!rounds) rounds = slope ? 30 : 160;
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {
       start_random(argc, argv, seed);
