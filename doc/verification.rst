@@ -629,6 +629,90 @@ every arm and record with the model. Each search must be done within ``SL +
 behind the dumps, which is polled only after them. Without the sweep the case
 fails with 22 mismatches.
 
+Vector tracking
+~~~~~~~~~~~~~~~
+
+The model forms each set when its commit is accepted, from the geometry
+table, the common state and each channel's ``A`` at that moment, with
+128-bit products and sums before every shift, clamp and wrap. It cannot see
+when a sweep ends or when a retired set is freed, so its commit judge returns
+every outcome those times allow. The caller narrows them by telling the model
+what it has seen: that ``VEC_STATUS.busy`` read 0, which sets retired, and the
+``held`` count it read. A set cleared by a stream break stays in the model
+until it is freed, because a dump of a later start never holds its
+generation. A dump that waits for a sweep that a break aborts is therefore
+processed after the model is told of the break.
+
+``make run-model`` checks rows worked out by hand: sums of four products that
+wrap past 64 bits, ``dA`` and both slopes at their clamps, floors of negative
+values where truncation would differ, ``x * mA`` past 64 bits, a wide row
+that halves only the slope sum, ``t`` at the age limit and one sample past it
+on both streams, the refusal order where two rules fail, and ``S`` at
+``TIME_NOW + LOOP_DELAY`` and half the index ahead. We also compared 20,000
+random rows, half of their words within three of a 32-bit limit, with the
+same formulas in Python integers, and found no difference (this check is not
+part of the tree).
+
+The loop harness has two vector cases. They drive the channel modes,
+generations, streams, ``TIME_NOW`` and the progress minimum at the engine's
+ports, with ``i_chan_busy`` held at 0.
+
+* ``vector_random`` runs 160 rounds of 32 to 64 dumps, each round covering
+  40,000 main samples, with the main index wrapping halfway. Between rounds
+  it restarts channels in random modes and streams, rewrites rows and the
+  common state, and commits. It also makes the refusals at their edges
+  (``S`` at ``TIME_NOW + LOOP_DELAY``, at the newest held ``S`` and half the
+  index ahead, an invalid time base, a busy sweep and four held sets). Dumps
+  are placed so that ``t`` is 0, the age limit or one past it. Channels are
+  restarted between a commit and its ``S``, and a few change mode within a
+  generation, which exercises the add-back. Four channels get rows on the
+  rounding half-point of the code rate, where each floor of the sweep moves
+  the rate by one unit. The common state is written during a sweep, and a
+  geometry write during a sweep must be answered after it. A core reset is
+  made once with a sweep running, and a stream break twice while dumps wait
+  for a sweep.
+* ``vector_wide_slope`` (row 24 of the design review) runs 30 rounds with
+  half the channels on the wide stream and slopes large enough that the
+  halving moves the rates. It requires that at least a quarter of the wide
+  updates with a set would differ without the halving, and on its seed about
+  half do.
+
+Every arm, record, commit outcome and ``VEC_STATUS`` read, and the counts of
+both interrupt pulses, are compared with the model. The outcomes that the specification leaves to
+timing are handled as follows:
+
+* Before every commit whose outcome is to be exact, the harness polls
+  ``VEC_STATUS`` until ``busy`` is 0 and ``held`` equals the model's count
+  with its retired sets freed.
+* The commit right behind an accepted one may be refused as ``busy`` or
+  judged by the next rule. A ``busy`` outcome must be followed by a read of
+  ``busy`` as 1.
+* Full is reached by holding the progress minimum, so no set can retire.
+* The progress minimum is never placed within four wide samples of ``2S``,
+  so the retirement does not depend on how the progress compare treats its
+  boundary.
+* The stream break is made only if ``VEC_STATUS``, read after the waiting
+  dumps went in, still shows the sweep. Then every one of them waits, none
+  of their updates has reached the judge, and all are dropped. A window of
+  a few cycles between that read and the break is left, because the
+  specification bounds the sweep only from above.
+* A commit right after the break, with the record port held, may be refused
+  as ``stream`` or accepted, since the time to free the cleared sets is not
+  specified. A commit with the time base invalid must be refused as
+  ``stream``.
+* ``A``, ``i_gen`` and the modes never change while a sweep may run or a
+  commit is judged.
+
+With the loop engine of tree ``093fbbd``, both cases pass, and
+``vector_random`` passes on 13 seeds. Each of twelve deliberate errors in a
+copy of the model (the stale test at ``t >= L``, no halving, ``full`` before
+``busy``, no rebase, no add-back, ``S`` equal to ``TIME_NOW + LOOP_DELAY``
+accepted, no generation check, each of the three floors truncated, an
+aborted sweep left usable, and the main age limit on the wide stream) makes
+``vector_random`` fail against that engine. ``vector_random`` took 3.3 to 6.9 s of CPU
+time and ``vector_wide_slope`` 1.6 s, on a machine loaded with other runs
+(``build/loop/vector_random.result`` and ``build/loop/vector_wide_slope.result``).
+
 Throughput and acquisition load
 -------------------------------
 
