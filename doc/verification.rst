@@ -709,9 +709,10 @@ copy of the model (the stale test at ``t >= L``, no halving, ``full`` before
 ``busy``, no rebase, no add-back, ``S`` equal to ``TIME_NOW + LOOP_DELAY``
 accepted, no generation check, each of the three floors truncated, an
 aborted sweep left usable, and the main age limit on the wide stream) makes
-``vector_random`` fail against that engine. ``vector_random`` took 3.3 to 6.9 s of CPU
-time and ``vector_wide_slope`` 1.6 s, on a machine loaded with other runs
-(``build/loop/vector_random.result`` and ``build/loop/vector_wide_slope.result``).
+``vector_random`` fail against that engine. In three runs each on a machine
+loaded with other work, ``vector_random`` took 3.3 to 6.9 s of CPU time and
+``vector_wide_slope`` 1.4 to 1.6 s (``build/loop/vector_random.result`` and
+``build/loop/vector_wide_slope.result``).
 
 Throughput and acquisition load
 -------------------------------

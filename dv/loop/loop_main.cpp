@@ -1732,6 +1732,7 @@ void VectorRun::reset_round()
   expect(0x0C40, 0);
   expect(0x0C44, chb::kVecAgeReset);
   expect(0x0C48, 0);
+  expect(0x0C4C, 0);
   for (uint32_t addr = 0x0C50; addr < 0x0C80; addr += 4) expect(addr, 0);
   for (int n = 0; n < 16; n++) {
     int ch = int(rnd(64));
