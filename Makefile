@@ -195,10 +195,10 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
-  build/top/itf_latency_builds.result
+  build/gen/test_geometry.result build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
-  format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
+  format run-model run-geometry run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -468,14 +468,14 @@ build/loop/%.result: FORCE | build/loop/harness.status
 
 # MODEL SELF-TEST
 # The model's sources are compiled once for both self-tests.
-MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp))
+MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp dv/gen/sky.cpp))
 MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra
 
 build/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
-build/model/obj/siggen.o: dv/gen/siggen.cpp $(wildcard dv/model/*.h dv/gen/*.h)
+build/model/obj/%.o: dv/gen/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
@@ -492,6 +492,22 @@ run-model: build/model/test_model
 build/model/test_model.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The trajectory mode of the generator against differences of its own truth, in about a second.
+build/gen/test_geometry: dv/gen/test_geometry.cpp dv/gen/sky.cpp dv/gen/siggen.cpp $(wildcard dv/gen/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) -o $@ $(filter %.cpp,$^)
+
+run-geometry: build/gen/test_geometry
+	@$< > build/gen/run.log 2>&1 \
+	  && tail -n 1 build/gen/run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/gen/run.log; echo "geometry: FAIL (build/gen/run.log)"; exit 1; }
+	@echo "geometry: PASS"
+
+build/gen/test_geometry.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-geometry > $(@D)/test_geometry.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then

@@ -173,6 +173,8 @@ void SigGen::add(const Satellite& sat) {
       a = cfg_.noise_sigma * std::sqrt(2.0 * cn0 / cfg_.fs);
   }
   amp_.push_back(a);
+  range0_.push_back(sat.sky ? sat.sky->range(sat.sky_sat, 0.0).range : 0.0);
+  path_.emplace_back();
 }
 
 void SigGen::add(const Tone& tone) { tones_.push_back(tone); }
@@ -201,20 +203,59 @@ double SigGen::pulse_phase(size_t pulse, uint64_t repetition) const {
 
 double SigGen::doppler(size_t sat, double n) const {
   const Satellite& s = sats_.at(sat);
+  if (s.sky) return -s.sky->range(s.sky_sat, n / cfg_.fs).rate * s.carrier_hz / kLightSpeed;
   return s.doppler_hz + s.doppler_rate * (n / cfg_.fs);
+}
+
+double SigGen::doppler_rate(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  if (s.sky) return -s.sky->range(s.sky_sat, n / cfg_.fs).accel * s.carrier_hz / kLightSpeed;
+  return s.doppler_rate;
+}
+
+bool SigGen::blocked(size_t sat, double n) const {
+  const Satellite& s = sats_.at(sat);
+  return s.sky && s.sky->blocked(s.sky_sat, n / cfg_.fs);
+}
+
+// Carrier cycles gained over the nominal carrier since sample 0
+double SigGen::doppler_cycles(size_t sat, double t) const {
+  const Satellite& s = sats_[sat];
+  if (s.sky) return -(s.sky->range(s.sky_sat, t).range - range0_[sat]) * s.carrier_hz / kLightSpeed;
+  return s.doppler_hz * t + 0.5 * s.doppler_rate * t * t;
+}
+
+// The pseudorange over 1,024 samples from its value and two derivatives at the segment's
+// middle, which is within 1e-12 m of the exact one at 2 g, so the orbit is not evaluated per
+// sample.
+double SigGen::path_cycles(size_t sat, double t) const {
+  const Satellite& s = sats_[sat];
+  if (!s.sky) return doppler_cycles(sat, t);
+  PathSegment& seg = path_[sat];
+  int64_t index = static_cast<int64_t>(std::floor(t * cfg_.fs / 1024.0));
+  if (index != seg.index) {
+    seg.index = index;
+    seg.t = (static_cast<double>(index) + 0.5) * 1024.0 / cfg_.fs;
+    Range r = s.sky->range(s.sky_sat, seg.t);
+    seg.range = r.range - range0_[sat];
+    seg.rate = r.rate;
+    seg.accel = r.accel;
+  }
+  double dt = t - seg.t;
+  return -(seg.range + seg.rate * dt + 0.5 * seg.accel * dt * dt) * s.carrier_hz / kLightSpeed;
 }
 
 double SigGen::carr_phase(size_t sat, double n) const {
   const Satellite& s = sats_.at(sat);
   double t = n / cfg_.fs;
+  if (s.sky) return s.carr_phase + cfg_.carrier_offset + doppler_cycles(sat, t);
   return s.carr_phase + cfg_.carrier_offset + s.doppler_hz * t + 0.5 * s.doppler_rate * t * t;
 }
 
 double SigGen::code_phase(size_t sat, double n) const {
   const Satellite& s = sats_.at(sat);
   double t = n / cfg_.fs;
-  double doppler_cycles = s.doppler_hz * t + 0.5 * s.doppler_rate * t * t;
-  return s.code_phase + s.chip_hz * t + s.chip_hz / s.carrier_hz * doppler_cycles;
+  return s.code_phase + s.chip_hz * t + s.chip_hz / s.carrier_hz * doppler_cycles(sat, t);
 }
 
 int32_t SigGen::carr_rate_word(size_t sat, double n) const {
@@ -266,8 +307,19 @@ double SigGen::real_value(double n, double* q) const {
   double im = 0.0;
   double t = n / cfg_.fs;
   for (size_t k = 0; k < sats_.size(); ++k) {
-    double v = amp_[k] * chip_value(sats_[k], codes_[k], code_phase(k, n));
-    double phase = 2.0 * M_PI * (carr_phase(k, n) + (cfg_.real_if ? cfg_.if_hz * t : 0.0));
+    const Satellite& s = sats_[k];
+    double code = 0.0, carr = 0.0;
+    if (s.sky) {
+      if (s.sky->blocked(s.sky_sat, t)) continue;
+      double cycles = path_cycles(k, t);
+      code = s.code_phase + s.chip_hz * t + s.chip_hz / s.carrier_hz * cycles;
+      carr = s.carr_phase + cfg_.carrier_offset + cycles;
+    } else {
+      code = code_phase(k, n);
+      carr = carr_phase(k, n);
+    }
+    double v = amp_[k] * chip_value(s, codes_[k], code);
+    double phase = 2.0 * M_PI * (carr + (cfg_.real_if ? cfg_.if_hz * t : 0.0));
     re += v * std::cos(phase);
     im += v * std::sin(phase);
   }

@@ -2,8 +2,11 @@
 
 #include <array>
 #include <cstdint>
+#include <memory>
 #include <random>
 #include <vector>
+
+#include "sky.h"
 
 namespace chb {
 namespace gen {
@@ -36,6 +39,11 @@ struct Satellite {
   std::vector<uint8_t> data;  // empty: no data modulation
   uint32_t bit_periods = 20;
   int64_t data_offset = 0;
+
+  // Trajectory mode: the pseudorange of satellite sky_sat gives the phases, Doppler and rate
+  // in place of doppler_hz and doppler_rate, and its blocked intervals carry no signal
+  std::shared_ptr<const Sky> sky;
+  size_t sky_sat = 0;
 };
 
 struct Tone {
@@ -92,6 +100,8 @@ class SigGen {
   double code_phase(size_t sat, double n) const;  // unwrapped chips
   double carr_phase(size_t sat, double n) const;  // cycles, Doppler only (no IF)
   double doppler(size_t sat, double n) const;     // Hz
+  double doppler_rate(size_t sat, double n) const; // Hz/s
+  bool blocked(size_t sat, double n) const;
   double amplitude(size_t sat) const;
   // NCO words for the interface: cycles per sample times 2^32
   int32_t carr_rate_word(size_t sat, double n) const;
@@ -127,11 +137,19 @@ class SigGen {
   double pulse_amplitude(const Pulse& pulse) const;
   double pulse_phase(size_t pulse, uint64_t repetition) const;
   double chip_value(const Satellite& sat, const std::vector<uint8_t>& code, double chips) const;
+  double doppler_cycles(size_t sat, double t) const;
+  double path_cycles(size_t sat, double t) const; // from a short expansion, for the samples
 
   GenConfig cfg_;
   std::vector<Satellite> sats_;
   std::vector<std::vector<uint8_t>> codes_;
   std::vector<double> amp_;
+  std::vector<double> range0_; // pseudorange at sample 0 in trajectory mode
+  struct PathSegment {
+    int64_t index = -1;
+    double t = 0.0, range = 0.0, rate = 0.0, accel = 0.0;
+  };
+  mutable std::vector<PathSegment> path_;
   std::vector<Tone> tones_;
   std::vector<Pulse> pulses_;
   std::mt19937_64 rng_;
