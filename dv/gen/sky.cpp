@@ -34,12 +34,42 @@ Sky::Sky(const Receiver& rx, const std::vector<Orbit>& orbits) : rx_(rx), orbits
   }
 }
 
+Vec3 Sky::receiver_accel(double t) const
+{
+  double ramp = std::max(rx_.ramp, 0.0), since = t - rx_.onset;
+  if (since < 0.0) return Vec3{};
+  double share = ramp > 0.0 ? std::min(1.0, since / ramp) : 1.0;
+  double turned = ramp > 0.0 && since < ramp ? since * since / (2.0 * ramp) : since - ramp / 2.0;
+  double heading = rx_.accel_heading + rx_.turn_rate * turned;
+  return Vec3{rx_.accel * share * std::cos(heading), rx_.accel * share * std::sin(heading), 0.0};
+}
+
 Kinematics Sky::receiver(double t) const
 {
   Kinematics k;
   const double a = rx_.accel, w = rx_.turn_rate, h = rx_.accel_heading;
   Vec3 turn_v, turn_p;
-  if (w == 0.0) {
+  if (rx_.onset > 0.0 || rx_.ramp > 0.0) {
+    // Gauss-Legendre over the pieces where the acceleration is smooth, exact to rounding
+    static const double node[8] = {0.0950125098376374, 0.2816035507792589, 0.4580167776572274, 0.6178762444026438,
+                                   0.7554044083550030, 0.8656312023878318, 0.9445750230732326, 0.9894009349916499};
+    static const double weight[8] = {0.1894506104550685, 0.1826034150449236, 0.1691565193950025, 0.1495959888165767,
+                                     0.1246289712555339, 0.0951585116824928, 0.0622535239386479, 0.0271524594117541};
+    double edges[3] = {std::max(0.0, rx_.onset), std::max(0.0, rx_.onset + rx_.ramp), t};
+    for (int piece = 0; piece < 2; piece++) {
+      double from = std::min(edges[piece], t), to = std::min(edges[piece + 1], t);
+      if (to <= from) continue;
+      double mid = 0.5 * (from + to), half = 0.5 * (to - from);
+      for (int n = 0; n < 8; n++)
+        for (int side = -1; side <= 1; side += 2) {
+          double tau = mid + side * half * node[n];
+          Vec3 acc = receiver_accel(tau);
+          turn_v = turn_v + (half * weight[n]) * acc;
+          turn_p = turn_p + (half * weight[n] * (t - tau)) * acc;
+        }
+    }
+    k.acceleration = receiver_accel(t);
+  } else if (w == 0.0) {
     Vec3 dir{std::cos(h), std::sin(h), 0.0};
     k.acceleration = a * dir;
     turn_v = (a * t) * dir;

@@ -34,12 +34,16 @@ struct Kinematics {
 // Receiver in a local level frame at the start point (x east, y north, z up).
 // The acceleration is horizontal and turns at turn_rate, so a turn_rate of
 // accel / speed with the acceleration across the velocity is a level turn.
+// With a ramp, the acceleration grows linearly from the onset and turns in
+// proportion to its size, which keeps a level turn level.
 struct Receiver {
   Vec3 position;
   Vec3 velocity;
   double accel = 0.0;        // m/s^2
-  double accel_heading = 0.0; // rad from east towards north, at t = 0
-  double turn_rate = 0.0;    // rad/s
+  double accel_heading = 0.0; // rad from east towards north, at the onset
+  double turn_rate = 0.0;    // rad/s at full acceleration
+  double onset = 0.0;        // s
+  double ramp = 0.0;         // s from the onset to full acceleration
   double clock_bias = 0.0;   // m, light speed times the clock error
   double clock_drift = 0.0;  // m/s
   double drift_rate = 0.0;   // m/s^2
@@ -89,6 +93,8 @@ class Sky {
   static std::vector<Orbit> spread(int count, uint64_t seed);
 
  private:
+  Vec3 receiver_accel(double t) const;
+
   Receiver rx_;
   std::vector<Orbit> orbits_;
   struct Plane {

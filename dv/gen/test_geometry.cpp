@@ -78,6 +78,36 @@ void test_kinematics(const Sky& sky)
   within("elevation_as_placed", worst_elev, 1e-9);
 }
 
+// The same turn entered over a ramp, against differences, and the ramp's quadrature against the
+// closed form of a turn at full acceleration from the start
+void test_ramp()
+{
+  Receiver rx = turning_receiver();
+  rx.onset = 0.3;
+  rx.ramp = 0.4;
+  Sky ramped(rx, {});
+  const double h = 1e-3;
+  double worst_v = 0, worst_a = 0, worst_turn = 0;
+  for (double t : {0.1, 0.45, 0.65, 1.3, 2.4}) {
+    Kinematics k = ramped.receiver(t), before = ramped.receiver(t - h), after = ramped.receiver(t + h);
+    worst_v = std::max(worst_v, norm((0.5 / h) * (after.position - before.position) - k.velocity));
+    worst_a = std::max(worst_a, norm((0.5 / h) * (after.velocity - before.velocity) - k.acceleration));
+    worst_turn = std::max(worst_turn, std::fabs(norm(k.velocity) - 60.0));
+  }
+  within("ramp_velocity_by_difference", worst_v, 1e-3);
+  within("ramp_acceleration_by_difference", worst_a, 1e-3);
+  within("ramp_keeps_speed", worst_turn, 1e-9);
+  within("ramp_full_at_end", norm(ramped.receiver(0.71).acceleration) - 2.0 * 9.80665, 1e-9);
+  within("ramp_none_before_onset", norm(ramped.receiver(0.29).acceleration), 0.0);
+
+  Receiver direct = turning_receiver(), quadrature = turning_receiver();
+  quadrature.onset = 1e-300;
+  Sky a(direct, {}), b(quadrature, {});
+  double worst_p = 0;
+  for (double t : {0.2, 1.1, 2.5}) worst_p = std::max(worst_p, norm(a.receiver(t).position - b.receiver(t).position));
+  within("ramp_quadrature_matches_closed_form", worst_p, 1e-9);
+}
+
 // PSEUDORANGE
 void test_range(const Sky& sky)
 {
@@ -193,6 +223,7 @@ int main()
   auto sky = std::make_shared<Sky>(turning_receiver(), Sky::spread(8, 0x5C1E0001));
   sky->block(3, 0.5, 0.6);
   test_kinematics(*sky);
+  test_ramp();
   test_range(*sky);
   test_generator(sky, false);
   test_generator(sky, true);
