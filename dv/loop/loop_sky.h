@@ -2,7 +2,11 @@
 
 #include <array>
 #include <cstdint>
+#include <memory>
 #include <random>
+
+#include "chb_model.h"
+#include "sky.h"
 
 namespace loopsky {
 
@@ -50,5 +54,71 @@ class Correlators {
 
 // Autocorrelation of a rectangular-chip spreading code at an offset in chips
 double chip_corr(double offset);
+
+// TRAJECTORY MODE
+struct Band {
+  double fs = 65.4704e6;        // channel sample rate
+  double carrier_hz = 1575.42e6;
+  double chip_hz = 1.023e6;
+  uint32_t code_len = 1023;
+  uint32_t bit_ms = 20;         // data-bit period, a whole number of integrations
+};
+
+// Where the start puts the replica against the signal
+struct Handoff {
+  uint64_t sample = 1000000;    // first sample of the first integration
+  double code = 0.0;            // replica minus signal code phase, chips
+  double freq = 0.0;            // start carrier rate minus Doppler, Hz
+  double phase = 0.0;           // signal minus replica carrier phase, cycles
+};
+
+// A channel on one satellite of a sky, with the NCOs of the interface in integer
+// arithmetic. The first integration runs on the start rates, and each later one on the
+// rates armed from the previous dump after LOOP_DELAY samples. The sums are drawn for the
+// errors against the satellite's pseudorange, with no signal while it is blocked.
+class SkyChannel {
+ public:
+  SkyChannel(int ch, std::shared_ptr<const chb::gen::Sky> sky, size_t sat, const Statistics& stats, const Band& band,
+             const Handoff& start, uint32_t int_len, uint32_t delay, uint64_t seed);
+
+  chb::Dump next();
+  void arm(int32_t carr_rate, uint32_t code_rate)
+  {
+    new_carr_ = carr_rate;
+    new_code_ = code_rate;
+  }
+
+  int channel() const { return ch_; }
+  size_t satellite() const { return sat_; }
+  const Band& band() const { return band_; }
+  uint64_t sample() const { return x_; }            // epoch of the last dump
+  double seconds(double n) const { return n / band_.fs; }
+  double last_code_error() const { return code_err_; }   // chips, replica minus signal, mean
+  double last_phase_error() const { return phase_err_; } // cycles, signal minus replica, mean
+  double last_visible() const { return visible_; }       // share of the integration with signal
+  double doppler(double n) const;                        // truth at sample n, Hz
+  double code_rate(double n) const;                      // truth at sample n, chips/s
+
+ private:
+  double true_code(double n) const;
+  double true_carr(double n) const;
+
+  int ch_;
+  std::shared_ptr<const chb::gen::Sky> sky_;
+  size_t sat_;
+  Band band_;
+  Correlators corr_;
+  std::mt19937_64 rng_;
+  uint32_t int_len_, delay_;
+  double range0_ = 0.0, t0_ = 0.0, code0_ = 0.0, carr0_ = 0.0;
+  uint64_t x_ = 0;
+  unsigned __int128 code_ = 0; // unwrapped NCO code phase at x_, 2^-32 chip
+  long double carr_ = 0;       // NCO carrier phase at x_, cycles
+  int32_t carr_word_ = 0, new_carr_ = 0;
+  uint32_t code_word_ = 0, new_code_ = 0;
+  uint32_t dumps_ = 0, periods_ = 0;
+  int data_ = 1;
+  double code_err_ = 0.0, phase_err_ = 0.0, visible_ = 1.0;
+};
 
 }  // namespace loopsky
