@@ -183,10 +183,14 @@ TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_cause
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
-# Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
+# Loop engine cases, each a run of the loop harness (dv/loop) with --case <name>. The vector
+# cases close the loop through the model's engine alone until the design has vector tracking,
+# so they write no coverage data.
+LOOP_MODEL_CASES := vector_track vector_blockage vector_weak
 LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
   jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
-  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search \
+  $(LOOP_MODEL_CASES)
 
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status \
   $(sort $(foreach test,$(PLAIN_TOPS),build/tb/$(firstword $(subst ., ,$(test)))-plain/harness.status))
@@ -429,14 +433,14 @@ itf-blank-saturation: build/tb_itf_saturate/tb
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
 LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
-LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp dv/gen/sky.cpp
 LOOP_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
+build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)/obj
 	@{ $(VERILATOR) --cc --exe -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
 	    --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
-	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/gen \
+	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop -I$(CURDIR)/dv/gen" --Mdir $(@D)/gen \
 	    -o ../tb_loop $(addprefix $(CURDIR)/,$(LOOP_SRCS)) \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
@@ -695,10 +699,10 @@ $(GATE_CELLS): syn/asap7.mk
 # the runs of make test write, with the exclusions of dv/coverage/exclusions.tsv. A top-level
 # run counts for its own build, a unit or loop harness run for both.
 COVERAGE_UNIT_DATA := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.dat) \
-  $(foreach case,$(LOOP_CASES),build/loop/$(case).dat)
+  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).dat)
 coverage_tops = $(foreach test,$(filter-out $(PLAIN_TOPS),$(filter $(1).%,$(TOP_TESTS))),build/top/$(test).dat)
 COVERAGE_RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
-  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
+  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result)
 
 # The wide stream's cover points cannot be reached in the minimal build, which has none.

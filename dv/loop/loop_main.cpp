@@ -13,6 +13,7 @@
 #include "chb_loop.h"
 #include "loop_chan.h"
 #include "loop_sky.h"
+#include "loop_vector.h"
 
 #ifndef LOOP_MODEL_ONLY
 #include "Vtb_loop.h"
@@ -977,12 +978,14 @@ int main(int argc, char** argv)
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s\n", c.name);
       std::printf("random\nreset\nsearch\nreset_search\n");
+      for (const std::string& v : vector_cases()) std::printf("%s\n", v.c_str());
       return 0;
     } else {
       std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
       return 2;
     }
   }
+  if (is_vector_case(name)) return run_vector_case(name, seed);
   if (name == "reset") {
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {

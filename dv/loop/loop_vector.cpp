@@ -1,0 +1,413 @@
+#include "loop_vector.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <ctime>
+#include <memory>
+#include <random>
+
+#include "chb_loop.h"
+#include "loop_nav.h"
+#include "loop_sky.h"
+#include "sky.h"
+
+namespace loopsky {
+
+namespace {
+
+using chb::gen::Sky;
+
+// CASES
+struct VectorCase {
+  const char* name;
+  double weak_cn0;    // dB-Hz of satellite 0, or 0 for 40 to 45 dB-Hz on every satellite
+  int blocked;        // satellite blocked, or -1
+  double block_at;    // s after the first set
+  double block_len;   // s
+  int twin;           // satellite also tracked on a scalar channel, or -1
+  uint64_t seed;
+};
+
+const VectorCase kVectorCases[] = {
+    {"vector_track", 0.0, -1, 0.0, 0.0, -1, 0x7EC70001},
+    {"vector_blockage", 0.0, 2, 0.8, 0.3, 2, 0x7EC70002},
+    {"vector_weak", 27.0, -1, 0.0, 0.0, 0, 0x7EC70003},
+};
+
+constexpr int kSatellites = 8;
+constexpr int kTwinChannel = 8;
+constexpr uint32_t kIntLen = 10;
+constexpr double kT = 0.01;
+constexpr uint32_t kDelay = 1024;
+constexpr double kLeadIn = 0.5;    // s of scalar tracking before the first set
+constexpr double kVectorRun = 2.0; // s of vector tracking
+constexpr double kSpacing = 0.25;  // chips, E to P
+constexpr double kPllHz = 10.0;
+constexpr double kDllHz = 2.0;
+constexpr double kLatency = 0.0005; // s from the newest dump to TIME_NOW at a commit
+
+// Targets
+constexpr double kTrackCode = 0.05;  // chips
+constexpr double kBlockCode = 0.1;   // chips
+constexpr int kRelockDumps = 20;
+
+uint32_t coef(double value)
+{
+  if (value == 0.0) return 0;
+  int s = 0;
+  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
+  long m = std::lround(value * std::ldexp(1.0, s));
+  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
+}
+
+// A level turn at 60 m/s entered when vector tracking starts, at 2 g after 0.3 s, and a
+// drifting receiver clock. The scalar loops pull in on the straight, because the first dump
+// loads no frequency rate and a 10 Hz PLL would slip on a Doppler ramp of 100 Hz/s.
+chb::gen::Receiver turning_receiver()
+{
+  chb::gen::Receiver rx;
+  rx.velocity = chb::gen::Vec3{0.0, 60.0, 0.0};
+  rx.accel = 2.0 * 9.80665;
+  rx.accel_heading = M_PI;
+  rx.turn_rate = rx.accel / 60.0;
+  rx.onset = kLeadIn;
+  rx.ramp = 0.3;
+  rx.clock_bias = 1500.0;
+  rx.clock_drift = 45.0;
+  rx.drift_rate = 0.4;
+  return rx;
+}
+
+// Per-channel record of a run
+struct Trace {
+  struct Point {
+    double t;    // s, end of the integration
+    double code; // chips, replica minus signal
+    bool phase_lock, set_used, stale;
+  };
+  std::vector<Point> points;
+};
+
+struct Figures {
+  double max_code = 0.0, rms_code = 0.0;
+  int unlocked = 0, dumps = 0, used = 0, stale = 0;
+};
+
+Figures figures(const Trace& trace, double from, double to)
+{
+  Figures f;
+  double sum2 = 0.0;
+  for (const Trace::Point& p : trace.points) {
+    if (p.t < from || p.t >= to) continue;
+    f.dumps++;
+    f.max_code = std::max(f.max_code, std::fabs(p.code));
+    sum2 += p.code * p.code;
+    f.unlocked += !p.phase_lock;
+    f.used += p.set_used;
+    f.stale += p.stale;
+  }
+  f.rms_code = f.dumps ? std::sqrt(sum2 / f.dumps) : 0.0;
+  return f;
+}
+
+// Dumps after the first one that starts with the signal back until phase lock is set again
+int relock_dumps(const Trace& trace, double end)
+{
+  int count = 0;
+  for (size_t k = 1; k < trace.points.size(); k++) {
+    if (trace.points[k - 1].t < end) continue;
+    count++;
+    if (trace.points[k].phase_lock) return count;
+  }
+  return -1;
+}
+
+// ENGINE
+// The model's loop engine closes the loop. It takes each commit with the outcome the
+// interface allows at the host's TIME_NOW, the sweep ends before the next dump, and sets
+// retire once every channel has passed the next set's S.
+class ModelLoop {
+ public:
+  chb::LoopEngine engine;
+
+  void write(uint32_t addr, uint32_t value) { engine.write(addr, value); }
+  uint32_t read(uint32_t addr) const { return engine.read(addr); }
+
+  uint32_t commit(uint64_t s, uint64_t now)
+  {
+    chb::VecCommitContext ctx;
+    ctx.time_now_min = ctx.time_now_max = now & chb::kIndexMask;
+    ctx.generation.fill(1);
+    uint32_t allowed = engine.vec_allowed(s, ctx);
+    uint32_t outcome = 0;
+    while (!((allowed >> outcome) & 1)) outcome++;
+    engine.vec_commit(s, ctx, outcome);
+    engine.vec_sweep_done();
+    return (engine.read(0x0C40) >> 4) & 15;
+  }
+
+  void retire(uint64_t progress)
+  {
+    const auto& sets = engine.vec_sets();
+    size_t held = 0;
+    for (size_t k = 0; k < sets.size(); k++) held += !sets[k].retired;
+    for (size_t k = 0; k + 1 < sets.size(); k++)
+      if (!sets[k].retired && chb::index_diff(progress, sets[k + 1].s) >= 0 && engine.vec_retire()) held--;
+    engine.vec_free(uint32_t(held));
+  }
+};
+
+// RUN
+int run(const VectorCase& vc, uint64_t seed)
+{
+  std::clock_t cpu_start = std::clock();
+  const Band band;
+  const uint32_t coef_a = coef(1.0 / 1540.0);
+
+  auto sky = std::make_shared<Sky>(turning_receiver(), Sky::spread(kSatellites, vc.seed));
+  std::vector<double> cn0(kSatellites);
+  for (int k = 0; k < kSatellites; k++) cn0[k] = vc.weak_cn0 > 0 ? (k == 0 ? vc.weak_cn0 : 45.0) : 40.0 + 5.0 * k / 7.0;
+
+  // Loop settings: the FLL on for its discriminator alone, and a first-order 2 Hz DLL aided by
+  // the carrier. Scalar channels have a third-order 10 Hz PLL. Vector channels have a
+  // second-order one, because the prediction carries the dynamics, and a third order's rate
+  // integrator walks further on noise while a signal is blocked.
+  ModelLoop loop;
+  loop.engine.set_delay(kDelay);
+  struct Settings {
+    uint32_t cfg;
+    std::array<uint32_t, 8> k;
+  };
+  auto settings_for = [&](int order, double bn) {
+    Settings st{};
+    st.cfg = (order == 3 ? 3u : 2u) | (1u << 2) | (1u << 3) | (10u << 8) | (5u << 12) | (1u << 16);
+    if (order == 3) {
+      double wn = bn / 0.7845;
+      st.k[chb::kC0] = coef(2.4 * wn * 65536.0 / band.fs);
+      st.k[chb::kC1] = coef(1.1 * wn * wn * kT * 65536.0 / band.fs);
+      st.k[chb::kC2] = coef(wn * wn * wn * kT * kT * 65536.0 / band.fs);
+    } else {
+      double wn = bn * 8.0 * 0.707 / (1.0 + 4.0 * 0.707 * 0.707);
+      st.k[chb::kC0] = coef(2.0 * 0.707 * wn * 65536.0 / band.fs);
+      st.k[chb::kC1] = coef(wn * wn * kT * 65536.0 / band.fs);
+    }
+    st.k[chb::kD0] = coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (band.fs * 8192.0));
+    st.k[chb::kAid] = coef_a;
+    return st;
+  };
+  const Settings scalar_loops = settings_for(3, kPllHz);
+  const Settings vector_loops = settings_for(2, kPllHz);
+  // Phase lock after 8 passes of 1/16 cycle, code lock above 20 dB-Hz
+  loop.write(0x0C00, 0x1000u | (8u << 16) | (16u << 24));
+  loop.write(0x0C04, (5u << 16) | (20u << 8));
+
+  const double first_set = kLeadIn;
+  const double end = kLeadIn + kVectorRun;
+  if (vc.blocked >= 0) sky->block(size_t(vc.blocked), first_set + vc.block_at, first_set + vc.block_at + vc.block_len);
+
+  std::mt19937_64 rng(seed ^ vc.seed);
+  std::uniform_real_distribution<double> uni(-1.0, 1.0);
+  std::vector<SkyChannel> chans;
+  std::vector<size_t> sat_of;
+  int channels = kSatellites + (vc.twin >= 0 ? 1 : 0);
+  for (int ch = 0; ch < channels; ch++) {
+    size_t sat = ch < kSatellites ? size_t(ch) : size_t(vc.twin);
+    Statistics stats;
+    stats.cn0_dbhz = cn0[sat];
+    stats.spacing = kSpacing;
+    Handoff start;
+    start.sample = 1000000 + uint64_t(ch) * 977;
+    start.code = 0.05 * uni(rng);
+    start.freq = 3.0 * uni(rng);
+    start.phase = 0.1 * uni(rng);
+    chans.emplace_back(ch, sky, sat, stats, band, start, kIntLen, kDelay, seed * 1000003ull + uint64_t(ch));
+    sat_of.push_back(sat);
+    const Settings& st = ch < kSatellites ? vector_loops : scalar_loops;
+    loop.write(0x0800 + 0x10 * ch, st.cfg);
+    for (int w = 0; w < 8; w++) loop.write(0x1000 + 0x20 * ch + 4 * w, st.k[w]);
+    loop.engine.set_vec_mode(ch, ch < kSatellites ? 2 : 0);
+  }
+
+  // The filter starts from a scalar fix with a few metres and a few tenths of m/s of error
+  NavState start;
+  chb::gen::Kinematics truth = sky->receiver(0.0);
+  start.position = truth.position + chb::gen::Vec3{12.0, -8.0, 20.0};
+  start.velocity = truth.velocity + chb::gen::Vec3{0.3, -0.2, 0.1};
+  start.bias = sky->clock_bias(0.0) + 25.0;
+  start.drift = sky->clock_drift(0.0) - 0.5;
+  NavSettings settings;
+  NavFilter nav(sky, start, settings);
+  for (int ch = 0; ch < kSatellites; ch++) {
+    NavChannel nc;
+    nc.channel = ch;
+    nc.satellite = size_t(ch);
+    nc.band = band;
+    nc.spacing = kSpacing;
+    nc.coef_a = coef_a;
+    nav.add(nc);
+  }
+
+  std::vector<Trace> traces(channels);
+  struct Held {
+    uint64_t s;
+    std::vector<GeometryRow> rows;
+    CommonState common;
+  };
+  std::vector<Held> held;
+  unsigned refused = 0, mismatches = 0, commits = 0, losses = 0;
+  double pred2 = 0.0, pred_max = 0.0, vel2 = 0.0;
+  uint64_t pred_count = 0, vel_count = 0;
+  double next_solve = 0.02;
+  while (true) {
+    std::vector<chb::Dump> dumps;
+    for (SkyChannel& c : chans) dumps.push_back(c.next());
+    uint64_t newest = 0, progress = ~0ull;
+    for (const chb::Dump& d : dumps) {
+      newest = std::max(newest, d.epoch_sample);
+      progress = std::min(progress, d.epoch_sample);
+    }
+    if (double(newest) / band.fs >= end) break;
+
+    for (int ch = 0; ch < channels; ch++) {
+      const chb::Dump& d = dumps[ch];
+      chb::LoopRecord rec = loop.engine.process(d);
+      std::vector<uint64_t> words = chb::loop_record(rec, 0);
+      chans[ch].arm(rec.carr_rate, rec.code_rate);
+      losses += rec.lock_lost;
+      if (ch < kSatellites) nav.take(d, words);
+      LoopFields f = decode_loop(words);
+      double t = double(d.epoch_sample) / band.fs;
+      traces[ch].points.push_back(Trace::Point{t, chans[ch].last_code_error(), f.phase_lock, f.set_used, f.stale});
+
+      // The host's own sweep and prediction of the set in force, against the Doppler at Y
+      if (f.set_used && !held.empty()) {
+        const Held* set = nullptr;
+        for (const Held& h : held)
+          if (chb::index_diff(rec.update_sample, h.s) >= 0) set = &h;
+        if (set) {
+          int64_t rate = predict(set->rows[ch], set->common, coef_a, rec.update_sample, set->s).first;
+          double error = double(rate) / 18446744073709551616.0 * band.fs - chans[ch].doppler(double(rec.update_sample));
+          pred2 += error * error;
+          pred_max = std::max(pred_max, std::fabs(error));
+          pred_count++;
+        }
+      }
+    }
+    loop.retire(progress);
+
+    // A solution and a set every period, with S a few milliseconds past the newest dump
+    double now = double(newest) / band.fs;
+    if (now >= next_solve) {
+      next_solve += settings.period;
+      uint64_t s = newest + uint64_t(settings.lead * band.fs);
+      nav.solve(now, s);
+      if (now >= first_set) {
+        chb::gen::Vec3 dv = nav.state().velocity - sky->receiver(now).velocity;
+        vel2 += chb::gen::dot(dv, dv);
+        vel_count++;
+        for (const auto& w : nav.commit_writes(s)) loop.write(w.first, w.second);
+        uint32_t result = loop.commit(s, newest + uint64_t(kLatency * band.fs));
+        commits++;
+        if (result != 0) {
+          if (refused++ < 4) std::printf("commit at %llu refused with %u\n", (unsigned long long)s, result);
+        } else {
+          held.push_back(Held{s, nav.rows(), nav.common()});
+          if (held.size() > 4) held.erase(held.begin());
+          // The model's prediction from the new set against the host's own arithmetic
+          uint64_t y = s + 100000;
+          for (int ch = 0; ch < kSatellites; ch++) {
+            chb::VecPrediction model = loop.engine.vec_predict(ch, 1, 0, y);
+            auto mine = predict(nav.rows()[ch], nav.common(), coef_a, y, s);
+            if ((!model.usable || model.carr != mine.first || model.code != mine.second) && mismatches++ < 4)
+              std::printf("channel %d: model predicts %lld %lld, host %lld %lld\n", ch, (long long)model.carr,
+                          (long long)model.code, (long long)mine.first, (long long)mine.second);
+          }
+        }
+      }
+    }
+  }
+
+  // FIGURES
+  double cpu = double(std::clock() - cpu_start) / CLOCKS_PER_SEC;
+  std::printf("%s: loop closed through the model's loop engine alone, %d channels, %.1f s scalar then %.1f s "
+              "vector\n",
+              vc.name, channels, kLeadIn, kVectorRun);
+  bool pass = refused == 0 && mismatches == 0 && commits > 0;
+  double worst_code = 0.0;
+  int unlocked = 0;
+  for (int ch = 0; ch < channels; ch++) {
+    Figures f = figures(traces[ch], first_set, end);
+    std::printf("  channel %d satellite %zu %.1f dB-Hz %s: code error max %.4f rms %.4f chips, %d of %d dumps "
+                "without phase lock, %d with a set, %d stale\n",
+                ch, sat_of[ch], cn0[sat_of[ch]], ch < kSatellites ? "vector" : "scalar", f.max_code, f.rms_code,
+                f.unlocked, f.dumps, f.used, f.stale);
+    if (ch < kSatellites && int(sat_of[ch]) != vc.blocked) {
+      worst_code = std::max(worst_code, f.max_code);
+      unlocked += f.unlocked;
+      if (f.used < f.dumps - 1) pass = false;
+    }
+  }
+  std::printf("  navigation: velocity error rms %.3f m/s, predicted carrier rate against the Doppler at Y rms %.3f "
+              "max %.3f Hz over %llu vector updates\n",
+              vel_count ? std::sqrt(vel2 / vel_count) : 0.0, pred_count ? std::sqrt(pred2 / pred_count) : 0.0, pred_max,
+              (unsigned long long)pred_count);
+  std::printf("  %u commits, %u refused, %u predictions unlike the host's arithmetic, %u lock losses\n", commits,
+              refused, mismatches, losses);
+
+  if (vc.blocked < 0 && vc.weak_cn0 == 0.0) {
+    bool ok = worst_code <= kTrackCode && unlocked == 0;
+    std::printf("  every vector channel: code error max %.4f chips (limit %.2f), %d dumps without phase lock (limit "
+                "0)\n",
+                worst_code, kTrackCode, unlocked);
+    pass = pass && ok;
+  }
+  if (vc.blocked >= 0) {
+    double from = first_set + vc.block_at, to = from + vc.block_len;
+    for (int ch = 0; ch < channels; ch++) {
+      if (int(sat_of[ch]) != vc.blocked) continue;
+      Figures during = figures(traces[ch], from, to + kT);
+      int relock = relock_dumps(traces[ch], to);
+      bool is_vector = ch < kSatellites;
+      std::printf("  %s channel %d, blocked %.2f to %.2f s: code error max %.4f chips through the blockage (limit "
+                  "%.2f), phase lock %s\n",
+                  is_vector ? "vector" : "scalar", ch, from, to, during.max_code, kBlockCode,
+                  relock < 0 ? "not back by the end of the run" : (std::to_string(relock) + " dumps after its end (limit " +
+                                                                    std::to_string(kRelockDumps) + ")").c_str());
+      if (is_vector) pass = pass && during.max_code <= kBlockCode && relock >= 0 && relock <= kRelockDumps;
+    }
+  }
+  if (vc.weak_cn0 > 0) {
+    Figures vec = figures(traces[0], first_set, end), sca = figures(traces[kTwinChannel], first_set, end);
+    std::printf("  %.0f dB-Hz satellite: code error rms %.4f chips in vector mode, %.4f chips in scalar mode\n",
+                vc.weak_cn0, vec.rms_code, sca.rms_code);
+  }
+  std::printf("  cpu %.2f s\n", cpu);
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", vc.name);
+  return pass ? 0 : 1;
+}
+
+}  // namespace
+
+std::vector<std::string> vector_cases()
+{
+  std::vector<std::string> names;
+  for (const VectorCase& c : kVectorCases) names.push_back(c.name);
+  return names;
+}
+
+bool is_vector_case(const std::string& name)
+{
+  for (const VectorCase& c : kVectorCases)
+    if (name == c.name) return true;
+  return false;
+}
+
+int run_vector_case(const std::string& name, uint64_t seed)
+{
+  for (const VectorCase& c : kVectorCases)
+    if (name == c.name) return run(c, seed);
+  return 2;
+}
+
+}  // namespace loopsky
