@@ -629,6 +629,132 @@ every arm and record with the model. Each search must be done within ``SL +
 behind the dumps, which is polled only after them. Without the sweep the case
 fails with 22 mismatches.
 
+Vector tracking
+~~~~~~~~~~~~~~~
+
+The signal side of vector tracking rests on one receiver state. dv/gen/sky.h
+holds a receiver with a position, a velocity, a horizontal acceleration that
+turns with it, and a clock bias, drift and drift rate, and satellites on
+circular orbits through a given azimuth and elevation. The pseudorange of a
+satellite is the geometric range plus the clock bias, with both ends taken at
+the receive time and no light time. The Doppler is minus its rate over the
+wavelength and the code phase is ``f_chip t - rho / lambda_chip``, so the code
+rate follows the carrier. A satellite can be blocked for a stated interval, in
+which it has no signal. The generator takes the phases, Doppler and rate of a
+satellite from the sky when ``Satellite::sky`` is set. A turn may be entered
+over a ramp, and the position is then integrated by Gauss-Legendre
+quadrature, which matches the closed form of a turn to 1e-9 m.
+
+``make run-geometry`` (in ``make test``) checks the sky against central
+differences over 1 ms: positions against velocities, velocities against
+accelerations, the pseudorange against its rate and acceleration, and the
+generator's carrier and code phases against its Doppler, on L1 and on the
+wide stream. The Doppler must equal minus the differenced range rate over the
+wavelength within 1 mHz, and the code rate ``f_chip (1 + f_D / f)`` within
+1e-5 chip/s. A millisecond of noise-free samples correlated at the truth must
+give the amplitude within 0.5 LSB and the phase within 0.002 cycle, and nothing
+inside a blockage. It takes 0.2 s of CPU time.
+
+In the loop harness a channel on a satellite of the sky uses the NCO
+arithmetic of the jitter cases. The errors are formed against the
+pseudorange in pieces of 1 ms, and the sums are drawn from the same
+statistics, with the signal scaled by the share of the integration that is
+not blocked.
+
+The navigation filter of the host (dv/loop/loop_nav) reads each dump's sums
+and its loop record. A channel is used while its C/N0, estimated from the
+prompt power of its last four dumps over the noise power of its last 16, is
+at least 23 dB-Hz. Each dump then gives two measurements:
+
+* the replica's pseudorange error, from ``eC`` through the inverse of the
+  coherent discriminator ``eC = -2 d / (1 - |d|) 2^12``;
+* the Doppler, from the mean NCO rate of two dumps plus ``eF`` over the
+  integration, with ``eF`` folded to a quarter cycle so that a data-bit edge
+  between the dumps drops out.
+
+Every 20 ms the filter solves by weighted least squares with rows
+``(-e, 1)`` for the line of sight ``e``, leaving out residuals beyond 5 sigma.
+The velocity and clock drift then step as a second-order loop with a natural
+frequency of 3 Hz, which gave the smallest prediction error in
+``vector_track`` (0.34 Hz RMS, against 0.52 Hz at 2 Hz and 0.36 Hz at 4 Hz).
+A slower filter lags the entry into the turn. A share of 0.15 of the replicas' common code error
+is taken out per set through ``VEC_CODE``, and a share of 0.05 of each
+channel's own residual through its ``BP``. The rows and the common state are
+formed for ``S``, 3 ms after the newest dump, with the velocity in 2^-16 m/s,
+the acceleration in 2^-48 m/s per main sample and the gains
+``round(e f / (c fs) 2^48)`` for ``e = (e_x, e_y, e_z, -1)``. The base rates
+and slopes carry the satellite's own motion and the turn of the line of
+sight.
+
+The three cases track GPS C/A signals with 10 ms integrations, 20 ms data
+bits, a tap spacing of 0.25 chip, the coherent discriminator and a
+``LOOP_DELAY`` of 1,024. Eight satellites are placed between 15 and 75
+degrees of elevation. For 0.5 s the receiver drives straight at 60 m/s while
+every channel tracks with its scalar loops. Then the first set is committed
+and the receiver enters a level turn whose acceleration rises to 2 g over
+0.3 s and stays there for the remaining 1.7 s. The clock drift is 45 m/s
+and rises by 0.4 m/s^2. The scalar loops must pull in on the straight,
+because a first dump loads no frequency rate and a 10 Hz PLL slipped cycles
+on a 100 Hz/s Doppler ramp.
+
+* Vector channels run in code-and-carrier mode with a second-order 10 Hz PLL,
+  because the prediction carries the dynamics. With the third-order loop of
+  the scalar channels, phase lock came back 7 to 33 dumps after the blockage
+  over eleven seeds (once not at all), because its frequency-rate integrator
+  also walks on the noise, and with the filter at 2 Hz or slower the vector
+  channels of ``vector_track`` lost phase lock for 12 to 106 dumps.
+* Scalar channels have a third-order 10 Hz PLL and a first-order 2 Hz DLL
+  aided by the carrier.
+* The FLL is on for its discriminator alone, with ``F0`` and ``F1`` at 0.
+  Phase lock needs 8 passes within 1/16 cycle, and code lock 20 dB-Hz.
+
+Every commit must be accepted, every vector dump after the first commit must
+use a set, and the model's prediction from each new set, 100,000 samples into
+it, must equal the host's own sweep and prediction bit for bit. The
+model's loop engine closes the loop alone, because the design has no vector
+tracking yet, so these cases check the host side and the model, not the RTL,
+and write no coverage data. The limits are those of the requirements. All
+figures below are from ``make test`` (``build/loop/<case>.result``), and each
+case took 0.2 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Limit
+     - Measured
+   * - ``vector_track``
+     - code error of every channel, 40 to 45 dB-Hz
+     - 0.05 chip
+     - 0.0161 chip
+   * - ``vector_track``
+     - dumps without phase lock
+     - 0
+     - 0
+   * - ``vector_blockage``
+     - code error of the blocked channel through 300 ms
+     - 0.1 chip
+     - 0.0087 chip (scalar 0.0916 chip)
+   * - ``vector_blockage``
+     - dumps until phase lock after the blockage
+     - 20
+     - 14 (scalar 36)
+   * - ``vector_weak``
+     - code error RMS of the 27 dB-Hz channel
+     - none
+     - 0.0127 chip (scalar 0.0302 chip)
+
+The navigation filter's velocity error was 0.16 to 0.24 m/s RMS, and the
+predicted carrier rate was within 1.8 Hz of the Doppler at every update
+sample. Runs with ``--seed`` 1 to 10 gave code errors of at most 0.019 chip
+with no dump out of phase lock in ``vector_track``, and 0.013 to 0.036 chip
+RMS in vector mode against 0.022 to 0.039 chip in scalar mode in
+``vector_weak``. In ``vector_blockage`` phase lock came back after 9 to 21
+dumps, so three of those ten seeds missed the limit by one dump. The margin
+is thin. The blocked channel's PLL integrates noise for 30 dumps and its
+frequency walks by a few hertz.
+
 Throughput and acquisition load
 -------------------------------
 

@@ -204,8 +204,7 @@ std::array<double, 4> NavFilter::least_squares(const std::vector<Measure>& m, bo
 void NavFilter::solve(double t_now, uint64_t s_sample)
 {
   // Velocity and clock drift, then the state carried to now and corrected as a second-order
-  // loop per term. Its natural frequency is kept off the PLL's, because in code-and-carrier
-  // mode a prediction error there passes into the phase error almost whole.
+  // loop per term
   std::array<double, 4> dv = least_squares(freq_, true, nullptr);
   std::vector<double> residual;
   std::array<double, 4> dp = least_squares(code_, false, &residual);
