@@ -267,7 +267,7 @@ void NavFilter::solve(double t_now, uint64_t s_sample)
   }
 }
 
-std::vector<std::pair<uint32_t, uint32_t>> NavFilter::commit_writes(uint64_t s_sample) const
+std::vector<std::pair<uint32_t, uint32_t>> NavFilter::row_writes() const
 {
   std::vector<std::pair<uint32_t, uint32_t>> w;
   for (size_t c = 0; c < channels_.size(); c++) {
@@ -277,6 +277,12 @@ std::vector<std::pair<uint32_t, uint32_t>> NavFilter::commit_writes(uint64_t s_s
                          uint32_t(r.gain[2]), uint32_t(r.gain[3])};
     for (uint32_t k = 0; k < 8; k++) w.push_back({base + 4 * k, words[k]});
   }
+  return w;
+}
+
+std::vector<std::pair<uint32_t, uint32_t>> NavFilter::commit_writes(uint64_t s_sample) const
+{
+  std::vector<std::pair<uint32_t, uint32_t>> w = row_writes();
   for (uint32_t i = 0; i < 4; i++) {
     w.push_back({0x0C50 + 4 * i, uint32_t(common_.rate[i])});
     w.push_back({0x0C60 + 4 * i, uint32_t(common_.slope[i])});

@@ -91,7 +91,8 @@ class NavFilter {
   const NavState& state() const { return state_; }
   const std::vector<GeometryRow>& rows() const { return rows_; }
   const CommonState& common() const { return common_; }
-  // Register writes of the set, rows first, in the host order of the interface
+  // Register writes of the rows alone, and of the set with its rows first
+  std::vector<std::pair<uint32_t, uint32_t>> row_writes() const;
   std::vector<std::pair<uint32_t, uint32_t>> commit_writes(uint64_t s_sample) const;
 
  private:

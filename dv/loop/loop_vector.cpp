@@ -248,6 +248,10 @@ int run(const VectorCase& vc, uint64_t seed)
     nav.add(nc);
   }
 
+  // Rows from the first fix before the starts, as the host order of the interface has it
+  nav.solve(0.0, 0);
+  for (const auto& w : nav.row_writes()) loop.write(w.first, w.second);
+
   std::vector<Trace> traces(channels);
   struct Held {
     uint64_t s;
