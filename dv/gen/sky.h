@@ -72,11 +72,9 @@ struct Range {
 // are taken at the receive time on both sides, without light time.
 class Sky {
  public:
-  Sky() = default;
   Sky(const Receiver& rx, const std::vector<Orbit>& orbits);
 
   size_t size() const { return orbits_.size(); }
-  const Receiver& receiver_start() const { return rx_; }
   const Orbit& orbit(size_t sat) const { return orbits_.at(sat); }
   void block(size_t sat, double from, double to) { orbits_.at(sat).blocked.push_back({from, to}); }
 

@@ -55,7 +55,6 @@ struct NavChannel {
   size_t satellite = 0;
   Band band;
   double spacing = 0.25; // chips, E to P
-  uint32_t coef_a = 0;   // LOOP_K word 7
 };
 
 struct NavSettings {

@@ -189,7 +189,6 @@ chb::Dump SkyChannel::next()
   err.data = data_;
   code_err_ = err.code;
   phase_err_ = err.phase;
-  visible_ = std::abs(seen) / std::max(1e-300, std::abs(geometric));
 
   chb::Dump d;
   d.channel = ch_;

@@ -88,18 +88,13 @@ class SkyChannel {
     new_code_ = code_rate;
   }
 
-  int channel() const { return ch_; }
-  size_t satellite() const { return sat_; }
-  const Band& band() const { return band_; }
-  uint64_t sample() const { return x_; }            // epoch of the last dump
-  double seconds(double n) const { return n / band_.fs; }
   double last_code_error() const { return code_err_; }   // chips, replica minus signal, mean
   double last_phase_error() const { return phase_err_; } // cycles, signal minus replica, mean
-  double last_visible() const { return visible_; }       // share of the integration with signal
   double doppler(double n) const;                        // truth at sample n, Hz
   double code_rate(double n) const;                      // truth at sample n, chips/s
 
  private:
+  double seconds(double n) const { return n / band_.fs; }
   double true_code(double n) const;
   double true_carr(double n) const;
 
@@ -118,7 +113,7 @@ class SkyChannel {
   uint32_t code_word_ = 0, new_code_ = 0;
   uint32_t dumps_ = 0, periods_ = 0;
   int data_ = 1;
-  double code_err_ = 0.0, phase_err_ = 0.0, visible_ = 1.0;
+  double code_err_ = 0.0, phase_err_ = 0.0;
 };
 
 }  // namespace loopsky

@@ -244,7 +244,6 @@ int run(const VectorCase& vc, uint64_t seed)
     nc.satellite = size_t(ch);
     nc.band = band;
     nc.spacing = kSpacing;
-    nc.coef_a = coef_a;
     nav.add(nc);
   }
 
