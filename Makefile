@@ -183,14 +183,15 @@ TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_cause
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
-# Loop engine cases, each a run of the loop harness (dv/loop) with --case <name>. The vector
-# cases close the loop through the model's engine alone until the design has vector tracking,
-# so they write no coverage data.
-LOOP_MODEL_CASES := vector_track vector_blockage vector_weak
+# Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
 LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
   jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
-  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search \
-  $(LOOP_MODEL_CASES)
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search
+
+# Vector tracking cases of the same harness. They close the loop through the model's engine
+# alone until the design has vector tracking, so they write no coverage data.
+LOOP_MODEL_CASES := vector_track vector_blockage vector_weak
+LOOP_CASES += $(LOOP_MODEL_CASES)
 
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status \
   $(sort $(foreach test,$(PLAIN_TOPS),build/tb/$(firstword $(subst ., ,$(test)))-plain/harness.status))

@@ -976,9 +976,9 @@ int main(int argc, char** argv)
     else if (arg == "--seed" && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
     else if (arg.rfind("+verilator+", 0) == 0) continue;
     else if (arg == "--list") {
+      for (const std::string& v : vector_cases()) std::printf("%s\n", v.c_str());
       for (const Case& c : kCases) std::printf("%s\n", c.name);
       std::printf("random\nreset\nsearch\nreset_search\n");
-      for (const std::string& v : vector_cases()) std::printf("%s\n", v.c_str());
       return 0;
     } else {
       std::printf("usage: tb_loop --case NAME [--dumps N] [--channels N] [--rounds N] [--seed N] [--model] | --list\n");
