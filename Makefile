@@ -189,6 +189,11 @@ LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coheren
   jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search \
   vector_random vector_wide_slope
 
+# Vector tracking cases of the same harness. They close the loop through the model's engine
+# alone until the design has vector tracking, so they write no coverage data.
+LOOP_MODEL_CASES := vector_track vector_blockage vector_weak
+LOOP_CASES += $(LOOP_MODEL_CASES)
+
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status \
   $(sort $(foreach test,$(PLAIN_TOPS),build/tb/$(firstword $(subst ., ,$(test)))-plain/harness.status))
 RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
@@ -196,10 +201,10 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
-  build/top/itf_latency_builds.result
+  build/gen/test_geometry.result build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
-  format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
+  format run-model run-geometry run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -430,14 +435,14 @@ itf-blank-saturation: build/tb_itf_saturate/tb
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
 LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
-LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp dv/gen/sky.cpp
 LOOP_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
+build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)/obj
 	@{ $(VERILATOR) --cc --exe -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
 	    --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
-	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/gen \
+	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop -I$(CURDIR)/dv/gen" --Mdir $(@D)/gen \
 	    -o ../tb_loop $(addprefix $(CURDIR)/,$(LOOP_SRCS)) \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
@@ -469,14 +474,14 @@ build/loop/%.result: FORCE | build/loop/harness.status
 
 # MODEL SELF-TEST
 # The model's sources are compiled once for both self-tests.
-MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp))
+MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp dv/gen/sky.cpp))
 MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra
 
 build/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
-build/model/obj/siggen.o: dv/gen/siggen.cpp $(wildcard dv/model/*.h dv/gen/*.h)
+build/model/obj/%.o: dv/gen/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
@@ -493,6 +498,22 @@ run-model: build/model/test_model
 build/model/test_model.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The trajectory mode of the generator against differences of its own truth, in about a second.
+build/gen/test_geometry: dv/gen/test_geometry.cpp dv/gen/sky.cpp dv/gen/siggen.cpp $(wildcard dv/gen/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) -o $@ $(filter %.cpp,$^)
+
+run-geometry: build/gen/test_geometry
+	@$< > build/gen/run.log 2>&1 \
+	  && tail -n 1 build/gen/run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/gen/run.log; echo "geometry: FAIL (build/gen/run.log)"; exit 1; }
+	@echo "geometry: PASS"
+
+build/gen/test_geometry.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-geometry > $(@D)/test_geometry.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
@@ -680,10 +701,10 @@ $(GATE_CELLS): syn/asap7.mk
 # the runs of make test write, with the exclusions of dv/coverage/exclusions.tsv. A top-level
 # run counts for its own build, a unit or loop harness run for both.
 COVERAGE_UNIT_DATA := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.dat) \
-  $(foreach case,$(LOOP_CASES),build/loop/$(case).dat)
+  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).dat)
 coverage_tops = $(foreach test,$(filter-out $(PLAIN_TOPS),$(filter $(1).%,$(TOP_TESTS))),build/top/$(test).dat)
 COVERAGE_RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
-  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
+  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result)
 
 # The wide stream's cover points cannot be reached in the minimal build, which has none.

@@ -16,6 +16,7 @@
 #include "chb_loop.h"
 #include "loop_chan.h"
 #include "loop_sky.h"
+#include "loop_vector.h"
 
 #ifndef LOOP_MODEL_ONLY
 #include "Vtb_loop.h"
@@ -1861,6 +1862,7 @@ int main(int argc, char** argv)
     else if (arg == "--seed" && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
     else if (arg.rfind("+verilator+", 0) == 0) continue;
     else if (arg == "--list") {
+      for (const std::string& v : vector_cases()) std::printf("%s\n", v.c_str());
       for (const Case& c : kCases) std::printf("%s\n", c.name);
       std::printf("random\nreset\nsearch\nreset_search\nvector_random\nvector_wide_slope\n");
       return 0;
@@ -1869,6 +1871,7 @@ int main(int argc, char** argv)
       return 2;
     }
   }
+  if (is_vector_case(name)) return run_vector_case(name, seed);
   if (name == "reset") {
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {
