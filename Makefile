@@ -187,12 +187,7 @@ TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
 LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
   jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
   jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search \
-  vector_random vector_wide_slope
-
-# Vector tracking cases of the same harness. They close the loop through the model's engine
-# alone until the design has vector tracking, so they write no coverage data.
-LOOP_MODEL_CASES := vector_track vector_blockage vector_weak
-LOOP_CASES += $(LOOP_MODEL_CASES)
+  vector_random vector_wide_slope vector_track vector_blockage vector_weak
 
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status \
   $(sort $(foreach test,$(PLAIN_TOPS),build/tb/$(firstword $(subst ., ,$(test)))-plain/harness.status))
@@ -701,10 +696,10 @@ $(GATE_CELLS): syn/asap7.mk
 # the runs of make test write, with the exclusions of dv/coverage/exclusions.tsv. A top-level
 # run counts for its own build, a unit or loop harness run for both.
 COVERAGE_UNIT_DATA := $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.dat) \
-  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).dat)
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).dat)
 coverage_tops = $(foreach test,$(filter-out $(PLAIN_TOPS),$(filter $(1).%,$(TOP_TESTS))),build/top/$(test).dat)
 COVERAGE_RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
-  $(foreach case,$(filter-out $(LOOP_MODEL_CASES),$(LOOP_CASES)),build/loop/$(case).result) \
+  $(foreach case,$(LOOP_CASES),build/loop/$(case).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result)
 
 # The wide stream's cover points cannot be reached in the minimal build, which has none.

@@ -15,6 +15,7 @@
 
 #include "chb_loop.h"
 #include "loop_chan.h"
+#include "loop_engine.h"
 #include "loop_sky.h"
 #include "loop_vector.h"
 
@@ -106,88 +107,6 @@ double theory(const Case& c)
 
 // ENGINES
 // The loop closes through the design, or through the model alone.
-struct Arm {
-  int chan;
-  uint32_t op;
-  uint64_t idx;
-  int32_t carr_rate;
-  uint32_t code_rate;
-  bool set_int, restart;
-  uint32_t int_len, gen;
-};
-
-// What the rest of the block shows the engine beside the dumps
-struct Block {
-  std::array<uint32_t, 64> vec_mode{};
-  std::array<uint32_t, 64> gen{};
-  std::array<bool, 64> wide{};
-  bool time_valid = false;
-  uint64_t time_now = 0;
-  bool progress_vld = false;
-  uint64_t progress_min = 0;  // wide samples
-};
-
-class Engine {
- public:
-  virtual ~Engine() = default;
-  virtual void write(uint32_t addr, uint32_t value) = 0;
-  virtual uint32_t read(uint32_t addr) = 0;
-  // Offers every dump, returns the arms and records of all of them
-  void run(const std::vector<chb::Dump>& dumps, std::vector<Arm>& arms, std::vector<std::vector<uint64_t>>& records)
-  {
-    offer(dumps);
-    finish(dumps.size(), dumps.size(), arms, records);
-  }
-  // Offers dumps and returns once all have entered the engine
-  virtual void offer(const std::vector<chb::Dump>& dumps) = 0;
-  // Waits for that many arms and records in all since the last finish
-  virtual void finish(size_t arms_wanted, size_t records_wanted, std::vector<Arm>& arms,
-                      std::vector<std::vector<uint64_t>>& records) = 0;
-  virtual uint64_t cycles() const { return 0; }
-  virtual void set_delay(uint32_t samples) = 0;
-  virtual void set_block(const Block& block) { block_ = block; }
-  const Block& block() const { return block_; }
-  // One cycle of i_break
-  virtual void stream_break() = 0;
-  // Record port held back while set
-  virtual void hold_records(bool hold) { (void)hold; }
-  // Core reset of the engine
-  virtual void reset() = 0;
-  // Cycles with no dump and no register access
-  virtual void idle(uint64_t cycles) { (void)cycles; }
-  // Outcome code the judge gives each arm (0 accepted)
-  virtual void set_refusals(std::function<uint32_t(const Arm&)> refuse) { refuse_ = std::move(refuse); }
-  // Code RAM word and CH_SEC.base, which the secondary-code search reads
-  virtual void write_code(uint32_t word, uint32_t value) { cram_[word & 8191] = value; }
-  virtual void set_sec_base(int ch, uint32_t base) { sec_base_[ch & 63] = base & 8191; }
-
-  uint32_t code_word(uint32_t word) const { return cram_[word & 8191]; }
-  uint32_t sec_base(int ch) const { return sec_base_[ch & 63]; }
-  // Pulses of o_irq_vec_refused and o_irq_vec_stale so far
-  uint64_t vec_refused_pulses = 0;
-  uint64_t vec_stale_pulses = 0;
-
- protected:
-  std::function<uint32_t(const Arm&)> refuse_;
-  std::vector<uint32_t> cram_ = std::vector<uint32_t>(8192, 0);
-  std::array<uint32_t, 64> sec_base_{};
-  Block block_;
-};
-
-// The retirement rule at the engine's ports: each set but the newest retires
-// once the progress minimum is past twice the S of the set after it, or no
-// channel is busy.
-void retire(chb::LoopEngine& model, const Block& block)
-{
-  const auto& sets = model.vec_sets();
-  for (size_t k = 0; k + 1 < sets.size(); k++) {
-    if (sets[k].retired) continue;
-    uint64_t later = (2 * sets[k + 1].s) & chb::kIndexMask;
-    if (block.progress_vld && !chb::index_later(block.progress_min, later)) break;
-    model.vec_retire();
-  }
-}
-
 class ModelEngine : public Engine {
  public:
   chb::LoopEngine engine;
@@ -1871,7 +1790,17 @@ int main(int argc, char** argv)
       return 2;
     }
   }
-  if (is_vector_case(name)) return run_vector_case(name, seed);
+  if (is_vector_case(name)) {
+#ifndef LOOP_MODEL_ONLY
+    if (!model_only) {
+      start_random(argc, argv, seed);
+      RtlEngine engine;
+      return run_vector_case(name, engine, seed);
+    }
+#endif
+    ModelEngine engine;
+    return run_vector_case(name, engine, seed);
+  }
   if (name == "reset") {
 #ifndef LOOP_MODEL_ONLY
     if (!model_only) {

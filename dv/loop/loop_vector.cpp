@@ -8,6 +8,7 @@
 #include <random>
 
 #include "chb_loop.h"
+#include "loop_engine.h"
 #include "loop_nav.h"
 #include "loop_sky.h"
 #include "sky.h"
@@ -123,43 +124,68 @@ int relock_dumps(const Trace& trace, double end)
   return -1;
 }
 
-// ENGINE
-// The model's loop engine closes the loop. It takes each commit with the outcome the
-// interface allows at the host's TIME_NOW, the sweep ends before the next dump, and sets
-// retire once every channel has passed the next set's S.
-class ModelLoop {
+// SETS
+// The host waits for each sweep to end and for the design to free its retired sets, so that
+// the model takes every set at the same point of the dump stream.
+class SetKeeper {
  public:
-  chb::LoopEngine engine;
+  SetKeeper(Engine& engine, chb::LoopEngine& model) : engine_(engine), model_(model) {}
 
-  void write(uint32_t addr, uint32_t value) { engine.write(addr, value); }
-  uint32_t read(uint32_t addr) const { return engine.read(addr); }
+  unsigned errors = 0;
 
-  uint32_t commit(uint64_t s, uint64_t now)
+  void sync(const Block& block)
+  {
+    uint32_t status = 0;
+    for (int k = 0; k < 100; k++) {
+      status = engine_.read(0x0C40);
+      if (!(status & 8)) break;
+      engine_.idle(20);
+    }
+    if (status & 8) error("VEC_STATUS.busy set long after the last commit");
+    model_.vec_sweep_done();
+    retire(model_, block);
+    uint32_t held = 0;
+    for (const chb::VecSet& set : model_.vec_sets()) held += !set.retired;
+    for (int k = 0; k < 100 && (status & 7) != held; k++) {
+      engine_.idle(20);
+      status = engine_.read(0x0C40);
+    }
+    if (!model_.vec_free(status & 7) || (status & 7) != held) {
+      error("VEC_STATUS.held differs from the sets the model holds once the retired are freed");
+      model_.vec_free(held);
+    }
+  }
+
+  // Writes S, judges the commit in the model with the outcome the design gives, and returns it
+  uint32_t commit(uint64_t s, const Block& block)
   {
     chb::VecCommitContext ctx;
-    ctx.time_now_min = ctx.time_now_max = now & chb::kIndexMask;
-    ctx.generation.fill(1);
-    uint32_t allowed = engine.vec_allowed(s, ctx);
-    uint32_t outcome = 0;
-    while (!((allowed >> outcome) & 1)) outcome++;
-    engine.vec_commit(s, ctx, outcome);
-    engine.vec_sweep_done();
-    return (engine.read(0x0C40) >> 4) & 15;
+    ctx.time_valid = block.time_valid;
+    ctx.time_now_min = ctx.time_now_max = block.time_now & chb::kIndexMask;
+    for (int ch = 0; ch < 64; ch++) ctx.generation[ch] = block.gen[ch];
+    for (uint32_t addr : {0x0C48u, 0x0C4Cu}) {
+      uint32_t value = addr == 0x0C48 ? uint32_t(s) : uint32_t((s >> 32) & 0xFFFF);
+      engine_.write(addr, value);
+      model_.write(addr, value);
+    }
+    uint32_t seen = engine_.read(0x0C40) >> 4;
+    if (!model_.vec_commit(s & chb::kIndexMask, ctx, seen)) error("commit outcome not allowed by the model");
+    sync(block);
+    return seen;
   }
 
-  void retire(uint64_t progress)
+ private:
+  void error(const char* what)
   {
-    const auto& sets = engine.vec_sets();
-    size_t held = 0;
-    for (size_t k = 0; k < sets.size(); k++) held += !sets[k].retired;
-    for (size_t k = 0; k + 1 < sets.size(); k++)
-      if (!sets[k].retired && chb::index_diff(progress, sets[k + 1].s) >= 0 && engine.vec_retire()) held--;
-    engine.vec_free(uint32_t(held));
+    if (errors++ < 4) std::printf("%s\n", what);
   }
+
+  Engine& engine_;
+  chb::LoopEngine& model_;
 };
 
 // RUN
-int run(const VectorCase& vc, uint64_t seed)
+int run(const VectorCase& vc, Engine& engine, uint64_t seed)
 {
   std::clock_t cpu_start = std::clock();
   const Band band;
@@ -173,8 +199,13 @@ int run(const VectorCase& vc, uint64_t seed)
   // the carrier. Scalar channels have a third-order 10 Hz PLL. Vector channels have a
   // second-order one, because the prediction carries the dynamics, and a third order's rate
   // integrator walks further on noise while a signal is blocked.
-  ModelLoop loop;
-  loop.engine.set_delay(kDelay);
+  chb::LoopEngine model;
+  model.set_delay(kDelay);
+  engine.set_delay(kDelay);
+  auto both = [&](uint32_t addr, uint32_t value) {
+    engine.write(addr, value);
+    model.write(addr, value);
+  };
   struct Settings {
     uint32_t cfg;
     std::array<uint32_t, 8> k;
@@ -199,8 +230,8 @@ int run(const VectorCase& vc, uint64_t seed)
   const Settings scalar_loops = settings_for(3, kPllHz);
   const Settings vector_loops = settings_for(2, kPllHz);
   // Phase lock after 8 passes of 1/16 cycle, code lock above 20 dB-Hz
-  loop.write(0x0C00, 0x1000u | (8u << 16) | (16u << 24));
-  loop.write(0x0C04, (5u << 16) | (20u << 8));
+  both(0x0C00, 0x1000u | (8u << 16) | (16u << 24));
+  both(0x0C04, (5u << 16) | (20u << 8));
 
   const double first_set = kLeadIn;
   const double end = kLeadIn + kVectorRun;
@@ -210,6 +241,7 @@ int run(const VectorCase& vc, uint64_t seed)
   std::uniform_real_distribution<double> uni(-1.0, 1.0);
   std::vector<SkyChannel> chans;
   std::vector<size_t> sat_of;
+  Block block;
   int channels = kSatellites + (vc.twin >= 0 ? 1 : 0);
   for (int ch = 0; ch < channels; ch++) {
     size_t sat = ch < kSatellites ? size_t(ch) : size_t(vc.twin);
@@ -224,10 +256,15 @@ int run(const VectorCase& vc, uint64_t seed)
     chans.emplace_back(ch, sky, sat, stats, band, start, kIntLen, kDelay, seed * 1000003ull + uint64_t(ch));
     sat_of.push_back(sat);
     const Settings& st = ch < kSatellites ? vector_loops : scalar_loops;
-    loop.write(0x0800 + 0x10 * ch, st.cfg);
-    for (int w = 0; w < 8; w++) loop.write(0x1000 + 0x20 * ch + 4 * w, st.k[w]);
-    loop.engine.set_vec_mode(ch, ch < kSatellites ? 2 : 0);
+    both(0x0800 + 0x10 * ch, st.cfg);
+    for (int w = 0; w < 8; w++) both(0x1000 + 0x20 * ch + 4 * w, st.k[w]);
+    block.vec_mode[ch] = ch < kSatellites ? 2 : 0;
+    block.gen[ch] = 1;
+    model.set_vec_mode(ch, block.vec_mode[ch]);
   }
+  block.time_valid = true;
+  block.progress_vld = true;
+  engine.set_block(block);
 
   // The filter starts from a scalar fix with a few metres and a few tenths of m/s of error
   NavState start;
@@ -249,7 +286,8 @@ int run(const VectorCase& vc, uint64_t seed)
 
   // Rows from the first fix before the starts, as the host order of the interface has it
   nav.solve(0.0, 0);
-  for (const auto& w : nav.row_writes()) loop.write(w.first, w.second);
+  for (const auto& w : nav.row_writes()) both(w.first, w.second);
+  SetKeeper sets(engine, model);
 
   std::vector<Trace> traces(channels);
   struct Held {
@@ -258,7 +296,7 @@ int run(const VectorCase& vc, uint64_t seed)
     CommonState common;
   };
   std::vector<Held> held;
-  unsigned refused = 0, mismatches = 0, commits = 0, losses = 0;
+  unsigned refused = 0, mismatches = 0, commits = 0, losses = 0, differences = 0;
   double pred2 = 0.0, pred_max = 0.0, vel2 = 0.0;
   uint64_t pred_count = 0, vel_count = 0;
   double next_solve = 0.02;
@@ -272,11 +310,39 @@ int run(const VectorCase& vc, uint64_t seed)
     }
     if (double(newest) / band.fs >= end) break;
 
+    std::vector<Arm> arms;
+    std::vector<std::vector<uint64_t>> records;
+    engine.run(dumps, arms, records);
+    if (arms.size() != dumps.size() || records.size() != dumps.size()) {
+      std::printf("FAIL: %zu arms and %zu records for %zu dumps\n", arms.size(), records.size(), dumps.size());
+      return 1;
+    }
     for (int ch = 0; ch < channels; ch++) {
       const chb::Dump& d = dumps[ch];
-      chb::LoopRecord rec = loop.engine.process(d);
-      std::vector<uint64_t> words = chb::loop_record(rec, 0);
-      chans[ch].arm(rec.carr_rate, rec.code_rate);
+      chb::LoopRecord rec = model.process(d);
+      std::vector<uint64_t> want = chb::loop_record(rec, 0);
+      const std::vector<uint64_t>& words = records[ch];
+      const Arm& a = arms[ch];
+
+      // Arm and record against the model, the ring sequence left out
+      bool same = a.chan == rec.channel && a.op == 3 && a.idx == rec.update_sample && a.carr_rate == rec.carr_rate &&
+                  a.code_rate == rec.code_rate && !a.set_int && !a.restart && a.gen == rec.generation &&
+                  words.size() == 4;
+      for (size_t w = 0; same && w < 4; w++) {
+        uint64_t mask = w == 0 ? ~(0xFFFFull << 32) : ~0ull;
+        same = (words[w] & mask) == (want[w] & mask);
+      }
+      if (!same && differences++ < 8) {
+        std::printf("channel %d at %llu: arm ch %d at %llu rates %d %u, model %llu rates %d %u\n", ch,
+                    (unsigned long long)d.epoch_sample, a.chan, (unsigned long long)a.idx, a.carr_rate, a.code_rate,
+                    (unsigned long long)rec.update_sample, rec.carr_rate, rec.code_rate);
+        for (size_t w = 0; w < words.size() && w < 4; w++)
+          std::printf("  record word %zu 0x%016llx, model 0x%016llx\n", w, (unsigned long long)words[w],
+                      (unsigned long long)want[w]);
+      }
+
+      // The loop closes through what the engine armed
+      chans[a.chan & 63].arm(a.carr_rate, a.code_rate);
       losses += rec.lock_lost;
       if (ch < kSatellites) nav.take(d, words);
       LoopFields f = decode_loop(words);
@@ -297,7 +363,9 @@ int run(const VectorCase& vc, uint64_t seed)
         }
       }
     }
-    loop.retire(progress);
+    block.progress_min = (2 * progress) & chb::kIndexMask;
+    engine.set_block(block);
+    sets.sync(block);
 
     // A solution and a set every period, with S a few milliseconds past the newest dump
     double now = double(newest) / band.fs;
@@ -309,8 +377,11 @@ int run(const VectorCase& vc, uint64_t seed)
         chb::gen::Vec3 dv = nav.state().velocity - sky->receiver(now).velocity;
         vel2 += chb::gen::dot(dv, dv);
         vel_count++;
-        for (const auto& w : nav.commit_writes(s)) loop.write(w.first, w.second);
-        uint32_t result = loop.commit(s, newest + uint64_t(kLatency * band.fs));
+        for (const auto& w : nav.commit_writes(s))
+          if (w.first != 0x0C48 && w.first != 0x0C4C) both(w.first, w.second);
+        block.time_now = newest + uint64_t(kLatency * band.fs);
+        engine.set_block(block);
+        uint32_t result = sets.commit(s, block);
         commits++;
         if (result != 0) {
           if (refused++ < 4) std::printf("commit at %llu refused with %u\n", (unsigned long long)s, result);
@@ -320,11 +391,11 @@ int run(const VectorCase& vc, uint64_t seed)
           // The model's prediction from the new set against the host's own arithmetic
           uint64_t y = s + 100000;
           for (int ch = 0; ch < kSatellites; ch++) {
-            chb::VecPrediction model = loop.engine.vec_predict(ch, 1, 0, y);
+            chb::VecPrediction expect = model.vec_predict(ch, 1, 0, y);
             auto mine = predict(nav.rows()[ch], nav.common(), coef_a, y, s);
-            if ((!model.usable || model.carr != mine.first || model.code != mine.second) && mismatches++ < 4)
-              std::printf("channel %d: model predicts %lld %lld, host %lld %lld\n", ch, (long long)model.carr,
-                          (long long)model.code, (long long)mine.first, (long long)mine.second);
+            if ((!expect.usable || expect.carr != mine.first || expect.code != mine.second) && mismatches++ < 4)
+              std::printf("channel %d: model predicts %lld %lld, host %lld %lld\n", ch, (long long)expect.carr,
+                          (long long)expect.code, (long long)mine.first, (long long)mine.second);
           }
         }
       }
@@ -333,10 +404,10 @@ int run(const VectorCase& vc, uint64_t seed)
 
   // FIGURES
   double cpu = double(std::clock() - cpu_start) / CLOCKS_PER_SEC;
-  std::printf("%s: loop closed through the model's loop engine alone, %d channels, %.1f s scalar then %.1f s "
-              "vector\n",
-              vc.name, channels, kLeadIn, kVectorRun);
-  bool pass = refused == 0 && mismatches == 0 && commits > 0;
+  std::printf("%s: loop closed through the %s, %d channels, %.1f s scalar then %.1f s vector, %llu engine cycles\n",
+              vc.name, engine.cycles() ? "design" : "model's loop engine", channels, kLeadIn, kVectorRun,
+              (unsigned long long)engine.cycles());
+  bool pass = refused == 0 && mismatches == 0 && commits > 0 && differences == 0 && sets.errors == 0;
   double worst_code = 0.0;
   int unlocked = 0;
   for (int ch = 0; ch < channels; ch++) {
@@ -355,8 +426,9 @@ int run(const VectorCase& vc, uint64_t seed)
               "max %.3f Hz over %llu vector updates\n",
               vel_count ? std::sqrt(vel2 / vel_count) : 0.0, pred_count ? std::sqrt(pred2 / pred_count) : 0.0, pred_max,
               (unsigned long long)pred_count);
-  std::printf("  %u commits, %u refused, %u predictions unlike the host's arithmetic, %u lock losses\n", commits,
-              refused, mismatches, losses);
+  std::printf("  %u commits, %u refused, %u predictions unlike the host's arithmetic, %u lock losses, %u arms or "
+              "records unlike the model, %u set mismatches\n",
+              commits, refused, mismatches, losses, differences, sets.errors);
 
   if (vc.blocked < 0 && vc.weak_cn0 == 0.0) {
     bool ok = worst_code <= kTrackCode && unlocked == 0;
@@ -406,10 +478,10 @@ bool is_vector_case(const std::string& name)
   return false;
 }
 
-int run_vector_case(const std::string& name, uint64_t seed)
+int run_vector_case(const std::string& name, Engine& engine, uint64_t seed)
 {
   for (const VectorCase& c : kVectorCases)
-    if (name == c.name) return run(c, seed);
+    if (name == c.name) return run(c, engine, seed);
   return 2;
 }
 
