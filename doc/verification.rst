@@ -790,14 +790,25 @@ on a 100 Hz/s Doppler ramp.
 * The FLL is on for its discriminator alone, with ``F0`` and ``F1`` at 0.
   Phase lock needs 8 passes within 1/16 cycle, and code lock 20 dB-Hz.
 
+The loop closes through the design's loop engine, driven at its ports as in
+the jitter cases. The vector channels are in mode 2 with generation 1, the
+progress minimum is twice the oldest epoch sample of the last round of dumps,
+and ``TIME_NOW`` is 0.5 ms past the newest dump at each commit. Every arm and
+loop record is compared word for word with the model, and the channel's NCOs
+take the rates that the design armed. After each commit and each round the
+host polls ``VEC_STATUS`` until the sweep has ended and ``held`` equals the
+model's count with its retired sets freed, so the model takes each set at the
+same point of the dump stream as the design.
+
 Every commit must be accepted, every vector dump after the first commit must
-use a set, and the model's prediction from each new set, 100,000 samples into
-it, must equal the host's own sweep and prediction bit for bit. The
-model's loop engine closes the loop alone, because the design has no vector
-tracking yet, so these cases check the host side and the model, not the RTL,
-and write no coverage data. The limits are those of the requirements. All
-figures below are from ``make test`` (``build/loop/<case>.result``), and each
-case took 0.2 s of CPU time.
+use a set, no arm or record may differ from the model, and the model's
+prediction from each new set, 100,000 samples into it, must equal the host's
+own sweep and prediction bit for bit. The limits are those of the
+requirements. All figures below are from ``make test``
+(``build/loop/<case>.result``) with the default seed. Each case runs about
+175,000 engine cycles, and in four runs on a machine loaded with other work
+each took 2.5 to 5.8 s of CPU time. With ``--model`` the model's engine closes
+the loop instead and gives the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -829,13 +840,28 @@ case took 0.2 s of CPU time.
 
 The navigation filter's velocity error was 0.16 to 0.24 m/s RMS, and the
 predicted carrier rate was within 1.8 Hz of the Doppler at every update
-sample. Runs with ``--seed`` 1 to 10 gave code errors of at most 0.019 chip
-with no dump out of phase lock in ``vector_track``, and 0.013 to 0.036 chip
-RMS in vector mode against 0.022 to 0.039 chip in scalar mode in
-``vector_weak``. In ``vector_blockage`` phase lock came back after 9 to 21
-dumps, so three of those ten seeds missed the limit by one dump. The margin
-is thin. The blocked channel's PLL integrates noise for 30 dumps and its
-frequency walks by a few hertz.
+sample. Runs on the design with ``--seed`` 1 to 10 gave no arm or record
+unlike the model, code errors of at most 0.019 chip with no dump out of phase
+lock in ``vector_track``, and 0.013 to 0.036 chip RMS in vector mode against
+0.022 to 0.039 chip in scalar mode in ``vector_weak``. In ``vector_blockage``
+phase lock came back after 9 to 21 dumps, so three of those ten seeds (8, 9
+and 10) missed the limit by one dump. The margin is thin. The blocked
+channel's PLL integrates noise for 30 dumps and its frequency walks by a few
+hertz.
+
+With a third-order PLL, code-and-carrier mode counts the Doppler rate twice
+at the entry. The rebase moves ``F`` to the residual but leaves ``G3`` at the
+scalar loop's frequency rate, and the prediction's slope carries the same
+rate. The cases enter vector tracking on the straight, where the Doppler rate
+is 2 to 3 Hz/s, and there a third-order loop showed no transient. We also
+entered at 2 g with the third-order loop (turn from 0.25 s, first set at
+1.0 s, default seed, not part of the tree). The phase error then peaked at
+0.04 to 0.49 cycle within 0.4 s of the entry, in step with each satellite's
+Doppler rate of 12 to 94 Hz/s, and the vector channels were out of phase lock
+for 368 dumps over the run. With ``G3`` cleared at the entry (by marking that
+dump ``first``) the peaks stayed at 0.02 to 0.08 cycle, as before the entry.
+Clearing ``G3`` in the rebase would be a change to the specification, and
+until then vector channels are given a second-order PLL.
 
 Throughput and acquisition load
 -------------------------------
