@@ -36,6 +36,7 @@ module tb;
   logic      [NUM_CHAN-1:0] chan_idle;
   logic                    has_loop;
   logic      [NUM_CHAN-1:0] owner;
+  vec_mode_t [NUM_CHAN-1:0] vec_mode;
   chan_evt_t               cfg_ignored;
   chan_evt_t               pf;
   logic                    prime_vld;
@@ -61,6 +62,7 @@ module tb;
       .i_chan_idle   (chan_idle),
       .i_has_loop    (has_loop),
       .o_owner       (owner),
+      .o_vec_mode    (vec_mode),
       .o_cfg_ignored (cfg_ignored),
       .i_pf          (pf),
       .i_prime_vld   (prime_vld),
@@ -616,7 +618,7 @@ module tb;
   // Register model: what a write leaves in the register.
   function automatic logic [31:0] reg_value(input int index, input logic [31:0] wdata);
     case (index)
-      0: return {2'd0, wdata[29:16], 12'd0, wdata[3] && has_loop, wdata[2:0]};
+      0: return {2'd0, wdata[29:16], 10'd0, has_loop ? wdata[5:3] : 3'd0, wdata[2:0]};
       1, 2, 3: return wdata & 32'h3FFF_3FFF;
       4, 5: return wdata & 32'h0000_1FFF;
       default: begin
@@ -1021,6 +1023,29 @@ module tb;
     end
     reg_write_check(9, 0, 32'h8);
     reg_write_check(9, 0, 32'h0);
+
+    // vector mode with and without the loop engine
+    reg_write_check(11, 0, 32'h38);
+    if (vec_mode[11] != 2'd3 || vec_mode[10] != 2'd0) begin
+      fail("vector mode not exported");
+    end
+    reg_write_check(11, 0, 32'h18);
+    if (vec_mode[11] != 2'd1) begin
+      fail("vector mode not rewritten");
+    end
+    has_loop = 1'b0;
+    @(negedge clk);
+    if (vec_mode != '0) begin
+      fail("vector mode exported without the loop engine");
+    end
+    host_read_check(ch_addr(11, 0), 32'h0);
+    reg_write_check(11, 0, 32'h20);
+    has_loop = 1'b1;
+    @(negedge clk);
+    if (vec_mode != '0) begin
+      fail("vector mode kept from a write without the loop engine");
+    end
+    reg_write_check(11, 0, 32'h0);
 
     // every field of a few channels
     for (int n = 0; n < 6; n++) begin

@@ -660,7 +660,7 @@ module tb;
     logic [31:0] status;
     expect_reg(REG_ID, CHB_ID);
     expect_reg(REG_VERSION, CHB_VERSION);
-    expect_reg(REG_BUILD, {16'h0, 8'd64, 2'b00, 1'b1, 1'b1, 1'b1, 1'b1, 2'd2});
+    expect_reg(REG_BUILD, {16'h0, 8'd64, 2'b01, 1'b1, 1'b1, 1'b1, 1'b1, 2'd2});
     expect_reg(REG_CTRL, 0);
     axil_write(REG_CTRL, 32'hFFFF_FFFF);
     expect_reg(REG_CTRL, 1);
