@@ -199,6 +199,7 @@ void Bench::bring_up(unsigned trk_log2, unsigned meas_log2)
                 CHB_FIELD_GET(build, CHB_BUILD_NUM_CHAN_SHIFT, CHB_BUILD_NUM_CHAN_MASK) == 64 &&
                 bool(build & CHB_BUILD_HAS_ITF) == (NUM_STREAMS == 2) &&
                 bool(build & CHB_BUILD_HAS_LOOP) == (NUM_STREAMS == 2) &&
+                bool(build & CHB_BUILD_HAS_VEC) == (NUM_STREAMS == 2) &&
                 bool(build & wide_reg::kBuildHasWide) == HAS_WIDE,
             strf("BUILD 0x%08x does not match the build", build));
   env.setup_rings(trk_log2, meas_log2);
@@ -211,6 +212,7 @@ void Bench::config_channel(int ch, const chb::ChannelConfig& cfg)
   env.wr(chb_ch_reg(ch, CHB_CH_CFG), cfg.mode | (cfg.sec_en ? CHB_CH_CFG_SEC_EN : 0) |
                                          (cfg.boc_en ? CHB_CH_CFG_BOC_EN : 0) |
                                          (cfg.owner ? CHB_CH_CFG_OWNER_LOOP : 0) |
+                                         ((cfg.vec & CHB_CH_CFG_VEC_MASK) << CHB_CH_CFG_VEC_SHIFT) |
                                          ((cfg.short_cycle & CHB_CH_CFG_SHORT_MASK) << CHB_CH_CFG_SHORT_SHIFT));
   env.wr(chb_ch_reg(ch, CHB_CH_G1), cfg.g1_fb | (cfg.g1_init << CHB_CH_LFSR_INIT_SHIFT));
   env.wr(chb_ch_reg(ch, CHB_CH_G2), cfg.g2_fb | (cfg.g2_init << CHB_CH_LFSR_INIT_SHIFT));
@@ -926,14 +928,97 @@ void Bench::note_core_reset()
 {
   // The model has no entry point for a core reset, which returns every
   // generation, configuration and epoch setting to its reset value, so it is
-  // rebuilt in place. Dumps still unmatched are checked first; the rings were
+  // rebuilt in place. LOOP_K and the geometry table survive the reset and are
+  // carried over. Dumps still unmatched are checked first; the rings were
   // drained before the reset.
   env.trk().forget();
   env.meas().forget();
   note_break();
+  std::array<std::array<uint32_t, 8>, chb::kChannels> coef;
+  std::array<chb::VecGeometry, chb::kChannels> geometry;
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    coef[ch] = model.loop().regs(ch).coef;
+    geometry[ch] = model.loop().geometry(ch);
+  }
   model.~Model();
   new (&model) chb::Model(build_config());
+  for (int ch = 0; ch < chb::kChannels; ch++) {
+    model.loop().regs(ch).coef = coef[ch];
+    for (uint32_t k = 0; k < 8; k++) model.loop().write(chb_vec_geom(ch, k), geometry[ch].word(k));
+  }
+  loop_delay_ = CHB_LOOP_DELAY_RESET;
+  model.loop().set_delay(loop_delay_);
   cmd_shadow_.clear();
+}
+
+// VECTOR TRACKING
+
+void Bench::catch_up()
+{
+  uint64_t lag = lag_;
+  lag_ = 0;
+  sync();
+  lag_ = lag;
+}
+
+uint32_t Bench::vec_observe()
+{
+  uint32_t status = env.rd(CHB_VEC_STATUS);
+  vec_narrow(status & CHB_VEC_STATUS_HELD_MASK, (status & CHB_VEC_STATUS_BUSY) != 0);
+  return status;
+}
+
+void Bench::vec_narrow(uint32_t held, bool busy)
+{
+  chb::LoopEngine& loop = model.loop();
+  if (!busy) loop.vec_sweep_done();
+  if (held >= loop.vec_sets().size()) return;
+
+  // A set is freed only after every dump that needs it has been finished, so
+  // the model processes the samples taken so far before it lets the set go.
+  catch_up();
+  size_t retired = 0;
+  for (const chb::VecSet& set : loop.vec_sets()) retired += set.retired;
+  while (retired < loop.vec_sets().size() - held && loop.vec_retire()) retired++;
+  env.check(loop.vec_free(held), strf("VEC_STATUS.held %u with %zu sets in the model that cannot be freed", held,
+                                      loop.vec_sets().size()));
+}
+
+uint32_t Bench::vec_commit(uint64_t s, uint32_t expected)
+{
+  vec_observe();
+  uint64_t index = env.index_of(s);
+  bool valid = (env.rd(CHB_STATUS) & CHB_STATUS_TIME_VALID) != 0;
+  uint64_t before = env.now_index();
+  env.wr(CHB_VEC_COMMIT_LO, uint32_t(index));
+  env.wr(CHB_VEC_COMMIT_HI, uint32_t(index >> 32) & CHB_VEC_COMMIT_HI_MASK);
+  uint64_t after = env.now_index();
+  uint32_t status = env.rd(CHB_VEC_STATUS);
+  uint32_t outcome = (status >> CHB_VEC_STATUS_RESULT_SHIFT) & CHB_VEC_STATUS_RESULT_MASK;
+  model.loop().write(CHB_VEC_COMMIT_LO, uint32_t(s));
+  model.loop().write(CHB_VEC_COMMIT_HI, uint32_t(s >> 32));
+
+  chb::VecCommitContext ctx = model.vec_context(before, after, valid);
+  if (!model.loop().vec_commit(s, ctx, outcome)) {
+    // A set may have been freed between the read of VEC_STATUS and the commit
+    uint32_t held = status & CHB_VEC_STATUS_HELD_MASK;
+    vec_narrow(outcome == chb::kVecAccepted && held > 0 ? held - 1 : held, true);
+    env.check(model.loop().vec_commit(s, ctx, outcome),
+              strf("commit at %llu: outcome %u not allowed (mask 0x%x, VEC_STATUS 0x%08x)", (unsigned long long)s,
+                   outcome, model.loop().vec_allowed(s, ctx), status));
+  }
+  if (expected <= chb::kVecBusy)
+    env.check(outcome == expected,
+              strf("commit at %llu: outcome %u, expected %u", (unsigned long long)s, outcome, expected));
+  vec_narrow(status & CHB_VEC_STATUS_HELD_MASK, (status & CHB_VEC_STATUS_BUSY) != 0);
+  return outcome;
+}
+
+void Bench::vec_wait_sweep()
+{
+  env.sim().wait_until([&] { return (env.rd(CHB_VEC_STATUS) & CHB_VEC_STATUS_BUSY) == 0; }, 4 * CHB_VEC_SWEEP_CYCLES,
+                       "vector sweep ends");
+  model.loop().vec_sweep_done();
 }
 
 void Bench::forget_channel(int ch, uint64_t last)

@@ -152,6 +152,16 @@ class Bench {
   // Core reset: payload registers and ring offsets are back at zero
   void note_core_reset();
 
+  // VECTOR TRACKING
+  // A commit of S (in the harness's samples, main stream) judged by the model with TIME_NOW
+  // bounded by reads on either side. The model learns of ended sweeps and freed sets only
+  // from VEC_STATUS, so each call narrows it first. expected above 4 checks nothing.
+  uint32_t vec_commit(uint64_t s, uint32_t expected = ~0u);
+  uint32_t vec_observe();  // VEC_STATUS, the model narrowed to it
+  void vec_narrow(uint32_t held, bool busy);
+  void vec_wait_sweep();
+  void catch_up();  // the model processes every sample the pins have taken
+
   // Stop every channel, drain, and check that nothing is left unmatched
   void finish(uint64_t lead = 3000);
 
