@@ -65,7 +65,7 @@ TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_reg
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
   acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
-  wide_absent
+  wide_absent vector_absent
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -77,6 +77,9 @@ TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler lo
 TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wide_index_wrap_47 \
   wide_short_cycle wide_acq wide_starts_ahead wide_loop wide_itf wide_smp_reset wide_rate_refused \
   wide_mixed_load wide_overload wide_itf_wrap
+# Vector tracking tests, default build only
+TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry vector_restart \
+  vector_stop_queued vector_wide vector_reset
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
@@ -142,6 +145,8 @@ TOP_ARGS_index_wrap_track := --test index_wrap_track +chb_index_start=2814749766
 TOP_ARGS_index_wrap_acq := --test index_wrap_acq +chb_index_start=281474976670656
 TOP_ARGS_index_wrap_loop := --test index_wrap_loop +chb_index_start=281474976690656
 TOP_ARGS_index_wrap_loop_catch_up := --test index_wrap_loop_catch_up +chb_index_start=281474976690656
+# The commits of vector_commit_rules lie on both sides of the wrap with 2^48 - 30000.
+TOP_ARGS_vector_commit_wrap := --test vector_commit_rules +chb_index_start=281474976680656
 # The wide index wraps at twice the main index: with 2^48 - 30000 both wrap on one instant, and
 # with 2^47 - 30000 the wide index wraps alone.
 TOP_ARGS_wide_index_wrap := --test wide_index_wrap +chb_index_start=281474976680656
