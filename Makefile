@@ -145,8 +145,8 @@ TOP_ARGS_index_wrap_track := --test index_wrap_track +chb_index_start=2814749766
 TOP_ARGS_index_wrap_acq := --test index_wrap_acq +chb_index_start=281474976670656
 TOP_ARGS_index_wrap_loop := --test index_wrap_loop +chb_index_start=281474976690656
 TOP_ARGS_index_wrap_loop_catch_up := --test index_wrap_loop_catch_up +chb_index_start=281474976690656
-# The commits of vector_commit_rules lie on both sides of the wrap with 2^48 - 30000.
-TOP_ARGS_vector_commit_wrap := --test vector_commit_rules +chb_index_start=281474976680656
+# The four sets of vector_commit_rules lie on both sides of the wrap with 2^48 - 40000.
+TOP_ARGS_vector_commit_wrap := --test vector_commit_rules +chb_index_start=281474976670656
 # The wide index wraps at twice the main index: with 2^48 - 30000 both wrap on one instant, and
 # with 2^47 - 30000 the wide index wraps alone.
 TOP_ARGS_wide_index_wrap := --test wide_index_wrap +chb_index_start=281474976680656

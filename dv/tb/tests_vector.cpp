@@ -228,6 +228,8 @@ TB_TEST(vector_commit_rules, seed_vector_commit_rules, true)
     expect_refusal(bench, s, chb::kVecAccepted, "commit of a further set");
     bench.vec_wait_sweep();
   }
+  env.note(strf("sets held at the indices %llu to %llu", (unsigned long long)env.index_of(s1),
+                (unsigned long long)env.index_of(s)));
   env.check(held(env) == 4, strf("VEC_STATUS.held %u with four sets", held(env)));
   expect_refusal(bench, s + 6000, chb::kVecFull, "commit with four sets held");
 
