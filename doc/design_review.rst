@@ -400,8 +400,9 @@ The plan's section on vector tracking was reviewed in the same way before any
 of its design work, by a reviewer who had no part in it and had the
 requirements and the whole plan. Rows 19 to 24 came from that review, and
 each fix is in the interface specification under `Vector tracking`. The
-feature has no RTL and no tests yet. The last column names the tests that
-are to cover each row, and none of them has been written or run.
+last column names the tests that cover each row. Each top-level test compares
+every dump and loop record with the model, and every commit outcome with the
+outcomes the model allows after it has been told what ``VEC_STATUS`` showed.
 
 .. list-table::
    :header-rows: 1
@@ -425,9 +426,10 @@ are to cover each row, and none of them has been written or run.
        is rebased to the residual (rate minus prediction) before the filter
        step, and a channel that loses its set gets the last prediction added
        back.
-     - Top-level ``vector_mode_entry`` (handoff into a code-and-carrier
-       channel before and after a commit, the first vector update continuing
-       the scalar rate, every loop record against the model)
+     - Top-level ``vector_mode_entry`` (starts into code-and-carrier
+       channels before a commit, between a commit and its ``S`` and after
+       it, the first update with a set moving the rate by less than 100 Hz).
+       A handoff from the acquisition engine is not part of it
    * - 20
      - Channel 12 tracked PRN 5 and is stopped. Its geometry row is
        rewritten for PRN 22, a set is committed 3 ms ahead and the channel
@@ -438,8 +440,9 @@ are to cover each row, and none of them has been written or run.
        commit, and an update uses a row only with its dump's generation. The
        host writes the row, starts the channel and then commits.
      - Top-level ``vector_restart`` (a vector channel restarted on another
-       satellite between a commit and its ``S`` runs scalar and flagged
-       until a set of its new generation applies)
+       satellite between a commit and its ``S`` runs scalar, with its mode in
+       the record and no set used, until a set of its new generation
+       applies)
    * - 21
      - With epochs every second, the last set before ``S_k`` retires, and
        the host then starts a vector channel 30,000 samples before ``S_k``,
@@ -449,8 +452,8 @@ are to cover each row, and none of them has been written or run.
      - The generation tag of row 20. A channel started after a commit never
        uses that commit's rows, so the outcome does not depend on when a set
        retires.
-     - Top-level ``vector_restart``, with the start placed before the older
-       set's retirement and after it, and identical records
+     - Top-level ``vector_restart``, with one restart while the older set
+       is held and one after it was freed
    * - 22
      - A vector channel dumps at ``X`` with ``Y = X + 200`` and is stopped.
        Its progress becomes infinite while the dump waits in the engine's
@@ -463,9 +466,11 @@ are to cover each row, and none of them has been written or run.
        every block already issued, and a set is freed only when that marker
        leaves the engine. A break also aborts a running sweep, and commits
        are refused until the cleared sets are freed.
-     - Top-level ``vector_stop_queued`` (a stop with a dump queued while its
-       set retires and a new commit follows, and a stream break with dumps
-       queued, every record bit-exact)
+     - Top-level ``vector_stop_queued`` (sixteen channels stopped just after
+       a common epoch whose updates need the set that retires with the
+       stops, a commit at once behind them, and a stream break just after an
+       epoch with a sweep running). The test cannot see the engine's queue,
+       so that the dumps were still queued is not checked
    * - 23
      - Two sets are committed back to back. The host writes the common state
        for the second while the first sweep is at row 30, so rows 30 to 63
@@ -473,9 +478,10 @@ are to cover each row, and none of them has been written or run.
      - medium
      - The commit copies the common state into a shadow in its own cycle,
        and geometry writes during a sweep are held until it ends.
-     - Top-level ``vector_commit_rules`` (common-state and geometry writes
-       during a sweep, each set equal to the tables at its commit, and the
-       refusals ``late``, ``stream``, ``full`` and ``busy`` at their edges)
+     - Top-level ``vector_commit_rules`` and ``vector_commit_wrap`` (common
+       state and geometry written during a sweep, each set equal to the
+       tables at its commit, and the refusals ``late``, ``stream``, ``full``
+       and ``busy``), and ``vector_reset``
    * - 24
      - The four gains multiply the rate terms and the slope terms of the
        common state alike, but a slope per sample squared needs one more
@@ -485,4 +491,5 @@ are to cover each row, and none of them has been written or run.
      - The common slope terms are per main sample, and the sweep halves
        their products for a wide channel's row.
      - Loop-harness case ``vector_wide_slope`` (a wide row with a nonzero
-       slope, every update against the model)
+       slope, every update against the model) and top-level
+       ``vector_wide``

@@ -714,6 +714,81 @@ loaded with other work, ``vector_random`` took 3.3 to 6.9 s of CPU time and
 ``vector_wide_slope`` 1.4 to 1.6 s (``build/loop/vector_random.result`` and
 ``build/loop/vector_wide_slope.result``).
 
+The top-level harness writes ``CH_CFG.vec`` with the rest of a channel's
+configuration, and the vector registers and the geometry table through the
+loop engine's write path, so the model sees each write. It judges a commit
+with ``TIME_NOW`` read on either side of the commit write and
+``STATUS.time_valid`` read before it, and reads ``VEC_STATUS`` before and
+after. When ``held`` reads fewer sets than the model holds, the harness lets
+the model process every sample the pins have taken, marks the oldest sets
+retired and frees them down to the count. A ``busy`` of 0 ends the model's
+sweep. A core reset rebuilds the model with ``LOOP_K`` and the geometry table
+carried over. The vector channels run a 256-chip memory code at 10.23 Mcps on
+the L1 carrier, which dumps every 25 us, so a millisecond holds about 40
+updates per channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What it checks
+     - CPU time
+   * - ``vector_commit_rules``
+     - ``late`` at ``TIME_NOW + LOOP_DELAY`` and at a held ``S``, ``busy``
+       during a sweep, ``full`` with four sets held, ``stream`` with the time
+       base invalid, each with ``VEC_STATUS.result`` and
+       ``IRQ_STATUS.vec_refused``. The common state and a geometry row are
+       written during a sweep, and the geometry write must be answered after
+       it. ``held`` falls to 1 once every ``S`` has passed.
+     - 61 s
+   * - ``vector_commit_wrap``
+     - The same with the index starting at 2^48 - 40,000, so the four held
+       sets lie on both sides of the wrap
+     - 66 s
+   * - ``vector_mode_entry``
+     - Code-and-carrier channels started before a commit, between a commit
+       and its ``S`` and after ``S``. The first update with a set moves the
+       carrier rate by less than 100 Hz, and a start after a commit uses no
+       row of it.
+     - 43 s
+   * - ``vector_restart``
+     - A vector channel restarted on another satellite between a commit and
+       its ``S``, once with the older set held and once after it was freed.
+       Its updates carry the mode and use no set until one of its new
+       generation applies.
+     - 74 s
+   * - ``vector_stop_queued``
+     - Sixteen channels stopped just after a common epoch whose updates need
+       the set that retires with the stops, with a commit at once behind
+       them, and a stream break just after an epoch while a sweep runs
+     - 64 s
+   * - ``vector_wide``
+     - Two wide vector channels in both modes beside a main one, three
+       commits with ``S' = 2S``, and stale updates with the age limit doubled
+     - 59 s
+   * - ``vector_reset``
+     - A sample reset alone (sets freed, tables and ``CH_CFG.vec`` kept) and
+       a core reset during a sweep (``VEC_STATUS``, the common state,
+       ``VEC_AGE`` and ``CH_CFG`` at reset, the geometry kept, the next commit
+       in slot 0)
+     - 58 s
+   * - ``vector_absent``
+     - In the minimal build, ``BUILD`` bit 6 reads 0, and the vector
+       registers, the geometry table and ``CH_CFG.vec`` read 0 after writes
+     - 0.05 s
+
+Each time is the user and system CPU time of one run on the harness without
+coverage counters (build/tb/default-plain/tb_top, build/tb/minimal-plain for
+``vector_absent``) on a machine loaded with other work. Under ``make test``
+the default-build runs use the harness with counters, which is about 2.7
+times slower, and those runs were not timed. Every loop record, bits 28:23 of
+word 3 included, is compared with the model. The tests cannot see the
+engine's queue or the cycle in which a sweep ends, so whether a stop or a
+break met a queued dump, and whether the ``late`` commit fell exactly on its
+edge, is not checked, only that every outcome and record is one that the
+model allows.
+
 The signal side of vector tracking rests on one receiver state. dv/gen/sky.h
 holds a receiver with a position, a velocity, a horizontal acceleration that
 turns with it, and a clock bias, drift and drift rate, and satellites on
