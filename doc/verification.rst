@@ -725,7 +725,12 @@ retired and frees them down to the count. A ``busy`` of 0 ends the model's
 sweep. A core reset rebuilds the model with ``LOOP_K`` and the geometry table
 carried over. The vector channels run a 256-chip memory code at 10.23 Mcps on
 the L1 carrier, which dumps every 25 us, so a millisecond holds about 40
-updates per channel.
+updates per channel. The gains and common-state terms are drawn so that
+``dC`` and ``dQ`` reach a few hundred rate units. With terms a thousand times
+smaller, a harness whose model took every rate term with its lowest bit
+flipped still passed ``vector_mode_entry``, because the rounding of the rates
+hid the error. With the present terms, a model whose rate terms were off by
+2^12 made ``vector_commit_rules`` fail with 92 mismatched words.
 
 .. list-table::
    :header-rows: 1
@@ -735,8 +740,9 @@ updates per channel.
      - What it checks
      - CPU time
    * - ``vector_commit_rules``
-     - ``late`` at ``TIME_NOW + LOOP_DELAY`` and at a held ``S``, ``busy``
-       during a sweep, ``full`` with four sets held, ``stream`` with the time
+     - ``late`` at a held ``S`` and with ``S`` walked up one sample at a
+       time from ``TIME_NOW + LOOP_DELAY`` as read until a commit is
+       accepted, ``busy`` during a sweep, ``full`` with four sets held, ``stream`` with the time
        base invalid, each with ``VEC_STATUS.result`` and
        ``IRQ_STATUS.vec_refused``. The common state and a geometry row are
        written during a sweep, and the geometry write must be answered after
@@ -745,34 +751,34 @@ updates per channel.
    * - ``vector_commit_wrap``
      - The same with the index starting at 2^48 - 40,000, so the four held
        sets lie on both sides of the wrap
-     - 66 s
+     - 57 s
    * - ``vector_mode_entry``
      - Code-and-carrier channels started before a commit, between a commit
        and its ``S`` and after ``S``. The first update with a set moves the
        carrier rate by less than 100 Hz, and a start after a commit uses no
        row of it.
-     - 43 s
+     - 40 s
    * - ``vector_restart``
      - A vector channel restarted on another satellite between a commit and
        its ``S``, once with the older set held and once after it was freed.
        Its updates carry the mode and use no set until one of its new
        generation applies.
-     - 74 s
+     - 62 s
    * - ``vector_stop_queued``
      - Sixteen channels stopped just after a common epoch whose updates need
        the set that retires with the stops, with a commit at once behind
        them, and a stream break just after an epoch while a sweep runs
-     - 64 s
+     - 55 s
    * - ``vector_wide``
      - Two wide vector channels in both modes beside a main one, three
        commits with ``S' = 2S``, and stale updates with the age limit doubled
-     - 59 s
+     - 67 s
    * - ``vector_reset``
      - A sample reset alone (sets freed, tables and ``CH_CFG.vec`` kept) and
        a core reset during a sweep (``VEC_STATUS``, the common state,
        ``VEC_AGE`` and ``CH_CFG`` at reset, the geometry kept, the next commit
        in slot 0)
-     - 58 s
+     - 56 s
    * - ``vector_absent``
      - In the minimal build, ``BUILD`` bit 6 reads 0, and the vector
        registers, the geometry table and ``CH_CFG.vec`` read 0 after writes
@@ -785,9 +791,9 @@ the default-build runs use the harness with counters, which is about 2.7
 times slower, and those runs were not timed. Every loop record, bits 28:23 of
 word 3 included, is compared with the model. The tests cannot see the
 engine's queue or the cycle in which a sweep ends, so whether a stop or a
-break met a queued dump, and whether the ``late`` commit fell exactly on its
-edge, is not checked, only that every outcome and record is one that the
-model allows.
+break met a queued dump is not checked, and at the ``late`` edge every
+outcome that the reads of ``TIME_NOW`` allow is taken, so the walk shows
+that the edge is crossed but not on which sample.
 
 The signal side of vector tracking rests on one receiver state. dv/gen/sky.h
 holds a receiver with a position, a velocity, a horizontal acceleration that

@@ -89,7 +89,9 @@ void config_vec(Bench& bench, int ch, const chb::gen::Satellite& sat, uint32_t b
     setup_loop(bench, ch, sample_rate(bench.env), kCodeLength / kChipRate);
 }
 
-// Base rates of the satellite with small random gains, so that dC, dQ and dA are not zero
+// Base rates of the satellite with random gains and slopes. With the common state below,
+// dC and dQ reach a few hundred rate units and R1c * t a few units over 20,000 samples, so
+// that an error in the sweep shows in the rates after their rounding.
 void write_geometry(Bench& bench, int ch, size_t sat, uint64_t sample, bool wide = false)
 {
   Env& env = bench.env;
@@ -97,9 +99,9 @@ void write_geometry(Bench& bench, int ch, size_t sat, uint64_t sample, bool wide
   uint32_t row[8];
   row[CHB_VEC_GEOM_BC] = uint32_t(sky.carr_rate_word(sat, double(sample)));
   row[CHB_VEC_GEOM_BP] = sky.code_rate_word(sat, double(sample));
-  row[CHB_VEC_GEOM_SC] = uint32_t(int32_t(env.rand(2001)) - 1000);
-  row[CHB_VEC_GEOM_SP] = uint32_t(int32_t(env.rand(21)) - 10);
-  for (int i = 0; i < 4; i++) row[CHB_VEC_GEOM_G0 + i] = uint32_t(int32_t(env.rand(1u << 21)) - (1 << 20));
+  row[CHB_VEC_GEOM_SC] = uint32_t(int32_t(env.rand(1u << 21)) - (1 << 20));
+  row[CHB_VEC_GEOM_SP] = uint32_t(int32_t(env.rand(1u << 17)) - (1 << 16));
+  for (int i = 0; i < 4; i++) row[CHB_VEC_GEOM_G0 + i] = uint32_t(int32_t(env.rand(1u << 27)) - (1 << 26));
   for (uint32_t k = 0; k < 8; k++) bench.loop_write(chb_vec_geom(ch, k), row[k]);
 }
 
@@ -107,9 +109,9 @@ void write_common(Bench& bench)
 {
   Env& env = bench.env;
   for (uint32_t i = 0; i < CHB_VEC_TERMS; i++) {
-    bench.loop_write(CHB_VEC_RATE + 4 * i, uint32_t(int32_t(env.rand(8193)) - 4096));
-    bench.loop_write(CHB_VEC_SLOPE + 4 * i, uint32_t(int32_t(env.rand(1u << 24)) - (1 << 23)));
-    bench.loop_write(CHB_VEC_CODE + 4 * i, uint32_t(int32_t(env.rand(8193)) - 4096));
+    bench.loop_write(CHB_VEC_RATE + 4 * i, uint32_t(int32_t(env.rand(1u << 15)) - (1 << 14)));
+    bench.loop_write(CHB_VEC_SLOPE + 4 * i, uint32_t(int32_t(env.rand(1u << 28)) - (1 << 27)));
+    bench.loop_write(CHB_VEC_CODE + 4 * i, uint32_t(int32_t(env.rand(1u << 15)) - (1 << 14)));
   }
 }
 
@@ -237,7 +239,19 @@ TB_TEST(vector_commit_rules, seed_vector_commit_rules, true)
   bench.run_to(s + 2 * delay);
   env.check(run_until_held(bench, 1, 40000), strf("VEC_STATUS.held %u after every S has passed", held(env)));
   bench.run_to(bench.now() + 6000);
-  expect_refusal(bench, bench.now() + delay + 3000, chb::kVecAccepted, "commit after retirement");
+
+  // S walked up to the late edge from TIME_NOW as read, until a commit is accepted
+  uint32_t lates = 0;
+  uint32_t outcome = chb::kVecLate;
+  for (uint64_t k = 0; k < 200 && outcome == chb::kVecLate; k++) {
+    env.wr(CHB_IRQ_STATUS, CHB_IRQ_VEC_REFUSED);
+    outcome = bench.vec_commit(env.now_index() + delay + k);
+    env.check(refused_irq(env) == (outcome != chb::kVecAccepted), "IRQ_STATUS.vec_refused at the late edge");
+    lates += outcome == chb::kVecLate;
+  }
+  env.check(outcome == chb::kVecAccepted && lates > 0,
+            strf("late edge: %u refusals, then outcome %u", lates, outcome));
+  env.note(strf("%u commits late before the edge", lates));
   bench.vec_wait_sweep();
   bench.run_to(bench.now() + 12000);
 
