@@ -65,7 +65,7 @@ TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_reg
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
   acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
-  wide_absent
+  wide_absent vector_absent
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -77,6 +77,9 @@ TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler lo
 TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wide_index_wrap_47 \
   wide_short_cycle wide_acq wide_starts_ahead wide_loop wide_itf wide_smp_reset wide_rate_refused \
   wide_mixed_load wide_overload wide_itf_wrap
+# Vector tracking tests, default build only
+TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry vector_restart \
+  vector_stop_queued vector_wide vector_reset
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
@@ -142,6 +145,8 @@ TOP_ARGS_index_wrap_track := --test index_wrap_track +chb_index_start=2814749766
 TOP_ARGS_index_wrap_acq := --test index_wrap_acq +chb_index_start=281474976670656
 TOP_ARGS_index_wrap_loop := --test index_wrap_loop +chb_index_start=281474976690656
 TOP_ARGS_index_wrap_loop_catch_up := --test index_wrap_loop_catch_up +chb_index_start=281474976690656
+# The four sets of vector_commit_rules lie on both sides of the wrap with 2^48 - 40000.
+TOP_ARGS_vector_commit_wrap := --test vector_commit_rules +chb_index_start=281474976670656
 # The wide index wraps at twice the main index: with 2^48 - 30000 both wrap on one instant, and
 # with 2^47 - 30000 the wide index wraps alone.
 TOP_ARGS_wide_index_wrap := --test wide_index_wrap +chb_index_start=281474976680656
@@ -183,10 +188,11 @@ TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_cause
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
-# Loop engine jitter cases, each a run of the loop harness (dv/loop) with --case <name>
+# Loop engine cases, each a run of the loop harness (dv/loop) with --case <name>
 LOOP_CASES := jitter_30_d02_coherent jitter_30_d1_coherent jitter_36_d02_coherent \
   jitter_36_d1_coherent jitter_30_d02_noncoherent jitter_30_d1_noncoherent \
-  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search
+  jitter_36_d02_noncoherent jitter_36_d1_noncoherent random reset search reset_search \
+  vector_random vector_wide_slope vector_track vector_blockage vector_weak
 
 HARNESSES := $(foreach build,$(BUILDS),build/tb/$(build)/harness.status) build/loop/harness.status \
   $(sort $(foreach test,$(PLAIN_TOPS),build/tb/$(firstword $(subst ., ,$(test)))-plain/harness.status))
@@ -195,10 +201,10 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
-  build/top/itf_latency_builds.result
+  build/gen/test_geometry.result build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
-  format run-model run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
+  format run-model run-geometry run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
 .PRECIOUS: build/%/tb build/%/build.status
 .SECONDEXPANSION:
 
@@ -455,14 +461,14 @@ itf-blank-saturation: build/tb_itf_saturate/tb
 # LOOP HARNESS
 # The loop engine alone under Verilator, closed through correlator sums drawn at a set C/N0.
 LOOP_RTL = $(filter rtl/chb_pkg.sv rtl/common/% rtl/chb_loop%,$(shell cat $(FILES_default) 2>/dev/null))
-LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp
+LOOP_SRCS := $(wildcard dv/loop/*.cpp) dv/model/chb_loop.cpp dv/model/chb_rec.cpp dv/gen/sky.cpp
 LOOP_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h)
+build/loop/tb_loop: dv/loop/tb_loop.sv $$(LOOP_RTL) $(LOOP_SRCS) $(wildcard dv/loop/*.h dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)/obj
 	@{ $(VERILATOR) --cc --exe -O2 --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
 	    --x-initial unique $(COVERAGE_FLAGS) --top-module tb_loop $(LOOP_RTL) dv/loop/tb_loop.sv \
-	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop" --Mdir $(@D)/gen \
+	    -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/loop -I$(CURDIR)/dv/gen" --Mdir $(@D)/gen \
 	    -o ../tb_loop $(addprefix $(CURDIR)/,$(LOOP_SRCS)) \
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
@@ -494,14 +500,14 @@ build/loop/%.result: FORCE | build/loop/harness.status
 
 # MODEL SELF-TEST
 # The model's sources are compiled once for both self-tests.
-MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp))
+MODEL_OBJS := $(patsubst %.cpp,build/model/obj/%.o,$(notdir $(wildcard dv/model/chb_*.cpp) dv/gen/siggen.cpp dv/gen/sky.cpp))
 MODEL_CXX := g++ -std=c++17 -O2 -Wall -Wextra
 
 build/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
-build/model/obj/siggen.o: dv/gen/siggen.cpp $(wildcard dv/model/*.h dv/gen/*.h)
+build/model/obj/%.o: dv/gen/%.cpp $(wildcard dv/model/*.h dv/gen/*.h)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) -c -o $@ $<
 
@@ -518,6 +524,22 @@ run-model: build/model/test_model
 build/model/test_model.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-model > $(@D)/test_model.out 2>&1; \
+	  then echo PASS > $@; else echo FAIL > $@; fi
+
+# The trajectory mode of the generator against differences of its own truth, in about a second.
+build/gen/test_geometry: dv/gen/test_geometry.cpp dv/gen/sky.cpp dv/gen/siggen.cpp $(wildcard dv/gen/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) -o $@ $(filter %.cpp,$^)
+
+run-geometry: build/gen/test_geometry
+	@$< > build/gen/run.log 2>&1 \
+	  && tail -n 1 build/gen/run.log | grep -qE '^[1-9][0-9]* passed, 0 failed$$' \
+	  || { tail -20 build/gen/run.log; echo "geometry: FAIL (build/gen/run.log)"; exit 1; }
+	@echo "geometry: PASS"
+
+build/gen/test_geometry.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory run-geometry > $(@D)/test_geometry.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then

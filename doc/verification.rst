@@ -707,6 +707,321 @@ every arm and record with the model. Each search must be done within ``SL +
 behind the dumps, which is polled only after them. Without the sweep the case
 fails with 22 mismatches.
 
+Vector tracking
+~~~~~~~~~~~~~~~
+
+The model forms each set when its commit is accepted, from the geometry
+table, the common state and each channel's ``A`` at that moment, with
+128-bit products and sums before every shift, clamp and wrap. It cannot see
+when a sweep ends or when a retired set is freed, so its commit judge returns
+every outcome those times allow. The caller narrows them by telling the model
+what it has seen: that ``VEC_STATUS.busy`` read 0, which sets retired, and the
+``held`` count it read. A set cleared by a stream break stays in the model
+until it is freed, because a dump of a later start never holds its
+generation. A dump that waits for a sweep that a break aborts is therefore
+processed after the model is told of the break.
+
+``make run-model`` checks rows worked out by hand: sums of four products that
+wrap past 64 bits, ``dA`` and both slopes at their clamps, floors of negative
+values where truncation would differ, ``x * mA`` past 64 bits, a wide row
+that halves only the slope sum, ``t`` at the age limit and one sample past it
+on both streams, the refusal order where two rules fail, and ``S`` at
+``TIME_NOW + LOOP_DELAY`` and half the index ahead. We also compared 20,000
+random rows, half of their words within three of a 32-bit limit, with the
+same formulas in Python integers, and found no difference (this check is not
+part of the tree).
+
+The loop harness has two vector cases. They drive the channel modes,
+generations, streams, ``TIME_NOW`` and the progress minimum at the engine's
+ports, with ``i_chan_busy`` held at 0.
+
+* ``vector_random`` runs 160 rounds of 32 to 64 dumps, each round covering
+  40,000 main samples, with the main index wrapping halfway. Between rounds
+  it restarts channels in random modes and streams, rewrites rows and the
+  common state, and commits. It also makes the refusals at their edges
+  (``S`` at ``TIME_NOW + LOOP_DELAY``, at the newest held ``S`` and half the
+  index ahead, an invalid time base, a busy sweep and four held sets). Dumps
+  are placed so that ``t`` is 0, the age limit or one past it. Channels are
+  restarted between a commit and its ``S``, and a few change mode within a
+  generation, which exercises the add-back. Four channels get rows on the
+  rounding half-point of the code rate, where each floor of the sweep moves
+  the rate by one unit. The common state is written during a sweep, and a
+  geometry write during a sweep must be answered after it. A core reset is
+  made once with a sweep running, and a stream break twice while dumps wait
+  for a sweep.
+* ``vector_wide_slope`` (row 24 of the design review) runs 30 rounds with
+  half the channels on the wide stream and slopes large enough that the
+  halving moves the rates. It requires that at least a quarter of the wide
+  updates with a set would differ without the halving, and on its seed about
+  half do.
+
+Every arm, record, commit outcome and ``VEC_STATUS`` read, and the counts of
+both interrupt pulses, are compared with the model. The outcomes that the specification leaves to
+timing are handled as follows:
+
+* Before every commit whose outcome is to be exact, the harness polls
+  ``VEC_STATUS`` until ``busy`` is 0 and ``held`` equals the model's count
+  with its retired sets freed.
+* The commit right behind an accepted one may be refused as ``busy`` or
+  judged by the next rule. A ``busy`` outcome must be followed by a read of
+  ``busy`` as 1.
+* Full is reached by holding the progress minimum, so no set can retire.
+* The progress minimum is never placed within four wide samples of ``2S``,
+  so the retirement does not depend on how the progress compare treats its
+  boundary.
+* The stream break is made only if ``VEC_STATUS``, read after the waiting
+  dumps went in, still shows the sweep. Then every one of them waits, none
+  of their updates has reached the judge, and all are dropped. A window of
+  a few cycles between that read and the break is left, because the
+  specification bounds the sweep only from above.
+* A commit right after the break, with the record port held, may be refused
+  as ``stream`` or accepted, since the time to free the cleared sets is not
+  specified. A commit with the time base invalid must be refused as
+  ``stream``.
+* ``A``, ``i_gen`` and the modes never change while a sweep may run or a
+  commit is judged.
+
+With the loop engine of tree ``093fbbd``, both cases pass, and
+``vector_random`` passes on 13 seeds. Each of twelve deliberate errors in a
+copy of the model (the stale test at ``t >= L``, no halving, ``full`` before
+``busy``, no rebase, no add-back, ``S`` equal to ``TIME_NOW + LOOP_DELAY``
+accepted, no generation check, each of the three floors truncated, an
+aborted sweep left usable, and the main age limit on the wide stream) makes
+``vector_random`` fail against that engine. In three runs each on a machine
+loaded with other work, ``vector_random`` took 3.3 to 6.9 s of CPU time and
+``vector_wide_slope`` 1.4 to 1.6 s (``build/loop/vector_random.result`` and
+``build/loop/vector_wide_slope.result``).
+
+The top-level harness writes ``CH_CFG.vec`` with the rest of a channel's
+configuration, and the vector registers and the geometry table through the
+loop engine's write path, so the model sees each write. It judges a commit
+with ``TIME_NOW`` read on either side of the commit write and
+``STATUS.time_valid`` read before it, and reads ``VEC_STATUS`` before and
+after. When ``held`` reads fewer sets than the model holds, the harness lets
+the model process every sample the pins have taken, marks the oldest sets
+retired and frees them down to the count. A ``busy`` of 0 ends the model's
+sweep. A core reset rebuilds the model with ``LOOP_K`` and the geometry table
+carried over. The vector channels run a 256-chip memory code at 10.23 Mcps on
+the L1 carrier, which dumps every 25 us, so a millisecond holds about 40
+updates per channel. The gains and common-state terms are drawn so that
+``dC`` and ``dQ`` reach a few hundred rate units. With terms a thousand times
+smaller, a harness whose model took every rate term with its lowest bit
+flipped still passed ``vector_mode_entry``, because the rounding of the rates
+hid the error. With the present terms, a model whose rate terms were off by
+2^12 made ``vector_commit_rules`` fail with 92 mismatched words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What it checks
+     - CPU time
+   * - ``vector_commit_rules``
+     - ``late`` at a held ``S`` and with ``S`` walked up one sample at a
+       time from ``TIME_NOW + LOOP_DELAY`` as read until a commit is
+       accepted, ``busy`` during a sweep, ``full`` with four sets held, ``stream`` with the time
+       base invalid, each with ``VEC_STATUS.result`` and
+       ``IRQ_STATUS.vec_refused``. The common state and a geometry row are
+       written during a sweep, and the geometry write must be answered after
+       it. ``held`` falls to 1 once every ``S`` has passed.
+     - 61 s
+   * - ``vector_commit_wrap``
+     - The same with the index starting at 2^48 - 40,000, so the four held
+       sets lie on both sides of the wrap
+     - 57 s
+   * - ``vector_mode_entry``
+     - Code-and-carrier channels started before a commit, between a commit
+       and its ``S`` and after ``S``. The first update with a set moves the
+       carrier rate by less than 100 Hz, and a start after a commit uses no
+       row of it.
+     - 40 s
+   * - ``vector_restart``
+     - A vector channel restarted on another satellite between a commit and
+       its ``S``, once with the older set held and once after it was freed.
+       Its updates carry the mode and use no set until one of its new
+       generation applies.
+     - 62 s
+   * - ``vector_stop_queued``
+     - Sixteen channels stopped just after a common epoch whose updates need
+       the set that retires with the stops, with a commit at once behind
+       them, and a stream break just after an epoch while a sweep runs
+     - 55 s
+   * - ``vector_wide``
+     - Two wide vector channels in both modes beside a main one, three
+       commits with ``S' = 2S``, and stale updates with the age limit doubled
+     - 67 s
+   * - ``vector_reset``
+     - A sample reset alone (sets freed, tables and ``CH_CFG.vec`` kept) and
+       a core reset during a sweep (``VEC_STATUS``, the common state,
+       ``VEC_AGE`` and ``CH_CFG`` at reset, the geometry kept, the next commit
+       in slot 0)
+     - 56 s
+   * - ``vector_absent``
+     - In the minimal build, ``BUILD`` bit 6 reads 0, and the vector
+       registers, the geometry table and ``CH_CFG.vec`` read 0 after writes
+     - 0.05 s
+
+Each time is the user and system CPU time of one run on the harness without
+coverage counters (build/tb/default-plain/tb_top, build/tb/minimal-plain for
+``vector_absent``) on a machine loaded with other work. Under ``make test``
+the default-build runs use the harness with counters, which is about 2.7
+times slower, and those runs were not timed. Every loop record, bits 28:23 of
+word 3 included, is compared with the model. The tests cannot see the
+engine's queue or the cycle in which a sweep ends, so whether a stop or a
+break met a queued dump is not checked, and at the ``late`` edge every
+outcome that the reads of ``TIME_NOW`` allow is taken, so the walk shows
+that the edge is crossed but not on which sample.
+
+The signal side of vector tracking rests on one receiver state. dv/gen/sky.h
+holds a receiver with a position, a velocity, a horizontal acceleration that
+turns with it, and a clock bias, drift and drift rate, and satellites on
+circular orbits through a given azimuth and elevation. The pseudorange of a
+satellite is the geometric range plus the clock bias, with both ends taken at
+the receive time and no light time. The Doppler is minus its rate over the
+wavelength and the code phase is ``f_chip t - rho / lambda_chip``, so the code
+rate follows the carrier. A satellite can be blocked for a stated interval, in
+which it has no signal. The generator takes the phases, Doppler and rate of a
+satellite from the sky when ``Satellite::sky`` is set. A turn may be entered
+over a ramp, and the position is then integrated by Gauss-Legendre
+quadrature, which matches the closed form of a turn to 1e-9 m.
+
+``make run-geometry`` (in ``make test``) checks the sky against central
+differences over 1 ms: positions against velocities, velocities against
+accelerations, the pseudorange against its rate and acceleration, and the
+generator's carrier and code phases against its Doppler, on L1 and on the
+wide stream. The Doppler must equal minus the differenced range rate over the
+wavelength within 1 mHz, and the code rate ``f_chip (1 + f_D / f)`` within
+1e-5 chip/s. A millisecond of noise-free samples correlated at the truth must
+give the amplitude within 0.5 LSB and the phase within 0.002 cycle, and nothing
+inside a blockage. It takes 0.2 s of CPU time.
+
+In the loop harness a channel on a satellite of the sky uses the NCO
+arithmetic of the jitter cases. The errors are formed against the
+pseudorange in pieces of 1 ms, and the sums are drawn from the same
+statistics, with the signal scaled by the share of the integration that is
+not blocked.
+
+The navigation filter of the host (dv/loop/loop_nav) reads each dump's sums
+and its loop record. A channel is used while its C/N0, estimated from the
+prompt power of its last four dumps over the noise power of its last 16, is
+at least 23 dB-Hz. Each dump then gives two measurements:
+
+* the replica's pseudorange error, from ``eC`` through the inverse of the
+  coherent discriminator ``eC = -2 d / (1 - |d|) 2^12``;
+* the Doppler, from the mean NCO rate of two dumps plus ``eF`` over the
+  integration, with ``eF`` folded to a quarter cycle so that a data-bit edge
+  between the dumps drops out.
+
+Every 20 ms the filter solves by weighted least squares with rows
+``(-e, 1)`` for the line of sight ``e``, leaving out residuals beyond 5 sigma.
+The velocity and clock drift then step as a second-order loop with a natural
+frequency of 3 Hz, which gave the smallest prediction error in
+``vector_track`` (0.34 Hz RMS, against 0.52 Hz at 2 Hz and 0.36 Hz at 4 Hz).
+A slower filter lags the entry into the turn. A share of 0.15 of the replicas' common code error
+is taken out per set through ``VEC_CODE``, and a share of 0.05 of each
+channel's own residual through its ``BP``. The rows and the common state are
+formed for ``S``, 3 ms after the newest dump, with the velocity in 2^-16 m/s,
+the acceleration in 2^-48 m/s per main sample and the gains
+``round(e f / (c fs) 2^48)`` for ``e = (e_x, e_y, e_z, -1)``. The base rates
+and slopes carry the satellite's own motion and the turn of the line of
+sight.
+
+The three cases track GPS C/A signals with 10 ms integrations, 20 ms data
+bits, a tap spacing of 0.25 chip, the coherent discriminator and a
+``LOOP_DELAY`` of 1,024. Eight satellites are placed between 15 and 75
+degrees of elevation. For 0.5 s the receiver drives straight at 60 m/s while
+every channel tracks with its scalar loops. Then the first set is committed
+and the receiver enters a level turn whose acceleration rises to 2 g over
+0.3 s and stays there for the remaining 1.7 s. The clock drift is 45 m/s
+and rises by 0.4 m/s^2. The scalar loops must pull in on the straight,
+because a first dump loads no frequency rate and a 10 Hz PLL slipped cycles
+on a 100 Hz/s Doppler ramp.
+
+* Vector channels run in code-and-carrier mode with a second-order 10 Hz PLL,
+  because the prediction carries the dynamics. With the third-order loop of
+  the scalar channels, phase lock came back 7 to 33 dumps after the blockage
+  over eleven seeds (once not at all), because its frequency-rate integrator
+  also walks on the noise, and with the filter at 2 Hz or slower the vector
+  channels of ``vector_track`` lost phase lock for 12 to 106 dumps.
+* Scalar channels have a third-order 10 Hz PLL and a first-order 2 Hz DLL
+  aided by the carrier.
+* The FLL is on for its discriminator alone, with ``F0`` and ``F1`` at 0.
+  Phase lock needs 8 passes within 1/16 cycle, and code lock 20 dB-Hz.
+
+The loop closes through the design's loop engine, driven at its ports as in
+the jitter cases. The vector channels are in mode 2 with generation 1, the
+progress minimum is twice the oldest epoch sample of the last round of dumps,
+and ``TIME_NOW`` is 0.5 ms past the newest dump at each commit. Every arm and
+loop record is compared word for word with the model, and the channel's NCOs
+take the rates that the design armed. After each commit and each round the
+host polls ``VEC_STATUS`` until the sweep has ended and ``held`` equals the
+model's count with its retired sets freed, so the model takes each set at the
+same point of the dump stream as the design.
+
+Every commit must be accepted, every vector dump after the first commit must
+use a set, no arm or record may differ from the model, and the model's
+prediction from each new set, 100,000 samples into it, must equal the host's
+own sweep and prediction bit for bit. The limits are those of the
+requirements. All figures below are from ``make test``
+(``build/loop/<case>.result``) with the default seed. Each case runs about
+175,000 engine cycles, and in four runs on a machine loaded with other work
+each took 2.5 to 5.8 s of CPU time. With ``--model`` the model's engine closes
+the loop instead and gives the same figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Limit
+     - Measured
+   * - ``vector_track``
+     - code error of every channel, 40 to 45 dB-Hz
+     - 0.05 chip
+     - 0.0161 chip
+   * - ``vector_track``
+     - dumps without phase lock
+     - 0
+     - 0
+   * - ``vector_blockage``
+     - code error of the blocked channel through 300 ms
+     - 0.1 chip
+     - 0.0087 chip (scalar 0.0916 chip)
+   * - ``vector_blockage``
+     - dumps until phase lock after the blockage
+     - 20
+     - 14 (scalar 36)
+   * - ``vector_weak``
+     - code error RMS of the 27 dB-Hz channel
+     - none
+     - 0.0127 chip (scalar 0.0302 chip)
+
+The navigation filter's velocity error was 0.16 to 0.24 m/s RMS, and the
+predicted carrier rate was within 1.8 Hz of the Doppler at every update
+sample. Runs on the design with ``--seed`` 1 to 10 gave no arm or record
+unlike the model, code errors of at most 0.019 chip with no dump out of phase
+lock in ``vector_track``, and 0.013 to 0.036 chip RMS in vector mode against
+0.022 to 0.039 chip in scalar mode in ``vector_weak``. In ``vector_blockage``
+phase lock came back after 9 to 21 dumps, so three of those ten seeds (8, 9
+and 10) missed the limit by one dump. The margin is thin. The blocked
+channel's PLL integrates noise for 30 dumps and its frequency walks by a few
+hertz.
+
+With a third-order PLL, code-and-carrier mode counts the Doppler rate twice
+at the entry. The rebase moves ``F`` to the residual but leaves ``G3`` at the
+scalar loop's frequency rate, and the prediction's slope carries the same
+rate. The cases enter vector tracking on the straight, where the Doppler rate
+is 2 to 3 Hz/s, and there a third-order loop showed no transient. We also
+entered at 2 g with the third-order loop (turn from 0.25 s, first set at
+1.0 s, default seed, not part of the tree). The phase error then peaked at
+0.04 to 0.49 cycle within 0.4 s of the entry, in step with each satellite's
+Doppler rate of 12 to 94 Hz/s, and the vector channels were out of phase lock
+for 368 dumps over the run. With ``G3`` cleared at the entry (by marking that
+dump ``first``) the peaks stayed at 0.02 to 0.08 cycle, as before the entry.
+Clearing ``G3`` in the rebase would be a change to the specification, and
+until then vector channels are given a second-order PLL.
+
 Throughput and acquisition load
 -------------------------------
 
