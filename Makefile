@@ -91,7 +91,9 @@ TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 # changed since (the main and wide streams share one front-end path and one interference unit,
 # the scheduler judge registers the completed epoch, the acquisition code generator clamps its
 # step reads) and the choice was not made again, so the coverage report of make ci shows what
-# the counting runs reach on this tree. A new test counts until it is added here. After a change
+# the counting runs reach on this tree. A new test counts until it is added here. Of the vector
+# tracking tests only vector_commit_rules counts, because the loop harness's vector cases reach
+# the new units' lines and the choice was not made again for them. After a change
 # to the RTL or the cover points the choice is made again with every run counting:
 #   make test PLAIN_TOPS= && make choose-coverage-runs PLAIN_TOPS=
 PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
@@ -128,7 +130,8 @@ PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
   minimal.itf_registers minimal.power_on_reset_order minimal.pps_edges minimal.pps_edges_16m \
   minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
   minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
-  minimal.wide_absent
+  minimal.wide_absent default.vector_commit_wrap default.vector_mode_entry default.vector_restart \
+  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
