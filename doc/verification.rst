@@ -165,6 +165,16 @@ its line became the line of M04 with the same fault. M45 now sits in
 ``chb_itf_pkg`` and its proof runs through both modules that call the
 function.
 
+The three proofs run in every CI run. With a solver run per partition (eqy's
+``sby`` strategy with bitwuzla) they took 1,142, 1,338 and 933 CPU seconds
+(M03, M45, M60), about 3,400 s together, most of it spent starting a process
+for each of the 967 partitions of ``chb_fe_core`` and as many of the other
+modules. They now use eqy's ``sat`` strategy at the same depth, which took
+116, 315 and 93 CPU seconds on a machine shared with other work, and all
+three are proved. As a check that the strategy is not vacuous, M02, a fault
+that ``tb_fe`` kills, was run through the same script and was reported not
+equivalent at ``o_apply_vld``.
+
 L5 codes
 --------
 

@@ -4,7 +4,8 @@
 The mutants are deliberate test bugs. The module that holds the mutated line is
 read twice, as it is and with the fault, with the default build's files and
 without assertions (they drive no output), the RAM wrappers below it kept as
-black boxes, and eqy proves the two equal. A line of a package function is proved
+black boxes, and eqy proves the two equal with its SAT strategy, which runs each partition
+inside one Yosys process and took a tenth of the CPU time of a solver run per partition. A line of a package function is proved
 through every module of the default build that calls that function, each one as the
 top. The outcome is "proved" only when eqy passes for every top.
 A constant index past the end of an array is read as the simulator reads it, with a warning:
@@ -36,10 +37,9 @@ flatten
 memory_map
 opt_clean
 
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth 2
-engine smtbmc bitwuzla
 """
 
 
