@@ -1360,8 +1360,9 @@ and changes no set:
    * - 1
      - ``late``
      - ``S`` is later than ``TIME_NOW + LOOP_DELAY`` (modulo 2^48, with
-       both taken in the cycle of the judgment) and later than the ``S`` of
-       every held set.
+       both taken in the cycle that the ``VEC_COMMIT_HI`` write reaches the
+       loop engine, one cycle before the judgment) and later than the ``S``
+       of every held set.
 
 Outcome code 0 is ``accepted``. ``S`` equal to ``TIME_NOW + LOOP_DELAY`` is
 late, and so is an ``S`` that lies ``2^47`` or more samples ahead, which
