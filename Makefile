@@ -223,8 +223,8 @@ all: lint elab test
 # Otherwise they take every job slot while the harnesses compile, and the long top-level tests
 # start last. Once the harnesses are built the waiting targets start in the order of the list:
 # the ten longest top-level tests, the proofs, the other tests, the mutants. The equivalence
-# proofs of the surviving mutant rows wait for nothing and come first, because two of them run
-# for seven to nine minutes and would end a two-core run alone.
+# proofs of the surviving mutant rows wait for nothing and come first, because they need no
+# harness and fill the cores while the harnesses compile.
 CI_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(filter build/tb/%,$(HARNESSES)))
 CI_FIRST := $(wordlist 1,10,$(RESULTS))
 ci: $(HARNESSES) build/ci/lint.status build/ci/elab.status $$(MUTANT_PROOFS) $(CI_FIRST) \
