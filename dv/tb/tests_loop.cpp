@@ -173,16 +173,19 @@ void check_loops(Env& env, Bench& bench, int ch, size_t at_least, bool drops = f
 TB_TEST(loop_phase_lock, seed_loop_phase_lock, true)
 {
   Bench bench(env, gen_config(env));
-  chb::gen::Satellite sat = satellite(env, 9, 48.0);
+  const uint32_t length = 256;
+  chb::gen::Satellite sat = memory_sat(env, length, 48.0);
   sat.doppler_rate = 400.0;
   bench.gen.add(sat);
   loop_bring_up(bench);
   int ch = 21;
-  config_loop_ca(bench, ch, 9);
-  setup_loop(bench, ch, LoopSetup());
+  config_loop_mem(bench, ch, sat.chips, 0x100);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
+  setup_loop(bench, ch, ls);
   uint64_t start = bench.now() + 3000;
-  expect_outcome(env, start_channel(bench, ch, 0, start, 1), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 8.0));
+  expect_outcome(env, issue(bench, start_code(bench, ch, 0, start, 1, length)), chb::kAccepted, "start");
+  bench.run_to(start + run_samples(env, 2.2));
   bench.finish();
 
   auto& loops = bench.design_loops(ch);
@@ -640,8 +643,9 @@ TB_TEST(loop_lowest_rate, seed_loop_lowest_rate, true)
 TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
 {
   Bench bench(env, gen_config(env));
-  const uint32_t length = 1023;
-  chb::gen::Satellite sat = memory_sat(env, length, 65.0);
+  const uint32_t length = 256;
+  // 71 dB-Hz over 256 chips gives each dump the SNR of 65 dB-Hz over a millisecond
+  chb::gen::Satellite sat = memory_sat(env, length, 71.0);
   sat.data = {0, 1, 1};
   sat.bit_periods = 2;
   bench.gen.add(sat);
@@ -674,7 +678,7 @@ TB_TEST(loop_coherent_rule, seed_loop_coherent_rule, true)
   expect_outcome(env, bench.command(ca), chb::kAccepted, "start at the first amplitude");
   expect_outcome(env, bench.command(cb), chb::kAccepted, "start at twice the amplitude");
   bench.release(start);
-  bench.run_to(start + run_samples(env, 9.0));
+  bench.run_to(start + run_samples(env, 2.5));
   bench.finish();
 
   auto& la = bench.design_loops(a);
