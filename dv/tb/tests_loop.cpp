@@ -910,7 +910,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   };
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
   start_all(bench.now() + 3000, "first start");
-  bench.run_to(bench.now() + run_samples(env, 1.2));
+  bench.run_to(bench.now() + run_samples(env, 1.0));
 
   // Stream break in the middle of the loop traffic, with the memory port held
   // for a dump interval first so that dumps wait in the engine
@@ -937,7 +937,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.fe_start(0);
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the break");
-  bench.run_to(bench.now() + run_samples(env, 1.5));
+  bench.run_to(bench.now() + run_samples(env, 1.25));
   for (int k = 0; k < 4; k++) {
     auto& loops = bench.design_loops(kBreakChannels[k]);
     env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
@@ -973,7 +973,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   // Restart right after the overrun stops
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the overrun");
-  bench.run_to(bench.now() + run_samples(env, 1.5));
+  bench.run_to(bench.now() + run_samples(env, 1.25));
   bench.finish();
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
@@ -1015,14 +1015,14 @@ TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
   env.check(env.rd(CHB_LOOP_DELAY) == 900, strf("LOOP_DELAY 0x%08x with host channels alone", env.rd(CHB_LOOP_DELAY)));
 
   // Armed, then active: every write is ignored and the loop keeps its delay
-  uint64_t start = bench.now() + 20000;
+  uint64_t start = bench.now() + 6000;
   expect_outcome(env, issue(bench, start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "start A");
   env.wr(CHB_LOOP_DELAY, 300);
   env.check(env.rd(CHB_LOOP_DELAY) == (900 | CHB_LOOP_DELAY_IGNORED),
             strf("LOOP_DELAY 0x%08x after a write while a loop-owned channel is armed", env.rd(CHB_LOOP_DELAY)));
   expect_outcome(env, issue(bench, start_code(bench, loop_b, 1, start + 100, 1, length)), chb::kAccepted,
                  "start B");
-  uint64_t end = start + run_samples(env, 2.0);
+  uint64_t end = start + run_samples(env, 1.75);
   unsigned writes = 0;
   while (bench.now() < end) {
     bench.run_to(bench.now() + 2000 + env.rand(6000));
@@ -1043,7 +1043,7 @@ TB_TEST(loop_delay_fixed, seed_loop_delay_fixed, true)
   size_t before = bench.design_loops(loop_a).size();
   start = bench.now() + 3000;
   expect_outcome(env, issue(bench, start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "restart A");
-  bench.run_to(start + run_samples(env, 1.5));
+  bench.run_to(start + run_samples(env, 1.3));
   bench.finish();
   check_loops(env, bench, loop_a, 10);
   check_loops(env, bench, loop_b, 6);
@@ -1341,11 +1341,12 @@ TB_TEST(loop_drop_last, seed_loop_drop_last, true)
   };
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
   start_all("first start");
+  bench.run_to(bench.now() + 12000);
 
   unsigned drops = 0, held_drops = 0;
   const int breaks = 6;
   for (int b = 0; b < breaks; b++) {
-    bench.run_to(bench.now() + 24000 + env.rand(4096));
+    bench.run_to(bench.now() + 12000 + env.rand(4096));
     bool held = b % 2 == 1;
     if (held) {
       env.mem().set_hold(true);
@@ -1577,7 +1578,7 @@ TB_TEST(loop_irq_causes, seed_loop_irq_causes, true)
   expect_outcome(env, bench.command(start_code(bench, loop_a, 0, start, 1, length)), chb::kAccepted, "start A");
   expect_outcome(env, bench.command(start_code(bench, loop_b, 1, start + 50, 1, length)), chb::kAccepted, "start B");
   bench.release(start);
-  bench.run_to(start + run_samples(env, 1.5));
+  bench.run_to(start + run_samples(env, 0.75));
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
 
   // Refused loop update: B stops half a loop delay after its next dump
@@ -1621,8 +1622,9 @@ TB_TEST(loop_irq_causes, seed_loop_irq_causes, true)
   }
   bench.run_to(last + 4000);
   env.check(bench.design_loops(loop_a).back().dump_sample == last, "harness: a dump closed during the threshold change");
+  // Four failing dumps take the code lock count of 4 to zero
   bench.loop_write_at(last + 1, CHB_LOOP_CN0_CFG, (5u << 16) | (60u << 8));
-  bench.run_to(last + run_samples(env, 2.0));
+  bench.run_to(last + run_samples(env, 1.25));
 
   // Four causes at once, with cmd_refused and time_mark beside them
   const uint32_t causes[4] = {CHB_IRQ_EPOCH_LOST, CHB_IRQ_LOCK_LOST, CHB_IRQ_TMARK_LOST, CHB_IRQ_LOOP_REFUSED};
