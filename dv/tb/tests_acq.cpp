@@ -266,7 +266,8 @@ TB_TEST(acq_handoff, seed_acq_handoff, true)
   AcqOutcome out = acq.search(q, "search with handoff");
   acq.expect_found(q, out, 0, "search with handoff");
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
-  bench.run_to(bench.now() + 16 * 4096 * 4);
+  // The first dump closes two code periods after S_h, which is 200 words ahead of the writer
+  bench.run_to(bench.now() + 16 * 4096 * 5 / 2);
   env.check(bench.dumps_seen(5) >= 1, "no dump from the handed-off channel");
 
   // A second handoff to the same, now active, channel is refused as state
@@ -708,7 +709,7 @@ TB_TEST(acq_handoff_wrap, seed_acq_handoff_wrap, true)
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
   env.note(strf("peak bin %u phase %u, phi0 0x%llx, phi_h 0x%llx", out.result.pk_bin, out.result.pk_phase,
                 (unsigned long long)out.result.phi0, (unsigned long long)out.result.phi_h));
-  bench.run_to(bench.now() + 16 * 4096 * 3);
+  bench.run_to(bench.now() + 16 * 4096 * 3 / 2);
   env.check(bench.dumps_seen(9) >= 1, "no dump from the handed-off channel");
   bench.finish();
 }
