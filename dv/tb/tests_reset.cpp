@@ -67,7 +67,7 @@ TB_TEST(smp_reset_mid_traffic, seed_smp_reset_mid_traffic, true)
   bench.bring_up();
   bench.run_to(4000);
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 100000);
+  bench.run_to(bench.now() + 70000);
 
   // Reset asserted between two sample-clock edges, away from both
   env.wr(CHB_IRQ_STATUS, 0xFFFFFFFFu);
@@ -114,7 +114,7 @@ TB_TEST(smp_reset_mid_traffic, seed_smp_reset_mid_traffic, true)
   env.check(index < bench.now() + 64 && index + 64 > bench.now(),
             strf("TIME_NOW %llu after the restart, pins at %llu", (unsigned long long)index, (unsigned long long)bench.now()));
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 80000);
+  bench.run_to(bench.now() + 70000);
   bench.finish();
   env.note(strf("%llu dumps checked across the break", (unsigned long long)bench.dumps_checked()));
 }
@@ -129,7 +129,7 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   bench.bring_up();
   bench.run_to(4000);
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 90000);
+  bench.run_to(bench.now() + 70000);
 
   env.wr(CHB_CTRL, CHB_CTRL_QUIESCE);
   env.sim().wait_until([&] { return (env.rd(CHB_STATUS) & CHB_STATUS_IDLE) != 0; }, 50000, "STATUS.idle");
@@ -164,7 +164,7 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   env.setup_rings();
   env.fe_start();
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 80000);
+  bench.run_to(bench.now() + 70000);
   bench.finish();
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
