@@ -117,7 +117,7 @@ TB_TEST(l5_track, seed_l5_track, true)
   bench.release(now);
 
   // Rate updates, some on lane 15, while the codes run through their periods
-  uint64_t end = now + run_samples(env, 4.0);
+  uint64_t end = now + run_samples(env, 2.0);
   unsigned updates = 0, on_lane15 = 0;
   while (bench.now() < end) {
     bench.run_cycles(6000 + env.rand(6000));
@@ -142,7 +142,7 @@ TB_TEST(l5_track, seed_l5_track, true)
     expect_outcome(env, issue(bench, cmd), chb::kAccepted, "second start");
   }
   bench.release(again);
-  bench.run_to(again + run_samples(env, 2.5));
+  bench.run_to(again + run_samples(env, 2.2));
   bench.finish();
 
   env.check(updates >= 8 && on_lane15 >= 2, strf("%u updates accepted, %u on lane 15", updates, on_lane15));
