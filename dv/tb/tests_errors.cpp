@@ -234,9 +234,10 @@ TB_TEST(ring_fill, seed_ring_fill, true)
   bench.release(start);
   bench.run_to(start + 70000);
 
+  // Two code periods unread give every channel two dumps, 64 records against 51 slots
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_RING_DROP);
   bench.pause_reading(true);
-  bench.run_to(bench.now() + 200000);
+  bench.run_to(bench.now() + 131000);
   bench.pause_reading(false);
   bench.run_to(bench.now() + 70000);
   bench.finish();

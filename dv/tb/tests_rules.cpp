@@ -228,7 +228,7 @@ TB_TEST(stop_discards_updates, seed_stop_discards_updates, true)
     bench.release(start);
     bench.run_to(start + 600);
 
-    uint64_t stop = block_align(bench.now() + 20000) + env.rand(16);
+    uint64_t stop = block_align(bench.now() + 14000) + env.rand(16);
     bench.hold(stop - 10000);
     expect_outcome(env, issue(bench, rate_update(bench, ch, stop + round.first, SHORT_RATE - 64)), chb::kAccepted,
                    "first update");
