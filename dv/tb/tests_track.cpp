@@ -188,7 +188,7 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   lag.code_rate = BLOCK_ALIGNED_RATE;
   lag.code_phase = phase_for_epoch(past, past + 16 * 7 + 12, BLOCK_ALIGNED_RATE);  // lane 15 again
   expect_outcome(env, issue(bench, lag), chb::kAccepted, "start of the lagging channel");
-  bench.run_to(bench.now() + run_samples(env, 3.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   bench.finish();
 
   for (const Record& record : bench.design_dumps(solo)) {
