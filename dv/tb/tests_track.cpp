@@ -233,19 +233,35 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   sat.code_phase = 100.0;
   sat.data = {0, 1, 1, 0, 1, 0, 0, 1};
   sat.bit_periods = 3;
-  sat.data_offset = 1;
+  sat.data_offset = 0;
   bench.gen.add(sat);
   bench.bring_up();
   bench.run_to(5000);
 
-  // Integrations of 2 periods against bits of 3 periods: edges fall inside
+  // Integrations of 2 periods against bits of 3 periods: the edge at period 3 falls inside
+  // the second integration
   int ch = 50;
   bench.config_ca(ch, 24);
   uint64_t start = bench.now() + 2500;
   expect_outcome(env, start_channel(bench, ch, 0, start, 2), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 5.0));
+  bench.run_to(start + run_samples(env, 4.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 2, "too few dumps");
+
+  // Data edges strictly inside the dumped integrations
+  auto bit = [&](int64_t period) {
+    return sat.data[size_t((period + sat.data_offset) / sat.bit_periods) % sat.data.size()];
+  };
+  auto period_at = [&](uint64_t n) { return int64_t(std::floor(bench.gen.code_phase(0, double(n)) / 1023.0)); };
+  unsigned inside = 0;
+  uint64_t from = start;
+  for (const Record& record : bench.design_dumps(ch)) {
+    uint64_t to = bench.record_sample(record);
+    for (int64_t p = period_at(from) + 1; p <= period_at(to - 1); p++) inside += bit(p) != bit(p - 1);
+    from = to;
+  }
+  env.check(inside > 0, "no data edge inside a dumped integration");
+  env.note(strf("%u data edges inside dumped integrations", inside));
   report(env, bench);
 }
 
