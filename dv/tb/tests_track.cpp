@@ -272,14 +272,18 @@ TB_TEST(start_stop_every_lane, seed_start_stop_every_lane, true)
   bench.bring_up();
   bench.run_to(5000);
 
+  // A 64-chip Gold code closes a period every 256 blocks, so every channel dumps before its stop
+  const uint32_t length = 64;
   for (int round = 0; round < 2; round++) {
     uint64_t base = block_start(bench.now() + 6000);
-    uint64_t stop_base = base + 16 * (6000 + 2000 * round);
+    uint64_t stop_base = base + 16 * (600 + 200 * round);
     for (int lane = 0; lane < 16; lane++) {
       int ch = 4 * lane + round;
       if (round == 0) bench.config_ca(ch, 5 + lane % 4);
-      expect_outcome(env, start_channel(bench, ch, lane % 4, base + 16 * lane + lane, 1 + lane % 2, lane % NUM_STREAMS),
-                     chb::kAccepted, "start");
+      chb::Command cmd = bench.start_for(ch, lane % 4, base + 16 * lane + lane, 1 + lane % 2, lane % NUM_STREAMS);
+      cmd.code_len = length;
+      cmd.code_phase %= uint64_t(length) << 32;
+      expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
     }
     // A stop waits until its start has left the control slot
     bench.run_to(base + 16 * 40);
@@ -347,10 +351,14 @@ TB_TEST(two_updates_one_block, seed_two_updates_one_block, true)
   bench.run_to(5000);
   int ch = 63;
   bench.config_ca(ch, 30);
+
+  // A 64-chip Gold code at the aligned rate has a code epoch on the same lane every 4,096 samples
+  const uint32_t length = 64;
   uint64_t start = block_start(bench.now() + 3000);
   chb::Command cmd = bench.start_for(ch, 0, start, 1);
+  cmd.code_len = length;
   cmd.code_rate = BLOCK_ALIGNED_RATE;
-  cmd.code_phase = phase_for_epoch(start, start + 16 * 500 + 6, BLOCK_ALIGNED_RATE);
+  cmd.code_phase = phase_for_epoch(start, start + 16 * 500 + 6, BLOCK_ALIGNED_RATE, length);
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
 
   // The block holds a code epoch on lane 6; one pair meets it
@@ -363,7 +371,8 @@ TB_TEST(two_updates_one_block, seed_two_updates_one_block, true)
     expect_outcome(env, issue(bench, first), chb::kAccepted, "first update");
     expect_outcome(env, issue(bench, second), chb::kAccepted, "second update");
     bench.run_to(block + 16 * 10);
-    block += BLOCK_ALIGNED_PERIOD;
+    env.check(bench.track(ch).epoch_at(block + 6), "harness: no code epoch on lane 6 of the block");
+    block += 64 * length;
   }
   bench.run_to(bench.now() + 20000);
   bench.finish();
