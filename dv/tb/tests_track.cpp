@@ -188,7 +188,7 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   lag.code_rate = BLOCK_ALIGNED_RATE;
   lag.code_phase = phase_for_epoch(past, past + 16 * 7 + 12, BLOCK_ALIGNED_RATE);  // lane 15 again
   expect_outcome(env, issue(bench, lag), chb::kAccepted, "start of the lagging channel");
-  bench.run_to(bench.now() + run_samples(env, 3.0));
+  bench.run_to(bench.now() + run_samples(env, 1.5));
   bench.finish();
 
   for (const Record& record : bench.design_dumps(solo)) {
@@ -233,19 +233,35 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   sat.code_phase = 100.0;
   sat.data = {0, 1, 1, 0, 1, 0, 0, 1};
   sat.bit_periods = 3;
-  sat.data_offset = 1;
+  sat.data_offset = 0;
   bench.gen.add(sat);
   bench.bring_up();
   bench.run_to(5000);
 
-  // Integrations of 2 periods against bits of 3 periods: edges fall inside
+  // Integrations of 2 periods against bits of 3 periods: the edge at period 3 falls inside
+  // the second integration
   int ch = 50;
   bench.config_ca(ch, 24);
   uint64_t start = bench.now() + 2500;
   expect_outcome(env, start_channel(bench, ch, 0, start, 2), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 5.0));
+  bench.run_to(start + run_samples(env, 4.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 2, "too few dumps");
+
+  // Data edges strictly inside the dumped integrations
+  auto bit = [&](int64_t period) {
+    return sat.data[size_t((period + sat.data_offset) / sat.bit_periods) % sat.data.size()];
+  };
+  auto period_at = [&](uint64_t n) { return int64_t(std::floor(bench.gen.code_phase(0, double(n)) / 1023.0)); };
+  unsigned inside = 0;
+  uint64_t from = start;
+  for (const Record& record : bench.design_dumps(ch)) {
+    uint64_t to = bench.record_sample(record);
+    for (int64_t p = period_at(from) + 1; p <= period_at(to - 1); p++) inside += bit(p) != bit(p - 1);
+    from = to;
+  }
+  env.check(inside > 0, "no data edge inside a dumped integration");
+  env.note(strf("%u data edges inside dumped integrations", inside));
   report(env, bench);
 }
 
@@ -256,14 +272,18 @@ TB_TEST(start_stop_every_lane, seed_start_stop_every_lane, true)
   bench.bring_up();
   bench.run_to(5000);
 
+  // A 64-chip Gold code closes a period every 256 blocks, so every channel dumps before its stop
+  const uint32_t length = 64;
   for (int round = 0; round < 2; round++) {
     uint64_t base = block_start(bench.now() + 6000);
-    uint64_t stop_base = base + 16 * (6000 + 2000 * round);
+    uint64_t stop_base = base + 16 * (600 + 200 * round);
     for (int lane = 0; lane < 16; lane++) {
       int ch = 4 * lane + round;
       if (round == 0) bench.config_ca(ch, 5 + lane % 4);
-      expect_outcome(env, start_channel(bench, ch, lane % 4, base + 16 * lane + lane, 1 + lane % 2, lane % NUM_STREAMS),
-                     chb::kAccepted, "start");
+      chb::Command cmd = bench.start_for(ch, lane % 4, base + 16 * lane + lane, 1 + lane % 2, lane % NUM_STREAMS);
+      cmd.code_len = length;
+      cmd.code_phase %= uint64_t(length) << 32;
+      expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
     }
     // A stop waits until its start has left the control slot
     bench.run_to(base + 16 * 40);
@@ -331,10 +351,14 @@ TB_TEST(two_updates_one_block, seed_two_updates_one_block, true)
   bench.run_to(5000);
   int ch = 63;
   bench.config_ca(ch, 30);
+
+  // A 64-chip Gold code at the aligned rate has a code epoch on the same lane every 4,096 samples
+  const uint32_t length = 64;
   uint64_t start = block_start(bench.now() + 3000);
   chb::Command cmd = bench.start_for(ch, 0, start, 1);
+  cmd.code_len = length;
   cmd.code_rate = BLOCK_ALIGNED_RATE;
-  cmd.code_phase = phase_for_epoch(start, start + 16 * 500 + 6, BLOCK_ALIGNED_RATE);
+  cmd.code_phase = phase_for_epoch(start, start + 16 * 500 + 6, BLOCK_ALIGNED_RATE, length);
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
 
   // The block holds a code epoch on lane 6; one pair meets it
@@ -347,7 +371,8 @@ TB_TEST(two_updates_one_block, seed_two_updates_one_block, true)
     expect_outcome(env, issue(bench, first), chb::kAccepted, "first update");
     expect_outcome(env, issue(bench, second), chb::kAccepted, "second update");
     bench.run_to(block + 16 * 10);
-    block += BLOCK_ALIGNED_PERIOD;
+    env.check(bench.track(ch).epoch_at(block + 6), "harness: no code epoch on lane 6 of the block");
+    block += 64 * length;
   }
   bench.run_to(bench.now() + 20000);
   bench.finish();
