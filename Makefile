@@ -159,27 +159,27 @@ SIM_TESTS := $(UNIT_TESTS)
 
 # The longest top-level tests start first, as soon as their harness is built, in the order of
 # their run times on the harness that runs them. A test left off the list starts after them.
-TOP_LONGEST := loop_delay_fixed loop_drop_last loop_coherent_rule loop_irq_causes loop_phase_lock \
-  acq_handoff l5_acq loop_break_overrun core_reset_quiesce acq_confirm code_epoch_lane15 l5_track \
-  loop_secondary_sync acq_core_reset ring_fill loop_bit_sync stop_discards_updates data_bit_edge \
-  wide_overload smp_reset_mid_traffic wide_acq acq_handoff_epoch acq_handoff_wrap acq_weak_detect \
-  loop_ss_bounds l5_short_cycle acq_exponents_apart acq_target_loaded gain_dc_under_traffic \
-  code_ram_in_use multi_channel loop_data_bit_edge overrun_lagging start_stop_every_lane \
-  loop_lock_loss two_updates_one_block loop_restart negative_doppler_wrap loop_negative_doppler \
-  ca_one_channel_16m same_block_events all64_random_updates ca_one_channel real_if_track \
-  loop_configs itf_latency acq_overrun gain_dc_all64 pps_edges_16m axi_errors acq_abort_break \
-  throughput_loaded_short acq_target loop_delay_stop_edge wide_smp_reset loop_all64 pps_edges \
-  acq_refusals acq_cache start_old_margin acq_noncoherent2 refused_reasons wide_index_wrap_47 \
-  itf_apply_traffic_16m start_limits acq_memory_code wide_starts_ahead itf_restart wide_loop \
-  itf_apply_traffic acq_gps_detect acq_noise_only acq_reader_load generation_restart \
-  index_wrap_acq cancel_pending itf_notch_clamp acq_sizes acq_strong_4096 itf_cw_track \
-  loop_min_delay_all64 wide_short_cycle irq_w1c power_on_reset_order acq_start_step \
-  wide_mixed_load index_wrap_loop wide_itf index_wrap_loop_catch_up loop_catch_up itf_pulses \
-  itf_two_tones throughput_short epoch_not_ahead itf_moving_tone wide_epoch_real_if \
-  ring_end_bursts wide_track wide_epoch wide_itf_wrap index_wrap_track itf_time_pps \
-  loop_ss_after_reset meas_overrun acq_reader_overrun wide_index_wrap quiesce_resume itf_blank_index \
-  sched_through_limits meas_ring_errors wide_rate_refused itf_registers watermark_irq \
-  time_mark_16m wide_absent time_mark time_mark_lost
+TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesce acq_core_reset \
+  acq_target_loaded stop_discards_updates l5_acq wide_overload acq_handoff_epoch acq_confirm \
+  smp_reset_mid_traffic l5_track loop_break_overrun loop_bit_sync loop_secondary_sync l5_short_cycle \
+  loop_ss_bounds acq_handoff ring_fill data_bit_edge wide_acq gain_dc_under_traffic \
+  code_epoch_lane15 acq_exponents_apart multi_channel code_ram_in_use loop_data_bit_edge \
+  ca_one_channel acq_weak_detect same_block_events loop_lock_loss overrun_lagging loop_restart \
+  wide_smp_reset itf_latency acq_handoff_wrap pps_edges_16m throughput_loaded_short acq_target \
+  ca_one_channel_16m wide_index_wrap_47 all64_random_updates negative_doppler_wrap \
+  loop_negative_doppler real_if_track pps_edges loop_configs itf_restart acq_reader_load \
+  itf_apply_traffic refused_reasons irq_w1c index_wrap_acq gain_dc_all64 axi_errors \
+  loop_coherent_rule loop_delay_stop_edge loop_all64 acq_overrun acq_gps_detect cancel_pending \
+  acq_refusals wide_itf_wrap loop_phase_lock acq_abort_break acq_sizes acq_cache itf_notch_clamp \
+  acq_noise_only acq_strong_4096 generation_restart power_on_reset_order acq_noncoherent2 \
+  loop_min_delay_all64 wide_short_cycle itf_cw_track loop_ss_after_reset itf_time_pps \
+  start_old_margin wide_loop start_limits acq_reader_overrun itf_apply_traffic_16m \
+  start_stop_every_lane acq_start_step loop_catch_up index_wrap_loop index_wrap_loop_catch_up \
+  wide_mixed_load throughput_short wide_starts_ahead wide_itf two_updates_one_block ring_end_bursts \
+  acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
+  itf_two_tones wide_epoch_real_if wide_index_wrap meas_overrun itf_registers itf_blank_index \
+  quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent watermark_irq \
+  time_mark_16m time_mark time_mark_lost
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
