@@ -279,9 +279,9 @@ that C/N0 rather than a useful false-alarm rate. The folding of 2.5 chips
 into a bin costs about 4 dB against a C/A code at the same size.
 
 The L5 period of 1 ms sets the length of these tests. In the default build
-``l5_track`` simulates 6.9 ms, ``l5_short_cycle`` 5.1 ms and ``l5_acq`` 7.6
-ms, of which the four-period capture takes 4 ms, and each took four to seven
-minutes on a machine shared with other runs.
+``l5_track`` simulates 4.6 ms, ``l5_short_cycle`` 5.1 ms and ``l5_acq`` 7.6
+ms, of which the four-period capture takes 4 ms. The last two took four to
+seven minutes each on a machine shared with other runs.
 
 Acquisition sensitivity
 -----------------------
@@ -460,7 +460,7 @@ Three more tests follow the loop engine through its special cases:
   loop record is compared with the model, and the first record after each
   restart must have ``first`` set and no drop.
 * ``loop_delay_fixed`` writes ``LOOP_DELAY`` while a loop-owned channel is
-  armed and then 30 times under traffic. Each write must read back the old
+  armed and then 24 times under traffic. Each write must read back the old
   delay with ``ignored``, and the records must keep matching the model at
   the old delay. A write with host-owned channels alone, and one after the
   loop-owned channels stopped, are taken, and the next run uses the new
@@ -2236,3 +2236,208 @@ they took 6,960 s together by their result lines, and the harness was ready
 859 s into the run, 283 s after the default build's harness with counters.
 A complete run without the profile was not made for comparison. The minimal build's harness without counters, with 17 runs, is
 built once. The four profile runs now go side by side.
+
+Test lengths
+------------
+
+The top-level runs take most of the CPU time of ``make ci``, and the CPU time
+of a run grows with its simulated time. We shortened the costliest tests
+where they still assert the same things on the same cases. No run was cut
+below the records or epochs its checks count, and a short code replaced a
+1,023-chip code only where the test needs many code periods and the code
+length is not what it checks.
+
+Each test ran before and after its change as ``tb_top --test <name>`` (with
+``TOP_ARGS_<name>``) on the harness of its build without counters, compiled
+once without the profile. The two runs of a test went side by side on the
+shared machine, so the old one had the machine to itself after the new one
+ended and its figure is somewhat low. Every run passed, with every record
+compared with the model word by word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU seconds before
+     - CPU seconds after
+     - Simulated ms before and after
+     - Change
+   * - ``loop_coherent_rule``
+     - 396
+     - 102
+     - 9.15 and 2.65
+     - 256-chip code at 71 dB-Hz, 2.5 ms
+   * - ``loop_phase_lock``
+     - 351
+     - 94
+     - 8.14 and 2.34
+     - 256-chip memory code, 2.2 ms
+   * - ``acq_handoff``
+     - 344
+     - 235
+     - 7.45 and 5.95
+     - first dump awaited for 2.5 ms
+   * - ``code_epoch_lane15``
+     - 294
+     - 202
+     - 6.21 and 4.71
+     - 1.5 ms after the lagging start
+   * - ``l5_track``
+     - 284
+     - 250
+     - 6.90 and 4.61
+     - 2 ms of updates, 2.2 ms after the restart
+   * - ``loop_break_overrun``
+     - 279
+     - 262
+     - 6.88 and 6.18
+     - first run 1 ms, restarts 1.25 ms
+   * - ``ring_fill``
+     - 229
+     - 176
+     - 5.49 and 4.44
+     - reader paused for 131,000 samples
+   * - ``data_bit_edge``
+     - 212
+     - 177
+     - 5.21 and 4.21
+     - 4 ms, data edge inside an integration
+   * - ``loop_irq_causes``
+     - 200
+     - 130
+     - 4.13 and 2.63
+     - 0.75 ms before the stop, 1.25 ms to the lock loss
+   * - ``loop_delay_fixed``
+     - 186
+     - 133
+     - 4.24 and 3.49
+     - start 6,000 samples ahead, 1.75 ms under traffic, 1.3 ms after the
+       restart
+   * - ``start_stop_every_lane``
+     - 178
+     - 38
+     - 3.99 and 0.91
+     - 64-chip Gold code, stops 600 and 800 blocks after the starts
+   * - ``acq_handoff_wrap``
+     - 171
+     - 146
+     - 4.82 and 3.32
+     - first dump awaited for 1.5 ms
+   * - ``core_reset_quiesce``
+     - 171
+     - 121
+     - 3.76 and 3.30
+     - 70,000 samples before the quiesce and after the restart
+   * - ``loop_drop_last``
+     - 168
+     - 155
+     - 4.41 and 3.49
+     - 12,000 to 16,096 samples before each break
+   * - ``smp_reset_mid_traffic``
+     - 136
+     - 113
+     - 2.96 and 2.35
+     - 70,000 samples before the reset and after the restart
+   * - ``two_updates_one_block`` (minimal)
+     - 135
+     - 32
+     - 3.65 and 0.84
+     - 64-chip Gold code, pairs 4,096 samples apart
+   * - ``two_updates_one_block``
+     - 119
+     - 28
+     - 3.65 and 0.84
+     - 64-chip Gold code, pairs 4,096 samples apart
+   * - ``start_stop_every_lane`` (minimal)
+     - 101
+     - 24
+     - 3.99 and 0.91
+     - 64-chip Gold code, stops 600 and 800 blocks after the starts
+   * - ``core_reset_quiesce`` (minimal)
+     - 86
+     - 76
+     - 3.76 and 3.30
+     - 70,000 samples before the quiesce and after the restart
+   * - ``stop_discards_updates``
+     - 72
+     - 64
+     - 2.37 and 1.82
+     - each stop 14,000 samples ahead
+   * - ``smp_reset_mid_traffic`` (minimal)
+     - 66
+     - 53
+     - 2.96 and 2.35
+     - 70,000 samples before the reset and after the restart
+
+The 21 runs took 4,178 CPU seconds before and 2,613 after. In a complete
+``make ci`` on the tree before the change, the 140 top-level runs took 9,686
+CPU seconds, 3,440 of them in these runs. Scaled by the ratio of each pair,
+that is about 1,100 s less, an estimate that no complete run has measured
+yet. Six of the runs keep their coverage counters in CI
+(``loop_delay_fixed``, ``loop_drop_last``, ``loop_irq_causes``,
+``stop_discards_updates`` and the minimal build's ``core_reset_quiesce`` and
+``smp_reset_mid_traffic``), and what they reach after the change was not
+measured.
+
+The checks still hold for these reasons:
+
+* ``loop_coherent_rule`` compares the code discriminators of the first eight
+  dumps at the two amplitudes and counts negative prompts. The discriminator
+  is taken over the prompt mean, so the code length does not enter it, and
+  71 dB-Hz over 256 chips gives each dump the SNR that 65 dB-Hz gave over
+  1,023. The data bits still change every two periods. Each channel has 10
+  loop records (8 are needed), and the largest difference was 150 against a
+  bound of 310.
+* ``loop_phase_lock`` needs six loop records and four phase-test passes for
+  the lock flag, and has nine. Note that the Doppler rate of 400 Hz/s adds
+  0.001 cycle of phase over 2.2 ms and added 0.013 cycle over 8 ms, both far
+  inside the limit of 0.08 cycle, so the rate did not decide the phase check
+  before either.
+* ``loop_delay_fixed`` still writes ``LOOP_DELAY`` while A is armed, 24 times
+  under traffic, and once after the stop. B runs 1.75 ms, seven periods of
+  0.25 ms (six loop records are needed), and A runs 1.3 ms after the
+  restart, five periods (more than four are needed).
+* ``loop_drop_last`` keeps its six breaks and their holds. A generation runs
+  at least 17,900 samples before its break, four dumps of 4,092 samples
+  (three are needed), and the check of 20 loop records per channel passes.
+  Three updates were dropped, all after a hold.
+* In ``loop_irq_causes``, A has reached its code-lock count of 4, as the test
+  checks, when the threshold is raised after 0.75 ms of tracking, the
+  refused stop and the hold of the memory port. The fourth failing dump,
+  which clears the lock and raises ``lock_lost``, closes 65,536 samples after
+  the change, inside the 1.25 ms that follow it.
+* ``loop_break_overrun`` keeps the break and the overrun stop as they were.
+  The channels start within 2,192 samples, so 1.25 ms gives each at least
+  four loop records after a restart (more than three are needed).
+* In ``acq_handoff`` and ``acq_handoff_wrap``, the first dump of the
+  handed-off channel closes at the ``int_len``-th code epoch after ``S_h``,
+  which lies 200 and 150 words ahead of the writer. The waits are 2.5 ms for
+  two periods and 1.5 ms for one.
+* In ``core_reset_quiesce`` and ``smp_reset_mid_traffic``, the C/A channels
+  start within 3,064 samples and close their first dump within one period, so
+  70,000 samples give each a dump before the reset and after the restart. The
+  quiesce of 400,000 cycles, which gives every channel a dropped record, is
+  unchanged.
+* In ``code_epoch_lane15``, the lagging channel closes its first dump and two
+  measurement epochs fall on lane 15 within 1.5 ms of its start, four in all
+  (three are needed).
+* ``l5_track`` accepted 90 updates, 44 on lane 15 (8 and 2 are needed), and
+  the channels that integrate over two periods still close two dumps.
+* In ``stop_discards_updates``, with the stop 14,000 samples ahead, its earliest
+  update (9,000 samples before the stop) and the model's hold (10,000) are
+  still ahead of the writer in every round.
+* In ``ring_fill``, two code periods unread give the 32 channels 64 records
+  against the 51 slots of the ring, and 13 were dropped.
+* ``two_updates_one_block`` and ``start_stop_every_lane`` truncate the C/A
+  code of their channels at 64 chips, as the command rules tests do. At the
+  block-aligned rate or the satellite's, a period is 4,096 samples, so each
+  update pair meets a code epoch on lane 6 (the test now checks that), and
+  every channel dumps before its stop (61 dumps against 44).
+
+``data_bit_edge`` placed no data edge inside a dumped integration. Its bits
+were counted from one period before the code phase, so on its seed the two
+dumped integrations covered periods 0 and 1 and then 2 and 3, and the only
+edge among them fell on the boundary at period 2. Its bits now start at
+period 0, the edge at period 3 lies inside the second integration, and the
+test counts the edges inside its dumped integrations against the generator
+and fails without one. The run is 4 ms, which still closes both dumps.
