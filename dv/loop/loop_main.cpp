@@ -59,16 +59,6 @@ constexpr uint32_t kDelay = 1024;
 constexpr uint32_t kPrescale = 5;
 constexpr double kTolerance = 0.15;
 
-// Coefficient word m * 2^-s with the mantissa in 16 bits
-uint32_t coef(double value)
-{
-  if (value == 0.0) return 0;
-  int s = 0;
-  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
-  long m = std::lround(value * std::ldexp(1.0, s));
-  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
-}
-
 struct Settings {
   uint32_t cfg = 0;
   uint32_t k[8] = {};
@@ -79,10 +69,10 @@ Settings settings_for(const Case& c)
   Settings st;
   st.cfg = 3u | (c.coherent ? (1u << 3) : 0) | (10u << 8) | (kPrescale << 12) | (19u << 16);
   double wn = kPllHz / 0.7845;
-  st.k[chb::kC0] = coef(2.4 * wn * 65536.0 / kFs);
-  st.k[chb::kC1] = coef(1.1 * wn * wn * kT * 65536.0 / kFs);
-  st.k[chb::kC2] = coef(wn * wn * wn * kT * kT * 65536.0 / kFs);
-  st.k[chb::kAid] = coef(1.0 / 1540.0);
+  st.k[chb::kC0] = chb::loop_coef(2.4 * wn * 65536.0 / kFs);
+  st.k[chb::kC1] = chb::loop_coef(1.1 * wn * wn * kT * 65536.0 / kFs);
+  st.k[chb::kC2] = chb::loop_coef(wn * wn * wn * kT * kT * 65536.0 / kFs);
+  st.k[chb::kAid] = chb::loop_coef(1.0 / 1540.0);
   // Discriminator slope in 2^-12 per chip of replica lead. The non-coherent
   // one is normalized by the prompt power with its noise, so its slope drops
   // by A^2 / (A^2 + 2 sigma^2) = cT / (1 + cT).
@@ -93,7 +83,7 @@ Settings settings_for(const Case& c)
     slope *= ct / (1.0 + ct);
   }
   // 4 Bn / (1 + 2 Bn T) makes the discrete loop's noise bandwidth Bn
-  st.k[chb::kD0] = coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (kFs * slope));
+  st.k[chb::kD0] = chb::loop_coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (kFs * slope));
   return st;
 }
 

@@ -53,15 +53,6 @@ constexpr double kTrackCode = 0.05;  // chips
 constexpr double kBlockCode = 0.1;   // chips
 constexpr int kRelockDumps = 20;
 
-uint32_t coef(double value)
-{
-  if (value == 0.0) return 0;
-  int s = 0;
-  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
-  long m = std::lround(value * std::ldexp(1.0, s));
-  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
-}
-
 // A level turn at 60 m/s entered when vector tracking starts, at 2 g after 0.3 s, and a
 // drifting receiver clock. The scalar loops pull in on the straight, because the first dump
 // loads no frequency rate and a 10 Hz PLL would slip on a Doppler ramp of 100 Hz/s.
@@ -189,7 +180,7 @@ int run(const VectorCase& vc, Engine& engine, uint64_t seed)
 {
   std::clock_t cpu_start = std::clock();
   const Band band;
-  const uint32_t coef_a = coef(1.0 / 1540.0);
+  const uint32_t coef_a = chb::loop_coef(1.0 / 1540.0);
 
   auto sky = std::make_shared<Sky>(turning_receiver(), Sky::spread(kSatellites, vc.seed));
   std::vector<double> cn0(kSatellites);
@@ -215,15 +206,15 @@ int run(const VectorCase& vc, Engine& engine, uint64_t seed)
     st.cfg = (order == 3 ? 3u : 2u) | (1u << 2) | (1u << 3) | (10u << 8) | (5u << 12) | (1u << 16);
     if (order == 3) {
       double wn = bn / 0.7845;
-      st.k[chb::kC0] = coef(2.4 * wn * 65536.0 / band.fs);
-      st.k[chb::kC1] = coef(1.1 * wn * wn * kT * 65536.0 / band.fs);
-      st.k[chb::kC2] = coef(wn * wn * wn * kT * kT * 65536.0 / band.fs);
+      st.k[chb::kC0] = chb::loop_coef(2.4 * wn * 65536.0 / band.fs);
+      st.k[chb::kC1] = chb::loop_coef(1.1 * wn * wn * kT * 65536.0 / band.fs);
+      st.k[chb::kC2] = chb::loop_coef(wn * wn * wn * kT * kT * 65536.0 / band.fs);
     } else {
       double wn = bn * 8.0 * 0.707 / (1.0 + 4.0 * 0.707 * 0.707);
-      st.k[chb::kC0] = coef(2.0 * 0.707 * wn * 65536.0 / band.fs);
-      st.k[chb::kC1] = coef(wn * wn * kT * 65536.0 / band.fs);
+      st.k[chb::kC0] = chb::loop_coef(2.0 * 0.707 * wn * 65536.0 / band.fs);
+      st.k[chb::kC1] = chb::loop_coef(wn * wn * kT * 65536.0 / band.fs);
     }
-    st.k[chb::kD0] = coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (band.fs * 8192.0));
+    st.k[chb::kD0] = chb::loop_coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (band.fs * 8192.0));
     st.k[chb::kAid] = coef_a;
     return st;
   };

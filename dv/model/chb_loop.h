@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <deque>
 #include <vector>
@@ -23,6 +24,16 @@ struct LoopChannelRegs {
   uint32_t cn0_ofs = kLoopCn0OfsReset;
   std::array<uint32_t, 8> coef{}; // 15:0 mantissa, 21:16 shift
 };
+
+// Coefficient word m * 2^-s with a 16-bit mantissa
+inline uint32_t loop_coef(double value)
+{
+  if (value == 0.0) return 0;
+  int s = 0;
+  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
+  long m = std::lround(value * std::ldexp(1.0, s));
+  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
+}
 
 // One update with its record, as the engine produces it from a dump
 struct LoopRecord {

@@ -6,6 +6,8 @@
 
 namespace tb {
 
+inline double sample_rate(Env& env) { return 1e12 / double(env.options().clocks.smp_ps); }
+
 inline chb::gen::GenConfig gen_config(Env& env)
 {
   chb::gen::GenConfig cfg;

@@ -38,18 +38,6 @@ struct LoopSetup {
   uint32_t int_len = 1;
 };
 
-// Coefficient word m * 2^-s with a 16-bit mantissa
-uint32_t coef(double value)
-{
-  if (value == 0.0) return 0;
-  int s = 0;
-  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
-  long m = std::lround(value * std::ldexp(1.0, s));
-  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
-}
-
-double sample_rate(Env& env) { return 1e12 / double(env.options().clocks.smp_ps); }
-
 void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
 {
   double fs = sample_rate(bench.env);
@@ -77,7 +65,7 @@ void setup_loop(Bench& bench, int ch, const LoopSetup& ls)
   k[chb::kAid] = 1.0 / 1540.0;
   k[chb::kD0] = -4.0 * ls.dll_hz / (1.0 + 2.0 * ls.dll_hz * t) * 4294967296.0 / (fs * (ls.coherent ? 8192.0 : 16384.0));
   if (ls.code_order2) k[chb::kD1] = k[chb::kD0] / 100.0;
-  for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, coef(k[n]));
+  for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, chb::loop_coef(k[n]));
 }
 
 void loop_bring_up(Bench& bench, uint32_t delay = CHB_LOOP_DELAY_RESET)

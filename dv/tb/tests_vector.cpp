@@ -22,17 +22,6 @@ constexpr uint32_t kWideLength = 512;
 
 // LOOP AND GEOMETRY SETTINGS
 
-uint32_t coef(double value)
-{
-  if (value == 0.0) return 0;
-  int s = 0;
-  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
-  long m = std::lround(value * std::ldexp(1.0, s));
-  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
-}
-
-double sample_rate(Env& env) { return 1e12 / double(env.options().clocks.smp_ps); }
-
 // Third-order carrier loop of 40 Hz with coherent code discrimination
 void setup_loop(Bench& bench, int ch, double fs, double t)
 {
@@ -48,7 +37,7 @@ void setup_loop(Bench& bench, int ch, double fs, double t)
   k[chb::kC2] = wn * wn * wn * t * t * 65536.0 / fs;
   k[chb::kAid] = kChipRate / 1575.42e6;
   k[chb::kD0] = -4.0 / (1.0 + 2.0 * t) * 4294967296.0 / (fs * 8192.0);
-  for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, coef(k[n]));
+  for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, chb::loop_coef(k[n]));
 }
 
 void vec_bring_up(Bench& bench)
