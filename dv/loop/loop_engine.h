@@ -92,4 +92,39 @@ inline void retire(chb::LoopEngine& model, const Block& block)
   }
 }
 
+// VEC_STATUS after a sweep, with the model's count of the sets it still holds
+struct VecWait {
+  uint32_t status = 0;
+  uint32_t held = 0;
+  size_t sets = 0;    // model sets left after freeing to the design count
+  bool busy = false;  // still busy after the wait
+  bool freed = true;  // design count equals held and the model freed to it
+};
+
+// Waits for the sweep to end, retires in the model and then waits for the design to free
+// its retired sets. On a mismatch the model is freed to its own count to keep the run going.
+inline VecWait wait_vec_status(Engine& engine, chb::LoopEngine& model, const Block& block)
+{
+  VecWait vec;
+  for (int k = 0; k < 100; k++) {
+    vec.status = engine.read(0x0C40);
+    if (!(vec.status & 8)) break;
+    engine.idle(20);
+  }
+  vec.busy = vec.status & 8;
+
+  model.vec_sweep_done();
+  retire(model, block);
+  for (const chb::VecSet& set : model.vec_sets()) vec.held += !set.retired;
+  for (int k = 0; k < 100 && (vec.status & 7) != vec.held; k++) {
+    engine.idle(20);
+    vec.status = engine.read(0x0C40);
+  }
+
+  vec.freed = model.vec_free(vec.status & 7) && (vec.status & 7) == vec.held;
+  vec.sets = model.vec_sets().size();
+  if (!vec.freed) model.vec_free(vec.held);
+  return vec;
+}
+
 }  // namespace loopsky

@@ -1182,33 +1182,19 @@ void VectorRun::write_tables(bool every_row)
 // next commit and the next dumps have one outcome
 void VectorRun::sync()
 {
-  uint32_t status = 0;
-  for (int k = 0; k < 100; k++) {
-    status = engine_.read(0x0C40);
-    if (!(status & 8)) break;
-    engine_.idle(20);
-  }
-  if (status & 8) error("VEC_STATUS.busy set long after the last commit");
-  model_.vec_sweep_done();
-  retire(model_, block_);
-  uint32_t held = 0;
-  for (const chb::VecSet& set : model_.vec_sets()) held += !set.retired;
-  for (int k = 0; k < 100 && (status & 7) != held; k++) {
-    engine_.idle(20);
-    status = engine_.read(0x0C40);
-  }
+  VecWait vec = wait_vec_status(engine_, model_, block_);
+  if (vec.busy) error("VEC_STATUS.busy set long after the last commit");
   char what[160];
-  if (!model_.vec_free(status & 7) || (status & 7) != held) {
+  if (!vec.freed) {
     std::snprintf(what, sizeof what, "VEC_STATUS 0x%02x, the model holds %zu sets and %u once the retired are freed",
-                  status, model_.vec_sets().size(), held);
-    error(what);
-    model_.vec_free(held);
-  }
-  if ((status >> 4) != (model_.vec_status() >> 4)) {
-    std::snprintf(what, sizeof what, "VEC_STATUS.result %u, model %u", status >> 4, model_.vec_status() >> 4);
+                  vec.status, vec.sets, vec.held);
     error(what);
   }
-  max_held_ = std::max<uint64_t>(max_held_, held);
+  if ((vec.status >> 4) != (model_.vec_status() >> 4)) {
+    std::snprintf(what, sizeof what, "VEC_STATUS.result %u, model %u", vec.status >> 4, model_.vec_status() >> 4);
+    error(what);
+  }
+  max_held_ = std::max<uint64_t>(max_held_, vec.held);
 }
 
 // A commit for S, judged by the model from what the harness knows. Where the

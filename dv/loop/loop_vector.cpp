@@ -126,25 +126,9 @@ class SetKeeper {
 
   void sync(const Block& block)
   {
-    uint32_t status = 0;
-    for (int k = 0; k < 100; k++) {
-      status = engine_.read(0x0C40);
-      if (!(status & 8)) break;
-      engine_.idle(20);
-    }
-    if (status & 8) error("VEC_STATUS.busy set long after the last commit");
-    model_.vec_sweep_done();
-    retire(model_, block);
-    uint32_t held = 0;
-    for (const chb::VecSet& set : model_.vec_sets()) held += !set.retired;
-    for (int k = 0; k < 100 && (status & 7) != held; k++) {
-      engine_.idle(20);
-      status = engine_.read(0x0C40);
-    }
-    if (!model_.vec_free(status & 7) || (status & 7) != held) {
-      error("VEC_STATUS.held differs from the sets the model holds once the retired are freed");
-      model_.vec_free(held);
-    }
+    VecWait vec = wait_vec_status(engine_, model_, block);
+    if (vec.busy) error("VEC_STATUS.busy set long after the last commit");
+    if (!vec.freed) error("VEC_STATUS.held differs from the sets the model holds once the retired are freed");
   }
 
   // Writes S, judges the commit in the model with the outcome the design gives, and returns it
