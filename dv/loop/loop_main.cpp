@@ -59,16 +59,6 @@ constexpr uint32_t kDelay = 1024;
 constexpr uint32_t kPrescale = 5;
 constexpr double kTolerance = 0.15;
 
-// Coefficient word m * 2^-s with the mantissa in 16 bits
-uint32_t coef(double value)
-{
-  if (value == 0.0) return 0;
-  int s = 0;
-  while (s < 63 && std::fabs(value) * std::ldexp(1.0, s + 1) < 32767.0) s++;
-  long m = std::lround(value * std::ldexp(1.0, s));
-  return uint32_t(m & 0xFFFF) | (uint32_t(s) << 16);
-}
-
 struct Settings {
   uint32_t cfg = 0;
   uint32_t k[8] = {};
@@ -79,10 +69,10 @@ Settings settings_for(const Case& c)
   Settings st;
   st.cfg = 3u | (c.coherent ? (1u << 3) : 0) | (10u << 8) | (kPrescale << 12) | (19u << 16);
   double wn = kPllHz / 0.7845;
-  st.k[chb::kC0] = coef(2.4 * wn * 65536.0 / kFs);
-  st.k[chb::kC1] = coef(1.1 * wn * wn * kT * 65536.0 / kFs);
-  st.k[chb::kC2] = coef(wn * wn * wn * kT * kT * 65536.0 / kFs);
-  st.k[chb::kAid] = coef(1.0 / 1540.0);
+  st.k[chb::kC0] = chb::loop_coef(2.4 * wn * 65536.0 / kFs);
+  st.k[chb::kC1] = chb::loop_coef(1.1 * wn * wn * kT * 65536.0 / kFs);
+  st.k[chb::kC2] = chb::loop_coef(wn * wn * wn * kT * kT * 65536.0 / kFs);
+  st.k[chb::kAid] = chb::loop_coef(1.0 / 1540.0);
   // Discriminator slope in 2^-12 per chip of replica lead. The non-coherent
   // one is normalized by the prompt power with its noise, so its slope drops
   // by A^2 / (A^2 + 2 sigma^2) = cT / (1 + cT).
@@ -93,7 +83,7 @@ Settings settings_for(const Case& c)
     slope *= ct / (1.0 + ct);
   }
   // 4 Bn / (1 + 2 Bn T) makes the discrete loop's noise bandwidth Bn
-  st.k[chb::kD0] = coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (kFs * slope));
+  st.k[chb::kD0] = chb::loop_coef(-4.0 * kDllHz / (1.0 + 2.0 * kDllHz * kT) * 4294967296.0 / (kFs * slope));
   return st;
 }
 
@@ -1192,33 +1182,19 @@ void VectorRun::write_tables(bool every_row)
 // next commit and the next dumps have one outcome
 void VectorRun::sync()
 {
-  uint32_t status = 0;
-  for (int k = 0; k < 100; k++) {
-    status = engine_.read(0x0C40);
-    if (!(status & 8)) break;
-    engine_.idle(20);
-  }
-  if (status & 8) error("VEC_STATUS.busy set long after the last commit");
-  model_.vec_sweep_done();
-  retire(model_, block_);
-  uint32_t held = 0;
-  for (const chb::VecSet& set : model_.vec_sets()) held += !set.retired;
-  for (int k = 0; k < 100 && (status & 7) != held; k++) {
-    engine_.idle(20);
-    status = engine_.read(0x0C40);
-  }
+  VecWait vec = wait_vec_status(engine_, model_, block_);
+  if (vec.busy) error("VEC_STATUS.busy set long after the last commit");
   char what[160];
-  if (!model_.vec_free(status & 7) || (status & 7) != held) {
+  if (!vec.freed) {
     std::snprintf(what, sizeof what, "VEC_STATUS 0x%02x, the model holds %zu sets and %u once the retired are freed",
-                  status, model_.vec_sets().size(), held);
-    error(what);
-    model_.vec_free(held);
-  }
-  if ((status >> 4) != (model_.vec_status() >> 4)) {
-    std::snprintf(what, sizeof what, "VEC_STATUS.result %u, model %u", status >> 4, model_.vec_status() >> 4);
+                  vec.status, vec.sets, vec.held);
     error(what);
   }
-  max_held_ = std::max<uint64_t>(max_held_, held);
+  if ((vec.status >> 4) != (model_.vec_status() >> 4)) {
+    std::snprintf(what, sizeof what, "VEC_STATUS.result %u, model %u", vec.status >> 4, model_.vec_status() >> 4);
+    error(what);
+  }
+  max_held_ = std::max<uint64_t>(max_held_, vec.held);
 }
 
 // A commit for S, judged by the model from what the harness knows. Where the
