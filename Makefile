@@ -79,7 +79,7 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
   wide_mixed_load wide_overload wide_itf_wrap
 # Vector tracking tests, default build only
 TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry vector_restart \
-  vector_stop_queued vector_wide vector_reset
+  vector_stop_queued vector_wide vector_reset vector_loaded vector_handoff_entry
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
@@ -131,12 +131,14 @@ PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
   minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
   minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
   minimal.wide_absent default.vector_commit_wrap default.vector_mode_entry default.vector_restart \
-  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent
+  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent \
+  default.vector_loaded default.vector_handoff_entry
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
 TOP_ARGS_throughput_loaded_short := --test throughput_loaded --length-ms 1
+TOP_ARGS_vector_loaded := --test vector_loaded --length-ms 1
 # 66 core cycles per ring word keep 64 catching-up channels busy for the whole search, and
 # 3.02 cycles per word let the writer overtake the acquisition reader
 TOP_ARGS_acq_reader_load := --test acq_reader_load --core-ps 3700

@@ -12,6 +12,7 @@ constexpr uint64_t seed_throughput_loaded = 0x7490'0402;
 constexpr uint64_t seed_acq_target_loaded = 0x7490'0403;
 constexpr uint64_t seed_acq_reader_overrun = 0x7490'0404;
 constexpr uint64_t seed_acq_reader_load = 0x7490'0405;
+constexpr uint64_t seed_vector_loaded = 0x7490'0406;
 
 constexpr bool HAS_LOOP = NUM_STREAMS == 2;
 constexpr int kVisible = 12;
@@ -29,7 +30,7 @@ void add_sky(Env& env, Bench& bench)
     bench.gen.add(satellite(env, sky_prn(k), k == 0 ? 52.0 : 40.0 + double(env.rand(12))));
 }
 
-bool loop_owned(int ch) { return ch >= 64 - kLoopChannels; }
+bool loop_owned(int ch, int loop_channels) { return ch >= 64 - loop_channels; }
 
 // Coefficient word m * 2^-s with a 16-bit mantissa
 uint32_t loop_coef(double value)
@@ -60,9 +61,31 @@ void setup_loop(Bench& bench, int ch)
   for (unsigned n = 0; n < 8; n++) bench.loop_write(chb_loop_coef(ch, n), loop_coef(k[n]));
 }
 
+// Predicted rates of the satellite at the sample, with random gains and slopes in the
+// ranges of the vector tests
+void write_geometry(Env& env, Bench& bench, int ch, size_t sat, uint64_t sample)
+{
+  uint32_t row[8];
+  row[CHB_VEC_GEOM_BC] = uint32_t(bench.gen.carr_rate_word(sat, double(sample)));
+  row[CHB_VEC_GEOM_BP] = bench.gen.code_rate_word(sat, double(sample));
+  row[CHB_VEC_GEOM_SC] = uint32_t(int32_t(env.rand(1u << 21)) - (1 << 20));
+  row[CHB_VEC_GEOM_SP] = uint32_t(int32_t(env.rand(1u << 17)) - (1 << 16));
+  for (int i = 0; i < 4; i++) row[CHB_VEC_GEOM_G0 + i] = uint32_t(int32_t(env.rand(1u << 27)) - (1 << 26));
+  for (uint32_t k = 0; k < 8; k++) bench.loop_write(chb_vec_geom(ch, k), row[k]);
+}
+
+void write_common(Env& env, Bench& bench)
+{
+  for (uint32_t i = 0; i < CHB_VEC_TERMS; i++) {
+    bench.loop_write(CHB_VEC_RATE + 4 * i, uint32_t(int32_t(env.rand(1u << 15)) - (1 << 14)));
+    bench.loop_write(CHB_VEC_SLOPE + 4 * i, uint32_t(int32_t(env.rand(1u << 28)) - (1 << 27)));
+    bench.loop_write(CHB_VEC_CODE + 4 * i, uint32_t(int32_t(env.rand(1u << 15)) - (1 << 14)));
+  }
+}
+
 // Every channel on stream 0, the loop engine's share included, armed together for a few
 // words ahead. Returns the first start sample.
-uint64_t start_tracking(Env& env, Bench& bench)
+uint64_t start_tracking(Env& env, Bench& bench, int loop_channels = kLoopChannels, uint32_t vec = 0)
 {
   if (HAS_LOOP) bench.loop_write(CHB_LOOP_LOCK, (4u << 24) | (4u << 16) | 0x1000);
   uint64_t base = bench.now() + 8000;
@@ -70,9 +93,11 @@ uint64_t start_tracking(Env& env, Bench& bench)
   for (int ch = 0; ch < 64; ch++) {
     chb::ChannelConfig cfg;
     cfg.set_gps_ca(sky_prn(ch % kVisible));
-    cfg.owner = loop_owned(ch) ? 1 : 0;
+    cfg.owner = loop_owned(ch, loop_channels) ? 1 : 0;
+    cfg.vec = loop_owned(ch, loop_channels) ? vec : 0;
     bench.config_channel(ch, cfg);
-    if (loop_owned(ch)) setup_loop(bench, ch);
+    if (loop_owned(ch, loop_channels)) setup_loop(bench, ch);
+    if (vec && loop_owned(ch, loop_channels)) write_geometry(env, bench, ch, size_t(ch % kVisible), base);
     expect_outcome(env, issue(bench, bench.start_for(ch, ch % kVisible, base + env.rand(1024), 1 + uint32_t(env.rand(2)))),
                    chb::kAccepted, "start");
   }
@@ -114,10 +139,10 @@ void check_no_channel_overrun(Env& env)
 }
 
 // After the closing stops every dump has reached the model as well
-unsigned check_loop_status(Env& env, Bench& bench)
+unsigned check_loop_status(Env& env, Bench& bench, int loop_channels = kLoopChannels)
 {
   unsigned records = 0;
-  for (int ch = 64 - kLoopChannels; ch < 64; ch++) {
+  for (int ch = 64 - loop_channels; ch < 64; ch++) {
     uint32_t status = env.rd(chb_loop_reg(ch, CHB_LOOP_STATUS));
     env.check(status == bench.model.loop().status(ch),
               strf("channel %d: LOOP_STATUS 0x%08x, model 0x%08x", ch, status, bench.model.loop().status(ch)));
@@ -128,10 +153,10 @@ unsigned check_loop_status(Env& env, Bench& bench)
 }
 
 // Updates the loop engine armed and the judge accepted
-uint64_t loop_updates(Bench& bench)
+uint64_t loop_updates(Bench& bench, int loop_channels)
 {
   uint64_t accepted = 0;
-  for (int ch = 64 - kLoopChannels; ch < 64; ch++)
+  for (int ch = 64 - loop_channels; ch < 64; ch++)
     for (const chb::LoopRecord& loop : bench.design_loops(ch)) accepted += loop.refused ? 0 : 1;
   return accepted;
 }
@@ -237,11 +262,15 @@ TB_TEST(throughput, seed_throughput, true)
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
 
+namespace {
+
 // The same load with every other unit at work: back-to-back searches of 64 Doppler bins and
 // four phases on the tracked stream, measurement epochs every millisecond, and in the default
-// build a share of loop-owned channels and the interference unit.
-TB_TEST(throughput_loaded, seed_throughput_loaded, true)
+// build a share of loop-owned channels and the interference unit. With vec set every channel
+// is loop-owned in that vector mode, and commits take the place of the host's rate updates.
+void run_loaded(Env& env, uint32_t vec)
 {
+  const int loop_channels = vec ? 64 : kLoopChannels;
   Bench bench(env, gen_config(env));
   add_sky(env, bench);
   bench.bring_up();
@@ -262,7 +291,8 @@ TB_TEST(throughput_loaded, seed_throughput_loaded, true)
   bench.run_to(bench.now() + 1000);
 
   bench.set_epochs(epochs_1ms(env, bench.now() + 12000), true);
-  uint64_t base = start_tracking(env, bench);
+  if (vec) write_common(env, bench);
+  uint64_t base = start_tracking(env, bench, loop_channels, vec);
   // The first capture starts once the ring is full
   bench.run_to(std::max(base + 16 * 200, uint64_t(16 * 4200)));
   env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
@@ -281,9 +311,24 @@ TB_TEST(throughput_loaded, seed_throughput_loaded, true)
 
   uint64_t end = bench.now() + run_samples(env, 1.0);
   unsigned updates = 0;
+  unsigned commits = 0, commits_refused = 0;
+  uint64_t next_commit = bench.now();
   while (bench.now() < end) {
     bench.run_cycles(2000 + env.rand(6000));
-    updates += random_updates(env, bench, 4);
+    if (!vec) {
+      updates += random_updates(env, bench, 4);
+    } else if (bench.now() >= next_commit) {
+      uint64_t s = bench.now() + bench.loop_delay() + 4000 + env.rand(4000);
+      for (int ch = 0; ch < 64; ch++) write_geometry(env, bench, ch, size_t(ch % kVisible), s);
+      write_common(env, bench);
+      if (bench.vec_commit(s) == chb::kVecAccepted) {
+        commits++;
+        bench.vec_wait_sweep();
+        next_commit = s;
+      } else {
+        commits_refused++;
+      }
+    }
     if (env.rd(chb::acq_reg::kStatus) & chb::acq_reg::kStatusBusy) continue;
     std::string what = strf("search %u", searches + 1);
     acq.wait_done(1, what);
@@ -303,6 +348,10 @@ TB_TEST(throughput_loaded, seed_throughput_loaded, true)
   Occupancy o = read_occupancy(env);
   env.note(strf("occupancy %.2f%% (%u busy of %u cycles), %u runs, %u updates from the host", 100 * o.fraction(),
                 o.busy, o.cycles, o.runs, updates));
+  if (vec) {
+    env.note(strf("%u commits accepted, %u refused", commits, commits_refused));
+    env.check(commits >= 3, strf("%u commits accepted, fewer than 3", commits));
+  }
   env.check(o.fraction() <= 0.70, strf("occupancy %.2f%% above 70%%", 100 * o.fraction()));
   check_no_channel_overrun(env);
   env.check(env.rd(CHB_RING_OVERRUNS) == 0, "RING_OVERRUNS not zero");
@@ -318,14 +367,25 @@ TB_TEST(throughput_loaded, seed_throughput_loaded, true)
   env.note(strf("last search: %s", describe(last).c_str()));
 
   bench.finish();
-  unsigned loops = HAS_LOOP ? check_loop_status(env, bench) : 0;
+  unsigned loops = HAS_LOOP ? check_loop_status(env, bench, loop_channels) : 0;
   env.note(strf("%u searches, %u detected, %u to %u cycles by ACQ_CYCLES", searches, detected, fewest, most));
   env.note(strf("%llu dumps, %llu epochs and %llu loop records checked", (unsigned long long)bench.dumps_checked(),
                 (unsigned long long)bench.epochs_checked(), (unsigned long long)bench.loops_checked()));
   if (HAS_LOOP)
     env.note(strf("%u loop records on %d loop-owned channels, %llu updates armed by the loop engine", loops,
-                  kLoopChannels, (unsigned long long)loop_updates(bench)));
+                  loop_channels, (unsigned long long)loop_updates(bench, loop_channels)));
   env.check(bench.epochs_checked() > 0, "no epoch record checked");
+}
+
+}  // namespace
+
+TB_TEST(throughput_loaded, seed_throughput_loaded, true) { run_loaded(env, 0); }
+
+// Every channel in code-and-carrier vector mode under the same load
+TB_TEST(vector_loaded, seed_vector_loaded, true)
+{
+  env.check(HAS_LOOP, "vector tracking needs the loop engine");
+  if (HAS_LOOP) run_loaded(env, CHB_CH_CFG_VEC_BOTH);
 }
 
 // The acquisition target with every channel tracking on the searched stream. The cycles run

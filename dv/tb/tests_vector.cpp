@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 
+#include "tb_acq.h"
 #include "tb_common.h"
 
 using namespace tb;
@@ -14,6 +15,7 @@ constexpr uint64_t seed_vector_restart = 0x7EC7'0004;
 constexpr uint64_t seed_vector_mode_entry = 0x7EC7'0005;
 constexpr uint64_t seed_vector_stop_queued = 0x7EC7'0006;
 constexpr uint64_t seed_vector_wide = 0x7EC7'0007;
+constexpr uint64_t seed_vector_handoff_entry = 0x7EC7'0008;
 
 // A 256-chip code at 10.23 Mcps on the L1 carrier dumps every 25 us
 constexpr uint32_t kCodeLength = 256;
@@ -34,7 +36,7 @@ uint32_t coef(double value)
 double sample_rate(Env& env) { return 1e12 / double(env.options().clocks.smp_ps); }
 
 // Third-order carrier loop of 40 Hz with coherent code discrimination
-void setup_loop(Bench& bench, int ch, double fs, double t)
+void setup_loop(Bench& bench, int ch, double fs, double t, double chip_rate = kChipRate)
 {
   uint32_t cfg = 3 | CHB_LOOP_CFG_COHERENT | (10u << CHB_LOOP_CFG_MEAN_LEN_SHIFT) |
                  (1u << CHB_LOOP_CFG_PRESCALE_SHIFT) | (19u << CHB_LOOP_CFG_BIT_PERIOD_SHIFT);
@@ -46,7 +48,7 @@ void setup_loop(Bench& bench, int ch, double fs, double t)
   k[chb::kC0] = 2.4 * wn * 65536.0 / fs;
   k[chb::kC1] = 1.1 * wn * wn * t * 65536.0 / fs;
   k[chb::kC2] = wn * wn * wn * t * t * 65536.0 / fs;
-  k[chb::kAid] = kChipRate / 1575.42e6;
+  k[chb::kAid] = chip_rate / 1575.42e6;
   k[chb::kD0] = -4.0 / (1.0 + 2.0 * t) * 4294967296.0 / (fs * 8192.0);
   for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * ch + 4 * n, coef(k[n]));
 }
@@ -441,6 +443,72 @@ TB_TEST(vector_mode_entry, seed_vector_mode_entry, true)
   for (const chb::LoopRecord& loop : bench.design_loops(chans[1]))
     env.check(!loop.set_used || loop.dump_sample + delay >= s2,
               strf("channel %d: set used at %llu by a start after its commit", chans[1],
+                   (unsigned long long)loop.dump_sample));
+  report(env, bench);
+}
+
+// HANDOFF INTO VECTOR MODE
+
+// Acquisition handoffs of GPS C/A into loop-owned code-and-carrier channels, the first
+// before the commit whose set its updates take and the second after that set's S
+TB_TEST(vector_handoff_entry, seed_vector_handoff_entry, true)
+{
+  Bench bench(env, gen_config(env));
+  const int prns[2] = {19, 7};
+  const double dopplers[2] = {-2400.0, 1500.0};
+  for (int k = 0; k < 2; k++) {
+    chb::gen::Satellite sat = satellite(env, prns[k], 54.0);
+    sat.doppler_hz = dopplers[k];
+    sat.doppler_rate = 0.0;
+    bench.gen.add(sat);
+  }
+  vec_bring_up(bench);
+  bench.run_to(16 * 4200);
+  const int chans[2] = {5, 44};
+  for (int k = 0; k < 2; k++) {
+    chb::ChannelConfig cfg;
+    cfg.set_gps_ca(prns[k]);
+    cfg.owner = 1;
+    cfg.vec = CHB_CH_CFG_VEC_BOTH;
+    bench.config_channel(chans[k], cfg);
+    setup_loop(bench, chans[k], sample_rate(env), 1e-3, 1.023e6);
+    write_geometry(bench, chans[k], size_t(k), bench.now() + 40000);
+  }
+  write_common(bench);
+  const uint64_t delay = bench.loop_delay();
+  const uint64_t code_period = 16 * 4096;
+
+  AcqDriver acq(bench);
+  auto handoff = [&](int k, const char* what) {
+    chb::AcqRequest q = acq.gps(prns[k], acq.behind(3900), 0, 8, dopplers[k]);
+    q.hand_en = true;
+    q.hand_chan = uint32_t(chans[k]);
+    q.hand_int = 1;
+    q.hand_lead = 200;
+    AcqOutcome out = acq.search(q, what);
+    acq.expect_found(q, out, size_t(k), what);
+    env.check(out.result.hand_armed, strf("%s: not armed (outcome %u)", what, out.result.hand_outcome));
+  };
+
+  // Handoff, then a commit a few updates later
+  handoff(0, "handoff before a commit");
+  uint64_t s1 = bench.now() + delay + 3 * code_period;
+  bench.vec_commit(s1, chb::kVecAccepted);
+  bench.vec_wait_sweep();
+  bench.run_to(s1 + 2 * delay);
+
+  // Handoff after S, latched by the next commit
+  handoff(1, "handoff after S");
+  uint64_t s2 = bench.now() + delay + 3 * code_period;
+  bench.vec_commit(s2, chb::kVecAccepted);
+  bench.vec_wait_sweep();
+  bench.run_to(s2 + 3 * code_period);
+  bench.finish();
+
+  for (int ch : chans) check_entry(bench, ch, 100.0);
+  for (const chb::LoopRecord& loop : bench.design_loops(chans[1]))
+    env.check(!loop.set_used || loop.dump_sample + delay >= s2,
+              strf("channel %d: set used at %llu by a handoff after its S", chans[1],
                    (unsigned long long)loop.dump_sample));
   report(env, bench);
 }
