@@ -374,6 +374,13 @@ void run_loaded(Env& env, uint32_t vec)
   if (HAS_LOOP)
     env.note(strf("%u loop records on %d loop-owned channels, %llu updates armed by the loop engine", loops,
                   loop_channels, (unsigned long long)loop_updates(bench, loop_channels)));
+  if (vec) {
+    unsigned with_set = 0;
+    for (int ch = 0; ch < 64; ch++)
+      for (const chb::LoopRecord& loop : bench.design_loops(ch)) with_set += loop.set_used;
+    env.note(strf("%u loop records with a set", with_set));
+    env.check(with_set > 0, "no loop record used a set");
+  }
   env.check(bench.epochs_checked() > 0, "no epoch record checked");
 }
 
