@@ -172,10 +172,10 @@ SIM_TESTS := $(UNIT_TESTS)
 TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesce acq_core_reset \
   acq_target_loaded stop_discards_updates l5_acq wide_overload acq_handoff_epoch acq_confirm \
   smp_reset_mid_traffic l5_track loop_break_overrun loop_bit_sync loop_secondary_sync l5_short_cycle \
-  loop_ss_bounds acq_handoff ring_fill data_bit_edge wide_acq gain_dc_under_traffic \
+  loop_ss_bounds acq_handoff vector_handoff_entry ring_fill data_bit_edge wide_acq gain_dc_under_traffic \
   code_epoch_lane15 acq_exponents_apart multi_channel code_ram_in_use loop_data_bit_edge \
   ca_one_channel acq_weak_detect same_block_events loop_lock_loss overrun_lagging loop_restart \
-  wide_smp_reset itf_latency acq_handoff_wrap pps_edges_16m throughput_loaded_short acq_target \
+  wide_smp_reset itf_latency acq_handoff_wrap pps_edges_16m vector_loaded throughput_loaded_short acq_target \
   ca_one_channel_16m wide_index_wrap_47 all64_random_updates negative_doppler_wrap \
   loop_negative_doppler real_if_track pps_edges loop_configs itf_restart acq_reader_load \
   itf_apply_traffic refused_reasons irq_w1c index_wrap_acq gain_dc_all64 axi_errors \

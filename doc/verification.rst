@@ -867,6 +867,23 @@ hid the error. With the present terms, a model whose rate terms were off by
        ``VEC_AGE`` and ``CH_CFG`` at reset, the geometry kept, the next commit
        in slot 0)
      - 56 s
+   * - ``vector_loaded``
+     - The load of ``throughput_loaded_short`` (1 ms at 65.4704 Msps with
+       back-to-back searches, epochs every millisecond and the interference
+       unit) with all 64 channels loop-owned in code-and-carrier mode. Commits
+       with new geometry rows and common state take the place of the host's
+       rate updates, which loop-owned channels do not take. At least three
+       commits must be accepted and one loop record must use a set, the
+       correlator occupancy must stay at or below 70% and no channel or ring
+       may overrun.
+     - 136 s
+   * - ``vector_handoff_entry``
+     - Acquisition handoffs of GPS C/A with 1 ms updates into two loop-owned
+       code-and-carrier channels, one before the commit whose set its updates
+       take and one after that set's ``S``, which a second commit latches.
+       The first update with a set moves the carrier rate by less than
+       100 Hz, and the later handoff uses no set before the second ``S``.
+     - 230 s
    * - ``vector_absent``
      - In the minimal build, ``BUILD`` bit 6 reads 0, and the vector
        registers, the geometry table and ``CH_CFG.vec`` read 0 after writes

@@ -490,19 +490,20 @@ TB_TEST(vector_handoff_entry, seed_vector_handoff_entry, true)
     env.check(out.result.hand_armed, strf("%s: not armed (outcome %u)", what, out.result.hand_outcome));
   };
 
-  // Handoff, then a commit a few updates later
+  // Handoff, then a commit that the second update takes. The first dump closes a code
+  // period after S_h, which is 200 words ahead of the writer.
   handoff(0, "handoff before a commit");
-  uint64_t s1 = bench.now() + delay + 3 * code_period;
+  uint64_t s1 = bench.now() + delay + 3 * code_period / 2;
   bench.vec_commit(s1, chb::kVecAccepted);
   bench.vec_wait_sweep();
   bench.run_to(s1 + 2 * delay);
 
   // Handoff after S, latched by the next commit
   handoff(1, "handoff after S");
-  uint64_t s2 = bench.now() + delay + 3 * code_period;
+  uint64_t s2 = bench.now() + delay + 3 * code_period / 2;
   bench.vec_commit(s2, chb::kVecAccepted);
   bench.vec_wait_sweep();
-  bench.run_to(s2 + 3 * code_period);
+  bench.run_to(s2 + code_period);
   bench.finish();
 
   for (int ch : chans) check_entry(bench, ch, 100.0);
