@@ -79,7 +79,7 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
   wide_mixed_load wide_overload wide_itf_wrap
 # Vector tracking tests, default build only
 TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry vector_restart \
-  vector_stop_queued vector_wide vector_reset
+  vector_stop_queued vector_wide vector_reset vector_loaded vector_handoff_entry
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
@@ -131,12 +131,14 @@ PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
   minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
   minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
   minimal.wide_absent default.vector_commit_wrap default.vector_mode_entry default.vector_restart \
-  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent
+  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent \
+  default.vector_loaded default.vector_handoff_entry
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
 TOP_ARGS_throughput_short := --test throughput --length-ms 1
 TOP_ARGS_throughput_loaded_short := --test throughput_loaded --length-ms 1
+TOP_ARGS_vector_loaded := --test vector_loaded --length-ms 1
 # 66 core cycles per ring word keep 64 catching-up channels busy for the whole search, and
 # 3.02 cycles per word let the writer overtake the acquisition reader
 TOP_ARGS_acq_reader_load := --test acq_reader_load --core-ps 3700
@@ -170,10 +172,10 @@ SIM_TESTS := $(UNIT_TESTS)
 TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesce acq_core_reset \
   acq_target_loaded stop_discards_updates l5_acq wide_overload acq_handoff_epoch acq_confirm \
   smp_reset_mid_traffic l5_track loop_break_overrun loop_bit_sync loop_secondary_sync l5_short_cycle \
-  loop_ss_bounds acq_handoff ring_fill data_bit_edge wide_acq gain_dc_under_traffic \
+  loop_ss_bounds acq_handoff vector_handoff_entry ring_fill data_bit_edge wide_acq gain_dc_under_traffic \
   code_epoch_lane15 acq_exponents_apart multi_channel code_ram_in_use loop_data_bit_edge \
   ca_one_channel acq_weak_detect same_block_events loop_lock_loss overrun_lagging loop_restart \
-  wide_smp_reset itf_latency acq_handoff_wrap pps_edges_16m throughput_loaded_short acq_target \
+  wide_smp_reset itf_latency acq_handoff_wrap pps_edges_16m vector_loaded throughput_loaded_short acq_target \
   ca_one_channel_16m wide_index_wrap_47 all64_random_updates negative_doppler_wrap \
   loop_negative_doppler real_if_track pps_edges loop_configs itf_restart acq_reader_load \
   itf_apply_traffic refused_reasons irq_w1c index_wrap_acq gain_dc_all64 axi_errors \
