@@ -428,8 +428,10 @@ outcomes the model allows after it has been told what ``VEC_STATUS`` showed.
        back.
      - Top-level ``vector_mode_entry`` (starts into code-and-carrier
        channels before a commit, between a commit and its ``S`` and after
-       it, the first update with a set moving the rate by less than 100 Hz).
-       A handoff from the acquisition engine is not part of it
+       it, the first update with a set moving the rate by less than 100 Hz),
+       and ``vector_handoff_entry`` (two acquisition handoffs into
+       code-and-carrier channels, one before a commit and one after, with
+       the same check)
    * - 20
      - Channel 12 tracked PRN 5 and is stopped. Its geometry row is
        rewritten for PRN 22, a set is committed 3 ms ahead and the channel
