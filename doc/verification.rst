@@ -2650,6 +2650,103 @@ eight-core machine shared with other jobs, where a single run can vary by 20%
 or more from one start to the next, so two harnesses were compared by running
 them side by side on the same test.
 
+Where the CPU time of make ci goes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make -j8 ci`` on tree f40f3d7 in a fresh clone with an empty HOME,
+with every recipe line wrapped in ``/usr/bin/time``, and summed the CPU
+time (user plus system) of the top-level recipes by step. The machine ran
+other builds and tests beside it for the whole run (a load of 16 to 26 on
+eight cores), which raised every figure: the run took 22,185 CPU seconds
+by its recipes and 2 h 25 min of wall time, where a run of the same tree
+held to two cores on a quiet machine had taken 11,142 CPU seconds. The
+shares are the useful part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Recipes
+     - CPU seconds
+   * - Top-level runs, default-plain
+     - 105
+     - 5,977
+   * - Mutant equivalence proofs
+     - 3
+     - 3,413
+   * - Formal proofs
+     - 14
+     - 2,724
+   * - Top-level runs, default
+     - 12
+     - 1,880
+   * - Unit testbench builds (Verilator)
+     - 13
+     - 1,650
+   * - Harness build, default plain
+     - 1
+     - 1,270
+   * - Top-level runs, minimal-plain
+     - 17
+     - 1,135
+   * - Mutant rows
+     - 59
+     - 773
+   * - Top-level runs, minimal
+     - 6
+     - 693
+   * - Harness build, default counting
+     - 1
+     - 657
+   * - Harness build, minimal counting
+     - 1
+     - 586
+   * - Loop harness cases
+     - 12
+     - 445
+   * - Harness build, minimal plain
+     - 1
+     - 385
+   * - Unit testbench runs (Verilator)
+     - 13
+     - 207
+   * - Unit testbench runs (simulator)
+     - 13
+     - 134
+   * - Loop harness build
+     - 1
+     - 112
+   * - Model and generator self-tests
+     - 3
+     - 70
+   * - Lint
+     - 1
+     - 41
+   * - Formal wrappers in the simulator
+     - 3
+     - 22
+   * - Elab
+     - 1
+     - 4
+   * - Total
+     - 
+     - 22,185
+
+The top-level runs took 43% and the harness and unit testbench builds 21%.
+The equivalence proofs of the three surviving mutant rows took 15% and the
+proofs of dv/formal 12%. Nearly all of a top-level run is the Verilated
+design (below), so the cuts were the equivalence proofs, the builds and the
+length of the costliest tests:
+
+* the equivalence proofs use eqy's SAT strategy at the same depth (see
+  `Mutant table`_), about 3,400 CPU seconds less at this load;
+* the profile build compiles only the design's fast code and the runtime
+  twice, and the unit testbenches share one compiled runtime (`Changes`_),
+  about 470 CPU seconds less;
+* 17 tests were shortened where they still check the same cases (`Test
+  lengths`_), about 1,100 CPU seconds less at this load, estimated from
+  their paired runs.
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
