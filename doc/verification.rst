@@ -2738,8 +2738,8 @@ proofs of dv/formal 12%. Nearly all of a top-level run is the Verilated
 design (below), so the cuts were the equivalence proofs, the builds and the
 length of the costliest tests:
 
-* the equivalence proofs use eqy's SAT strategy at the same depth (see
-  `Mutant table`_), about 3,400 CPU seconds less at this load;
+* the equivalence proofs use eqy's SAT strategy at the same depth (see the
+  mutant rows under `Testbenches`_), about 3,400 CPU seconds less at this load;
 * the profile build compiles only the design's fast code and the runtime
   twice, and the unit testbenches share one compiled runtime (`Changes`_),
   about 470 CPU seconds less;
