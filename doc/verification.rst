@@ -2747,6 +2747,20 @@ length of the costliest tests:
   lengths`_), about 1,100 CPU seconds less at this load, estimated from
   their paired runs.
 
+A run of tree 10ecd9c held to two cores (``taskset -c 0,1 .ci/run`` in a
+fresh clone with an empty HOME) had not ended when these notes were
+written. Other runs used the machine's other six cores for most of its
+time. After 86 minutes it had finished these steps, in CPU seconds: the
+four top-level harness builds 2,533 and the loop harness build 137, the 14
+proofs 2,379 (all pass), the three equivalence proofs 520 (all proved), lint
+38, elab 3, and the 33 longest top-level runs 4,466 (all pass). The same 33
+runs took 0.92 times their CPU time in the loaded eight-job run of
+f40f3d7. Scaled the same way, the 117 top-level runs left need about 4,900
+CPU seconds, and the unit testbenches, loop harness cases, mutant rows and
+model self-tests about 2,800 more, so the run needs about 150 minutes on
+this machine. That is over the 100 minutes held to two cores, and over the
+120 minutes that CI allows a run.
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
