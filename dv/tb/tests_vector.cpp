@@ -395,6 +395,14 @@ void check_entry(Bench& bench, int ch, double limit_hz)
   env.check(false, strf("channel %d: no update entered vector mode", ch));
 }
 
+// A channel started after a commit never uses that commit's set for an update before its S
+void check_no_set_before(Bench& bench, int ch, uint64_t delay, uint64_t s, const char* what)
+{
+  for (const chb::LoopRecord& loop : bench.design_loops(ch))
+    bench.env.check(!loop.set_used || loop.dump_sample + delay >= s,
+                    strf("channel %d: set used at %llu by %s", ch, (unsigned long long)loop.dump_sample, what));
+}
+
 TB_TEST(vector_mode_entry, seed_vector_mode_entry, true)
 {
   Bench bench(env, gen_config(env));
@@ -429,10 +437,7 @@ TB_TEST(vector_mode_entry, seed_vector_mode_entry, true)
   bench.finish();
 
   for (int ch : chans) check_entry(bench, ch, 100.0);
-  for (const chb::LoopRecord& loop : bench.design_loops(chans[1]))
-    env.check(!loop.set_used || loop.dump_sample + delay >= s2,
-              strf("channel %d: set used at %llu by a start after its commit", chans[1],
-                   (unsigned long long)loop.dump_sample));
+  check_no_set_before(bench, chans[1], delay, s2, "a start after its commit");
   report(env, bench);
 }
 
@@ -496,10 +501,7 @@ TB_TEST(vector_handoff_entry, seed_vector_handoff_entry, true)
   bench.finish();
 
   for (int ch : chans) check_entry(bench, ch, 100.0);
-  for (const chb::LoopRecord& loop : bench.design_loops(chans[1]))
-    env.check(!loop.set_used || loop.dump_sample + delay >= s2,
-              strf("channel %d: set used at %llu by a handoff after its S", chans[1],
-                   (unsigned long long)loop.dump_sample));
+  check_no_set_before(bench, chans[1], delay, s2, "a handoff after its S");
   report(env, bench);
 }
 
