@@ -14,7 +14,6 @@ rtl/common/chb_ram_queue.sv
 rtl/common/chb_ram_sp.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_sync_data.sv
-rtl/common/chb_sync_pulse.sv
 rtl/chb_acq.sv
 rtl/chb_acq_cap.sv
 rtl/chb_acq_code.sv

@@ -8,7 +8,6 @@ rtl/common/chb_ram_1r1w.sv
 rtl/common/chb_sync_bit.sv
 rtl/common/chb_async_fifo.sv
 rtl/common/chb_fifo.sv
-rtl/common/chb_sync_pulse.sv
 rtl/common/chb_sync_data.sv
 rtl/chb_host_master.sv
 rtl/chb_buf_ring.sv
@@ -30,7 +29,6 @@ rtl/chb_sched_stat.sv
 rtl/chb_sched.sv
 dv/formal/chb_async_fifo_fv.sv
 dv/formal/chb_fifo_fv.sv
-dv/formal/chb_sync_pulse_fv.sv
 dv/formal/chb_sync_data_fv.sv
 dv/formal/chb_host_master_fv.sv
 dv/formal/chb_fft_cache_fv.sv

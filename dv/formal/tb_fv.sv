@@ -30,7 +30,6 @@ module tb;
   logic [ 3:0] fifo_data;
   logic [ 1:0] fifo_ready;
   logic [ 1:0] fifo_pick;
-  logic        pulse;
   logic        data_valid;
   logic [ 1:0] data;
   logic        data_pick;
@@ -114,7 +113,6 @@ module tb;
       fifo_data   = 4'($urandom);
       fifo_ready  = 2'($urandom);
       fifo_pick   = {$urandom_range(9) == 0, $urandom_range(9) == 0};
-      pulse       = $urandom_range(3) == 0;
       data_valid  = $urandom_range(3) == 0;
       data        = 2'($urandom);
       data_pick   = $urandom_range(19) == 0;
@@ -490,12 +488,6 @@ module tb;
       .i_pick (fifo_pick[1])
   );
 
-  chb_sync_pulse_fv u_sync_pulse (
-      .i_src_clk(clk[4]),
-      .i_dst_clk(clk[5]),
-      .i_pulse  (pulse)
-  );
-
   chb_sync_data_fv u_sync_data (
       .i_src_clk(clk[6]),
       .i_dst_clk(clk[7]),
@@ -783,7 +775,6 @@ module tb;
   // END
   // The tracked words of the two-clock wrappers must have been read, pulses must have crossed
   // and a record must have been published over its marker, or the checks never fired.
-  int pulses_out = 0;
   int records_published = 0;
   int markers_published = 0;
   int meas_published = 0;
@@ -814,12 +805,6 @@ module tb;
   int starve_watches = 0;
   int starve_waits = 0;
   int starve_longest = 0;
-
-  always @(posedge clk[5]) begin
-    if (u_sync_pulse.dst_pulse) begin
-      pulses_out++;
-    end
-  end
 
   always @(posedge clk[8]) begin
     if (u_host_master.rst_n && u_host_master.publish[0]) begin
@@ -949,8 +934,6 @@ module tb;
     if (!u_async_forward.pick_read_r || !u_async_reverse.pick_read_r
         || !u_async_entry.pick_read_r || !u_sync_data.pick_read_r) begin
       $error("a tracked word was never read");
-    end else if (pulses_out == 0) begin
-      $error("no pulse crossed");
     end else if (markers_published == 0) begin
       $error("no record was published over a lost-record marker");
     end else if (meas_published == 0) begin
@@ -988,8 +971,7 @@ module tb;
       $display(
           "%0d wide ring reads passed, %0d of overwritten words failed, %0d of the tracked word",
           wide_passed, wide_lost, wide_picked);
-      $display("%0d pulses crossed, %0d records published, %0d over a marker", pulses_out,
-               records_published, markers_published);
+      $display("%0d records published, %0d over a marker", records_published, markers_published);
       $display("%0d measurement records published", meas_published);
       $display("%0d cache fills, %0d hits", cache_fills, cache_hits);
       $display("%0d tracked updates left the channel state, %0d behind an older one",
