@@ -145,8 +145,11 @@ zero, ``awsize`` is 3, ``awburst`` is INCR, ``awcache`` is 0011 and
 Clocks and resets
 -----------------
 
-Each clock domain has its own synchronous reset. No port accepts a transfer
-while the logic behind it is in reset.
+Each clock domain has its own synchronous reset, which acts only on edges of
+its own clock, so at power-up both resets must be applied with their clocks
+running. Until the sample-domain reset has acted, ``STATUS.time_valid``,
+``TIME_NOW`` and ``FE_STATUS`` are undefined. No port accepts a transfer while
+the logic behind it is in reset.
 
 * Core reset (``i_core_rst_n`` low). The AXI4-Lite slave holds ``awready``,
   ``wready`` and ``arready`` low and ``bvalid`` and ``rvalid`` low. The AXI4
@@ -207,8 +210,9 @@ Sample index
 
 The sample index counts front-end output samples since the front end last
 started. Sample ``n`` is the one taken at the ``n``-th rising edge of
-``i_smp_clk`` (counting from 0) at which ``o_smp_run`` is high. ``o_smp_run``
-stays high until the next stream break, so sample ``n`` is taken ``n`` clock
+``i_smp_clk`` (counting from 0) that samples ``o_smp_run`` high (the first is
+the edge after the one at which ``o_smp_run`` rises). ``o_smp_run`` stays
+high until the next stream break, so sample ``n`` is taken ``n`` clock
 periods after sample 0. In real-IF mode that edge takes two input samples and
 yields one output sample (see `Front end`_). The instant of sample ``n`` is
 that rising edge.
@@ -467,8 +471,8 @@ samples per sample clock, so 130.9408 Msps at a 65.4704 MHz sample clock. It
 has no real-IF mode. Streams 0 and 1 are called the main streams below.
 Everything stated for the main streams holds for the wide stream unless this
 section says otherwise. Without ``HAS_WIDE`` the wide pins are ignored, the
-wide registers read 0 and ignore writes, and stream 2 is absent (a command or
-search naming it is refused as ``stream``).
+wide registers and ``FE_DC_SHIFT`` bits 11:8 read 0 and ignore writes, and
+stream 2 is absent (a command or search naming it is refused as ``stream``).
 
 Wide index
 ~~~~~~~~~~
@@ -627,12 +631,12 @@ the start period, is the primary chip XOR the secondary bit of its period.
   ``G1`` with FB = 0x1B00 (stages 9, 10, 12 and 13), OUT = 0x1000,
   INIT = 0x1FFF and ``SC`` = 8,190, and ``L`` = 10,230.
 * Memory code (``CH_CFG.mode`` = 1). Chip ``x`` of the period is bit
-  ``x mod 32`` of code-RAM word ``CH_MEM.base + floor(x / 32)``.
+  ``x mod 32`` of code-RAM word ``(CH_MEM.base + floor(x / 32)) mod 8,192``.
 * Secondary code (``CH_CFG.sec_en``). Bit ``j`` is bit ``j mod 32`` of
-  code-RAM word ``CH_SEC.base + floor(j / 32)``. The secondary length ``SL``
-  (1 to 1,024) is a start parameter (``CMD_CODE``), like ``L``, so ``j``
-  counts modulo ``SL`` with or without ``sec_en``. Without ``sec_en`` the
-  secondary bit is 0.
+  code-RAM word ``(CH_SEC.base + floor(j / 32)) mod 8,192``. The secondary
+  length ``SL`` (1 to 1,024) is a start parameter (``CMD_CODE``), like ``L``,
+  so ``j`` counts modulo ``SL`` with or without ``sec_en``. Without
+  ``sec_en`` the secondary bit is 0.
 
 Legal code lengths ``L`` are 64 to 16,383. The code RAM holds 8,192 words of
 32 bits.
@@ -1131,10 +1135,9 @@ waits until the sweep is over.
 Secondary-code sync runs on request, for one channel at a time. Writing
 ``LOOP_SS_CTRL`` with ``start`` set while no search runs starts a search of
 the named channel for a code of length ``SL = LOOP_SS_CTRL.len + 1`` (1 to
-1,024). The code is the channel's own secondary code in the code RAM: chip
-``j`` is bit ``j mod 32`` of word ``CH_SEC.base + floor(j / 32)`` (word
-addresses wrap at 8,192), as in `Codes`_, 1 standing for -1. ``SL`` should
-equal the secondary length of the channel's start. The search takes a
+1,024). The code is the channel's own secondary code in the code RAM, with
+chip ``j`` the secondary bit ``j`` of `Codes`_ and 1 standing for -1. ``SL``
+should equal the secondary length of the channel's start. The search takes a
 snapshot of the history (``Hs``, ``hc`` and the secondary index) at a dump
 boundary, reads the code, and then correlates the newest
 ``W = min(hc, SL)`` signs against every offset of the code, one offset per
