@@ -833,14 +833,16 @@ A command is judged by the first rule that fails, in this order:
    * - 3
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch
-       ``E``, or on the wide stream later than ``2E``.
+       ``E``, or on the wide stream later than ``2E`` (no limit while
+       ``TIME_STATUS.no_epoch`` is set).
 
 Outcome code 0 is ``accepted``. The control slot is free again once the
-run that contains its command's sample has been chosen, so a stop armed
-while a start is still pending is refused as ``slot_full``, and one armed
-after the start's run has been chosen is judged by the later rules. ``T`` never
-passes the last sample written to the ring. A refusal sets the matching bit of
-``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
+run that contains its command's sample has been chosen (a start's first run
+waits for ``SCHED_MIN_RUN`` blocks like any run of a caught-up channel), so a
+stop armed while a start is still pending is refused as ``slot_full``, and
+one armed after the start's run has been chosen is judged by the later rules.
+``T`` never passes the last sample written to the ring. A refusal sets the
+matching bit of ``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
 
 Once the run that contains a stop has been chosen, the channel is stopping
 until the stop is applied, and a stopping channel is judged as idle. A further
@@ -876,8 +878,10 @@ the writer are not affected.
   is applied the queue is emptied.
 * Cancel removes a pending start or stop from the control slot if it is not
   yet in a chosen run. A cancelled start leaves the channel idle and empties
-  its update queue. ``CMD_RESULT`` reports accepted (cancelled) or ``state``
-  (nothing to cancel, or too late).
+  its update queue, and the emptied updates are counted in
+  ``CMD_RESULT.discarded`` and ``CH_STATUS.discarded``, as a stop's are.
+  ``CMD_RESULT`` reports accepted (cancelled) or ``state`` (nothing to
+  cancel, or too late).
 * Each accepted start increments the channel's 4-bit generation, which dumps
   carry. An update from the loop engine carries the generation of the dump it
   was computed from and is refused as ``stale`` if that differs.
@@ -897,11 +901,12 @@ Loop-owned channels
 ~~~~~~~~~~~~~~~~~~~
 
 With ``LOOP_DELAY`` = ``D`` samples of the channel's stream (wide samples on
-the wide stream), the loop engine arms the update computed
-from a dump closed at sample ``X`` for sample ``X + D`` (modulo ``2^48``). ``D`` must be at
-least 128 and shorter than the channel's integration, checked when either is
-written (a start or update whose ``int_len`` periods are not longer than
-``D`` samples on a loop-owned channel is refused as ``range``). The scheduler
+the wide stream), the loop engine arms the update computed from a dump closed
+at sample ``X`` for sample ``X + D`` (modulo ``2^48``). ``D`` must be at least
+128 (a smaller write is taken as 128) and shorter than the channel's
+integration, checked when either is written (a start or update whose
+``int_len`` periods are not longer than ``D`` samples on a loop-owned channel
+is refused as ``range``). The scheduler
 never runs a loop-owned channel past ``X + D - 1`` before that update is
 armed, and it limits each run of a loop-owned channel to ``D / 16`` blocks,
 so the update is never late.
@@ -2813,7 +2818,8 @@ Scheduler statistics (0x0500)
    * - 0x500
      - ``SCHED_MIN_RUN``
      - RW
-     - 6:0 minimum run in blocks for a caught-up channel, reset 8
+     - 6:0 minimum run in blocks for a caught-up channel, a start's first
+       run included, reset 8
    * - 0x504
      - ``STAT_CTRL``
      - WO
@@ -2838,8 +2844,9 @@ Scheduler statistics (0x0500)
    * - 0x540
      - ``LOOP_DELAY``
      - RW
-     - 15:0 samples, reset 1024 (loop engine); 16 ``ignored`` (RO, the last
-       write was ignored because a loop-owned channel was armed or active)
+     - 15:0 samples, reset 1024 (loop engine, reads 0 without it); 16
+       ``ignored`` (RO, the last write was ignored because a loop-owned
+       channel was armed or active)
 
 Commands (0x0600)
 ~~~~~~~~~~~~~~~~~
