@@ -1932,10 +1932,10 @@ With ``TIME_CTRL.epoch_en`` set, epoch ``k`` falls on sample
 ``E_k = (EPOCH_FIRST + k * EPOCH_PER_INT + floor(k * EPOCH_PER_NUM / EPOCH_PER_DEN)) mod 2^48``.
 The hardware steps a remainder ``r`` (0 at ``k = 0``): ``r = r + NUM``, and
 if ``r >= DEN`` then ``r = r - DEN`` and the step is ``INT + 1``. After a
-stream break the numbering restarts at ``k = 0`` from ``EPOCH_FIRST``. Legal
-settings are ``NUM < DEN``, ``DEN >= 1`` and a period of 1 to 1,000 ms worth
-of samples (``INT`` from 16 to 2^26). The settings are written while
-``epoch_en`` is 0.
+stream break, and each time ``epoch_en`` is set from 0, the numbering restarts
+at ``k = 0`` from ``EPOCH_FIRST``. Legal settings are ``NUM < DEN``,
+``DEN >= 1`` and a period of 1 to 1,000 ms worth of samples (``INT`` from 16
+to 2^26). The settings are written while ``epoch_en`` is 0.
 
 At most two epochs are open. An epoch opens when a slot is free and its
 word is at or after ``RING_WR_WORD``. An epoch completes when
@@ -1949,9 +1949,16 @@ cannot open because both slots are busy when the ring writer reaches it is
 lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
 ``IRQ_STATUS.epoch_lost`` is set. Epochs that are already behind the ring
 writer when ``epoch_en`` is set, or after a restart, are skipped without an
-overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of
-the last completed epoch, and ``TIME_STATUS.no_epoch`` is set while no epoch
-has completed since the start.
+overrun until the first epoch opens.
+
+An epoch opens only when it falls after every epoch of the current run that
+is still open, so setting ``epoch_en`` again never opens an epoch twice or out
+of order. Epochs at or before an open epoch are skipped without an overrun,
+like those behind the ring writer. A slot that still holds an epoch of a run
+before the last stream break does not count here, and its record is written
+first. Clearing ``epoch_en`` opens no further epoch, and epochs already open
+complete with their records. ``TIME_EPOCH_DONE`` holds the sample of the last
+completed epoch, which is valid while ``TIME_STATUS.no_epoch`` is clear.
 
 
 Time base, PPS and time mark
@@ -1963,10 +1970,11 @@ Time base, PPS and time mark
 times 2^32) with the synchronizer latency compensated. ``STATUS.time_valid``
 is 1 from the first sample after a start until the next stream break.
 
-PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises on the core clock edge
-nearest the instant of receiver time ``PPS_NEXT``, so within one core cycle of it, (sample index plus ``PPS_NEXT_FRAC``
-2^-16 samples) and stays high for ``PPS_WIDTH`` core cycles. After each edge
-``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
+PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises on a core clock edge within
+one core cycle of the instant of receiver time ``PPS_NEXT`` (the edge nearest
+the time base's estimate of it) and stays high for ``PPS_WIDTH`` core cycles.
+``PPS_NEXT`` is a sample index plus ``PPS_NEXT_FRAC`` 2^-16 samples. After
+each edge ``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
 ``PPS_PERIOD_FRAC`` 2^-16 samples, modulo ``2^48`` samples, and
 ``IRQ_STATUS.pps`` is set. Receiver times compare by their indices modulo
 ``2^48`` and, for equal indices, by their fractions. A
@@ -1987,9 +1995,10 @@ time base is invalid. The stamp goes to
 measurement ring, and ``IRQ_STATUS.time_mark`` is set. A second edge before
 the host reads ``TMARK_IDX_LO`` leaves the registers with the first stamp,
 sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
-header bit 48 set. Up to eight time-mark records wait for the ring. A mark
-that finds eight waiting has no record: ``TMARK_LOST`` increments (saturating
-at 0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
+header bit 48 set. Up to eight time-mark records wait for the ring, and a
+record waits until the master has taken its last word. A mark that finds
+eight waiting has no record: ``TMARK_LOST`` increments (saturating at
+0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
 ``IRQ_STATUS.tmark_lost`` is set. Its stamp still goes to the registers and
 sets ``IRQ_STATUS.time_mark``.
 
@@ -2676,8 +2685,8 @@ Time (0x0300)
    * - 0x304
      - ``TIME_STATUS``
      - RO
-     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (set while
-       no epoch has completed since start)
+     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (1 from
+       reset and from each stream break until an epoch completes)
    * - 0x308
      - ``EPOCH_FIRST_LO``
      - RW
@@ -2718,7 +2727,7 @@ Time (0x0300)
      - ``TIME_SUB_STEP``
      - RW
      - core period over sample period times 2^32, reset 0x29E6A76A
-       (65.4704 MHz over 400 MHz)
+       (65.4703 MHz over 400 MHz)
    * - 0x330
      - ``PPS_NEXT_LO``
      - RW
