@@ -2460,6 +2460,12 @@ Shared resources
    * - Master
      - both rings ready
      - Record-by-record alternation
+   * - Ring enable
+     - a record taken for the ring around the ``RING_CTRL`` write that sets
+       ``enable``
+     - Dropped as for a disabled ring or written, in a free order. A dropped
+       record is counted before the enable clears ``DROPS``, or in the new
+       ``DROPS`` with its sequence number used
    * - ``IRQ_STATUS`` bit
      - event and clearing write in one cycle
      - Bit stays set
@@ -2569,7 +2575,7 @@ Front end (0x0100)
    * - 0x11C
      - ``FE_HIST_CFG``
      - RW
-     - 4:0 ``log2_window`` (10 to 20, clamped), reset 16
+     - 4:0 ``log2_window`` (10 to 20, clamped on write), reset 16
    * - 0x120
      - ``FE_APPLIED_IDX_LO``
      - RO
@@ -2948,7 +2954,8 @@ Request registers are read-write at any time and are taken at the next start.
      - ``ACQ_CODE``
      - RW
      - 0 ``mode`` (0 Gold, 1 memory), 1 ``boc_en``, 3:2 ``stream``, 5:4
-       ``size`` (0 1,024, 1 2,048, 2 4,096 bins), 29:16 ``L``
+       ``size`` (0 1,024, 1 2,048, 2 4,096 bins, 3 is refused as
+       ``range``), 29:16 ``L``
    * - 0x714
      - ``ACQ_G1``
      - RW
@@ -3053,7 +3060,7 @@ Per channel ``ch`` at 0x0800 + 0x10 * ``ch``:
    * - +0x4
      - ``LOOP_CN0_OFS``
      - RW
-     - 15:0 C/N0 offset in 2^-8 dB-Hz, reset 7680
+     - 15:0 unsigned C/N0 offset in 2^-8 dB-Hz, reset 7680
    * - +0x8
      - ``LOOP_STATUS``
      - RO/W1C
