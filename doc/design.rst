@@ -949,6 +949,11 @@ Clock crossings
    * - Time-mark input
      - ``chb_sync_bit``
 
+The clock-gate wrapper ``chb_clock_gate`` gives
+``o_clk = i_clk AND (i_en OR i_test_en)``, with the enable latched while
+``i_clk`` is low. Synthesis maps it onto ``ICGx1_ASAP7_75t_R``. Neither build
+instantiates it.
+
 Memories
 --------
 
