@@ -1602,7 +1602,7 @@ CPU), run by hand as ``build/gate/top/tb_top --test quiesce_resume`` after
 Formal proofs
 -------------
 
-``make formal`` checks four wrappers of rtl/common, the ring writer, the
+``make formal`` checks three wrappers of rtl/common, the ring writer, the
 spectrum cache, the frame queues of the acquisition pipeline, the scheduler
 (its channel state alone, its candidate tree alone and the whole unit), the
 dump queue of the loop engine and the host, and the sample rings' writer and
@@ -1630,12 +1630,6 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
      - 3 and 4 words of 2 bits
      - Words leave in order and once each, and count, valid and ready are
        exact
-     - Proved
-   * - ``chb_sync_pulse``
-     - 2 stages, two free clocks
-     - Each pulse offered while not busy gives exactly one destination pulse,
-       within 3 destination-clock edges, and the source is free again within
-       2 of its own edges after that
      - Proved
    * - ``chb_sync_data``
      - 2 bits, 2 stages, two free clocks
@@ -1790,16 +1784,13 @@ run took 2,165 s wall and 3,139 s CPU.
    * - sync_data
      - 1
      - 15
-   * - sync_pulse
-     - 1
-     - 3
 
 The task ``starve5`` took 319 s of the 397 s of sched_choice.
 
 The unbounded proofs use IC3 (the abc pdr engine), all but those of the
 spectrum cache, the sample rings and the candidate tree, which are by
 k-induction (smtbmc with yices). k-induction does
-not converge on the four wrappers of rtl/common, which see the units only at
+not converge on the three wrappers of rtl/common, which see the units only at
 their ports. The
 two clocks of a crossing are free inputs under Yosys's multiclock mode, so
 their edges fall in any order, ties included. Each side of a crossing is held
