@@ -145,8 +145,11 @@ zero, ``awsize`` is 3, ``awburst`` is INCR, ``awcache`` is 0011 and
 Clocks and resets
 -----------------
 
-Each clock domain has its own synchronous reset. No port accepts a transfer
-while the logic behind it is in reset.
+Each clock domain has its own synchronous reset, which acts only on edges of
+its own clock, so at power-up both resets must be applied with their clocks
+running. Until the sample-domain reset has acted, ``STATUS.time_valid``,
+``TIME_NOW`` and ``FE_STATUS`` are undefined. No port accepts a transfer while
+the logic behind it is in reset.
 
 * Core reset (``i_core_rst_n`` low). The AXI4-Lite slave holds ``awready``,
   ``wready`` and ``arready`` low and ``bvalid`` and ``rvalid`` low. The AXI4
@@ -207,8 +210,9 @@ Sample index
 
 The sample index counts front-end output samples since the front end last
 started. Sample ``n`` is the one taken at the ``n``-th rising edge of
-``i_smp_clk`` (counting from 0) at which ``o_smp_run`` is high. ``o_smp_run``
-stays high until the next stream break, so sample ``n`` is taken ``n`` clock
+``i_smp_clk`` (counting from 0) that samples ``o_smp_run`` high (the first is
+the edge after the one at which ``o_smp_run`` rises). ``o_smp_run`` stays
+high until the next stream break, so sample ``n`` is taken ``n`` clock
 periods after sample 0. In real-IF mode that edge takes two input samples and
 yields one output sample (see `Front end`_). The instant of sample ``n`` is
 that rising edge.
@@ -467,8 +471,8 @@ samples per sample clock, so 130.9408 Msps at a 65.4704 MHz sample clock. It
 has no real-IF mode. Streams 0 and 1 are called the main streams below.
 Everything stated for the main streams holds for the wide stream unless this
 section says otherwise. Without ``HAS_WIDE`` the wide pins are ignored, the
-wide registers read 0 and ignore writes, and stream 2 is absent (a command or
-search naming it is refused as ``stream``).
+wide registers and ``FE_DC_SHIFT`` bits 11:8 read 0 and ignore writes, and
+stream 2 is absent (a command or search naming it is refused as ``stream``).
 
 Wide index
 ~~~~~~~~~~
@@ -627,12 +631,12 @@ the start period, is the primary chip XOR the secondary bit of its period.
   ``G1`` with FB = 0x1B00 (stages 9, 10, 12 and 13), OUT = 0x1000,
   INIT = 0x1FFF and ``SC`` = 8,190, and ``L`` = 10,230.
 * Memory code (``CH_CFG.mode`` = 1). Chip ``x`` of the period is bit
-  ``x mod 32`` of code-RAM word ``CH_MEM.base + floor(x / 32)``.
+  ``x mod 32`` of code-RAM word ``(CH_MEM.base + floor(x / 32)) mod 8,192``.
 * Secondary code (``CH_CFG.sec_en``). Bit ``j`` is bit ``j mod 32`` of
-  code-RAM word ``CH_SEC.base + floor(j / 32)``. The secondary length ``SL``
-  (1 to 1,024) is a start parameter (``CMD_CODE``), like ``L``, so ``j``
-  counts modulo ``SL`` with or without ``sec_en``. Without ``sec_en`` the
-  secondary bit is 0.
+  code-RAM word ``(CH_SEC.base + floor(j / 32)) mod 8,192``. The secondary
+  length ``SL`` (1 to 1,024) is a start parameter (``CMD_CODE``), like ``L``,
+  so ``j`` counts modulo ``SL`` with or without ``sec_en``. Without
+  ``sec_en`` the secondary bit is 0.
 
 Legal code lengths ``L`` are 64 to 16,383. The code RAM holds 8,192 words of
 32 bits.
@@ -829,14 +833,16 @@ A command is judged by the first rule that fails, in this order:
    * - 3
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch
-       ``E``, or on the wide stream later than ``2E``.
+       ``E``, or on the wide stream later than ``2E`` (no limit while
+       ``TIME_STATUS.no_epoch`` is set).
 
 Outcome code 0 is ``accepted``. The control slot is free again once the
-run that contains its command's sample has been chosen, so a stop armed
-while a start is still pending is refused as ``slot_full``, and one armed
-after the start's run has been chosen is judged by the later rules. ``T`` never
-passes the last sample written to the ring. A refusal sets the matching bit of
-``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
+run that contains its command's sample has been chosen (a start's first run
+waits for ``SCHED_MIN_RUN`` blocks like any run of a caught-up channel), so a
+stop armed while a start is still pending is refused as ``slot_full``, and
+one armed after the start's run has been chosen is judged by the later rules.
+``T`` never passes the last sample written to the ring. A refusal sets the
+matching bit of ``CH_STATUS.refused`` and ``IRQ_STATUS.cmd_refused``.
 
 Once the run that contains a stop has been chosen, the channel is stopping
 until the stop is applied, and a stopping channel is judged as idle. A further
@@ -872,8 +878,10 @@ the writer are not affected.
   is applied the queue is emptied.
 * Cancel removes a pending start or stop from the control slot if it is not
   yet in a chosen run. A cancelled start leaves the channel idle and empties
-  its update queue. ``CMD_RESULT`` reports accepted (cancelled) or ``state``
-  (nothing to cancel, or too late).
+  its update queue, and the emptied updates are counted in
+  ``CMD_RESULT.discarded`` and ``CH_STATUS.discarded``, as a stop's are.
+  ``CMD_RESULT`` reports accepted (cancelled) or ``state`` (nothing to
+  cancel, or too late).
 * Each accepted start increments the channel's 4-bit generation, which dumps
   carry. An update from the loop engine carries the generation of the dump it
   was computed from and is refused as ``stale`` if that differs.
@@ -893,11 +901,12 @@ Loop-owned channels
 ~~~~~~~~~~~~~~~~~~~
 
 With ``LOOP_DELAY`` = ``D`` samples of the channel's stream (wide samples on
-the wide stream), the loop engine arms the update computed
-from a dump closed at sample ``X`` for sample ``X + D`` (modulo ``2^48``). ``D`` must be at
-least 128 and shorter than the channel's integration, checked when either is
-written (a start or update whose ``int_len`` periods are not longer than
-``D`` samples on a loop-owned channel is refused as ``range``). The scheduler
+the wide stream), the loop engine arms the update computed from a dump closed
+at sample ``X`` for sample ``X + D`` (modulo ``2^48``). ``D`` must be at least
+128 (a smaller write is taken as 128) and shorter than the channel's
+integration, checked when either is written (a start or update whose
+``int_len`` periods are not longer than ``D`` samples on a loop-owned channel
+is refused as ``range``). The scheduler
 never runs a loop-owned channel past ``X + D - 1`` before that update is
 armed, and it limits each run of a loop-owned channel to ``D / 16`` blocks,
 so the update is never late.
@@ -1131,10 +1140,9 @@ waits until the sweep is over.
 Secondary-code sync runs on request, for one channel at a time. Writing
 ``LOOP_SS_CTRL`` with ``start`` set while no search runs starts a search of
 the named channel for a code of length ``SL = LOOP_SS_CTRL.len + 1`` (1 to
-1,024). The code is the channel's own secondary code in the code RAM: chip
-``j`` is bit ``j mod 32`` of word ``CH_SEC.base + floor(j / 32)`` (word
-addresses wrap at 8,192), as in `Codes`_, 1 standing for -1. ``SL`` should
-equal the secondary length of the channel's start. The search takes a
+1,024). The code is the channel's own secondary code in the code RAM, with
+chip ``j`` the secondary bit ``j`` of `Codes`_ and 1 standing for -1. ``SL``
+should equal the secondary length of the channel's start. The search takes a
 snapshot of the history (``Hs``, ``hc`` and the secondary index) at a dump
 boundary, reads the code, and then correlates the newest
 ``W = min(hc, SL)`` signs against every offset of the code, one offset per
@@ -1924,10 +1932,10 @@ With ``TIME_CTRL.epoch_en`` set, epoch ``k`` falls on sample
 ``E_k = (EPOCH_FIRST + k * EPOCH_PER_INT + floor(k * EPOCH_PER_NUM / EPOCH_PER_DEN)) mod 2^48``.
 The hardware steps a remainder ``r`` (0 at ``k = 0``): ``r = r + NUM``, and
 if ``r >= DEN`` then ``r = r - DEN`` and the step is ``INT + 1``. After a
-stream break the numbering restarts at ``k = 0`` from ``EPOCH_FIRST``. Legal
-settings are ``NUM < DEN``, ``DEN >= 1`` and a period of 1 to 1,000 ms worth
-of samples (``INT`` from 16 to 2^26). The settings are written while
-``epoch_en`` is 0.
+stream break, and each time ``epoch_en`` is set from 0, the numbering restarts
+at ``k = 0`` from ``EPOCH_FIRST``. Legal settings are ``NUM < DEN``,
+``DEN >= 1`` and a period of 1 to 1,000 ms worth of samples (``INT`` from 16
+to 2^26). The settings are written while ``epoch_en`` is 0.
 
 At most two epochs are open. An epoch opens when a slot is free and its
 word is at or after ``RING_WR_WORD``. An epoch completes when
@@ -1941,9 +1949,16 @@ cannot open because both slots are busy when the ring writer reaches it is
 lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
 ``IRQ_STATUS.epoch_lost`` is set. Epochs that are already behind the ring
 writer when ``epoch_en`` is set, or after a restart, are skipped without an
-overrun until the first epoch opens. ``TIME_EPOCH_DONE`` holds the sample of
-the last completed epoch, and ``TIME_STATUS.no_epoch`` is set while no epoch
-has completed since the start.
+overrun until the first epoch opens.
+
+An epoch opens only when it falls after every epoch of the current run that
+is still open, so setting ``epoch_en`` again never opens an epoch twice or out
+of order. Epochs at or before an open epoch are skipped without an overrun,
+like those behind the ring writer. A slot that still holds an epoch of a run
+before the last stream break does not count here, and its record is written
+first. Clearing ``epoch_en`` opens no further epoch, and epochs already open
+complete with their records. ``TIME_EPOCH_DONE`` holds the sample of the last
+completed epoch, which is valid while ``TIME_STATUS.no_epoch`` is clear.
 
 
 Time base, PPS and time mark
@@ -1955,10 +1970,11 @@ Time base, PPS and time mark
 times 2^32) with the synchronizer latency compensated. ``STATUS.time_valid``
 is 1 from the first sample after a start until the next stream break.
 
-PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises on the core clock edge
-nearest the instant of receiver time ``PPS_NEXT``, so within one core cycle of it, (sample index plus ``PPS_NEXT_FRAC``
-2^-16 samples) and stays high for ``PPS_WIDTH`` core cycles. After each edge
-``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
+PPS. With ``TIME_CTRL.pps_en``, ``o_pps`` rises on a core clock edge within
+one core cycle of the instant of receiver time ``PPS_NEXT`` (the edge nearest
+the time base's estimate of it) and stays high for ``PPS_WIDTH`` core cycles.
+``PPS_NEXT`` is a sample index plus ``PPS_NEXT_FRAC`` 2^-16 samples. After
+each edge ``PPS_NEXT`` advances by ``PPS_PERIOD_INT`` samples plus
 ``PPS_PERIOD_FRAC`` 2^-16 samples, modulo ``2^48`` samples, and
 ``IRQ_STATUS.pps`` is set. Receiver times compare by their indices modulo
 ``2^48`` and, for equal indices, by their fractions. A
@@ -1979,9 +1995,10 @@ time base is invalid. The stamp goes to
 measurement ring, and ``IRQ_STATUS.time_mark`` is set. A second edge before
 the host reads ``TMARK_IDX_LO`` leaves the registers with the first stamp,
 sets ``TMARK_STATUS.overflow`` and is still recorded in the ring, with
-header bit 48 set. Up to eight time-mark records wait for the ring. A mark
-that finds eight waiting has no record: ``TMARK_LOST`` increments (saturating
-at 0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
+header bit 48 set. Up to eight time-mark records wait for the ring, and a
+record waits until the master has taken its last word. A mark that finds
+eight waiting has no record: ``TMARK_LOST`` increments (saturating at
+0xFFFF), the sticky ``TMARK_STATUS.lost`` is set and
 ``IRQ_STATUS.tmark_lost`` is set. Its stamp still goes to the registers and
 sets ``IRQ_STATUS.time_mark``.
 
@@ -2443,6 +2460,12 @@ Shared resources
    * - Master
      - both rings ready
      - Record-by-record alternation
+   * - Ring enable
+     - a record taken for the ring around the ``RING_CTRL`` write that sets
+       ``enable``
+     - Dropped as for a disabled ring or written, in a free order. A dropped
+       record is counted before the enable clears ``DROPS``, or in the new
+       ``DROPS`` with its sequence number used
    * - ``IRQ_STATUS`` bit
      - event and clearing write in one cycle
      - Bit stays set
@@ -2552,7 +2575,7 @@ Front end (0x0100)
    * - 0x11C
      - ``FE_HIST_CFG``
      - RW
-     - 4:0 ``log2_window`` (10 to 20, clamped), reset 16
+     - 4:0 ``log2_window`` (10 to 20, clamped on write), reset 16
    * - 0x120
      - ``FE_APPLIED_IDX_LO``
      - RO
@@ -2668,8 +2691,8 @@ Time (0x0300)
    * - 0x304
      - ``TIME_STATUS``
      - RO
-     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (set while
-       no epoch has completed since start)
+     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (1 from
+       reset and from each stream break until an epoch completes)
    * - 0x308
      - ``EPOCH_FIRST_LO``
      - RW
@@ -2710,7 +2733,7 @@ Time (0x0300)
      - ``TIME_SUB_STEP``
      - RW
      - core period over sample period times 2^32, reset 0x29E6A76A
-       (65.4704 MHz over 400 MHz)
+       (65.4703 MHz over 400 MHz)
    * - 0x330
      - ``PPS_NEXT_LO``
      - RW
@@ -2810,7 +2833,8 @@ Scheduler statistics (0x0500)
    * - 0x500
      - ``SCHED_MIN_RUN``
      - RW
-     - 6:0 minimum run in blocks for a caught-up channel, reset 8
+     - 6:0 minimum run in blocks for a caught-up channel, a start's first
+       run included, reset 8
    * - 0x504
      - ``STAT_CTRL``
      - WO
@@ -2835,8 +2859,9 @@ Scheduler statistics (0x0500)
    * - 0x540
      - ``LOOP_DELAY``
      - RW
-     - 15:0 samples, reset 1024 (loop engine); 16 ``ignored`` (RO, the last
-       write was ignored because a loop-owned channel was armed or active)
+     - 15:0 samples, reset 1024 (loop engine, reads 0 without it); 16
+       ``ignored`` (RO, the last write was ignored because a loop-owned
+       channel was armed or active)
 
 Commands (0x0600)
 ~~~~~~~~~~~~~~~~~
@@ -2929,7 +2954,8 @@ Request registers are read-write at any time and are taken at the next start.
      - ``ACQ_CODE``
      - RW
      - 0 ``mode`` (0 Gold, 1 memory), 1 ``boc_en``, 3:2 ``stream``, 5:4
-       ``size`` (0 1,024, 1 2,048, 2 4,096 bins), 29:16 ``L``
+       ``size`` (0 1,024, 1 2,048, 2 4,096 bins, 3 is refused as
+       ``range``), 29:16 ``L``
    * - 0x714
      - ``ACQ_G1``
      - RW
@@ -3034,7 +3060,7 @@ Per channel ``ch`` at 0x0800 + 0x10 * ``ch``:
    * - +0x4
      - ``LOOP_CN0_OFS``
      - RW
-     - 15:0 C/N0 offset in 2^-8 dB-Hz, reset 7680
+     - 15:0 unsigned C/N0 offset in 2^-8 dB-Hz, reset 7680
    * - +0x8
      - ``LOOP_STATUS``
      - RO/W1C
