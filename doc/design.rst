@@ -547,9 +547,14 @@ hold in place the engine keeps up with one dump every 16 cycles.
 Measurement epochs
 ------------------
 
-An epoch opens when a slot is free and its sample is beyond the ring writer.
-It completes when the writer has passed it, the progress minimum is past it
-(or no channel is busy, which the progress tree flags) and the latches written
+An epoch opens when a slot is free, its sample is beyond the ring writer and
+it is later than every open epoch of the run. Setting the enable starts the
+generator again from ``EPOCH_FIRST``, so epochs up to the latest open one are
+skipped there without an overrun. A break keeps only the slot whose record is
+already on its way. That slot holds an index of the old run, so it is left out
+of the comparison and stays the older slot until its record is written.
+An epoch completes when the writer has passed it, the progress minimum is past
+it (or no channel is busy, which the progress tree flags) and the latches written
 equal the latches issued. The scheduler reports its progress in the wide
 index, a main channel's progress ``p`` as ``2p``, so the time base compares
 it with ``2E`` modulo 2^48. The epoch generator steps modulo 2^48. The completed index the

@@ -67,6 +67,8 @@ module chb_time_epoch
   logic       [32:0]               low_sum;
   logic                            gen_active;
   logic                            gen_ahead;
+  logic       [ 1:0]               gen_held;
+  logic                            gen_behind;
   logic                            gen_open;
   logic                            gen_lost;
   logic                            gen_skip;
@@ -78,6 +80,7 @@ module chb_time_epoch
   logic       [ 1:0][         6:0] slot_cnt_r;  // latches taken
   logic       [ 1:0][         6:0] slot_valid_cnt_r;  // entries with the valid bit set
   logic       [ 1:0][NUM_CHAN-1:0] slot_valid_bits_r;
+  logic       [ 1:0]               slot_carried_r;  // record of a run before the last break
   logic                            oldest_r;
   logic                            free_slot;
   logic                            any_free;
@@ -90,9 +93,20 @@ module chb_time_epoch
   assign low_sum    = {1'b0, gen_idx_r[31:0]} + gen_step_r;
   assign gen_active = gen_state_r == GEN_READY && i_en && i_fe_running && !i_break;
   assign gen_ahead  = !widx_earlier(gen_idx_r[SIDX_W-1:LANE_W], i_wr_word);
-  assign gen_open   = gen_active && gen_ahead && any_free;
-  assign gen_lost   = gen_active && !gen_ahead && gen_caught_r;
-  assign gen_skip   = gen_active && !gen_ahead && !gen_caught_r;
+
+  // Setting the enable again starts the generator from EPOCH_FIRST while epochs of this run may
+  // still be open, so every epoch up to the latest open one is skipped without an overrun. A slot
+  // carried over a break holds an index of the old run and is left out.
+  for (genvar s = 0; s < 2; s++) begin : g_gen_held
+    assign gen_held[s] = slot_vld_r[s] && !slot_carried_r[s] && !sidx_later(
+        gen_idx_r, slot_idx_r[s]
+    );
+  end
+
+  assign gen_behind = |gen_held;
+  assign gen_open   = gen_active && gen_ahead && !gen_behind && any_free;
+  assign gen_lost   = gen_active && !gen_ahead && !gen_behind && gen_caught_r;
+  assign gen_skip   = gen_active && (gen_behind || (!gen_ahead && !gen_caught_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,6 +263,7 @@ module chb_time_epoch
       slot_cnt_r        <= '0;
       slot_valid_cnt_r  <= '0;
       slot_valid_bits_r <= '0;
+      slot_carried_r    <= '0;
       oldest_r          <= 1'b0;
     end else begin
       // A second latch of a channel replaces its entry, so the valid count follows the change
@@ -271,12 +286,15 @@ module chb_time_epoch
       // A break drops every open epoch except one whose record is already on its way.
       if (i_break) begin
         for (int s = 0; s < 2; s++) begin
-          if (!(streaming && oldest_r == s[0])) begin
+          if (streaming && oldest_r == s[0]) begin
+            slot_carried_r[s] <= 1'b1;
+          end else begin
             slot_vld_r[s] <= 1'b0;
           end
         end
       end else if (gen_open) begin
         slot_vld_r[free_slot]        <= 1'b1;
+        slot_carried_r[free_slot]    <= 1'b0;
         slot_idx_r[free_slot]        <= gen_idx_r;
         slot_k_r[free_slot]          <= gen_k_r;
         slot_cnt_r[free_slot]        <= '0;
@@ -488,10 +506,17 @@ module chb_time_epoch
       done_state_r == DONE_WAIT && epoch_done_vld_r |->
       completed_vld_r && epoch_done_r == completed_r);
 
+  // A slot carried over a break is the earlier whatever its index.
   slots_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_vld_r == 2'b11 |-> sidx_earlier(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_vld_r == 2'b11 && !slot_carried_r[oldest_r] |-> sidx_earlier(
       slot_idx_r[oldest_r], slot_idx_r[!oldest_r]
   ));
+
+  carried_is_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |(slot_vld_r & slot_carried_r) |->
+      streaming && (slot_vld_r & slot_carried_r) == (oldest_r ? 2'b10 : 2'b01));
 
   open_only_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_open |-> !slot_vld_r[free_slot]);
