@@ -34,6 +34,14 @@ index is near 2^47. A main and a wide channel then run across main sample
 2^47, where a main channel's progress wraps in wide samples while its own
 index does not, and the minimum is checked against the writer modulo 2^48.
 
+The time base testbench (tb_time) clears and sets ``epoch_en`` while the
+newer of two epochs is open, once with the same settings and once with a
+schedule that has epochs exactly at both open epochs and one between them.
+After each, the first epoch to open must be the first one later than the open
+epoch. It also breaks the stream while a completed epoch's record waits for a
+held ring. The new run must open ``EPOCH_FIRST`` beside the kept slot, and the
+kept record must come first.
+
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 block floating-point transforms, detection, confirmation, handoff and spectrum
 cache of the interface note in integer arithmetic. It keeps every transform

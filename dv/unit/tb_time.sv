@@ -239,6 +239,8 @@ module tb;
   endfunction
 
   longint last_k = -1;
+  longint run_last_e = -1;  // last epoch opened since the break
+  longint opened_e[$];  // every epoch opened, in order
   int epoch_gaps = 0;
   int overrun_irqs = 0;
   always @(posedge clk) if (rst_n && irq_overrun) overrun_irqs++;
@@ -276,7 +278,12 @@ module tb;
       pend.delete();
     end else if (!directed) begin
       wr_sched <= wr_word;
-      if (writer_on) begin
+      // A break drops the latches still in flight, and the new run numbers its epochs from 0.
+      if (brk) begin
+        pend.delete();
+        run_last_e = -1;
+        last_k = -1;
+      end else if (writer_on) begin
         if (word_timer == 0) begin
           wr_word <= wr_word + 1'b1;
           word_timer = word_period - 1;
@@ -294,8 +301,13 @@ module tb;
           k = epoch_number(longint'(epoch_idx[j]));
           if (k < 0) fail($sformatf("epoch opened at sample %0d, not an epoch", epoch_idx[j]));
           if (k <= last_k) fail("epochs opened out of order");
+          if (run_last_e >= 0 && longint'(epoch_idx[j]) <= run_last_e)
+            fail($sformatf("epoch %0d opened at or before epoch %0d of the same run",
+                           epoch_idx[j], run_last_e));
           if (last_k >= 0) epoch_gaps += int'(k - last_k - 1);
           last_k = k;
+          run_last_e = longint'(epoch_idx[j]);
+          opened_e.push_back(longint'(epoch_idx[j]));
           for (int c = 0; c < NUM_CHAN; c++) begin
             slot_mask[j][c] = int'(rnd() % 100) < active_pct;
             slot_latch[j][c] = random_latch(j, c);
@@ -979,6 +991,128 @@ module tb;
     directed = 1'b0;
   endtask
 
+  // Waits until both slots are open, with the ring writer past the older epoch or not yet at it.
+  task automatic wait_two_open(input bit writer_past, output sidx_t older, output sidx_t newer);
+    longint start = cycle;
+    forever begin
+      @(posedge clk);
+      if (epoch_vld == 2'b11) begin
+        older = epoch_idx[0] < epoch_idx[1] ? epoch_idx[0] : epoch_idx[1];
+        newer = epoch_idx[0] < epoch_idx[1] ? epoch_idx[1] : epoch_idx[0];
+        if (({wr_word, 4'h0} > older) == writer_past) break;
+      end
+      if (cycle - start > 100_000) begin
+        fail("two epochs never open at once");
+        break;
+      end
+    end
+  endtask
+
+  // A break with the ring writer starting again at word 0, as in a new run
+  task automatic break_and_restart();
+    stream_break(0);
+    directed = 1'b1;
+    wr_word <= '0;
+    @(posedge clk);
+    directed = 1'b0;
+    start_stream();
+  endtask
+
+  task automatic drain_epochs();
+    logic [31:0] st;
+    reg_write(REG_TIME_CTRL, 32'h0);
+    do begin
+      repeat (100) @(posedge clk);
+      check_records();
+      reg_read(REG_TIME_STATUS, st);
+    end while (st[17:16] != 2'd0 || expect_e.size() != 0);
+  endtask
+
+  // epoch_en is cleared and set again while the newer of two epochs is open. The generator starts
+  // again from EPOCH_FIRST, and every epoch up to the open one is skipped. First with the same
+  // settings, once the older epoch has its record, then with a schedule that has epochs exactly
+  // at both open epochs and one between them.
+  task automatic test_epoch_reenable();
+    logic [31:0] st;
+    sidx_t older, newer;
+    int opens_before;
+    break_and_restart();
+    expect_q.delete();
+    expect_e.delete();
+    rec_done.delete();
+    rec_ready_pct = 100;
+    latch_delay_max = 40;
+    active_pct = 50;
+    word_period = 30;
+    configure_epochs(555, 400, 0, 1);
+    writer_on = 1;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(2);
+
+    wait_two_open(1'b1, older, newer);
+    reg_write(REG_TIME_CTRL, 32'h0);
+    do reg_read(REG_TIME_STATUS, st); while (st[17:16] != 2'd1);
+    repeat (100 * word_period / 16) @(posedge clk);
+    if (epoch_vld == '0) fail("newer epoch closed before epoch_en is set again");
+    opens_before = opened_e.size();
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(4);
+    if (opened_e.size() <= opens_before || opened_e[opens_before] != longint'(newer) + 400)
+      fail($sformatf("after epoch_en is set again with epoch %0d open, epoch %0d opens first",
+                     newer, opened_e.size() > opens_before ? opened_e[opens_before] : -1));
+
+    wait_two_open(1'b0, older, newer);
+    reg_write(REG_TIME_CTRL, 32'h0);
+    configure_epochs(longint'(older) - 200, 200, 0, 1);
+    opens_before = opened_e.size();
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(4);
+    if (opened_e.size() <= opens_before || opened_e[opens_before] != longint'(newer) + 200)
+      fail($sformatf("after new settings with epoch %0d open, epoch %0d opens first", newer,
+                     opened_e.size() > opens_before ? opened_e[opens_before] : -1));
+    drain_epochs();
+  endtask
+
+  // A break while the completed epoch's record waits for the ring. That slot is kept and its
+  // record goes first, and the new run opens its epochs from EPOCH_FIRST in the other slot,
+  // although they are earlier than the kept one.
+  task automatic test_epoch_break_held();
+    logic [31:0] st;
+    longint waiting;
+    longint start;
+    int opens_before;
+    configure_epochs(555, 400, 0, 1);
+    break_and_restart();
+    reg_write(REG_TIME_CTRL, 32'h1);
+    run_epochs(2);
+
+    rec_ready_pct = 0;
+    start = cycle;
+    while (!(rec.vld && $countones(epoch_vld) == 1) && cycle - start < 100_000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    reg_read(REG_TIME_STATUS, st);
+    if (!rec.vld || st[17:16] != 2'd2) fail("no record waiting beside an open epoch");
+    waiting = expect_e[0];
+    for (int j = 0; j < 2; j++)
+      if (epoch_vld[j] && longint'(slot_e[j]) == waiting) fail("waiting epoch still open");
+    while (expect_e.size() > 1) begin
+      void'(expect_e.pop_back());
+      void'(expect_q.pop_back());
+    end
+
+    opens_before = opened_e.size();
+    break_and_restart();
+    if (opened_e.size() <= opens_before || opened_e[opens_before] != 555)
+      fail($sformatf("new run opens epoch %0d first beside the kept epoch %0d",
+                     opened_e.size() > opens_before ? opened_e[opens_before] : -1, waiting));
+    rec_ready_pct = 100;
+    run_epochs(3);
+    drain_epochs();
+    writer_on = 0;
+    stream_break(0);
+    rec_done.delete();
+  endtask
+
   // With the record port held, eight time-mark records wait and later ones are lost. Each loss
   // is counted, sets the sticky flag and raises the measurement overrun interrupt.
   localparam int TMARK_WAITING = 8;
@@ -1107,6 +1241,8 @@ module tb;
     test_epoch_directed();
     test_epoch_done_split();
     test_epoch_wide_progress();
+    test_epoch_reenable();
+    test_epoch_break_held();
 
     start_stream();
     test_time_mark_lost();
