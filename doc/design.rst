@@ -639,7 +639,9 @@ The types are in ``chb_acq_pkg``. The ports between the units:
      - ``chb_acq``
      - ``chb_fft``, ``chb_det``
      - Start pulse; end of the search with an error, which empties every
-       pipeline
+       pipeline. ``chb_det`` takes an abort until its handoff start is taken
+       or, without a handoff, until it forms the record, and ignores a later
+       one
    * - ``cache_req`` / ``cache_rsp``
      - ``chb_acq`` / ``chb_fft``
      - ``chb_fft`` / ``chb_acq``
@@ -684,7 +686,9 @@ The types are in ``chb_acq_pkg``. The ports between the units:
    * - ``result_words``
      - ``chb_det``
      - ``chb_acq``
-     - Words 0 to 9 of the last record, for ``ACQ_RESULT``
+     - Words 0 to 9 of the last record, for ``ACQ_RESULT``. The error code
+       and ``detected`` of word 0 are the only source of ``ACQ_STATUS`` and
+       the two interrupts at the end of a search
 
 Every memory that is read and written in one cycle (the coherent fold, the
 non-coherent row, the long delay lines of the transforms) is split into two

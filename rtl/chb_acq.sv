@@ -55,13 +55,12 @@ module chb_acq
   end
 
   // REGISTERS
-  acq_req_t                      reg_req;
-  logic       [COH_W+NCOH_W-1:0] ck;
-  logic                          start;
-  logic                          host_abort;
-  logic                          busy;
-  logic                          done;
-  acq_error_e                    error;
+  acq_req_t                    reg_req;
+  logic     [COH_W+NCOH_W-1:0] ck;
+  logic                        start;
+  logic                        host_abort;
+  logic                        busy;
+  logic                        done;
 
   chb_acq_regs #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -77,7 +76,6 @@ module chb_acq
       .i_wr_word2    (wr_word2_r),
       .i_busy        (busy),
       .i_done        (done),
-      .i_error       (error),
       .i_cache_valid (i_cache_valid),
       .i_result_words(i_result_words),
       .o_req         (reg_req),
@@ -139,7 +137,6 @@ module chb_acq
       .o_abort      (o_abort),
       .o_flush      (flush),
       .o_done       (done),
-      .o_error      (error),
       .o_cache_req  (o_cache_req),
       .i_cache_rsp  (i_cache_rsp),
       .o_code_go    (code_go),

@@ -172,6 +172,15 @@ package chb_acq_pkg;
     logic [PHASE_W-1:0] phase;
   } verdict_t;
 
+  // Result record word 0 above the common header fields, read by ACQ_STATUS as well
+  typedef struct packed {
+    logic [3:0] outcome;
+    logic [3:0] error;
+    logic       detected;
+    logic       armed;
+    chan_t      chan;
+  } acq_spec_t;
+
   // Code bin distance modulo the transform size
   function automatic logic [FFT_AW-1:0] bin_dist(
       input logic [FFT_AW-1:0] a, input logic [FFT_AW-1:0] b, input logic [FFT_SIZE_W-1:0] size);

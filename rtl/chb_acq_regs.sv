@@ -16,7 +16,6 @@ module chb_acq_regs
     input widx_t i_wr_word2,
     input logic i_busy,
     input logic i_done,  // search over, record offered
-    input acq_error_e i_error,  // end code of that search
     input logic [SLOTS-1:0] i_cache_valid,
     input logic [REC_ACQ_HEAD_WORDS-1:0][63:0] i_result_words,
     output acq_req_t o_req,  // request registers now
@@ -271,12 +270,21 @@ module chb_acq_regs
   end
 
   // STATUS
+  // The end of a search is read from the record's header alone. The sequencer also passes on an
+  // abort or a break that comes too late for the detector, which then records error 0.
   logic                done_r;
   acq_error_e          error_r;
   logic                detected_r;
   acq_refusal_e        refusal_r;
   logic         [31:0] cycles_r;
   logic                counting_r;
+  rec_hdr_t            end_header;
+  acq_spec_t           end_spec;
+  acq_error_e          end_error;
+
+  assign end_header = rec_hdr_t'(i_result_words[0]);
+  assign end_spec   = acq_spec_t'(end_header.spec);
+  assign end_error  = acq_error_e'(end_spec.error);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,11 +306,11 @@ module chb_acq_regs
       end
       if (i_done) begin
         done_r      <= 1'b1;
-        error_r     <= i_error;
-        detected_r  <= i_result_words[0][55];
+        error_r     <= end_error;
+        detected_r  <= end_spec.detected;
         counting_r  <= 1'b0;
-        o_irq_done  <= i_error == ACQ_ERR_NONE;
-        o_irq_error <= i_error != ACQ_ERR_NONE;
+        o_irq_done  <= end_error == ACQ_ERR_NONE;
+        o_irq_error <= end_error != ACQ_ERR_NONE;
       end
       if (decide) begin
         refusal_r <= refusal;
@@ -408,6 +416,10 @@ module chb_acq_regs
   end
 
   assign o_reg = rsp_r;
+
+  logic unused_regs;
+  assign unused_regs = ^{end_header.seq, end_header.rsvd, end_header.len, end_header.rtype,
+                         end_spec.outcome, end_spec.armed, end_spec.chan};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -22,7 +22,6 @@ module chb_acq_seq
     output acq_abort_t o_abort,
     output logic o_flush,
     output logic o_done,
-    output acq_error_e o_error,
     // spectrum cache
     output cache_req_t o_cache_req,
     input cache_rsp_t i_cache_rsp,
@@ -217,7 +216,6 @@ module chb_acq_seq
       o_abort           <= '0;
       o_flush           <= 1'b0;
       o_done            <= 1'b0;
-      o_error           <= ACQ_ERR_NONE;
       o_cache_req.vld   <= 1'b0;
       o_code_go         <= 1'b0;
       o_cap_go          <= 1'b0;
@@ -249,7 +247,6 @@ module chb_acq_seq
           if (i_start) begin
             start_r         <= 1'b1;
             o_cache_req.vld <= 1'b1;
-            o_error         <= ACQ_ERR_NONE;
             state_r         <= ST_LOOKUP;
           end
         end
@@ -326,7 +323,6 @@ module chb_acq_seq
       if (end_now) begin
         o_abort.vld   <= 1'b1;
         o_abort.error <= end_code;
-        o_error       <= end_code;
         o_flush       <= 1'b1;
         o_row_vld     <= 1'b0;
         state_r       <= ST_ABORTED;

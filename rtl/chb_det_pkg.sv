@@ -1,6 +1,5 @@
 // Types and widths inside the detector: the cell stream, the peaks and the record fields.
 package chb_det_pkg;
-  import chb_pkg::*;
   import chb_acq_pkg::*;
 
   // WIDTHS
@@ -50,14 +49,5 @@ package chb_det_pkg;
     logic [FFT_AW-1:0]   bin;
     logic [PERIOD_W-1:0] period;
   } dwell_word_t;
-
-  // RESULT RECORD WORD 0 ABOVE THE COMMON HEADER FIELDS
-  typedef struct packed {
-    logic [3:0] outcome;
-    logic [3:0] error;
-    logic       detected;
-    logic       armed;
-    chan_t      chan;
-  } acq_spec_t;
 
 endpackage
