@@ -600,8 +600,7 @@ module tb;
   // VERDICTS
   // After the search one dwell at Doppler bin 1, phase 2 if asked for, then the end.
   always @(posedge i_clk) begin
-    verdict  <= '0;
-    det_done <= 1'b0;
+    verdict <= '0;
     if (i_rst_n && pt.vld && pt.eop && pt.tag.search_last && !pt.code_row) begin
       fork
         begin
@@ -617,22 +616,74 @@ module tb;
           if (want_dwell && dwells_done == 0) begin
             dwells_done = 1;
             dwell_rows  = 0;
-          end else begin
-            repeat (20) @(posedge i_clk);
-            det_done <= 1'b1;
           end
         end
       join_none
     end
-    if (i_rst_n && abort_evt.vld) begin
-      if (abort_evt.error == ACQ_ERR_PERIOD) period_ends++;
-      fork
-        begin
-          repeat (20) @(posedge i_clk);
-          det_done <= 1'b1;
+    if (i_rst_n && abort_evt.vld && abort_evt.error == ACQ_ERR_PERIOD) period_ends++;
+  end
+
+  // RESULT RECORD
+  // Like the detector, the stand-in takes an abort until it offers its record, a few cycles
+  // after the last verdict, and ignores one that comes later. Word 0 holds the error code in
+  // bits 59:56, detected in bit 55 and handoff armed in bit 54.
+  localparam int OFFER_CYCLES = 4;
+  localparam int ABORT_CYCLES = 20;  // from a taken abort to det_done
+
+  int record_wait = 20;  // cycles the ring holds the record after its offer
+  bit record_detected = 1'b0;
+  bit record_armed = 1'b0;
+  bit taking = 1'b0;
+  bit offered = 1'b0;
+  int offer_in = 0;
+  int done_in = 0;
+  int ignored_aborts = 0;
+
+  always @(posedge i_clk) begin
+    det_done <= 1'b0;
+    if (!i_rst_n) begin
+      taking   = 1'b0;
+      offered  = 1'b0;
+      offer_in = 0;
+      done_in  = 0;
+    end else if (start) begin
+      taking   = 1'b1;
+      offered  = 1'b0;
+      offer_in = 0;
+      done_in  = 0;
+      result_words <= '0;
+    end else begin
+      if (abort_evt.vld && !taking) ignored_aborts++;
+      if (taking && abort_evt.vld) begin
+        taking   = 1'b0;
+        offer_in = 0;
+        done_in  = ABORT_CYCLES;
+        result_words[0] <= 64'(abort_evt.error) << 56;
+      end else if (taking && verdict.vld && !verdict.dwell) begin
+        offer_in = OFFER_CYCLES;
+      end else if (offer_in > 0) begin
+        offer_in--;
+        if (offer_in == 0) begin
+          taking  = 1'b0;
+          offered = 1'b1;
+          done_in = record_wait;
+          result_words[0] <= 64'(record_detected) << 55 | 64'(record_armed) << 54;
         end
-      join_none
+      end
+      if (done_in > 0) begin
+        done_in--;
+        if (done_in == 0) det_done <= 1'b1;
+      end
     end
+  end
+
+  // Interrupts of the running search
+  int irq_done_count = 0;
+  int irq_error_count = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && irq_done) irq_done_count++;
+    if (i_rst_n && irq_error) irq_error_count++;
   end
 
   // P_g of the first dwell for the write count w: n_s = 16 * (W - 4096 + 72) on a main stream and
@@ -667,13 +718,22 @@ module tb;
   end
 
   // SEARCHES
+  typedef enum int {
+    LATE_NONE,
+    LATE_ABORT,
+    LATE_BREAK
+  } late_e;
+
   bit hand_en = 1'b0;
   longint c0_at = -1;  // C0 of the next search, in place of the distance behind the writer
+  late_e late_end = LATE_NONE;  // abort or break once the record is offered
 
   task automatic run_search(input int size, input int coh, input int ncoh, input int nd,
                             input int np, input acq_code_t code, input int stream,
                             input logic dwell, input int behind, input int ratio);
     logic [31:0] status;
+    logic [ 3:0] exp_error;
+    logic [15:0] exp_status;
     longint c0;
     search_bins   = 1024 << size;
     search_coh    = coh;
@@ -715,6 +775,9 @@ module tb;
     reg_write(8'h48, {23'h0, hand_en, 8'h0});
     start_cycle = cycle;
     for (int k = 0; k < 4; k++) reads_by_stream[k] = 0;
+    irq_done_count  = 0;
+    irq_error_count = 0;
+    ignored_aborts  = 0;
     reg_write(8'h00, 32'h1);
     reg_read(8'h04, status);
     hold_writer = 1'b0;
@@ -723,9 +786,18 @@ module tb;
       errors++;
       return;
     end
+    if (late_end != LATE_NONE) begin
+      while (!offered) @(posedge i_clk);
+      if (late_end == LATE_ABORT) begin
+        reg_write(8'h00, 32'h2);
+      end else begin
+        fe_running <= 1'b0;
+      end
+    end
     do begin
       reg_read(8'h04, status);
     end while (status[0]);
+    fe_running <= 1'b1;
     $display("search B=%0d L=%0d C=%0d K=%0d ND=%0d NP=%0d stream %0d: %0d frames, rows from %0d to %0d cycles, data rows span %0d cycles",
              search_bins, code.len, coh, ncoh, nd, np, stream, frames, first_data_sop - start_cycle,
              last_data_eop - start_cycle, last_data_eop - first_data_sop + 1);
@@ -744,9 +816,22 @@ module tb;
       $display("ERROR %0d dwell starts, expected %0d", dwell_starts, dwell && !period_jump ? 1 : 0);
       errors++;
     end
-    if (status[7:4] != (period_jump ? 4'(ACQ_ERR_PERIOD) : 4'd0)) begin
-      $display("ERROR end of search: status %08x", status);
+    // Status and interrupts from word 0 of the record
+    exp_error = period_jump ? 4'(ACQ_ERR_PERIOD) : 4'd0;
+    exp_status = {7'h0, exp_error == 4'd0 && record_detected, exp_error, 4'h2};
+    if (status[15:0] != exp_status) begin
+      $display("ERROR end of search: status %08x, expected %04x", status, exp_status);
       errors++;
+    end
+    if (irq_done_count != (exp_error == 4'd0 ? 1 : 0)
+        || irq_error_count != (exp_error == 4'd0 ? 0 : 1)) begin
+      $display("ERROR end of search with error %0d: %0d acq_done and %0d acq_error", exp_error,
+               irq_done_count, irq_error_count);
+      errors++;
+    end
+    if (late_end != LATE_NONE) begin
+      $display("%s after the record's offer: status %08x, %0d aborts ignored",
+               late_end == LATE_ABORT ? "abort" : "break", status, ignored_aborts);
     end
     if (period_jump) begin
       if (period_ends != 1) begin
@@ -798,9 +883,13 @@ module tb;
     reg_write(8'h34, saved);
   endtask
 
-  // A start at C0 = c0: refused with the given code, or (code 0) accepted and then aborted
+  // A start at C0 = c0: refused with the given code, or (code 0) accepted and then ended by an
+  // abort, or by a break with early_break set
+  bit early_break = 1'b0;
+
   task automatic check_start(input longint c0, input int code);
     logic [31:0] status;
+    logic [ 3:0] exp_error;
     reg_write(8'h08, c0[31:0]);
     reg_write(8'h0C, 32'(c0 >> 32));
     reg_write(8'h00, 32'h1);
@@ -810,12 +899,22 @@ module tb;
       errors++;
     end
     if (code == 0 && status[0]) begin
-      reg_write(8'h00, 32'h2);
+      irq_done_count  = 0;
+      irq_error_count = 0;
+      exp_error = early_break ? 4'(ACQ_ERR_BREAK) : 4'(ACQ_ERR_ABORT);
+      if (early_break) begin
+        fe_running <= 1'b0;
+      end else begin
+        reg_write(8'h00, 32'h2);
+      end
       do begin
         reg_read(8'h04, status);
       end while (status[0]);
-      if (status[7:4] != 4'(ACQ_ERR_ABORT)) begin
-        $display("ERROR abort of the start at C0 %0d: status %08x", c0, status);
+      fe_running <= 1'b1;
+      if (status[15:0] != {8'h0, exp_error, 4'h2} || irq_done_count != 0 || irq_error_count != 1)
+      begin
+        $display("ERROR end of the start at C0 %0d by %s: status %08x, %0d acq_done, %0d acq_error",
+                 c0, early_break ? "break" : "abort", status, irq_done_count, irq_error_count);
         errors++;
       end
     end
@@ -982,7 +1081,9 @@ module tb;
 
     // Ring limits at their edges, from the searched stream's own write count
     check_start_limits(0);
+    early_break = 1'b1;
     check_start_limits(1);
+    early_break = 1'b0;
     check_start_limits(2);
 
     run_search(0, 2, 2, 2, 3, gold, 1, 1'b1, 4000, 4);
@@ -1065,6 +1166,23 @@ module tb;
     period_jump = 1'b1;
     run_search(0, 1, 1, 2, 1, gold, 0, 1'b1, 4000, 1);
     period_jump = 1'b0;
+
+    // A break or an abort while the ring holds an offered record is ignored, with or without a
+    // handoff, and the search ends with the record's code 0 and its detection.
+    record_wait     = 3000;
+    record_detected = 1'b1;
+    late_end        = LATE_BREAK;
+    run_search(0, 1, 1, 1, 1, gold, 0, 1'b0, 4000, 4);
+    late_end = LATE_ABORT;
+    run_search(0, 1, 1, 1, 1, gold, 1, 1'b0, 4000, 4);
+    hand_en      = 1'b1;
+    record_armed = 1'b1;
+    run_search(0, 1, 1, 1, 1, gold, 0, 1'b1, 4000, 4);
+    hand_en         = 1'b0;
+    record_armed    = 1'b0;
+    late_end        = LATE_NONE;
+    record_detected = 1'b0;
+    record_wait     = 20;
 
     reg_read(8'h50, value);
     $display("ACQ_CYCLES of the last search: %0d", value);
