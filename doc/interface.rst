@@ -1955,8 +1955,8 @@ An epoch opens only when it falls after every epoch of the current run that
 is still open, so setting ``epoch_en`` again never opens an epoch twice or out
 of order. Epochs at or before an open epoch are skipped without an overrun,
 like those behind the ring writer. A slot that still holds an epoch of a run
-before the last stream break does not count here, and its record is written
-first. Clearing ``epoch_en`` opens no further epoch, and epochs already open
+before the last stream break does not count here, but it stays busy until its
+record is written, and that record is written first. Clearing ``epoch_en`` opens no further epoch, and epochs already open
 complete with their records. ``TIME_EPOCH_DONE`` holds the sample of the last
 completed epoch, which is valid while ``TIME_STATUS.no_epoch`` is clear.
 
