@@ -3,7 +3,7 @@ module chb_code_prime
   import chb_pkg::*;
   import chb_code_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 2
+    parameter int QUEUE_DEPTH = PRIME_QUEUE_DEPTH
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,

@@ -53,6 +53,7 @@ package chb_pkg;
   localparam int CODE_LAT = 4;  // code request to taps
   localparam int PF_LEAD = 6;  // prefetch to first block of the run
   localparam int CORR_PIPE_MAX = 24;  // blocks that can be inside the correlator
+  localparam int PRIME_QUEUE_DEPTH = 2;  // code primes queued ahead of the one being built
 
   // AXI
   localparam int AXIL_AW = 17;

@@ -289,7 +289,8 @@ module chb_sched_ctx
     ));
     prime_count_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_prime_take.vld && i_prime_take.chan == chan_t'(c) |-> prime_out_r[c] != '1);
+        i_prime_take.vld && i_prime_take.chan == chan_t'(c)
+        |-> prime_out_r[c] < PRIME_OUT_W'(PRIME_OUT_MAX));
     prime_done_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_prime_done.vld && i_prime_done.chan == chan_t'(c) |-> prime_out_r[c] != '0);

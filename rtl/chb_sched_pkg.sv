@@ -15,7 +15,10 @@ package chb_sched_pkg;
   localparam int START_OLD_LAG = OVERRUN_LAG - START_PRIME_WORDS;
   localparam int START_OLD_LAG_WIDE = WRING_WORDS - START_MARGIN_WIDE;
   localparam int RUN_DUMPS_MAX = 4;  // dumps one run of 64 blocks can close
-  localparam int PRIME_OUT_W = 2;
+  // A cancel or a new start leaves the primes already taken running, so one channel can have a
+  // prime in the hold register, the code generator's queue full and one more being built.
+  localparam int PRIME_OUT_MAX = PRIME_QUEUE_DEPTH + 2;
+  localparam int PRIME_OUT_W = $clog2(PRIME_OUT_MAX + 1);
   localparam int DISC_W = 3;
   localparam int NUM_REASONS = 11;
   localparam int NUM_BINS = 7;  // run-length histogram
