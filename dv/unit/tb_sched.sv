@@ -14,6 +14,8 @@ module tb;
   localparam int OVERRUN_LAT = 5;
   localparam int PRIME_LAT = 12;
   localparam int PRIME_LONG_LAT = 4100;  // Gold prime of 16,383 chips at 4 chips a cycle
+  localparam int PRIME_CA_LAT = 260;  // C/A prime that steps over 1,020 chips
+  localparam int PRIME_ENGINE = 3;  // primes the code generator queues and builds
   localparam int START_OLD_WORDS = 4096 - 72;  // start_old limit behind the writer
   localparam int START_OLD_WIDE = 8192 - 144;  // the same on the wide ring, in wide words
   localparam int OVERRUN_WIDE = 8192 - 16;  // overrun stop of an unchosen wide start
@@ -157,6 +159,7 @@ module tb;
   logic ep_freeze = 1'b0;  // no epoch completes
   bit model_on = 1'b1;  // replay blocks and results into the model
   int prime_lat = PRIME_LAT;
+  bit prime_serial = 1'b0;  // primes built one at a time behind a queue, as in the code generator
 
   // register access
   logic reg_busy = 1'b0;
@@ -1015,8 +1018,12 @@ module tb;
     end
     if (rst_n && o_prime_vld && i_prime_ready) begin
       int pc;
+      longint build_at;
       pc = o_prime.chan;
-      prime_done_q.push_back('{due: t + prime_lat, chan: o_prime.chan});
+      build_at = t;
+      if (prime_serial && prime_done_q.size() != 0 && prime_done_q[$].due >= build_at)
+        build_at = prime_done_q[$].due + 1;
+      prime_done_q.push_back('{due: build_at + prime_lat, chan: o_prime.chan});
       prime_out[pc]++;
       if (m_st[pc] == CH_ARMED && m_slot_vld[pc] && m_slot_start[pc]
           && o_prime.code_int == m_start_pay[pc].code_phase[45:32]
@@ -1032,6 +1039,7 @@ module tb;
       prime_out[prime_done_q[0].chan]--;
       void'(prime_done_q.pop_front());
     end
+    if (prime_serial) i_prime_ready <= prime_done_q.size() < PRIME_ENGINE;
     i_overrun <= '0;
     if (overrun_q.size() != 0 && overrun_q[0].due <= t) begin
       i_overrun <= '{vld: 1'b1, chan: overrun_q[0].chan};
@@ -1776,6 +1784,40 @@ module tb;
     ep_freeze <= 1'b0;
   endtask
 
+  // C/A starts from the host and the handoff port cancelled back to back while their primes queue
+  // up, then a start that must wait for every prime of the channel
+  task automatic phase_cancel_primes();
+    int c = 29;
+    start_t s;
+    prime_serial = 1'b1;
+    prime_lat = PRIME_CA_LAT;
+    for (int k = 0; k < 10; k++) begin
+      s = good_start(0);
+      s.code_len = 14'd1023;
+      s.code_phase[45:32] = 14'(pick(4));
+      s.code_rate = 32'h1000_0000;
+      s.int_len = 5'd1;
+      if (k % 2 == 0) host_cmd(c, OP_START, (longint'(wr_word) + 6250) * 16, s, '0, res);
+      else port_arm(1, c, OP_START, (longint'(wr_word) + 6250) * 16, s, '0, '0, res);
+      expect_result(res, RES_ACCEPTED, "start ahead of the writer");
+      host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+      expect_result(res, RES_ACCEPTED, "cancel of that start");
+    end
+    s = good_start(0);
+    s.code_len = 14'd1023;
+    s.code_phase[45:32] = 14'(900 + pick(121));
+    s.int_len = 5'd1;
+    host_cmd(c, OP_START, past_idx(20, 5), s, '0, res);
+    expect_result(res, RES_ACCEPTED, "start behind the cancelled ones");
+    wait_active(c, 20000);
+    prime_serial = 1'b0;
+    prime_lat = PRIME_LAT;
+    host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop after the cancelled starts");
+    wait_idle(c, 30000);
+    check_status(c);
+  endtask
+
   // a start in the judge when a break comes, at every cycle up to the write
   task automatic phase_break_judge();
     int c = 30;
@@ -2333,7 +2375,8 @@ module tb;
     $display("errors and break done at cycle %0d", cyc);
     phase_prime_margin();
     phase_break_judge();
-    $display("prime margin and break in the judge done at cycle %0d", cyc);
+    phase_cancel_primes();
+    $display("prime margin, break in the judge and cancelled primes done at cycle %0d", cyc);
     phase_mixed();
     phase_lag_order();
     phase_wide_edges();
