@@ -262,6 +262,16 @@ report never meets a run being built for its channel. The scheduler asserts
 this rule (``overrun_only_running``), and its formal wrapper reports
 overruns only while a run of the channel is in the correlator.
 
+An armed channel is runnable only once its prime is done. A cancel, a stop or
+a new start drops a prime that is still pending but leaves one already taken
+running, so the scheduler counts each channel's primes taken and not yet
+done, and the channel counts as primed only at a count of zero. Primes finish
+in the order they were taken, so the newest start's code context is written
+last. No more than ``PRIME_QUEUE_DEPTH + 2`` primes are in flight at once
+(the scheduler's hold register, the prime engine's queue of two and the one
+being built), and the count is sized for that bound, which the scheduler
+asserts (``prime_count_bounded``).
+
 Each channel keeps the stream of its start, and its position, slot, queue and
 hold are indices of that stream. The candidate tree and the run builder read
 the write count of the channel's own ring (``i_wr_word``, or ``i_wr_word2``
