@@ -1909,8 +1909,9 @@ measurement ring, setting ``ACQ_STATUS.done`` and clearing ``busy``:
      - 5 ``period``
      - ``acq_error``
 
-An error ends the search at once, with no handoff, and is recorded with the
-fields found so far left at zero. An error is taken until the handoff start
+An error ends the search at once, with no handoff. Its record keeps the
+fields found so far and leaves the others at zero, so a decision reached before
+the error stands, and ``ACQ_STATUS.detected`` follows it. An error is taken until the handoff start
 has been taken by the judge, or, without a handoff, until the result record is
 offered. One that comes later is ignored, and the search ends with its result
 and error code 0. ``ACQ_STATUS.error`` and the interrupt follow the error code
@@ -2359,7 +2360,7 @@ leaves its bit set.
      - An acquisition finished
    * - 14
      - ``acq_error``
-     - An acquisition was refused or aborted
+     - An acquisition was refused or ended with an error code other than 0
    * - 15
      - ``lock_lost``
      - A loop-owned channel lost lock
