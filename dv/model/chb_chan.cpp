@@ -287,6 +287,8 @@ void Model::fe_start(bool real_if, uint32_t if_step, uint64_t first_index) {
   epoch_at_.clear();
   epoch_at_wide_.clear();
   epochs_to_ = 0;
+  // A slot that still holds an epoch of the last run never holds back the new run's epochs
+  epoch_opened_ = false;
   epoch_step_ = EpochStepper(epoch_cfg_);
   for (auto& c : ch_) c->reset_run();
 }
@@ -376,28 +378,38 @@ void Model::set_channel_config(int ch, const ChannelConfig& cfg) {
 
 const ChannelConfig& Model::channel_config(int ch) const { return cfg_[ch & 63]; }
 
-void Model::set_epochs(const EpochConfig& cfg, bool enable) {
+void Model::set_epochs(const EpochConfig& cfg, bool enable, uint64_t floor) {
   epoch_cfg_ = cfg;
   epoch_en_ = enable;
   epoch_step_ = EpochStepper(cfg);
-  // epochs already latched stay; later ones follow the new settings
-  while (enable && epoch_step_.sample() < std::max(advanced_, epochs_to_)) epoch_step_.next();
+  if (floor == kNever) floor = std::max(advanced_, epochs_to_);
+  // Epochs already opened stay, and an epoch opens only after every one of them
+  while (enable && (epoch_step_.sample() < floor || (epoch_opened_ && epoch_step_.sample() <= last_opened_)))
+    epoch_step_.next();
 }
 
+void Model::open_epochs_through(uint64_t sample) { open_epochs(sample); }
+
 bool Model::epoch(uint64_t k, Epoch& out) const {
-  auto it = epochs_.find(k);
-  if (it == epochs_.end()) return false;
-  out = it->second;
-  return true;
+  bool found = false;
+  for (const auto& kv : epochs_)
+    if (kv.second.k == k) {
+      out = kv.second;
+      found = true;
+    }
+  return found;
 }
 
 void Model::open_epochs(uint64_t last) {
   while (epoch_en_ && epoch_step_.sample() <= last) {
-    Epoch& e = epochs_[epoch_step_.k()];
+    uint64_t sample = epoch_step_.sample();
+    Epoch& e = epochs_[sample];
     e.k = epoch_step_.k();
-    e.sample = epoch_step_.sample();
-    epoch_at_[e.sample] = e.k;
-    epoch_at_wide_[2 * e.sample] = e.k;
+    e.sample = sample;
+    epoch_at_[sample] = sample;
+    epoch_at_wide_[2 * sample] = sample;
+    epoch_opened_ = true;
+    last_opened_ = sample;
     epoch_step_.next();
   }
   epochs_to_ = std::max(epochs_to_, last + 1);

@@ -553,10 +553,16 @@ class Model {
   // Stream break: every channel idle, epochs closed, FE stopped
   void stream_break();
 
-  // Measurement epochs, latched as the model advances
-  void set_epochs(const EpochConfig& cfg, bool enable);
+  // Measurement epochs, latched as the model advances. An enable skips the epochs before
+  // floor, which lie behind the ring writer (kNever: behind the model), and every epoch at
+  // or before the last one opened in this run. Epochs are kept by sample, because a
+  // settings change can give one number to two epochs of a run.
+  void set_epochs(const EpochConfig& cfg, bool enable, uint64_t floor = kNever);
+  // The design has opened every epoch of the settings in force through this sample. A
+  // harness calls it before it clears the enable, so that the open ones still complete.
+  void open_epochs_through(uint64_t sample);
   const std::map<uint64_t, Epoch>& epochs() const { return epochs_; }
-  bool epoch(uint64_t k, Epoch& out) const;
+  bool epoch(uint64_t k, Epoch& out) const;  // the latest epoch numbered k
 
   // Advance every channel through sample last_sample (inclusive; wide channels
   // through wide sample 2 last_sample + 1). The
@@ -610,10 +616,12 @@ class Model {
   EpochConfig epoch_cfg_;
   EpochStepper epoch_step_;
   uint64_t epochs_to_ = 0; // epochs before this main sample are opened
-  std::map<uint64_t, Epoch> epochs_;
+  bool epoch_opened_ = false; // an epoch has opened in this run
+  uint64_t last_opened_ = 0;  // sample of the latest one
+  std::map<uint64_t, Epoch> epochs_; // by sample
   std::deque<Dump> dumps_;
-  std::map<uint64_t, uint64_t> epoch_at_; // sample to k
-  std::map<uint64_t, uint64_t> epoch_at_wide_; // wide sample 2E to k
+  std::map<uint64_t, uint64_t> epoch_at_; // sample to its key in epochs_
+  std::map<uint64_t, uint64_t> epoch_at_wide_; // wide sample 2E to the key of E
   std::vector<std::string> errors_;
   std::unique_ptr<LoopEngine> loop_;
 };

@@ -614,6 +614,65 @@ void test_latch_validity() {
   check(fe_apply_index(0) == 64 && fe_apply_index(1) == 80 && fe_apply_index(16) == 80, "fe_apply_index");
 }
 
+// Setting the enable again while an epoch is open opens no epoch twice or out of order, and a
+// stream break lets the new run's epochs start again from EPOCH_FIRST.
+void test_epoch_reenable() {
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t in = 3;
+  for (int n = 0; n < 6000; ++n) m.fe_input(&in, &in);
+  EpochConfig ec;
+  ec.first = 555;
+  ec.per_int = 400;
+  ec.num = 0;
+  ec.den = 1;
+  m.set_epochs(ec, true);
+  m.open_epochs_through(2155);
+  m.set_epochs(ec, false);
+  m.set_epochs(ec, true, 16 * 116);
+  m.advance_to(3999);
+  std::vector<uint64_t> samples, numbers;
+  for (const auto& kv : m.epochs()) {
+    samples.push_back(kv.second.sample);
+    numbers.push_back(kv.second.k);
+  }
+  std::vector<uint64_t> want_samples = {555, 955, 1355, 1755, 2155, 2555, 2955, 3355, 3755};
+  std::vector<uint64_t> want_numbers = {0, 1, 2, 3, 4, 5, 6, 7, 8};
+  check(samples == want_samples && numbers == want_numbers, "epoch_reenable_same_settings");
+
+  // New settings that put an earlier epoch behind the open one: skipped, and no number clash
+  Model n(BuildConfig{1, false, false});
+  n.fe_start(false, 0);
+  for (int k = 0; k < 6000; ++k) n.fe_input(&in, &in);
+  n.set_epochs(ec, true);
+  n.open_epochs_through(2155);
+  n.set_epochs(ec, false);
+  EpochConfig other = ec;
+  other.first = 1900;
+  other.per_int = 300;
+  n.set_epochs(other, true, 16 * 116);
+  n.advance_to(3999);
+  samples.clear();
+  numbers.clear();
+  for (const auto& kv : n.epochs()) {
+    samples.push_back(kv.second.sample);
+    numbers.push_back(kv.second.k);
+  }
+  want_samples = {555, 955, 1355, 1755, 2155, 2200, 2500, 2800, 3100, 3400, 3700};
+  want_numbers = {0, 1, 2, 3, 4, 1, 2, 3, 4, 5, 6};
+  check(samples == want_samples && numbers == want_numbers, "epoch_reenable_new_settings");
+  Epoch e;
+  check(n.epoch(2, e) && e.sample == 2500, "epoch_latest_of_number");
+
+  // After a break the new run opens from EPOCH_FIRST again
+  n.stream_break();
+  n.fe_start(false, 0);
+  for (int k = 0; k < 3000; ++k) n.fe_input(&in, &in);
+  n.advance_to(2999);
+  check(!n.epochs().empty() && n.epochs().begin()->second.sample == 1900 && n.epochs().begin()->second.k == 0,
+        "epoch_restart_after_break");
+}
+
 void test_update_on_epoch() {
   Model m(BuildConfig{1, false, false});
   m.fe_start(false, 0);
@@ -1921,6 +1980,7 @@ int main() {
   test_int_len_and_restart();
   test_latch_validity();
   test_update_on_epoch();
+  test_epoch_reenable();
   test_channel_view();
   test_restart_before_stop(0);
   test_restart_before_stop(kStreamWide);
