@@ -201,7 +201,8 @@ AcqOutcome AcqDriver::check_result(const std::string& what, int expect_error)
   out.offset = record.offset;
   uint32_t stream = req_.stream;
   bool wide = stream == uint32_t(chb::kStreamWide);
-  uint64_t wr_now = wr_word(stream);
+  uint64_t wr_now = wr_end_known_ ? wr_end_ : wr_word(stream);
+  wr_end_known_ = false;
 
   std::vector<uint32_t> ram(chb::kCodeRamWords);
   for (uint32_t a = 0; a < chb::kCodeRamWords; a++) ram[a] = bench.model.code_ram(a);

@@ -65,6 +65,8 @@ class AcqDriver {
   void note_core_reset();
   // The running search will end with an error the test caused
   void expect_overruns(uint32_t min, uint32_t max) { overruns_min_ = min, overruns_max_ = max; }
+  // The stream broke with the writer at or before this word, so the next record's bounds on W end there
+  void note_writer_end(uint64_t word) { wr_end_ = word, wr_end_known_ = true; }
 
   // Truth of the generated sky: 4k + p and Doppler bin of a satellite in a request (of
   // bench.wide for a wide search)
@@ -85,6 +87,8 @@ class AcqDriver {
   uint32_t overruns_min_ = 0, overruns_max_ = 0;
   bool hit_ = false;
   uint32_t last_refusal_ = 0;
+  uint64_t wr_end_ = 0;
+  bool wr_end_known_ = false;
 };
 
 }  // namespace tb
