@@ -56,6 +56,7 @@ TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reade
 TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
+TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_break_record_held acq_late_end
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -132,7 +133,8 @@ PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
   minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
   minimal.wide_absent default.vector_commit_wrap default.vector_mode_entry default.vector_restart \
   default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent \
-  default.vector_loaded default.vector_handoff_entry
+  default.vector_loaded default.vector_handoff_entry default.prime_cancel_burst \
+  default.epoch_reenable_open default.epoch_break_record_held default.acq_late_end
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3

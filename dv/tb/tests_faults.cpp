@@ -1,0 +1,430 @@
+#include "tb_acq.h"
+#include "tb_common.h"
+
+using namespace tb;
+
+namespace {
+
+namespace reg = chb::acq_reg;
+
+constexpr uint64_t seed_prime_cancel_burst = 0x9C4E'0701;
+constexpr uint64_t seed_epoch_reenable_open = 0xE9E4'0702;
+constexpr uint64_t seed_epoch_break_held = 0xE9B4'0703;
+constexpr uint64_t seed_acq_late_end = 0xAC1E'0704;
+
+chb::Command cancel_of(int ch)
+{
+  chb::Command cmd;
+  cmd.op = chb::kOpCancel;
+  cmd.channel = ch;
+  return cmd;
+}
+
+void load_start(Env& env, const chb::Command& cmd)
+{
+  CmdPayload payload;
+  payload.idx = env.index_of(cmd.idx);
+  payload.carr_phase = cmd.carr_phase;
+  payload.carr_rate = cmd.carr_rate;
+  payload.code_phase_frac = uint32_t(cmd.code_phase);
+  payload.code_phase_int = uint32_t(cmd.code_phase >> 32);
+  payload.code_rate = cmd.code_rate;
+  payload.code_len = cmd.code_len;
+  payload.int_len = cmd.int_len;
+  env.load_payload(payload);
+}
+
+// What the harness knows of the judge over a run of commands issued without reads between them
+chb::JudgeContext burst_context(Bench& bench)
+{
+  chb::JudgeContext ctx;
+  ctx.ring_wr_word_min = bench.env.ring_wr_word();
+  ctx.ring_wr_word_max = ctx.ring_wr_word_min;
+  ctx.loop_delay = bench.loop_delay();
+  return ctx;
+}
+
+void commit(Bench& bench, const chb::Command& cmd, const chb::JudgeContext& ctx, const CmdResult& result,
+            const char* what)
+{
+  std::string why;
+  bool ok = bench.model.commit(cmd, ctx, result.code, result.discarded, &why);
+  bench.env.check(ok, strf("%s: design outcome %u (%s); model: %s", what, result.code,
+                           chb::outcome_name(result.code), why.c_str()));
+  expect_outcome(bench.env, result.code, chb::kAccepted, what);
+  if (result.code == chb::kAccepted) bench.note_accepted(cmd);
+}
+
+uint64_t epoch_done(Env& env) { return env.sample_of(env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI)); }
+
+unsigned epochs_open(Env& env)
+{
+  return CHB_FIELD_GET(env.rd(CHB_TIME_STATUS), CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK);
+}
+
+uint32_t meas_overruns(Env& env) { return env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK; }
+
+// The last completed epoch and the number still open, read until a completion no longer falls between the reads
+std::pair<uint64_t, unsigned> epoch_state(Env& env)
+{
+  for (;;) {
+    uint64_t before = epoch_done(env);
+    unsigned open = epochs_open(env);
+    if (epoch_done(env) == before) return {before, open};
+  }
+}
+
+struct EpochSeen {
+  uint64_t sample;
+  uint32_t number;
+};
+
+}  // namespace
+
+// PRIMES OF CANCELLED STARTS
+
+// Starts far ahead, each cancelled at once at the full AXI4-Lite rate, leave primes in flight.
+// A start into the past straight after must run exactly as on an idle channel.
+TB_TEST(prime_cancel_burst, seed_prime_cancel_burst, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 11, 47.0));
+  bench.bring_up();
+  bench.run_to(2500);
+  const int ch = 17;
+  bench.config_ca(ch, 1 + int(env.rand(32)));
+  bench.hold(bench.now() - 400);
+
+  // START AND CANCEL BURST
+  const unsigned pairs = 6 + unsigned(env.rand(7));
+  chb::Command far;
+  far.op = chb::kOpStart;
+  far.channel = ch;
+  far.idx = env.now_index() + 100000;
+  far.code_phase = env.rand(uint64_t(4) << 32);
+  far.code_rate = 1u << 28;
+  far.code_len = 1023;
+  far.int_len = 1;
+  load_start(env, far);
+  chb::JudgeContext ctx = burst_context(bench);
+  std::vector<CmdResult> results;
+  for (unsigned k = 0; k < pairs; k++) {
+    results.push_back(env.issue(ch, chb::kOpStart));
+    results.push_back(env.issue(ch, chb::kOpCancel));
+  }
+
+  // START INTO THE PAST
+  chb::Command past;
+  past.op = chb::kOpStart;
+  past.channel = ch;
+  past.idx = env.now_index() - 300;
+  past.carr_phase = uint32_t(env.rand(1ull << 32));
+  past.carr_rate = int32_t(env.rand(400001)) - 200000;
+  past.code_phase = (uint64_t(900) << 32) + env.rand(uint64_t(120) << 32);
+  past.code_rate = 1u << 30;
+  past.code_len = 1023;
+  past.int_len = 1;
+  load_start(env, past);
+  CmdResult last = env.issue(ch, chb::kOpStart);
+  ctx.ring_wr_word_max = env.ring_wr_word();
+
+  for (unsigned k = 0; k < pairs; k++) {
+    commit(bench, far, ctx, results[2 * k], strf("start %u of the burst", k + 1).c_str());
+    commit(bench, cancel_of(ch), ctx, results[2 * k + 1], strf("cancel %u of the burst", k + 1).c_str());
+  }
+  commit(bench, past, ctx, last, "start after the burst");
+  bench.release_all();
+
+  // Four code periods of 4,092 samples
+  bench.run_to(past.idx + 4 * 4092 + 600);
+  env.check(ch_state(env, ch) == CHB_CH_STATE_ACTIVE, "channel not active after the start into the past");
+  bench.finish();
+  env.check(bench.dumps_checked() >= 4, strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
+  env.note(strf("%u starts cancelled, %llu dumps checked", pairs, (unsigned long long)bench.dumps_checked()));
+}
+
+// EPOCHS
+
+// epoch_en cleared and set again while an epoch is still open: every epoch gives one record, in
+// epoch order, and the open epoch is not opened a second time.
+TB_TEST(epoch_reenable_open, seed_epoch_reenable_open, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 5, 46.0));
+  bench.gen.add(satellite(env, 24, 46.0));
+  std::vector<EpochSeen> seen;
+  auto forward = env.meas().on_record;
+  env.meas().on_record = [&](const Record& record) {
+    if (record.type == CHB_REC_EPOCH) seen.push_back({bench.record_sample(record), uint32_t(record.data[1] >> 48)});
+    forward(record);
+  };
+  bench.bring_up();
+
+  chb::EpochConfig cfg;
+  cfg.first = 555;
+  cfg.per_int = 400;
+  cfg.num = 0;
+  cfg.den = 1;
+  bench.set_epochs(cfg, true);
+  uint64_t start = bench.now() + 120;
+  env.check(start < cfg.first, strf("harness: channels start at %llu, after the first epoch", (unsigned long long)start));
+  bench.config_ca(0, 5);
+  bench.config_ca(1, 24);
+  expect_outcome(env, start_channel(bench, 0, 0, start, 1), chb::kAccepted, "start 0");
+  expect_outcome(env, start_channel(bench, 1, 1, start + 40, 1), chb::kAccepted, "start 1");
+
+  // Clear the enable with the epochs at 1,755 and 2,155 open
+  bench.run_to(1700 + env.rand(60));
+  auto state = epoch_state(env);
+  env.check(state.first == 1355 && state.second == 2,
+            strf("harness: last epoch %llu with %u open before the enable is cleared", (unsigned long long)state.first,
+                 state.second));
+  env.wr(CHB_TIME_CTRL, 0);
+  state = epoch_state(env);
+  uint64_t opened = state.first + uint64_t(state.second) * cfg.per_int;
+  env.check(opened == 2155, strf("harness: epochs open through %llu after the enable was cleared", (unsigned long long)opened));
+  bench.model.open_epochs_through(opened);
+  bench.model.set_epochs(cfg, false);
+
+  // Set it again while 2,155 is still open
+  bench.run_to(bench.now() + 100);
+  uint64_t writer = env.ring_wr_word();
+  env.wr(CHB_TIME_CTRL, CHB_TIME_CTRL_EPOCH_EN);
+  bench.model.set_epochs(cfg, true, 16 * writer);
+  env.check(epoch_done(env) < 2155, "harness: the epoch at 2155 completed before the enable was set again");
+
+  bench.run_to(opened + 5 * cfg.per_int + 200);
+  bench.finish();
+  env.meas().on_record = forward;
+
+  std::string order;
+  bool exact = seen.size() >= 9;
+  for (size_t k = 0; k < seen.size(); k++) {
+    order += strf(" %llu", (unsigned long long)seen[k].sample);
+    exact = exact && seen[k].sample == cfg.first + k * cfg.per_int && seen[k].number == k;
+  }
+  env.check(exact, strf("epoch records at%s, expected one for each of 555 + 400 k in order", order.c_str()));
+  env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
+  env.note(strf("%zu epoch records,%s, %llu checked against the model", seen.size(), order.c_str(),
+                (unsigned long long)bench.epochs_checked()));
+}
+
+// A break while a completed epoch's record waits for the memory: that record is written first,
+// and the new run's epochs follow in order, none held back or lost.
+TB_TEST(epoch_break_record_held, seed_epoch_break_held, true)
+{
+  Bench bench(env, gen_config(env));
+  for (int k = 0; k < 4; k++) bench.gen.add(satellite(env, 7 + 5 * k, 46.0));
+  // Old-run records arrive after the restart, when the pins have not yet reached their samples
+  bool new_run = false;
+  uint64_t last_seen = 0;
+  std::vector<Record> old_records;
+  std::vector<EpochSeen> new_seen;
+  auto forward = env.meas().on_record;
+  env.meas().on_record = [&](const Record& record) {
+    if (record.type == CHB_REC_EPOCH && new_run) {
+      uint64_t sample = bench.record_sample(record);
+      if (sample >= bench.now()) {
+        env.check(new_seen.empty(), strf("epoch record of the ended run at %llu after one of the new run",
+                                         (unsigned long long)sample));
+        old_records.push_back(record);
+        return;
+      }
+      new_seen.push_back({sample, uint32_t(record.data[1] >> 48)});
+    } else if (record.type == CHB_REC_EPOCH) {
+      last_seen = std::max(last_seen, bench.record_sample(record));
+    }
+    forward(record);
+  };
+  bench.bring_up();
+
+  // Channels integrate over 20 periods, so no dump closes in this test
+  chb::EpochConfig cfg;
+  cfg.first = 2500 + env.rand(200);
+  cfg.per_int = 300 + uint32_t(env.rand(501));
+  cfg.num = 0;
+  cfg.den = 1;
+  bench.set_epochs(cfg, true);
+  auto start_all = [&](const char* what) {
+    uint64_t start = bench.now() + 400;
+    for (int ch = 0; ch < 4; ch++)
+      expect_outcome(env, start_channel(bench, ch, size_t(ch), start + 30 * ch, 20), chb::kAccepted, what);
+  };
+  for (int ch = 0; ch < 4; ch++) bench.config_ca(ch, 7 + 5 * ch);
+  start_all("start");
+  bench.run_to(cfg.first + 3 * cfg.per_int + 300);
+
+  // MEMORY HELD, THEN A BREAK
+  env.mem().set_hold(true);
+  bench.run_cycles(8000 + env.rand(12001));
+  bench.sync();
+  auto state = epoch_state(env);
+  env.check(last_seen < state.first, strf("harness: no completed epoch's record waits at the break (last record %llu, "
+                                          "last completed %llu)", (unsigned long long)last_seen,
+                                          (unsigned long long)state.first));
+  uint64_t before_break = bench.epochs_checked();
+  env.fe_stop();
+  env.sim().wait_until([&] { return (env.rd(CHB_FE_STATUS) & CHB_FE_STATUS_READY) != 0; }, 20000, "FE_STATUS.ready");
+  uint64_t done = std::max(state.first, epoch_done(env));
+  env.note(strf("break at sample %llu: last record %llu, last completed epoch %llu, %u open", (unsigned long long)bench.now(),
+                (unsigned long long)last_seen, (unsigned long long)done, state.second));
+  bench.note_break();
+  std::map<uint64_t, chb::Epoch> old_epochs = bench.model.epochs();
+  uint32_t overruns = meas_overruns(env);
+
+  new_run = true;
+  env.fe_start();
+  bench.run_cycles(env.rand(6001));
+  env.mem().set_hold(false);
+  bench.run_cycles(2000);
+
+  // Records of the ended run: completed epochs only, the last one included, word for word
+  env.check(!old_records.empty(), "no record of the ended run after the memory let go");
+  uint64_t prev = 0;
+  for (const Record& record : old_records) {
+    uint64_t sample = bench.record_sample(record);
+    auto it = old_epochs.find(sample);
+    if (it == old_epochs.end() || sample > done || sample <= prev) {
+      env.check(false, strf("record of the ended run at %llu (last completed %llu)", (unsigned long long)sample,
+                            (unsigned long long)done));
+      continue;
+    }
+    prev = sample;
+    std::vector<uint64_t> want = chb::epoch_record(it->second, record.seq, env.first_index());
+    int bad = 0;
+    for (size_t k = 0; k < want.size() && k < record.data.size(); k++)
+      if (want[k] != record.data[k] && bad++ < 4)
+        env.check(false, strf("epoch %llu of the ended run, word %zu: expected 0x%016llx, seen 0x%016llx",
+                              (unsigned long long)sample, k, (unsigned long long)want[k],
+                              (unsigned long long)record.data[k]));
+  }
+  env.check(prev == done, strf("last record of the ended run at %llu, last completed epoch %llu",
+                               (unsigned long long)prev, (unsigned long long)done));
+
+  // THE NEW RUN
+  start_all("start in the new run");
+  bench.run_to(cfg.first + 4 * cfg.per_int + 400);
+  bench.finish();
+  env.meas().on_record = forward;
+  std::string order;
+  bool exact = new_seen.size() >= 4;
+  for (size_t k = 0; k < new_seen.size(); k++) {
+    order += strf(" %llu", (unsigned long long)new_seen[k].sample);
+    exact = exact && new_seen[k].sample == cfg.first + k * cfg.per_int && new_seen[k].number == k;
+  }
+  env.check(exact, strf("new run: epoch records at%s, expected %llu + %u k in order", order.c_str(),
+                        (unsigned long long)cfg.first, cfg.per_int));
+  env.check(meas_overruns(env) == overruns,
+            strf("TIME_STATUS.meas_overruns went from %u to %u in the new run", overruns, meas_overruns(env)));
+  env.note(strf("%zu records of the ended run after the break, new run at%s, %llu new-run records checked",
+                old_records.size(), order.c_str(), (unsigned long long)(bench.epochs_checked() - before_break)));
+}
+
+// ACQUISITION ENDS
+
+// A search whose record waits for the memory meets an abort or a break. With its result
+// settled, or its handoff start taken by the judge, the search ends with error 0 and
+// ACQ_STATUS and the interrupts follow the record.
+TB_TEST(acq_late_end, seed_acq_late_end, true)
+{
+  Bench bench(env, gen_config(env));
+  // A 1,024-chip memory code at an eighth of the sample rate: one period is 8,192 samples, the
+  // decimated span of B = 1,024 bins at DS = 2^31
+  const double fs = sample_rate(env);
+  chb::gen::Satellite sat = satellite(env, 1, 58.0);
+  sat.prn = 0;
+  sat.chips = chb::gen::SigGen::random_code(1024, env.rand(1u << 30) + 1);
+  sat.chip_hz = fs / 8.0;
+  sat.doppler_hz = 2000.0;
+  sat.doppler_rate = 0.0;
+  bench.gen.add(sat);
+  bench.bring_up();
+  AcqDriver acq(bench);
+  std::vector<uint32_t> words(32, 0);
+  for (size_t x = 0; x < sat.chips.size(); x++) words[x / 32] |= uint32_t(sat.chips[x] & 1) << (x % 32);
+  for (uint32_t k = 0; k < words.size(); k++) acq.write_code_ram(k, words[k]);
+  chb::ChannelConfig code;
+  code.mode = 1;
+  code.mem_base = 0;
+  for (int ch : {5, 6}) bench.config_channel(ch, code);
+
+  auto request = [&]() {
+    chb::AcqRequest q = acq.gps(1, acq.behind(520), 0, 1, 0.0);
+    q.code.mode = 1;
+    q.code.len = 1024;
+    q.code.mem_base = 0;
+    q.code.g1_fb = q.code.g1_init = q.code.g2_fb = q.code.g2_init = q.code.g1_out = q.code.g2_out = 0;
+    q.dec_step = 1u << 31;
+    q.dopp_start = acq.dopp_word(2000.0, q.dec_step);
+    q.dopp_step = 0;
+    q.phases = 1;
+    q.chip_rate = 1u << 29;
+    q.aid = 0;
+    return q;
+  };
+  bench.run_to(16 * 540);
+
+  // The same search with the memory free gives the cycles by which its record is offered
+  AcqOutcome reference = acq.search(request(), "reference search");
+  env.check(reference.result.detected, "reference search: code not detected");
+  const uint64_t settle = uint64_t(reference.acq_cycles) * 5 / 4;
+
+  auto late_end = [&](bool handoff, bool by_break, int ch) {
+    std::string what = strf("%s %s handoff", by_break ? "break" : "abort", handoff ? "after the" : "without");
+    const char* w = what.c_str();
+    chb::AcqRequest q = request();
+    q.hand_en = handoff;
+    q.hand_chan = uint32_t(ch);
+    q.hand_int = 1;
+    q.hand_lead = 8;
+    env.wr(CHB_IRQ_STATUS, CHB_IRQ_STREAM_BREAK);
+    env.mem().set_hold(true);
+    env.check(acq.start(q, what) == chb::kAcqAccepted, strf("%s: start refused", w));
+    uint64_t begin = env.sim().core_cycle();
+    if (handoff)
+      env.sim().wait_until([&] { return ch_state(env, ch) == CHB_CH_STATE_ACTIVE; }, 2 * settle, "handoff channel active");
+    if (env.sim().core_cycle() < begin + settle) bench.run_cycles(begin + settle - env.sim().core_cycle());
+    uint32_t status = env.rd(reg::kStatus);
+    env.check(status == reg::kStatusBusy, strf("%s: ACQ_STATUS 0x%08x while the record waits", w, status));
+    if (handoff) {
+      uint32_t channel = env.rd(chb_ch_reg(ch, CHB_CH_STATUS));
+      env.check(CHB_FIELD_GET(channel, CHB_CH_STATUS_GEN_SHIFT, CHB_CH_STATUS_GEN_MASK) == 1,
+                strf("%s: CH_STATUS 0x%08x, generation 1 expected", w, channel));
+    }
+    if (by_break) {
+      acq.note_writer_end(env.ring_wr_word());
+      env.fe_stop();
+      env.sim().wait_until([&] { return (env.rd(CHB_FE_STATUS) & CHB_FE_STATUS_READY) != 0; }, 20000,
+                           "FE_STATUS.ready");
+    } else {
+      acq.abort();
+      bench.run_cycles(200);
+    }
+    env.mem().set_hold(false);
+    acq.wait_done(200000, what);
+    AcqOutcome out = acq.check_result(what, chb::kAcqErrNone);
+    env.check(out.result.detected, strf("%s: code not detected", w));
+    if (handoff)
+      env.check(out.result.hand_armed && out.result.hand_outcome == chb::kAccepted,
+                strf("%s: handoff armed %d outcome %u", w, out.result.hand_armed, out.result.hand_outcome));
+    if (by_break) {
+      env.check(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_STREAM_BREAK, strf("%s: IRQ_STATUS.stream_break not set", w));
+      if (handoff)
+        env.check(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_BREAK, strf("%s: CH_STATUS.break not set", w));
+      bench.note_break();
+    }
+    env.note(strf("%s: ACQ_CYCLES %u", w, out.acq_cycles));
+  };
+
+  late_end(false, false, 0);
+  late_end(false, true, 0);
+  env.fe_start();
+  bench.run_to(16 * 540);
+  late_end(true, false, 5);
+  late_end(true, true, 6);
+  env.fe_start();
+  bench.finish(300);
+  env.note(strf("reference search %u cycles, ends waited %llu cycles, %llu dumps checked", reference.acq_cycles,
+                (unsigned long long)settle, (unsigned long long)bench.dumps_checked()));
+}
