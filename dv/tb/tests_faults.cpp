@@ -263,13 +263,13 @@ TB_TEST(epoch_break_record_held, seed_epoch_break_held, true)
   env.check(last_seen < state.first, strf("harness: no completed epoch's record waits at the break (last record %llu, "
                                           "last completed %llu)", (unsigned long long)last_seen,
                                           (unsigned long long)state.first));
-  uint64_t before_break = bench.epochs_checked();
   env.fe_stop();
   env.sim().wait_until([&] { return (env.rd(CHB_FE_STATUS) & CHB_FE_STATUS_READY) != 0; }, 20000, "FE_STATUS.ready");
   uint64_t done = std::max(state.first, epoch_done(env));
   env.note(strf("break at sample %llu: last record %llu, last completed epoch %llu, %u open", (unsigned long long)bench.now(),
                 (unsigned long long)last_seen, (unsigned long long)done, state.second));
   bench.note_break();
+  uint64_t before_restart = bench.epochs_checked();
   std::map<uint64_t, chb::Epoch> old_epochs = bench.model.epochs();
   uint32_t overruns = meas_overruns(env);
 
@@ -318,7 +318,7 @@ TB_TEST(epoch_break_record_held, seed_epoch_break_held, true)
   env.check(meas_overruns(env) == overruns,
             strf("TIME_STATUS.meas_overruns went from %u to %u in the new run", overruns, meas_overruns(env)));
   env.note(strf("%zu records of the ended run after the break, new run at%s, %llu new-run records checked",
-                old_records.size(), order.c_str(), (unsigned long long)(bench.epochs_checked() - before_break)));
+                old_records.size(), order.c_str(), (unsigned long long)(bench.epochs_checked() - before_restart)));
 }
 
 // ACQUISITION ENDS
@@ -332,7 +332,8 @@ TB_TEST(acq_late_end, seed_acq_late_end, true)
   // A 1,024-chip memory code at an eighth of the sample rate: one period is 8,192 samples, the
   // decimated span of B = 1,024 bins at DS = 2^31
   const double fs = sample_rate(env);
-  chb::gen::Satellite sat = satellite(env, 1, 58.0);
+  // With one start phase the peak can lie half a chip off, so the signal is strong
+  chb::gen::Satellite sat = satellite(env, 1, 66.0);
   sat.prn = 0;
   sat.chips = chb::gen::SigGen::random_code(1024, env.rand(1u << 30) + 1);
   sat.chip_hz = fs / 8.0;
@@ -414,7 +415,8 @@ TB_TEST(acq_late_end, seed_acq_late_end, true)
         env.check(env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_BREAK, strf("%s: CH_STATUS.break not set", w));
       bench.note_break();
     }
-    env.note(strf("%s: ACQ_CYCLES %u", w, out.acq_cycles));
+    env.note(strf("%s: ACQ_CYCLES %u, peak %llu, mean %llu", w, out.acq_cycles, (unsigned long long)out.result.peak,
+                  (unsigned long long)out.result.mean));
   };
 
   late_end(false, false, 0);
