@@ -191,7 +191,8 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
   itf_two_tones wide_epoch_real_if wide_index_wrap meas_overrun itf_registers itf_blank_index \
   quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent watermark_irq \
-  time_mark_16m time_mark time_mark_lost
+  time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst epoch_break_record_held \
+  epoch_reenable_open
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
