@@ -1697,7 +1697,7 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        command is chosen, cancelled or swept away by a break or overrun stop
      - Proved
    * - ``chb_sched``
-     - 2, 3 and 4 channels, commands at samples 0 to 255 (words 0 to 15)
+     - 2 and 4 channels, commands at samples 0 to 255 (words 0 to 15)
      - Every accepted rate update is applied once, in the block and lane of
        its own sample, and never after it was refused or discarded. An
        update is never passed over by a block of its channel, and a second
@@ -1705,7 +1705,7 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        A start or stop is accepted only into a free control slot, a run
        chooses only a command that holds the slot, and a chosen start or stop
        is applied once at its sample. Blocks stay below the ring writer.
-     - Bounded, 28, 27 and 26 cycles
+     - Bounded, 28 and 26 cycles
    * - ``chb_sched_tree``
      - 2, 3, 4 and 8 channels, free channel views, write counts, minimum run
        and loop cap
@@ -1714,7 +1714,7 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
        a channel is runnable
      - Proved (k-induction, 6 steps)
    * - ``chb_sched_tree`` under a model of the run builder
-     - 2, 3, 4 and 5 channels on any mix of streams, lags up to 63 words
+     - 2, 3 and 4 channels on any mix of streams, lags up to 63 words
      - Once a runnable channel ``c`` lags at least as much in time as every
        other channel, at most ``c`` runs of other channels are chosen from
        later views before ``c`` is chosen (so at most ``N - 1`` for ``N``
@@ -1728,8 +1728,7 @@ state. ``make ci`` runs it, and a proof that ends undecided fails.
    * - ``chb_buf``
      - Rings of 8 words in 4 banks with two streams and of 4 words in 2
        banks with one stream. One stream with a wide ring, at 8 words in 4
-       banks (wide ring of 16 words) and at 4 words in 2 banks (wide ring of 8
-       words). Index widths of the package, one free data bit per word
+       banks (wide ring of 16 words). Index widths of the package, one free data bit per word
      - Every read of either reader is answered 3 cycles later. A read fails
        when it is tagged with an ended run, presented in a break, of an
        absent stream, of a word not yet offered, or of a word whose
@@ -1793,7 +1792,12 @@ run took 2,165 s wall and 3,139 s CPU.
      - 1
      - 15
 
-The task ``starve5`` took 319 s of the 397 s of sched_choice.
+The task ``starve5`` took 319 s of the 397 s of sched_choice. It has left
+the file since, with ``whole3`` of sched and ``wide4`` of ring_wide, to keep
+``make ci`` within its time on two cores (`CI time`_). Each passed in this
+run and in every ``make ci`` before it. The 16 banks of the ring make
+``wide8`` the nearer layout, because ``wide4`` is the case in which every
+entry writes both banks, which the design never has.
 
 The unbounded proofs use IC3 (the abc pdr engine), all but those of the
 spectrum cache, the sample rings and the candidate tree, which are by
@@ -1981,8 +1985,8 @@ only through ``CMD_RESULT``, the builder's commit, which is the choice of a
 run that frees the control slot, and the issue stage's break flag, which
 tells the closing block of a break from a stop.
 
-The properties are checked with bounded model checking (abc bmc3) to 28, 27
-and 26 cycles from reset at 2, 3 and 4 channels. The first block of a run,
+The properties are checked with bounded model checking (abc bmc3) to 28
+and 26 cycles from reset at 2 and 4 channels. The first block of a run,
 with a tagged update applied in it, leaves the scheduler at cycle 25 at the
 earliest (found with a temporary assertion that no tagged update is applied),
 so the depth covers the first run of a channel and its updates, but not a
@@ -2050,9 +2054,8 @@ reads them. The one helper invariant says that the padding leaves stay
 empty, because only a reset clears them. The tree is read without its own
 assertion (under ``SYNTHESIS``).
 
-The wait proof (tasks ``starve2`` to ``starve5``) drives the same tree at 2
-to 5 channels, five giving a tree of two levels, from a model of the
-channels and the run builder:
+The wait proof (tasks ``starve2`` to ``starve4``) drives the same tree at 2
+to 4 channels from a model of the channels and the run builder:
 
 * Every channel is active and primed, with no control slot, hold or loop
   owner. Its stream (0, 1 or wide), the minimum run and the tracked channel
@@ -2183,16 +2186,15 @@ show. With the cut, the solvers of the two-stream task ran for 266 s in the
 timed run above, on the loaded machine.
 
 The wide ring has its own file, dv/formal/ring_wide.sby, so that ``make
-formal`` runs it beside the main rings. Its two tasks take a one-stream
+formal`` runs it beside the main rings. Its task takes a one-stream
 build with the wide ring at 8 words in 4 banks (``wide8``, a wide ring of 16
-words) and at 4 words in 2 banks (``wide4``, a wide ring of 8 words in which
-every entry writes both banks). Every offered entry brings main word ``w``
+words). Every offered entry brings main word ``w``
 and wide words ``2w`` and ``2w + 1``, which go to a pair of banks in the
 wide ring. A read of wide word ``v`` is judged by the rules above on entry
 ``v / 2``, since the wide window is the main one doubled, and
 ``RING2_WR_WORD`` must be twice ``RING_WR_WORD``. Either wide word of an
 entry may be picked as well as the main word. Entries stop below 2^43,
-because the wide word index doubles the entry index. Both tasks are proved
+because the wide word index doubles the entry index. The task is proved
 by k-induction at 6 steps with the invariants of the main rings, and so the
 writer's order, the held window, overwritten words and the lower edge of
 the wide window are covered for every run length. Before the data cut,

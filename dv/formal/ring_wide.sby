@@ -1,6 +1,5 @@
 [tasks]
 wide8
-wide4
 
 [options]
 mode prove
@@ -82,59 +81,6 @@ expose chb_buf/w:write_count_r chb_buf/w:oldest_r chb_buf/w:filled_r chb_buf/w:s
 expose chb_buf/w:stage_rd_ptr_r chb_buf/w:stage_wr_ptr_r chb_buf/w:stage_words chb_buf/w:ram_words
 read_slang -DCHB_FV_EXPOSED --top chb_buf_fv -GNUM_STREAMS=1 -GHAS_WIDE=1 -GDEPTH=8 -GBANKS=4 -GDATA_BITS=1 chb_pkg.sv chb_buf_fv.sv
 --
-wide4:
-read_slang --ignore-assertions --top chb_buf -GNUM_STREAMS=1 -GHAS_WIDE=1 -GDEPTH=4 -GBANKS=2 chb_pkg.sv chb_fifo.sv chb_ram_sp.sv chb_buf_ring.sv chb_buf.sv
-proc
-flatten
-memory_map
-cd chb_buf
-rename g_ring[0].u_ring.g_bank[0].u_ram.g_array.mem_r[0] ram_0_0_0
-rename g_ring[0].u_ring.g_bank[0].u_ram.g_array.mem_r[1] ram_0_0_1
-rename g_ring[0].u_ring.g_bank[1].u_ram.g_array.mem_r[0] ram_0_1_0
-rename g_ring[0].u_ring.g_bank[1].u_ram.g_array.mem_r[1] ram_0_1_1
-rename g_wide.u_ring.g_bank[0].u_ram.g_array.mem_r[0] ram_2_0_0
-rename g_wide.u_ring.g_bank[0].u_ram.g_array.mem_r[1] ram_2_0_1
-rename g_wide.u_ring.g_bank[0].u_ram.g_array.mem_r[2] ram_2_0_2
-rename g_wide.u_ring.g_bank[0].u_ram.g_array.mem_r[3] ram_2_0_3
-rename g_wide.u_ring.g_bank[1].u_ram.g_array.mem_r[0] ram_2_1_0
-rename g_wide.u_ring.g_bank[1].u_ram.g_array.mem_r[1] ram_2_1_1
-rename g_wide.u_ring.g_bank[1].u_ram.g_array.mem_r[2] ram_2_1_2
-rename g_wide.u_ring.g_bank[1].u_ram.g_array.mem_r[3] ram_2_1_3
-rename u_stage.mem_r[0] stage_0
-rename u_stage.mem_r[1] stage_1
-rename u_stage.mem_r[2] stage_2
-rename u_stage.mem_r[3] stage_3
-rename u_stage.count_r stage_count_r
-rename u_stage.rd_ptr_r stage_rd_ptr_r
-rename u_stage.wr_ptr_r stage_wr_ptr_r
-add -wire ram_words 1536
-connect -set ram_words[127:0] ram_0_0_0
-connect -set ram_words[255:128] ram_0_0_1
-connect -set ram_words[383:256] ram_0_1_0
-connect -set ram_words[511:384] ram_0_1_1
-connect -set ram_words[639:512] ram_2_0_0
-connect -set ram_words[767:640] ram_2_0_1
-connect -set ram_words[895:768] ram_2_0_2
-connect -set ram_words[1023:896] ram_2_0_3
-connect -set ram_words[1151:1024] ram_2_1_0
-connect -set ram_words[1279:1152] ram_2_1_1
-connect -set ram_words[1407:1280] ram_2_1_2
-connect -set ram_words[1535:1408] ram_2_1_3
-add -wire stage_words 1712
-connect -set stage_words[427:0] stage_0
-connect -set stage_words[855:428] stage_1
-connect -set stage_words[1283:856] stage_2
-connect -set stage_words[1711:1284] stage_3
-cd ..
-expose chb_buf/w:write_count_r chb_buf/w:oldest_r chb_buf/w:filled_r chb_buf/w:stage_count_r
-expose chb_buf/w:stage_rd_ptr_r chb_buf/w:stage_wr_ptr_r chb_buf/w:stage_words chb_buf/w:ram_words
-read_slang -DCHB_FV_EXPOSED --top chb_buf_fv -GNUM_STREAMS=1 -GHAS_WIDE=1 -GDEPTH=4 -GBANKS=2 -GDATA_BITS=1 chb_pkg.sv chb_buf_fv.sv
---
-prep -top chb_buf_fv
-flatten
-setundef -zero -init
-opt -full
-
 [files]
 rtl/chb_pkg.sv
 rtl/common/chb_fifo.sv

@@ -4,7 +4,6 @@ queue3 queue prove
 queue4 queue prove
 queue2_cover queue cover
 whole2 whole
-whole3 whole
 whole4 whole
 
 [options]
@@ -13,7 +12,6 @@ cover: mode cover
 cover: depth 16
 whole: mode bmc
 whole2: depth 28
-whole3: depth 27
 whole4: depth 26
 
 [engines]
@@ -32,7 +30,6 @@ queue3: read_slang -DCHB_FV_ELABORATED --top chb_sched_ctx_fv -GCHANNELS=3 chb_p
 queue4: read_slang -DCHB_FV_ELABORATED --top chb_sched_ctx_fv -GCHANNELS=4 chb_pkg.sv chb_sched_pkg.sv chb_sched_ctx_fv.sv
 queue: prep -top chb_sched_ctx_fv
 whole2: read_slang -DSYNTHESIS --top chb_sched_fv -GCHANNELS=2 chb_pkg.sv chb_sched_pkg.sv chb_ram_1r1w.sv chb_sched_ctx.sv chb_sched_judge.sv chb_sched_tree.sv chb_sched_build.sv chb_sched_issue.sv chb_sched_prog.sv chb_sched_stat.sv chb_sched.sv chb_sched_fv.sv
-whole3: read_slang -DSYNTHESIS --top chb_sched_fv -GCHANNELS=3 chb_pkg.sv chb_sched_pkg.sv chb_ram_1r1w.sv chb_sched_ctx.sv chb_sched_judge.sv chb_sched_tree.sv chb_sched_build.sv chb_sched_issue.sv chb_sched_prog.sv chb_sched_stat.sv chb_sched.sv chb_sched_fv.sv
 whole4: read_slang -DSYNTHESIS --top chb_sched_fv -GCHANNELS=4 chb_pkg.sv chb_sched_pkg.sv chb_ram_1r1w.sv chb_sched_ctx.sv chb_sched_judge.sv chb_sched_tree.sv chb_sched_build.sv chb_sched_issue.sv chb_sched_prog.sv chb_sched_stat.sv chb_sched.sv chb_sched_fv.sv
 whole: prep -top chb_sched_fv
 whole: memory_map

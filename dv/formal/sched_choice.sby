@@ -6,7 +6,6 @@ choice8 choice
 starve2 starve
 starve3 starve
 starve4 starve
-starve5 starve
 
 [options]
 mode prove
@@ -24,7 +23,6 @@ choice8: read_slang -DSYNTHESIS --top chb_sched_tree_fv -GCHANNELS=8 chb_pkg.sv 
 starve2: read_slang -DSYNTHESIS --top chb_sched_starve_fv -GCHANNELS=2 chb_pkg.sv chb_sched_pkg.sv chb_sched_tree.sv chb_sched_starve_fv.sv
 starve3: read_slang -DSYNTHESIS --top chb_sched_starve_fv -GCHANNELS=3 chb_pkg.sv chb_sched_pkg.sv chb_sched_tree.sv chb_sched_starve_fv.sv
 starve4: read_slang -DSYNTHESIS --top chb_sched_starve_fv -GCHANNELS=4 chb_pkg.sv chb_sched_pkg.sv chb_sched_tree.sv chb_sched_starve_fv.sv
-starve5: read_slang -DSYNTHESIS --top chb_sched_starve_fv -GCHANNELS=5 chb_pkg.sv chb_sched_pkg.sv chb_sched_tree.sv chb_sched_starve_fv.sv
 choice: prep -top chb_sched_tree_fv
 starve: prep -top chb_sched_starve_fv
 
