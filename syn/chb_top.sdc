@@ -37,7 +37,7 @@ proc ports_except {ports excluded} {
 }
 
 set data_inputs [all_inputs -no_clocks]
-set sample_inputs [get_ports {i_smp_rst_n i_smp_i* i_smp_q*}]
+set sample_inputs [get_ports {i_smp_rst_n i_smp_i* i_smp_q* i_wide_i* i_wide_q*}]
 set sample_outputs [get_ports o_smp_run]
 set core_inputs [ports_except $data_inputs $sample_inputs]
 set core_outputs [ports_except [all_outputs] $sample_outputs]

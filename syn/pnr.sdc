@@ -41,21 +41,31 @@ if {$has_sample_clock} {
 }
 
 # PORTS
-# Ports named i_smp_ and o_smp_ belong to the sample clock, all others to the core clock.
+# Ports named i_smp_ and o_smp_ and the wide stream's sample pins (i_wide_i, i_wide_q) belong to
+# the sample clock, all others to the core clock.
+set sample_input_patterns {i_smp_* i_wide_i* i_wide_q*}
 set data_inputs [all_inputs -no_clocks]
 set sample_inputs {}
 set sample_outputs {}
-if {$has_sample_clock} {
-  set sample_inputs [get_ports -quiet i_smp_* -filter "direction == input"]
-  set sample_outputs [get_ports -quiet o_smp_*]
-}
-
 set core_inputs {}
 foreach port $data_inputs {
   set name [get_name $port]
-  if {!$has_sample_clock || ![string match i_smp_* $name] || $name eq "i_smp_clk"} {
+  set sample 0
+  if {$has_sample_clock} {
+    foreach pattern $sample_input_patterns {
+      if {[string match $pattern $name]} {
+        set sample 1
+      }
+    }
+  }
+  if {$sample} {
+    lappend sample_inputs $port
+  } else {
     lappend core_inputs $port
   }
+}
+if {$has_sample_clock} {
+  set sample_outputs [get_ports -quiet o_smp_*]
 }
 set core_outputs {}
 foreach port [all_outputs] {
