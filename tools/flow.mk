@@ -189,13 +189,15 @@ synth-unit-%:
 # gatesyn at the slow corner with the stages that guide eqcheck, then laypnr under the stock flow
 # from that netlist, then eqcheck of the routed netlist against the unit's RTL. Each step appends
 # its name, exit code and seconds to build/pnr/<unit>/steps.txt, and the first that fails ends the
-# unit. make pnr reads these lines beside the flow's reports.
+# unit. make pnr reads these lines beside the flow's reports. A unit is its module unless
+# PNR_TOP_<unit> names another, so one module can be laid out under two sets of parameters.
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 PNR_CORES ?= 4
 PNR_EQ_BUDGET ?= 3600
 
 pnr_libs = $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
+pnr_top = $(or $(PNR_TOP_$(1)),$(1))
 pnr_quoted = $(subst $(space),$(comma) ,$(foreach word,$(1),'$(word)'))
 space := $(subst ,, )
 comma := ,
@@ -207,22 +209,25 @@ pnr_step = start=$$(date +%s); ( $(3) ) > build/pnr/$(1)/$(2).log 2>&1; code=$$?
 pnr-unit-%: FORCE
 	@rm -rf build/pnr/$* && mkdir -p build/pnr/$*/synth build/pnr/$*/eq/in
 	@echo "pnr $*: synthesis, layout and equivalence in build/pnr/$*"
-	@$(call pnr_step,$*,synthesis,$(GATESYN) --top $* $(PNR_PARAMS_$*) -DCHB_ASAP7_MACROS \
-	  $(pnr_libs) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc syn/pnr.sdc --same-polarity \
+	@$(call pnr_step,$*,synthesis,$(GATESYN) --top $(call pnr_top,$*) $(PNR_PARAMS_$*) \
+	  -DCHB_ASAP7_MACROS $(pnr_libs) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc syn/pnr.sdc \
+	  --same-polarity \
 	  --threads $(PNR_CORES) --stages build/pnr/$*/synth/stages --stat build/pnr/$*/synth/stat.txt \
 	  -o build/pnr/$*/synth/$*.v -f $(FILES_default)) \
 	&& $(call pnr_step,$*,layout,$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* PNR_NETLIST=$(CURDIR)/build/pnr/$*/synth/$*.v \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* PNR_TOP=$(call pnr_top,$*) \
+	  PNR_NETLIST=$(CURDIR)/build/pnr/$*/synth/$*.v \
 	  WORK_HOME=$(CURDIR)/build/pnr/$*/flow OPENROAD_EXE=$$(command -v $(LAYPNR)) \
 	  NUM_CORES=$(PNR_CORES) finish) \
-	&& $(call pnr_step,$*,equivalence,$(GATESYN) ref --top $* $(PNR_PARAMS_$*) -DCHB_ASAP7_MACROS \
-	  $(pnr_libs) -o build/pnr/$*/eq/in/ref.v --findings build/pnr/$*/eq/in/ref.found \
+	&& $(call pnr_step,$*,equivalence,$(GATESYN) ref --top $(call pnr_top,$*) $(PNR_PARAMS_$*) \
+	  -DCHB_ASAP7_MACROS $(pnr_libs) -o build/pnr/$*/eq/in/ref.v \
+	  --findings build/pnr/$*/eq/in/ref.found \
 	  -f $(FILES_default) \
 	  && cp build/pnr/$*/flow/results/asap7/$*/base/6_final.v build/pnr/$*/eq/in/net.v \
 	  && cp -r build/pnr/$*/synth/stages build/pnr/$*/eq/in/stages \
 	  && printf '%s\n' "input_paths:" "  - ['in/ref.v'$(comma) 'in/ref.v.boxes']" \
-	    "  - ['in/net.v'$(comma) 'in/ref.v.boxes']" "verilog_design1_top: '$*'" \
-	    "verilog_design2_top: '$*'" \
+	    "  - ['in/net.v'$(comma) 'in/ref.v.boxes']" "verilog_design1_top: '$(call pnr_top,$*)'" \
+	    "verilog_design2_top: '$(call pnr_top,$*)'" \
 	    "liberty_files: [$(call pnr_quoted,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))]" \
 	    "mode: replace" "golden_x: free" "coarse_cells: true" \
 	    "clock: [$(call pnr_quoted,$(or $(PNR_CLOCKS_$*),i_clk))]" \
