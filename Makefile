@@ -694,10 +694,13 @@ formal-sim: $(FORMAL_SIM_RESULTS)
 # the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
 # reports of each and prints the table, and any miss fails the target. Without UNIT the whole
 # default build is synthesized too, and its netlist runs the gate-level tests of make gate-test.
-PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
-  chb_loop chb_fft
-# The front end is laid out without its interference filters, which are a unit of their own.
+PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_itf_wide \
+  chb_acq chb_det chb_loop chb_fft
+# The front end is laid out without its interference filters, which are units of their own: one
+# sample a clock on each main stream and two on the wide stream.
 PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0 -GHAS_WIDE=1
+PNR_TOP_chb_itf_wide := chb_itf
+PNR_PARAMS_chb_itf_wide := -GSAMPLES=2
 PNR_PARAMS_chb_buf := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_acq := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1

@@ -1,9 +1,11 @@
 # DESIGN
-# One unit of the default build, named by UNIT, from its synthesized netlist (PNR_NETLIST).
+# One unit of the default build, named by UNIT, from its synthesized netlist (PNR_NETLIST). The
+# unit's module is PNR_TOP where that is given, so the reports of one module under two sets of
+# parameters go to two folders.
 PNR_SYN_DIR := $(dir $(DESIGN_CONFIG))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
+export DESIGN_NAME = $(or $(PNR_TOP),$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
