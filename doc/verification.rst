@@ -2314,6 +2314,14 @@ under one core period and have no hold check, because each of them is a
 synchronizer, a gray pointer or a setting held steady while it crosses. The
 time mark enters through a synchronizer and is not timed.
 
+The sample clock takes the ports that the port table of the interface
+specification (Ports) puts in the sample domain, the wide stream's
+``i_wide_i`` and ``i_wide_q`` among them, and the core clock takes every
+other data port. ``make test`` runs dv/sdc/port_clocks.tcl, which evaluates
+syn/chb_top.sdc and syn/pnr.sdc on the ports of that table and fails where a
+port of the core or sample domain has its minimum or maximum delay on
+another clock or none.
+
 Timing is repaired and signed off at the slow corner (WC) and the fast corner
 (BC) together, on the wires extracted after routing. The routed netlist is
 then proved equal to the unit's RTL, with the RAM macros compared at their
