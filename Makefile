@@ -707,6 +707,8 @@ PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_it
 PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0 -GHAS_WIDE=1
 PNR_TOP_chb_itf_wide := chb_itf
 PNR_PARAMS_chb_itf_wide := -GSAMPLES=2
+# The interference units run on the sample clock, so their i_clk is timed as that clock.
+pnr-unit-chb_itf pnr-unit-chb_itf_wide: export PNR_SAMPLE_UNIT := 1
 PNR_PARAMS_chb_buf := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_acq := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1

@@ -1,8 +1,11 @@
 # CLOCKS
 # The constraints of the top level for one unit laid out alone. Times are in ps and loads in fF.
-# A unit with a sample clock port gets the sample clock and the crossing limits too.
+# A unit with a sample clock port gets the sample clock and the crossing limits too. A unit that
+# runs in the sample domain alone (PNR_SAMPLE_UNIT=1 in the environment) has its i_clk on the
+# sample clock, as in the design, and all of its ports belong to that clock.
 set core_period 2500
 set sample_period 15274
+set sample_unit [expr {[info exists ::env(PNR_SAMPLE_UNIT)] && $::env(PNR_SAMPLE_UNIT) eq "1"}]
 
 if {[llength [get_ports -quiet i_core_clk]] > 0} {
   set core_clock_port i_core_clk
@@ -11,7 +14,11 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
 }
 set has_sample_clock [expr {[llength [get_ports -quiet i_smp_clk]] > 0}]
 
-create_clock -name core_clk -period $core_period [get_ports $core_clock_port]
+if {$sample_unit} {
+  create_clock -name smp_clk -period $sample_period [get_ports i_clk]
+} else {
+  create_clock -name core_clk -period $core_period [get_ports $core_clock_port]
+}
 if {$has_sample_clock} {
   create_clock -name smp_clk -period $sample_period [get_ports i_smp_clk]
 }
@@ -50,7 +57,7 @@ set sample_outputs {}
 set core_inputs {}
 foreach port $data_inputs {
   set name [get_name $port]
-  set sample 0
+  set sample $sample_unit
   if {$has_sample_clock} {
     foreach pattern $sample_input_patterns {
       if {[string match $pattern $name]} {
@@ -64,20 +71,23 @@ foreach port $data_inputs {
     lappend core_inputs $port
   }
 }
-if {$has_sample_clock} {
-  set sample_outputs [get_ports -quiet o_smp_*]
-}
 set core_outputs {}
 foreach port [all_outputs] {
-  if {!$has_sample_clock || ![string match o_smp_* [get_name $port]]} {
+  if {$sample_unit || ($has_sample_clock && [string match o_smp_* [get_name $port]])} {
+    lappend sample_outputs $port
+  } else {
     lappend core_outputs $port
   }
 }
 
-set_input_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_inputs
-set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
-set_output_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_outputs
-set_output_delay -min 0 -clock core_clk $core_outputs
+if {[llength $core_inputs] > 0} {
+  set_input_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_inputs
+  set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_outputs
+  set_output_delay -min 0 -clock core_clk $core_outputs
+}
 
 if {[llength $sample_inputs] > 0} {
   set_input_delay -max [expr {0.4 * $sample_period}] -clock smp_clk $sample_inputs
