@@ -2302,9 +2302,12 @@ Layout
 We lay out each unit of the default build alone on ASAP7, from its own
 synthesized netlist, with one flow configuration (syn/config.mk) and one set
 of constraints (syn/pnr.sdc). ``make pnr UNIT=<unit>`` runs one unit and
-``make pnr`` runs all twelve in turn. The transform is laid out at its full
-size of 4,096 points, and arrays over 4,096 bits are RAM macros behind the
-wrappers of rtl/common.
+``make pnr`` runs all thirteen in turn. The front end is laid out without its
+interference filters, and ``chb_itf`` is laid out in both of its forms in the
+default build: one sample a clock as on each main stream (``chb_itf``) and
+two as on the wide stream (``chb_itf_wide``, with ``SAMPLES = 2``). The
+transform is laid out at its full size of 4,096 points, and arrays over
+4,096 bits are RAM macros behind the wrappers of rtl/common.
 
 The constraints carry the timing intent of ``make synth``: 400 MHz for the
 core clock, 65.4704 MHz for the sample clock and 50 ps of uncertainty. Every
@@ -2317,10 +2320,14 @@ time mark enters through a synchronizer and is not timed.
 The sample clock takes the ports that the port table of the interface
 specification (Ports) puts in the sample domain, the wide stream's
 ``i_wide_i`` and ``i_wide_q`` among them, and the core clock takes every
-other data port. ``make test`` runs dv/sdc/port_clocks.tcl, which evaluates
-syn/chb_top.sdc and syn/pnr.sdc on the ports of that table and fails where a
-port of the core or sample domain has its minimum or maximum delay on
-another clock or none.
+other data port. The two ``chb_itf`` units run on the sample clock inside
+the sample paths, so their clock and all of their ports are on the sample
+clock (``PNR_SAMPLE_UNIT`` in the Makefile). The wide unit's notch recurrence
+has two complex multiplies in series and does not fit the core clock.
+``make test`` runs dv/sdc/port_clocks.tcl, which evaluates syn/chb_top.sdc
+and syn/pnr.sdc on the ports of that table and fails where a port of the
+core or sample domain has its minimum or maximum delay on another clock or
+none.
 
 Timing is repaired and signed off at the slow corner (WC) and the fast corner
 (BC) together, on the wires extracted after routing. The routed netlist is
@@ -2360,16 +2367,16 @@ Every run in the table routed every net.
      - Equivalence
      - Run time (s)
    * - ``chb_fe``
-     - acb9750
+     - 005a767
      - 30
-     - 72,685
-     - 9,081
-     - 692.7 / 0
-     - 23.8 / 0
-     - 72,890
+     - 72,387
+     - 9,054
+     - 697.3 / 0
+     - 23.9 / 0
+     - 72,592
      - 0
      - Proved
-     - 106
+     - 220
    * - ``chb_time``
      - c76f8c6
      - 30
@@ -2382,38 +2389,49 @@ Every run in the table routed every net.
      - Proved
      - 145
    * - ``chb_code``
-     - c76f8c6
+     - 4ebd287
      - 30
-     - 103,450
-     - 27,527
-     - 28.6 / 0
-     - 23.7 / 0
-     - 100,236
+     - 112,525
+     - 28,196
+     - 30.3 / 0
+     - 24.3 / 0
+     - 107,726
      - 0
      - Proved
-     - 493
+     - 437
    * - ``chb_itf``
-     - acb9750
+     - 4ebd287
      - 30
-     - 25,134
-     - 2,991
-     - 92.3 / 0
-     - 26.9 / 0
-     - 27,287
+     - 20,804
+     - 2,563
+     - 7,391.2 / 0
+     - 27.6 / 0
+     - 23,648
      - 0
      - Proved
-     - 162
+     - 150
+   * - ``chb_itf_wide``
+     - 4ebd287
+     - 30
+     - 33,694
+     - 4,242
+     - 5,650.2 / 0
+     - 27.7 / 0
+     - 39,697
+     - 0
+     - Proved
+     - 312
    * - ``chb_det``
-     - a036e03
+     - 4ebd287
      - 30
-     - 45,447
-     - 16,244
-     - 236.2 / 0
-     - 20.7 / 0
-     - 44,596
+     - 44,040
+     - 16,104
+     - 253.0 / 0
+     - 21.0 / 0
+     - 43,073
      - 0
      - Proved
-     - 212
+     - 168
    * - ``chb_acq``
      - a036e03
      - 30
@@ -2470,37 +2488,42 @@ Every run in the table routed every net.
      - Proved
      - 672
    * - ``chb_loop``
-     - a036e03
+     - 4ebd287
      - 30
-     - 202,066
-     - 35,226
-     - 86.6 / 0
-     - 17.1 / 0
-     - 201,594
+     - 245,543
+     - 47,779
+     - 69.4 / 0
+     - 22.7 / 0
+     - 247,696
      - 0
      - Proved
-     - 874
+     - 609
    * - ``chb_host``
-     - c76f8c6
+     - 4ebd287
      - 30
-     - 26,654
-     - 4,885
-     - 135.1 / 0
-     - 26.0 / 0
-     - 27,000
+     - 26,234
+     - 4,844
+     - 133.4 / 0
+     - 25.2 / 0
+     - 26,693
      - 0
      - Proved
-     - 115
+     - 103
 
 Notes on the runs:
 
-* The ten runs on a036e03 and c76f8c6 were made on two cores. ``chb_fe``
-  and ``chb_itf`` were laid out after the two units took their shared form,
-  and the other ten after the wide stream's last RTL change to them. ``chb_fft`` changed only
-  through the packages it reads (the code tag of its spectrum cache gained
-  the short cycle). Commit c76f8c6 changes only the code generator, so the
-  units laid out on a036e03 other than ``chb_code`` have the RTL of the
-  final tree.
+* The runs on a036e03 and c76f8c6 were made on two cores, and those on
+  005a767 and 4ebd287 on three. ``chb_sched`` and ``chb_time`` have changed
+  since their runs (vector tracking) and were not laid out again. Since
+  a036e03 and c76f8c6 the package ``chb_pkg`` has gained the vector mode
+  type and two interrupt bits, which ``chb_acq``, ``chb_buf``, ``chb_corr``
+  and ``chb_fft`` do not use, so their rows hold for the RTL of this tree.
+  The constraints that syn/pnr.sdc writes for ``chb_fe`` are the same on
+  005a767 and 4ebd287.
+* The 32 wide pins of ``chb_fe`` (``i_wide_i``, ``i_wide_q``) go straight
+  into sample-clock registers. Their worst setup slack is 9,220.8 ps at WC
+  and 9,180.0 ps at BC, and their worst hold slack 545.8 ps at WC and
+  610.8 ps at BC.
 * The equivalence checks of ``chb_acq`` and ``chb_code`` first ended without
   an answer (after 300 s and 1,109 s). A step read of the code generators
   could pass the end of its array for advances that never occur, and the
@@ -2512,11 +2535,13 @@ Notes on the runs:
   12.8 ps of hold at the fast corner (a wide bank) and 559.6 ps of setup at
   the slow corner. The worst setup path runs from input ``i_word_vld`` into
   the staging register, 5.8 ps to spare.
-* The worst setup paths of ``chb_code`` (input ``i_ss_vld`` to output
-  ``o_ss_gnt``, 28.6 ps), ``chb_sched`` (input ``i_overrun`` to output
+* The worst setup paths of ``chb_code`` (input ``i_ss_chan`` to output
+  ``o_ss_sec_base``, 30.3 ps), ``chb_sched`` (input ``i_overrun`` to output
   ``o_overrun_stop``, 27.1 ps) and ``chb_host`` (input ``i_acq_rec`` to
-  output ``o_time_rec_ready``, 135.1 ps) run from port to port without a
+  output ``o_acq_rec_ready``, 133.4 ps) run from port to port without a
   register, so the port delays take 80% of the period.
+* The worst setup path of ``chb_loop`` runs inside the vector unit, from
+  ``u_vec.commit_lo_r`` to ``u_vec.later_sets_r``, 69.4 ps to spare.
 * ``chb_fft`` has 288,216 cells against 355,394 in release 1.0, nearly all
   of the difference in hold buffers. The earlier build was not kept, so the
   cause was not found.
