@@ -209,7 +209,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
-  build/gen/test_geometry.result build/top/itf_latency_builds.result
+  build/gen/test_geometry.result build/top/itf_latency_builds.result build/sdc/port_clocks.result
 
 .PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
   format run-model run-geometry run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
@@ -550,6 +550,12 @@ build/gen/test_geometry.result: FORCE
 	@if $(MAKE) --no-print-directory run-geometry > $(@D)/test_geometry.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
 
+# Both constraint files against the clock column of the port table in the interface specification
+build/sdc/port_clocks.result: FORCE
+	@mkdir -p $(@D)
+	@if tclsh dv/sdc/port_clocks.tcl doc/interface.rst syn/chb_top.sdc syn/pnr.sdc \
+	  > $(@D)/port_clocks.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi
+
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
 # checks in floating point.
 build/model/test_acq: dv/model/test_acq.cpp $(MODEL_OBJS)
@@ -697,10 +703,15 @@ formal-sim: $(FORMAL_SIM_RESULTS)
 # the other (make pnr), or one unit (make pnr UNIT=chb_time). syn/pnr_check.py then reads the
 # reports of each and prints the table, and any miss fails the target. Without UNIT the whole
 # default build is synthesized too, and its netlist runs the gate-level tests of make gate-test.
-PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_acq chb_det \
-  chb_loop chb_fft
-# The front end is laid out without its interference filters, which are a unit of their own.
+PNR_UNITS := chb_fe chb_buf chb_time chb_host chb_code chb_sched chb_corr chb_itf chb_itf_wide \
+  chb_acq chb_det chb_loop chb_fft
+# The front end is laid out without its interference filters, which are units of their own: one
+# sample a clock on each main stream and two on the wide stream.
 PNR_PARAMS_chb_fe := -GNUM_STREAMS=2 -GHAS_ITF=0 -GHAS_WIDE=1
+PNR_TOP_chb_itf_wide := chb_itf
+PNR_PARAMS_chb_itf_wide := -GSAMPLES=2
+# The interference units run on the sample clock, so their i_clk is timed as that clock.
+pnr-unit-chb_itf pnr-unit-chb_itf_wide: export PNR_SAMPLE_UNIT := 1
 PNR_PARAMS_chb_buf := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_acq := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1

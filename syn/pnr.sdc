@@ -1,8 +1,11 @@
 # CLOCKS
 # The constraints of the top level for one unit laid out alone. Times are in ps and loads in fF.
-# A unit with a sample clock port gets the sample clock and the crossing limits too.
+# A unit with a sample clock port gets the sample clock and the crossing limits too. A unit that
+# runs in the sample domain alone (PNR_SAMPLE_UNIT=1 in the environment) has its i_clk on the
+# sample clock, as in the design, and all of its ports belong to that clock.
 set core_period 2500
 set sample_period 15274
+set sample_unit [expr {[info exists ::env(PNR_SAMPLE_UNIT)] && $::env(PNR_SAMPLE_UNIT) eq "1"}]
 
 if {[llength [get_ports -quiet i_core_clk]] > 0} {
   set core_clock_port i_core_clk
@@ -11,7 +14,11 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
 }
 set has_sample_clock [expr {[llength [get_ports -quiet i_smp_clk]] > 0}]
 
-create_clock -name core_clk -period $core_period [get_ports $core_clock_port]
+if {$sample_unit} {
+  create_clock -name smp_clk -period $sample_period [get_ports i_clk]
+} else {
+  create_clock -name core_clk -period $core_period [get_ports $core_clock_port]
+}
 if {$has_sample_clock} {
   create_clock -name smp_clk -period $sample_period [get_ports i_smp_clk]
 }
@@ -41,33 +48,46 @@ if {$has_sample_clock} {
 }
 
 # PORTS
-# Ports named i_smp_ and o_smp_ belong to the sample clock, all others to the core clock.
+# Ports named i_smp_ and o_smp_ and the wide stream's sample pins (i_wide_i, i_wide_q) belong to
+# the sample clock, all others to the core clock.
+set sample_input_patterns {i_smp_* i_wide_i* i_wide_q*}
 set data_inputs [all_inputs -no_clocks]
 set sample_inputs {}
 set sample_outputs {}
-if {$has_sample_clock} {
-  set sample_inputs [get_ports -quiet i_smp_* -filter "direction == input"]
-  set sample_outputs [get_ports -quiet o_smp_*]
-}
-
 set core_inputs {}
 foreach port $data_inputs {
   set name [get_name $port]
-  if {!$has_sample_clock || ![string match i_smp_* $name] || $name eq "i_smp_clk"} {
+  set sample $sample_unit
+  if {$has_sample_clock} {
+    foreach pattern $sample_input_patterns {
+      if {[string match $pattern $name]} {
+        set sample 1
+      }
+    }
+  }
+  if {$sample} {
+    lappend sample_inputs $port
+  } else {
     lappend core_inputs $port
   }
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {!$has_sample_clock || ![string match o_smp_* [get_name $port]]} {
+  if {$sample_unit || ($has_sample_clock && [string match o_smp_* [get_name $port]])} {
+    lappend sample_outputs $port
+  } else {
     lappend core_outputs $port
   }
 }
 
-set_input_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_inputs
-set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
-set_output_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_outputs
-set_output_delay -min 0 -clock core_clk $core_outputs
+if {[llength $core_inputs] > 0} {
+  set_input_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_inputs
+  set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -max [expr {0.4 * $core_period}] -clock core_clk $core_outputs
+  set_output_delay -min 0 -clock core_clk $core_outputs
+}
 
 if {[llength $sample_inputs] > 0} {
   set_input_delay -max [expr {0.4 * $sample_period}] -clock smp_clk $sample_inputs
