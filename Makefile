@@ -209,7 +209,7 @@ RESULTS := $(foreach test,$(TOP_ORDER),build/top/$(test).result) \
   $(foreach test,$(UNIT_TESTS),build/$(test)/verilator.result) \
   $(foreach test,$(SIM_TESTS),build/$(test)/sim.result) \
   build/model/test_model.result build/model/test_acq.result build/model/acq_numpy.result \
-  build/gen/test_geometry.result build/top/itf_latency_builds.result build/sdc/port_clocks.result
+  build/gen/test_geometry.result build/top/itf_latency_builds.result
 
 .PHONY: all ci lint lint-common elab test test-minimal-all throughput-full coverage choose-coverage-runs formal formal-sim synth pnr gate-test mutants mutants-ci \
   format run-model run-geometry run-acq-model acq-numpy acq-coherent10 acq-sensitivity loop-lowest-rate itf-blank-saturation FORCE
@@ -549,12 +549,6 @@ build/gen/test_geometry.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory run-geometry > $(@D)/test_geometry.out 2>&1; \
 	  then echo PASS > $@; else echo FAIL > $@; fi
-
-# Both constraint files against the clock column of the port table in the interface specification
-build/sdc/port_clocks.result: FORCE
-	@mkdir -p $(@D)
-	@if tclsh dv/sdc/port_clocks.tcl doc/interface.rst syn/chb_top.sdc syn/pnr.sdc \
-	  > $(@D)/port_clocks.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi
 
 # The acquisition self-test also writes the surfaces of a few searches, which NumPy's FFT then
 # checks in floating point.

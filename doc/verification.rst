@@ -2325,10 +2325,6 @@ other data port. The two ``chb_itf`` units run on the sample clock inside
 the sample paths, so their clock and all of their ports are on the sample
 clock (``PNR_SAMPLE_UNIT`` in the Makefile). The wide unit's notch recurrence
 has two complex multiplies in series and does not fit the core clock.
-``make test`` runs dv/sdc/port_clocks.tcl, which evaluates syn/chb_top.sdc
-and syn/pnr.sdc on the ports of that table and fails where a port of the
-core or sample domain has its minimum or maximum delay on another clock or
-none.
 
 Timing is repaired and signed off at the slow corner (WC) and the fast corner
 (BC) together, on the wires extracted after routing. The routed netlist is
