@@ -1913,7 +1913,7 @@ An error ends the search at once, with no handoff. Its record keeps the
 fields found so far and leaves the others at zero, so a decision reached before
 the error stands, and ``ACQ_STATUS.detected`` follows it. An error is taken until the handoff start
 has been taken by the judge, or, without a handoff, until the result record is
-offered. One that comes later is ignored, and the search ends with its result
+formed, two core cycles before it is offered. One that comes later is ignored, and the search ends with its result
 and error code 0. ``ACQ_STATUS.error`` and the interrupt follow the error code
 of the record. A failed capture read also counts in
 ``RING_OVERRUNS`` and never disturbs tracking. The ``period`` end is
