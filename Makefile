@@ -83,58 +83,21 @@ TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry ve
   vector_stop_queued vector_wide vector_reset vector_loaded vector_handoff_entry
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
-# A top-level test in PLAIN_TOPS runs on the harness without counters, about 2.7 times as fast,
-# and writes no coverage data. dv/coverage/choose_runs.py chose the runs left out of it, cheapest
-# first, on tree d642a3b from the data of every run that counted in a complete make ci. On that
-# tree they reached every line, branch and cover point of their build that those runs reached
-# together. The 60 runs that were plain then had been chosen the same way on the RTL of release
-# 1.0, with every run counting. The cover points are still those of d642a3b, but the RTL has
-# changed since (the main and wide streams share one front-end path and one interference unit,
-# the scheduler judge registers the completed epoch, the acquisition code generator clamps its
-# step reads) and the choice was not made again, so the coverage report of make ci shows what
-# the counting runs reach on this tree. A new test counts until it is added here. Of the vector
-# tracking tests only vector_commit_rules counts, because the loop harness's vector cases reach
-# the new units' lines and the choice was not made again for them. After a change
-# to the RTL or the cover points the choice is made again with every run counting:
-#   make test PLAIN_TOPS= && make choose-coverage-runs PLAIN_TOPS=
-PLAIN_TOPS := default.acq_abort_break default.acq_cache default.acq_confirm \
-  default.acq_exponents_apart default.acq_gps_detect default.acq_handoff default.acq_handoff_epoch \
-  default.acq_handoff_wrap default.acq_memory_code default.acq_noise_only default.acq_noncoherent2 \
-  default.acq_overrun default.acq_reader_load default.acq_reader_overrun default.acq_refusals \
-  default.acq_sizes default.acq_start_step default.acq_strong_4096 default.acq_target \
-  default.acq_target_loaded default.acq_weak_detect default.all64_random_updates \
-  default.axi_errors default.ca_one_channel default.ca_one_channel_16m default.cancel_pending \
-  default.code_epoch_lane15 default.code_ram_in_use default.core_reset_quiesce \
-  default.data_bit_edge default.epoch_not_ahead default.gain_dc_all64 \
-  default.gain_dc_under_traffic default.generation_restart default.index_wrap_acq \
-  default.index_wrap_loop default.index_wrap_loop_catch_up default.index_wrap_track \
-  default.itf_apply_traffic default.itf_apply_traffic_16m default.itf_blank_index \
-  default.itf_cw_track default.itf_latency default.itf_moving_tone default.itf_notch_clamp \
-  default.itf_pulses default.itf_registers default.itf_time_pps default.itf_two_tones \
-  default.l5_acq default.l5_short_cycle default.l5_track default.loop_all64 default.loop_bit_sync \
-  default.loop_break_overrun default.loop_catch_up default.loop_coherent_rule default.loop_configs \
-  default.loop_data_bit_edge default.loop_delay_stop_edge default.loop_lock_loss \
-  default.loop_min_delay_all64 default.loop_negative_doppler default.loop_phase_lock \
-  default.loop_restart default.loop_secondary_sync default.loop_ss_bounds default.meas_overrun \
-  default.meas_ring_errors default.multi_channel default.negative_doppler_wrap \
-  default.overrun_lagging default.power_on_reset_order default.pps_edges default.pps_edges_16m \
-  default.quiesce_resume default.real_if_track default.refused_reasons default.ring_end_bursts \
-  default.ring_fill default.same_block_events default.sched_through_limits \
-  default.smp_reset_mid_traffic default.start_limits default.start_old_margin \
-  default.start_stop_every_lane default.throughput_loaded_short default.throughput_short \
-  default.time_mark default.time_mark_16m default.time_mark_lost default.two_updates_one_block \
-  default.watermark_irq default.wide_absent default.wide_acq default.wide_epoch \
-  default.wide_epoch_real_if default.wide_index_wrap default.wide_itf default.wide_loop \
-  default.wide_mixed_load default.wide_rate_refused default.wide_short_cycle \
-  default.wide_starts_ahead default.wide_track minimal.acq_handoff_epoch minimal.acq_refusals \
-  minimal.acq_target minimal.ca_one_channel minimal.itf_apply_traffic minimal.itf_latency \
-  minimal.itf_registers minimal.power_on_reset_order minimal.pps_edges minimal.pps_edges_16m \
-  minimal.refused_reasons minimal.same_block_events minimal.start_stop_every_lane \
-  minimal.throughput_loaded_short minimal.time_mark minimal.two_updates_one_block \
-  minimal.wide_absent default.vector_commit_wrap default.vector_mode_entry default.vector_restart \
-  default.vector_stop_queued default.vector_wide default.vector_reset minimal.vector_absent \
-  default.vector_loaded default.vector_handoff_entry default.prime_cancel_burst \
-  default.epoch_reenable_open default.epoch_break_record_held default.acq_late_end
+# The top-level tests in COUNTING_TOPS run on the harness with the coverage counters, and every
+# other test runs on a second harness of its build without them, about 3.5 times as fast. The six
+# were chosen from the data of the 19 runs that counted in a complete make ci of tree f7abba6:
+# together with the unit testbenches and the loop harness they reach every cover point of both
+# builds, and they miss 17 lines and branches of the default build and 8 of the minimal build
+# that the other 13 reached. Those now count as missed in the report. A test that must reach a
+# cover point or a line that no counting run reaches is added here. After a change to the RTL or
+# the cover points the choice can be made again with every run counting:
+#   make test COUNT_ALL=1 && make choose-coverage-runs COUNT_ALL=1
+COUNTING_TOPS := default.loop_ss_after_reset default.wide_itf_wrap default.wide_smp_reset \
+  default.wide_overload minimal.core_reset_quiesce minimal.smp_reset_mid_traffic
+ifeq ($(COUNT_ALL),1)
+COUNTING_TOPS := $(TOP_TESTS)
+endif
+PLAIN_TOPS = $(filter-out $(COUNTING_TOPS),$(TOP_TESTS))
 TOP_ARGS_pps_edges_16m := --test pps_edges --smp-ps 61094 --smp-phase-ps 777
 TOP_ARGS_time_mark_16m := --test time_mark --smp-ps 61094 --smp-phase-ps 1234
 TOP_ARGS_ca_one_channel_16m := --test ca_one_channel --smp-ps 61094 --length-ms 3
@@ -379,7 +342,7 @@ build/tb/%/harness.status: FORCE
 # The same harness without the coverage counters, which run about 2.7 times as fast. The default
 # build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs the
 # profile runs and a second compile of the design's fast code, about 500 CPU seconds in all, which
-# its 105 runs repay (doc/verification.rst). The minimal build's 17 runs would not.
+# its 126 runs repay (doc/verification.rst). The minimal build's 22 runs would not.
 PLAIN_PROFILE_default := 1
 
 build/tb/%-plain/harness.status: FORCE
@@ -758,7 +721,7 @@ coverage_report = python3 dv/coverage/report.py --exclusions dv/coverage/exclusi
 coverage: $(HARNESSES) $(COVERAGE_RESULTS)
 	@$(coverage_report)
 
-# The runs that must count, from the data that make test wrote (see PLAIN_TOPS)
+# The runs that must count, from the data that make test wrote (see COUNTING_TOPS)
 choose-coverage-runs:
 	@python3 dv/coverage/choose_runs.py --exclusions dv/coverage/exclusions.tsv \
 	  --units $(COVERAGE_UNIT_DATA) $(foreach build,$(BUILDS),--build $(build) $(call coverage_tops,$(build)))
