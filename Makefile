@@ -270,6 +270,10 @@ unit_cover = $(if $(filter rtl/chb_pkg.sv,$(call unit_sources,dv/unit/$(1).f)),$
 # A unit testbench runs for seconds, so its C++ is compiled at -O1, which takes half the time of
 # the default optimization and ran the correlator testbench as fast. The coverage table stays at -O0.
 UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# These testbenches run for a few seconds, so their own C++ is compiled at -O0, which halves their
+# build and costs less run time than it saves. The shared runtime stays at -O1.
+UNIT_OPT_O0 := tb_fft tb_det tb_host tb_corr_code tb_code
+unit_opt = $(if $(filter $(1),$(UNIT_OPT_O0)),OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0,$(UNIT_OPT))
 
 UNIT_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
   --x-assign unique --x-initial unique $(COVERAGE_FLAGS) --top-module tb
@@ -302,7 +306,7 @@ build/%/tb: dv/unit/%.f $$(call unit_sources,dv/unit/$$*.f) $(COVER_POINTS) $(UN
 	  && for file in $(@D)/gen/*.cpp $(@D)/gen/*.h $(@D)/gen/*.mk; do \
 	    cmp -s $$file $(@D)/obj/$$(basename $$file) || cp $$file $(@D)/obj/ || exit 1; \
 	  done \
-	  && $(MAKE) -C $(@D)/obj -f Vtb.mk $(UNIT_OPT) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+	  && $(MAKE) -C $(@D)/obj -f Vtb.mk $(call unit_opt,$*) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
 	    USER_LDLIBS="$$(echo $(CURDIR)/$(UNIT_RUNTIME)/*.o)" $(if $(filter -j%,$(MAKEFLAGS)),,-j$(VERILATOR_JOBS)); } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "$*: build failed"; exit 1; }
 
