@@ -272,7 +272,7 @@ unit_cover = $(if $(filter rtl/chb_pkg.sv,$(call unit_sources,dv/unit/$(1).f)),$
 UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # These testbenches run for a few seconds, so their own C++ is compiled at -O0, which halves their
 # build and costs less run time than it saves. The shared runtime stays at -O1.
-UNIT_OPT_O0 := tb_fft tb_det tb_host tb_corr_code tb_code
+UNIT_OPT_O0 := tb_fft tb_det tb_host tb_code
 unit_opt = $(if $(filter $(1),$(UNIT_OPT_O0)),OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0,$(UNIT_OPT))
 
 UNIT_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --timescale $(TIMESCALE) \
