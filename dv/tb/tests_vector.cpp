@@ -3,6 +3,7 @@
 
 #include "tb_acq.h"
 #include "tb_common.h"
+#include "tb_fast.h"
 
 using namespace tb;
 
@@ -450,14 +451,9 @@ TB_TEST(vector_handoff_entry, seed_vector_handoff_entry, true)
   Bench bench(env, gen_config(env));
   const int prns[2] = {19, 7};
   const double dopplers[2] = {-2400.0, 1500.0};
-  for (int k = 0; k < 2; k++) {
-    chb::gen::Satellite sat = satellite(env, prns[k], 54.0);
-    sat.doppler_hz = dopplers[k];
-    sat.doppler_rate = 0.0;
-    bench.gen.add(sat);
-  }
+  for (int k = 0; k < 2; k++) bench.gen.add(fast_sat(env, prns[k], 54.0, dopplers[k]));
   vec_bring_up(bench);
-  bench.run_to(16 * 4200);
+  bench.run_to(16 * (kFastPeriodWords + 30));
   const int chans[2] = {5, 44};
   for (int k = 0; k < 2; k++) {
     chb::ChannelConfig cfg;
@@ -465,16 +461,16 @@ TB_TEST(vector_handoff_entry, seed_vector_handoff_entry, true)
     cfg.owner = 1;
     cfg.vec = CHB_CH_CFG_VEC_BOTH;
     bench.config_channel(chans[k], cfg);
-    setup_loop(bench, chans[k], sample_rate(env), 1e-3, 1.023e6);
+    setup_loop(bench, chans[k], sample_rate(env), 1e-3 / kFast, kFast * chb::gen::kChipHz);
     write_geometry(bench, chans[k], size_t(k), bench.now() + 40000);
   }
   write_common(bench);
   const uint64_t delay = bench.loop_delay();
-  const uint64_t code_period = 16 * 4096;
+  const uint64_t code_period = 16 * kFastPeriodWords;
 
   AcqDriver acq(bench);
   auto handoff = [&](int k, const char* what) {
-    chb::AcqRequest q = acq.gps(prns[k], acq.behind(3900), 0, 8, dopplers[k]);
+    chb::AcqRequest q = fast_gps(acq, prns[k], acq.behind(kFastPeriodWords - 48), 0, 4, dopplers[k]);
     q.hand_en = true;
     q.hand_chan = uint32_t(chans[k]);
     q.hand_int = 1;
