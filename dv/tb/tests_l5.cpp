@@ -158,8 +158,14 @@ TB_TEST(l5_track, seed_l5_track, true)
 TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
 {
   Bench bench(env, gen_config(env));
-  bench.gen.add(l5_sat(env, 3, false, 52.0, 400.0));
-  bench.gen.add(l5_sat(env, 1, true, 52.0, -1500.0));
+  // Both codes pass chip 8,000 at sample 13,000, just after the starts are issued, so every
+  // case starts within 0.2 ms of them
+  chb::gen::Satellite l5[2] = {l5_sat(env, 3, false, 52.0, 400.0), l5_sat(env, 1, true, 52.0, -1500.0)};
+  for (chb::gen::Satellite& sat : l5) {
+    double chip = std::fmod(chips_at(sat, bench.gen.config().fs, 13000.0), double(L5_LENGTH));
+    sat.code_phase += std::fmod(8000.0 - chip + L5_LENGTH, double(L5_LENGTH));
+    bench.gen.add(sat);
+  }
 
   // A C/A pair whose G1 restarts every 600 chips, for the acquisition code row
   chb::ChannelConfig shortened;
@@ -244,10 +250,11 @@ TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
   chb::EpochConfig epochs = epochs_1ms(env, now + 40000);
   bench.set_epochs(epochs, true);
   bench.release(now);
-  bench.run_to(now + run_samples(env, 2.0));
+  uint64_t limit = now + run_samples(env, 2.0);
+  while (bench.dumps_seen(6) == 0 && bench.now() < limit) bench.run_cycles(2000);
 
-  // Channel 6 stops 1,000 samples after its code epoch X and is started again before X, just
-  // before the reload. The start must fall after the last measurement epoch and be judged
+  // Channel 6 stops 1,000 samples after its code epoch X, the one after its first dump, and is
+  // started again before X, just before the reload. The start must fall after the last measurement epoch and be judged
   // before the next one completes, so both epochs are kept outside the overlap.
   uint64_t from = bench.now() + 4000;
   uint64_t x = from;
@@ -297,7 +304,15 @@ TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
   expect_outcome(env, issue(bench, idle), chb::kAccepted, "start in the past on an idle channel");
   env.note(strf("start %llu samples behind, %llu before the stop, after %u refusals as state",
                 (unsigned long long)(bench.now() - restart_at), (unsigned long long)(stop - restart_at), refused));
-  bench.run_to(bench.now() + run_samples(env, 1.5));
+
+  // Both channels catch up to the writer before a search takes the reader
+  auto new_dump = [&] {
+    for (const Record& r : bench.design_dumps(6))
+      if (((r.data[0] >> 54) & 15) == generation) return true;
+    return false;
+  };
+  limit = bench.now() + run_samples(env, 1.5);
+  while (!(new_dump() && bench.dumps_seen(13) >= 1) && bench.now() < limit) bench.run_cycles(2000);
 
   // The acquisition code row takes ACQ_SHORT, and the cache tags it as written: SC of 0 and of
   // L both mean none, yet the second misses
@@ -315,6 +330,15 @@ TB_TEST(l5_short_cycle, seed_l5_short_cycle, true)
     out = acq.search(q, strf("C/A pair searched with SC %u", others[k]));
     env.check(out.hit == hits[k], strf("search with SC %u: cache %s", others[k], out.hit ? "hit" : "missed"));
   }
+
+  // Every case runs on to its second dump
+  auto two_dumps = [&] {
+    for (const Case& c : cases)
+      if (bench.dumps_seen(c.ch) < 2) return false;
+    return true;
+  };
+  limit = bench.now() + run_samples(env, 1.5);
+  while (!two_dumps() && bench.now() < limit) bench.run_cycles(2000);
   bench.finish();
 
   for (const Case& c : cases)
