@@ -1,4 +1,5 @@
 #include "tb_acq.h"
+#include "tb_fast.h"
 
 using namespace tb;
 
@@ -11,7 +12,7 @@ constexpr double kDoppler = -2400.0;
 
 chb::AcqRequest handoff_request(AcqDriver& acq, int channel, uint32_t lead)
 {
-  chb::AcqRequest q = acq.gps(kPrn, acq.behind(3900), 0, 4, kDoppler);
+  chb::AcqRequest q = fast_gps(acq, kPrn, acq.behind(kFastPeriodWords - 48), 0, 4, kDoppler);
   q.hand_en = true;
   q.hand_chan = uint32_t(channel);
   q.hand_int = 1;
@@ -69,20 +70,17 @@ unsigned check_latches(Env& env, Bench& bench, int channel, const chb::AcqResult
 TB_TEST(acq_handoff_epoch, seed_acq_handoff_epoch, true)
 {
   Bench bench(env, gen_config(env));
-  chb::gen::Satellite sat = satellite(env, kPrn, 54.0);
-  sat.doppler_hz = kDoppler;
-  sat.doppler_rate = 0.0;
-  bench.gen.add(sat);
+  bench.gen.add(fast_sat(env, kPrn, 54.0, kDoppler));
   bench.bring_up();
-  bench.run_to(16 * 4200);
+  bench.run_to(16 * (kFastPeriodWords + 30));
   AcqDriver acq(bench);
   bench.config_ca(5, kPrn);
   bench.config_ca(9, kPrn);
 
   // Epoch on the start sample
-  // Epochs are off through the search. Once the record gives S_h, 1 ms epochs are set to
-  // begin exactly there.
-  chb::EpochConfig cfg = epochs_1ms(env, 0);
+  // Epochs are off through the search. Once the record gives S_h, epochs once a code period
+  // are set to begin exactly there.
+  chb::EpochConfig cfg = epochs_fast(env, 0);
   const uint32_t short_lead = 400;
   chb::AcqRequest q = handoff_request(acq, 5, short_lead);
   uint64_t search_word = env.ring_wr_word();
@@ -102,7 +100,7 @@ TB_TEST(acq_handoff_epoch, seed_acq_handoff_epoch, true)
   env.check(bench.dumps_seen(5) >= 1, "no dump from channel 5");
 
   // Epoch between arm and start
-  // The 1 ms epochs run through the second search, and a lead of just over 1 ms puts at
+  // The epochs run through the second search, and a lead of just over their period puts at
   // least one of them between the arm word and S_h. The search is timed so that the writer
   // has just passed an epoch when the handoff is computed, which needs a cache miss as in
   // the first search.
