@@ -2,6 +2,7 @@
 #include <cmath>
 
 #include "tb_acq.h"
+#include "tb_fast.h"
 
 using namespace tb;
 
@@ -97,16 +98,16 @@ TB_TEST(acq_noise_only, seed_acq_noise_only, true)
 TB_TEST(acq_confirm, seed_acq_confirm, true)
 {
   Bench bench(env, gen_config(env));
-  bench.gen.add(sky_sat(env, 8, 55.0, 900.0));
+  bench.gen.add(fast_sat(env, 8, 55.0, 900.0));
   // Its code runs 2,000 ppm fast, so the code bin moves two bins per period between dwells
-  chb::gen::Satellite drift = sky_sat(env, 13, 57.0, -600.0);
-  drift.chip_hz = chb::gen::kChipHz * 1.002;
+  chb::gen::Satellite drift = fast_sat(env, 13, 57.0, -600.0);
+  drift.chip_hz *= 1.002;
   bench.gen.add(drift);
   bench.bring_up();
-  bench.run_to(16 * 4200);
+  bench.run_to(16 * (kFastPeriodWords + 30));
   AcqDriver acq(bench);
 
-  chb::AcqRequest q = acq.gps(8, acq.behind(3900), 0, 4, 900.0);
+  chb::AcqRequest q = fast_gps(acq, 8, acq.behind(kFastPeriodWords - 48), 0, 4, 900.0);
   q.conf_m = 3;
   q.conf_n = 5;
   AcqOutcome out = acq.search(q, "3 of 5 passing");
@@ -114,7 +115,7 @@ TB_TEST(acq_confirm, seed_acq_confirm, true)
   env.check(out.result.passed == 3 && out.result.dwells.size() >= 3,
             strf("3 of 5 passing: %u of %zu dwells passed", out.result.passed, out.result.dwells.size()));
 
-  q = acq.gps(13, acq.behind(3900), 0, 4, -600.0);
+  q = fast_gps(acq, 13, acq.behind(kFastPeriodWords - 48), 0, 4, -600.0);
   q.conf_m = 3;
   q.conf_n = 5;
   q.thresh = 10 * 256;
@@ -248,17 +249,17 @@ TB_TEST(acq_cache, seed_acq_cache, true)
 TB_TEST(acq_handoff, seed_acq_handoff, true)
 {
   Bench bench(env, gen_config(env));
-  bench.gen.add(sky_sat(env, 19, 54.0, -2400.0));
+  bench.gen.add(fast_sat(env, 19, 54.0, -2400.0));
   bench.bring_up();
-  bench.run_to(16 * 4200);
+  bench.run_to(16 * (kFastPeriodWords + 30));
   AcqDriver acq(bench);
-  // Epochs every millisecond run through the handoff
+  // Epochs every code period run through the handoff
   bench.hold(bench.now());
-  bench.set_epochs(epochs_1ms(env, bench.now() + 20000), true);
+  bench.set_epochs(epochs_fast(env, bench.now() + 5000), true);
   bench.release_all();
   bench.config_ca(5, 19);
 
-  chb::AcqRequest q = acq.gps(19, acq.behind(3900), 0, 8, -2400.0);
+  chb::AcqRequest q = fast_gps(acq, 19, acq.behind(kFastPeriodWords - 48), 0, 4, -2400.0);
   q.hand_en = true;
   q.hand_chan = 5;
   q.hand_int = 2;
@@ -267,16 +268,16 @@ TB_TEST(acq_handoff, seed_acq_handoff, true)
   acq.expect_found(q, out, 0, "search with handoff");
   env.check(out.result.hand_armed, strf("handoff not armed (outcome %u)", out.result.hand_outcome));
   // The first dump closes two code periods after S_h, which is 200 words ahead of the writer
-  bench.run_to(bench.now() + 16 * 4096 * 5 / 2);
+  bench.run_to(bench.now() + 16 * kFastPeriodWords * 5 / 2);
   env.check(bench.dumps_seen(5) >= 1, "no dump from the handed-off channel");
 
   // A second handoff to the same, now active, channel is refused as state
-  q.c0 = acq.behind(3900);
+  q.c0 = acq.behind(kFastPeriodWords - 48);
   out = acq.search(q, "handoff to a busy channel");
   env.check(out.result.detected && !out.result.hand_armed && out.result.hand_outcome == chb::kState,
             strf("handoff to a busy channel: detected %d armed %d outcome %u", out.result.detected,
                  out.result.hand_armed, out.result.hand_outcome));
-  bench.run_to(bench.now() + 16 * 4096 * 2);
+  bench.run_to(bench.now() + 16 * kFastPeriodWords * 2);
   bench.finish();
   env.note(strf("%llu dumps and %llu epochs checked", (unsigned long long)bench.dumps_checked(),
                 (unsigned long long)bench.epochs_checked()));
@@ -388,7 +389,9 @@ TB_TEST(acq_abort_break, seed_acq_abort_break, true)
 TB_TEST(acq_core_reset, seed_acq_core_reset, true)
 {
   Bench bench(env, gen_config(env));
+  // The search that the reset ends takes the 1 ms code, the one after it the fast code
   bench.gen.add(sky_sat(env, 15, 54.0, 1000.0));
+  bench.gen.add(fast_sat(env, 15, 54.0, 1000.0));
   bench.bring_up();
   bench.run_to(16 * 4200);
   AcqDriver acq(bench);
@@ -414,13 +417,13 @@ TB_TEST(acq_core_reset, seed_acq_core_reset, true)
 
   env.setup_rings();
   env.fe_start();
-  bench.run_to(16 * 4200);
+  bench.run_to(16 * (kFastPeriodWords + 30));
   env.check(bench.acq_records().empty(), "a record from the search the reset ended");
   // The sky goes on from where it was while the sample index starts again, so only the
   // Doppler bin of the truth still holds
-  q = acq.gps(15, acq.behind(3900), 0, 4, 1000.0);
+  q = fast_gps(acq, 15, acq.behind(kFastPeriodWords - 48), 0, 4, 1000.0);
   AcqOutcome out = acq.search(q, "search after the core reset");
-  env.check(out.result.detected && out.result.pk_dopp == acq.truth_dopp(q, 0),
+  env.check(out.result.detected && out.result.pk_dopp == acq.truth_dopp(q, 1),
             strf("search after the core reset: detected %d at Doppler bin %u", out.result.detected, out.result.pk_dopp));
   bench.finish();
 }
