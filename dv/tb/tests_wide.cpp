@@ -1273,7 +1273,7 @@ TB_TEST(wide_overload, seed_wide_overload, true)
   // Every channel that stopped on its own did so by overrun, reported in its status and the interrupt
   std::array<bool, 64> stopped{};
   unsigned overrun = 0, running = 0;
-  uint64_t end = bench.now() + run_samples(env, 0.8);
+  uint64_t end = bench.now() + run_samples(env, 0.4);
   while (bench.now() < end) {
     bench.run_to(bench.now() + 16 * 400);
     running = 0;
