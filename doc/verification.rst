@@ -3101,8 +3101,59 @@ compared with the model word by word.
      - 53
      - 2.96 and 2.35
      - 70,000 samples before the reset and after the restart
+   * - ``acq_confirm``
+     - 152
+     - 92
+     - 7.28 and 1.94
+     - fast C/A code
+   * - ``acq_handoff``
+     - 126
+     - 45
+     - 5.95 and 1.64
+     - fast C/A code, four Doppler bins, waits of 2.5 and 2 periods
+   * - ``acq_handoff_epoch``
+     - 156
+     - 76
+     - 5.54 and 1.73
+     - fast C/A code, epochs once a period
+   * - ``acq_handoff_epoch`` (minimal)
+     - 121
+     - 32
+     - 5.54 and 1.73
+     - fast C/A code, epochs once a period
+   * - ``vector_handoff_entry``
+     - 112
+     - 70
+     - 5.51 and 1.58
+     - fast C/A code, four Doppler bins
+   * - ``acq_core_reset`` (counting)
+     - 150
+     - 104
+     - 2.40 and 1.59
+     - fast C/A code after the restart
+   * - ``l5_short_cycle``
+     - 114
+     - 83
+     - 5.05 and 2.52
+     - codes placed at chip 8,000 near the starts, waits that end on dumps
+   * - ``wide_overload`` (counting)
+     - 127
+     - 101
+     - 2.07 and 1.67
+     - 0.4 ms of overload
 
-The 21 runs took 4,178 CPU seconds before and 2,613 after. In a complete
+The last eight rows were measured differently. Their old runs used the
+harnesses that ``make ci`` had built for the unchanged tree, which for the
+default build without counters is compiled from a profile, and their new runs
+a harness compiled without it, so those rows understate the saving. Both
+runs of each pair shared a loaded machine with other work. ``acq_handoff``
+appears twice because it was shortened twice. The two counting runs
+(``acq_core_reset`` and ``wide_overload``) wrote their coverage data before
+and after, and the new runs reach every point that the old ones reached among
+the points of both builds. The old harness was built from RTL whose line
+numbers differ in four files, so 291 of its 7,272 points have no counterpart.
+
+The first 21 runs took 4,178 CPU seconds before and 2,613 after. In a complete
 ``make ci`` on the tree before the change, the 140 top-level runs took 9,686
 CPU seconds, 3,440 of them in these runs. Scaled by the ratio of each pair,
 that is about 1,100 s less, an estimate that no complete run has measured
@@ -3144,8 +3195,8 @@ The checks still hold for these reasons:
   four loop records after a restart (more than three are needed).
 * In ``acq_handoff`` and ``acq_handoff_wrap``, the first dump of the
   handed-off channel closes at the ``int_len``-th code epoch after ``S_h``,
-  which lies 200 and 150 words ahead of the writer. The waits are 2.5 ms for
-  two periods and 1.5 ms for one.
+  which lies 200 and 150 words ahead of the writer. The waits are 2.5
+  periods for two and 1.5 ms for one.
 * In ``core_reset_quiesce`` and ``smp_reset_mid_traffic``, the C/A channels
   start within 3,064 samples and close their first dump within one period, so
   70,000 samples give each a dump before the reset and after the restart. The
@@ -3174,3 +3225,54 @@ edge among them fell on the boundary at period 2. Its bits now start at
 period 0, the edge at period 3 lies inside the second integration, and the
 test counts the edges inside its dumped integrations against the generator
 and fails without one. The run is 4 ms, which still closes both dumps.
+
+Fast C/A code
+~~~~~~~~~~~~~
+
+Several acquisition tests search the GPS C/A code at four times its chip
+rate (4.092 Mcps), a period of 0.25 ms. The decimation step, the Doppler
+bins (2,000 / C Hz), ``ACQ_CHIP_RATE`` and ``ACQ_AID`` are scaled with it, so
+a search keeps its 1,024 bins, four phases and four decimated samples a chip,
+and captures, dwells and dumps come four times as often. The C/N0 is 6 dB
+higher than the figure the test names, so that a period holds the SNR that
+1 ms held. At the named C/N0 the detections were marginal: repeated searches
+at 54 dB-Hz gave a peak 15 to 21 times the mean cell against a threshold of
+13, and two of six were missed.
+
+* ``acq_confirm`` keeps its 3 of 5 cases. The satellite that passes is
+  confirmed by three passing dwells, and the one 2,000 ppm fast moves two
+  bins a period, so its three dwells fail.
+* ``acq_handoff``, ``acq_handoff_epoch`` and ``vector_handoff_entry`` keep
+  their handoffs, refusals and latch checks. The epochs of the first two come
+  once a period, so the long lead of ``acq_handoff_epoch`` (one epoch period
+  and 300 words) still puts an epoch between the arm word and ``S_h``. The
+  loops of ``vector_handoff_entry`` are set for an update period of 0.25 ms
+  and a code aid of 4.092 Mcps. ``acq_handoff`` and ``vector_handoff_entry``
+  search four Doppler bins in place of eight, with the satellite on bin 2.
+* In ``acq_core_reset`` only the search after the restart takes the fast
+  code, and the sky holds the satellite at both rates. The search that the reset ends keeps the 1 ms code and its 4,200
+  words of ring, because with the fast code there the run missed the
+  realignment of an FFT frame after an odd gap (``chb_det_power``), which the
+  1 ms search reaches before the reset.
+
+``wide_overload`` had the same 8 channels stopped by overrun and 56 still
+running after 0.4 ms of overload as after 0.8 ms. The 1.05 ms that fill the
+wide ring, so that the channels can start at its depth, are unchanged.
+
+In ``l5_short_cycle`` both L5 codes are placed at chip 8,000 on sample 13,000,
+so every Gold-code case starts within 0.2 ms of the others. Channel 6 stops
+at the code epoch after its first dump, the searches run once the restarted
+and the idle channel have closed their dumps at X, and the run ends when
+every case has two dumps. The case that starts on chip 0 sets the length.
+
+These tests were left as they are:
+
+* ``acq_exponents_apart`` keeps the 1 ms code. With the fast code its tone
+  row took the same exponent as the others, whether the tone kept its power
+  or had four times it, and most of its 4.26 ms is the four periods of its
+  capture.
+* ``l5_acq`` and ``wide_acq`` search at the C/N0, threshold and coherent
+  length whose detection rates were measured. The four periods of 1 ms that
+  they capture, and the dump after the handoff, are most of their runs.
+* ``l5_track`` was shortened before, and its channels that integrate over
+  two periods need the 4 ms that give them two dumps.
