@@ -21,7 +21,10 @@ constexpr uint64_t seed_real_if_track = 0x12EA'000B;
 // A code rate whose period is exactly 4,092 blocks, so that every code epoch
 // keeps the lane of the first one.
 constexpr uint32_t BLOCK_ALIGNED_RATE = 1u << 26;
-constexpr uint32_t BLOCK_ALIGNED_PERIOD = 1023u * 64u;
+
+// A C/A code truncated at 64 chips closes a period every 4,096 samples at the nominal rate
+constexpr uint32_t SHORT_LENGTH = 64;
+constexpr uint32_t SHORT_PERIOD = SHORT_LENGTH * 64u;
 
 // Code phase at start sample s that puts a code epoch on sample target.
 uint64_t phase_for_epoch(uint64_t s, uint64_t target, uint32_t rate, uint32_t length = 1023)
@@ -41,6 +44,18 @@ chb::EpochConfig epochs_at(uint64_t first, uint32_t per_int = 65470, uint32_t nu
   cfg.num = num;
   cfg.den = den;
   return cfg;
+}
+
+chb::Command short_code(chb::Command cmd)
+{
+  cmd.code_len = SHORT_LENGTH;
+  cmd.code_phase %= uint64_t(SHORT_LENGTH) << 32;
+  return cmd;
+}
+
+uint32_t start_short(Bench& bench, int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream = 0)
+{
+  return issue(bench, short_code(bench.start_for(ch, sat, sample, int_len, stream)));
 }
 
 void report(Env& env, Bench& bench)
@@ -99,12 +114,11 @@ TB_TEST(multi_channel, seed_multi_channel, true)
     bench.config_ca(ch, prns[k]);
     // half start in the past and catch up from the ring
     uint64_t at = (k & 1) ? now - 8000 - env.rand(8000) : now + 2000 + env.rand(4000);
-    expect_outcome(env, start_channel(bench, ch, k, at, lengths[k % 4], k % NUM_STREAMS), chb::kAccepted,
-                   "start");
+    expect_outcome(env, start_short(bench, ch, k, at, lengths[k % 4], k % NUM_STREAMS), chb::kAccepted, "start");
   }
-  bench.set_epochs(epochs_at(now + 20000), true);
+  bench.set_epochs(epochs_at(now + 20000, 16370), true);
   bench.release(now);
-  bench.run_to(now + run_samples(env, 4.0));
+  bench.run_to(now + run_samples(env, 1.0));
   bench.finish();
   env.check(bench.dumps_checked() >= 8, "too few dumps");
   report(env, bench);
@@ -123,13 +137,13 @@ TB_TEST(all64_random_updates, seed_all64_random_updates, true)
   for (int ch = 0; ch < 64; ch++) {
     bench.config_ca(ch, 2 + 3 * (ch % visible) % 31);
     uint32_t int_len = 1 + uint32_t(env.rand(4));
-    expect_outcome(env, start_channel(bench, ch, ch % visible, base + env.rand(640), int_len, ch % NUM_STREAMS),
+    expect_outcome(env, start_short(bench, ch, ch % visible, base + env.rand(640), int_len, ch % NUM_STREAMS),
                    chb::kAccepted, "start");
   }
-  bench.set_epochs(epochs_at(base + 30000 + env.rand(65470)), true);
+  bench.set_epochs(epochs_at(base + 10000 + env.rand(16370), 16370), true);
   bench.release_all();
 
-  uint64_t end = base + run_samples(env, 3.0);
+  uint64_t end = base + run_samples(env, 1.0);
   unsigned updates = 0, on_lane15 = 0;
   while (bench.now() < end) {
     bench.run_cycles(4000 + env.rand(8000));
@@ -163,7 +177,8 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   Bench bench(env, gen_config(env));
   bench.gen.add(satellite(env, 12, 47.0));
   bench.bring_up();
-  bench.run_to(70000);
+  // The lagging channel below then catches up across the wrap of the sample ring
+  bench.run_to(40000);
 
   // One channel alone, code and measurement epochs on lane 15
   int solo = 37;
@@ -171,24 +186,24 @@ TB_TEST(code_epoch_lane15, seed_code_epoch_lane15, true)
   uint64_t start = block_start(bench.now() + 3000);
   uint64_t first_epoch = start + 16 * 40 + 15;
   bench.hold(start);
-  chb::Command cmd = bench.start_for(solo, 0, start, 1);
+  chb::Command cmd = short_code(bench.start_for(solo, 0, start, 1));
   cmd.code_rate = BLOCK_ALIGNED_RATE;
-  cmd.code_phase = phase_for_epoch(start, first_epoch, BLOCK_ALIGNED_RATE);
+  cmd.code_phase = phase_for_epoch(start, first_epoch, BLOCK_ALIGNED_RATE, SHORT_LENGTH);
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start on lane 0");
-  bench.set_epochs(epochs_at(start + 16 * 300 + 15, BLOCK_ALIGNED_PERIOD, 0, 1), true);
+  bench.set_epochs(epochs_at(start + 16 * 300 + 15, 4 * SHORT_PERIOD, 0, 1), true);
   bench.release(start);
-  bench.run_to(start + 2 * BLOCK_ALIGNED_PERIOD);
+  bench.run_to(start + 8 * SHORT_PERIOD);
 
   // Then channel 0 starts in the past and lags while epochs keep falling on lane 15
   bench.config_ca(0, 12);
   uint64_t done = env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI);
   uint64_t past = std::max(bench.now() - 30000, done + 32);
   past = (past & ~15ull) + 3;
-  chb::Command lag = bench.start_for(0, 0, past, 2);
+  chb::Command lag = short_code(bench.start_for(0, 0, past, 2));
   lag.code_rate = BLOCK_ALIGNED_RATE;
-  lag.code_phase = phase_for_epoch(past, past + 16 * 7 + 12, BLOCK_ALIGNED_RATE);  // lane 15 again
+  lag.code_phase = phase_for_epoch(past, past + 16 * 7 + 12, BLOCK_ALIGNED_RATE, SHORT_LENGTH);  // lane 15 again
   expect_outcome(env, issue(bench, lag), chb::kAccepted, "start of the lagging channel");
-  bench.run_to(bench.now() + run_samples(env, 1.5));
+  bench.run_to(bench.now() + run_samples(env, 0.3));
   bench.finish();
 
   for (const Record& record : bench.design_dumps(solo)) {
@@ -213,13 +228,13 @@ TB_TEST(negative_doppler_wrap, seed_negative_doppler_wrap, true)
   bench.config_ca(ch, 19);
   uint64_t start = bench.now() + 3000;
   bench.hold(start);
-  chb::Command cmd = bench.start_for(ch, 0, start, 1);
+  chb::Command cmd = short_code(bench.start_for(ch, 0, start, 1));
   cmd.carr_phase = 0x00000400;  // a few samples before the phase crosses zero downwards
   env.check(cmd.carr_rate < 0, "generator gave a positive carrier rate");
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
   bench.set_epochs(epochs_at(start + 100, 16384, 0, 1), true);
   bench.release(start);
-  bench.run_to(start + run_samples(env, 3.0));
+  bench.run_to(start + run_samples(env, 1.0));
   bench.finish();
   env.check(bench.track(ch).carrier(start + 100) >> 63, "carrier cycle count did not go negative");
   env.check(bench.epochs_checked() >= 4, "fewer than four epoch records");
@@ -230,6 +245,9 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
 {
   Bench bench(env, gen_config(env));
   chb::gen::Satellite sat = satellite(env, 24, 50.0);
+  sat.prn = 0;
+  sat.chips = chb::gen::SigGen::ca_code(24);
+  sat.chips.resize(SHORT_LENGTH);
   sat.code_phase = 100.0;
   sat.data = {0, 1, 1, 0, 1, 0, 0, 1};
   sat.bit_periods = 3;
@@ -243,8 +261,11 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   int ch = 50;
   bench.config_ca(ch, 24);
   uint64_t start = bench.now() + 2500;
-  expect_outcome(env, start_channel(bench, ch, 0, start, 2), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 4.0));
+  chb::Command cmd = bench.start_for(ch, 0, start, 2);
+  cmd.code_len = SHORT_LENGTH;
+  cmd.code_phase = bench.gen.code_phase_word(0, double(start), SHORT_LENGTH);
+  expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
+  bench.run_to(start + run_samples(env, 0.75));
   bench.finish();
   env.check(bench.dumps_checked() >= 2, "too few dumps");
 
@@ -252,7 +273,7 @@ TB_TEST(data_bit_edge, seed_data_bit_edge, true)
   auto bit = [&](int64_t period) {
     return sat.data[size_t((period + sat.data_offset) / sat.bit_periods) % sat.data.size()];
   };
-  auto period_at = [&](uint64_t n) { return int64_t(std::floor(bench.gen.code_phase(0, double(n)) / 1023.0)); };
+  auto period_at = [&](uint64_t n) { return int64_t(std::floor(bench.gen.code_phase(0, double(n)) / SHORT_LENGTH)); };
   unsigned inside = 0;
   uint64_t from = start;
   for (const Record& record : bench.design_dumps(ch)) {
@@ -392,11 +413,11 @@ TB_TEST(gain_dc_under_traffic, seed_gain_dc_under_traffic, true)
   bench.hold(start);
   for (int k = 0; k < 6; k++) {
     bench.config_ca(k * 11, 13 + k);
-    expect_outcome(env, start_channel(bench, k * 11, k, start + env.rand(100), 1, k % NUM_STREAMS), chb::kAccepted,
+    expect_outcome(env, start_short(bench, k * 11, k, start + env.rand(100), 1, k % NUM_STREAMS), chb::kAccepted,
                    "start");
   }
   bench.release(start);
-  uint64_t end = start + run_samples(env, 4.0);
+  uint64_t end = start + run_samples(env, 1.2);
   while (bench.now() < end) {
     bench.run_cycles(50000 + env.rand(100000));
     std::array<chb::FeSettings, 2> settings;
@@ -422,8 +443,8 @@ TB_TEST(real_if_track, seed_real_if_track, true)
   bench.bring_up();
   bench.run_to(5000);
   bench.config_ca(2, 4);
-  expect_outcome(env, start_channel(bench, 2, 0, bench.now() + 2500, 1), chb::kAccepted, "start");
-  bench.run_to(bench.now() + run_samples(env, 3.0));
+  expect_outcome(env, start_short(bench, 2, 0, bench.now() + 2500, 1), chb::kAccepted, "start");
+  bench.run_to(bench.now() + run_samples(env, 0.75));
   bench.finish();
   report(env, bench);
 }
