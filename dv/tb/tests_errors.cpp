@@ -226,20 +226,24 @@ TB_TEST(ring_fill, seed_ring_fill, true)
   bench.run_to(5000);
   uint64_t start = bench.now() + 8000;
   bench.hold(start);
+  // A C/A code truncated at 64 chips closes a period every 4,096 samples
+  const uint32_t length = 64;
   for (int ch = 0; ch < 32; ch++) {
     bench.config_ca(ch, 1 + ch % 8);
-    expect_outcome(env, issue(bench, bench.start_for(ch, ch % 8, start + env.rand(200), 1, ch % NUM_STREAMS)),
-                   chb::kAccepted, "start");
+    chb::Command cmd = bench.start_for(ch, ch % 8, start + env.rand(200), 1, ch % NUM_STREAMS);
+    cmd.code_len = length;
+    cmd.code_phase %= uint64_t(length) << 32;
+    expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
   }
   bench.release(start);
-  bench.run_to(start + 70000);
+  bench.run_to(start + 5000);
 
   // Two code periods unread give every channel two dumps, 64 records against 51 slots
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_RING_DROP);
   bench.pause_reading(true);
-  bench.run_to(bench.now() + 131000);
+  bench.run_to(bench.now() + 8200);
   bench.pause_reading(false);
-  bench.run_to(bench.now() + 70000);
+  bench.run_to(bench.now() + 5000);
   bench.finish();
 
   uint32_t drops = env.rd(CHB_RING_TRK + CHB_RING_DROPS);
