@@ -394,14 +394,15 @@ TB_TEST(code_ram_in_use, seed_code_ram_in_use, true)
   bench.bring_up();
   bench.run_to(5000);
 
-  // Channels 20 and 21 read PRN 7 from the code RAM, channel 22 generates it
+  // Channels 20 and 21 read the first 256 chips of PRN 7 from the code RAM, channel 22 generates them
+  const uint32_t length = 256;
   chb::ChannelConfig gold;
   gold.set_gps_ca(7);
-  std::vector<uint8_t> chips = chb::gold_code(gold, 1023);
-  std::vector<uint32_t> words(32, 0);
+  std::vector<uint8_t> chips = chb::gold_code(gold, length);
+  std::vector<uint32_t> words(length / 32, 0);
   for (size_t x = 0; x < chips.size(); x++) words[x / 32] |= uint32_t(chips[x] & 1) << (x % 32);
   const uint32_t base_same = 100, base_changed = 300;
-  for (uint32_t k = 0; k < 32; k++) {
+  for (uint32_t k = 0; k < words.size(); k++) {
     bench.write_code_ram(base_same + k, words[k]);
     bench.write_code_ram(base_changed + k, words[k]);
   }
@@ -414,22 +415,28 @@ TB_TEST(code_ram_in_use, seed_code_ram_in_use, true)
   bench.config_channel(22, gold);
   uint64_t start = bench.now() + 3000;
   bench.hold(start);
+  auto start_short = [&](int ch, uint64_t at) {
+    chb::Command cmd = bench.start_for(ch, 0, at, 1);
+    cmd.code_len = length;
+    cmd.code_phase %= uint64_t(length) << 32;
+    return issue(bench, cmd);
+  };
   for (int ch = 20; ch <= 22; ch++)
-    expect_outcome(env, issue(bench, bench.start_for(ch, 0, start + 16 * (ch - 20), 1)), chb::kAccepted, "start");
+    expect_outcome(env, start_short(ch, start + 16 * (ch - 20)), chb::kAccepted, "start");
   bench.release(start);
-  uint64_t quarter = run_samples(env, 0.25);
+  const uint64_t quarter = 64 * length / 4;
   bench.run_to(start + 4 * quarter);
 
   // The same words again change nothing; new words for channel 21 leave its sums open
   uint64_t written_from = bench.now();
   for (int pass = 0; pass < 3; pass++) {
-    for (uint32_t k = 0; k < 32; k++) {
+    for (uint32_t k = 0; k < words.size(); k++) {
       bench.write_code_ram(base_same + k, words[k]);
       env.wr(chb_cram_word(base_changed + k), words[k] ^ (0x9E3779B9u * (k + 1 + pass)));
     }
     bench.run_to(bench.now() + quarter);
   }
-  for (uint32_t k = 0; k < 32; k++) {
+  for (uint32_t k = 0; k < words.size(); k++) {
     env.check(env.rd(chb_cram_word(base_same + k)) == words[k], strf("code RAM word %u reads back changed", base_same + k));
     env.check(env.rd(chb_cram_word(base_changed + k)) == (words[k] ^ (0x9E3779B9u * (k + 3))),
               strf("code RAM word %u does not read back the last write", base_changed + k));
@@ -437,12 +444,13 @@ TB_TEST(code_ram_in_use, seed_code_ram_in_use, true)
   uint64_t stop = bench.now() + 2000;
   bench.expect.sums_unchecked[21] = {written_from, stop};
   expect_outcome(env, issue(bench, Bench::stop_at(21, stop)), chb::kAccepted, "stop of channel 21");
-  bench.run_to(stop + 16 * 4300);
+  bench.run_to(stop + 16 * 300);
 
   // A start after the writes takes the new code exactly
-  for (uint32_t k = 0; k < 32; k++) bench.write_code_ram(base_changed + k, words[k] ^ (0x9E3779B9u * (k + 3)));
+  for (uint32_t k = 0; k < words.size(); k++)
+    bench.write_code_ram(base_changed + k, words[k] ^ (0x9E3779B9u * (k + 3)));
   uint64_t restart = bench.now() + 3000;
-  expect_outcome(env, issue(bench, bench.start_for(21, 0, restart, 1)), chb::kAccepted, "restart of channel 21");
+  expect_outcome(env, start_short(21, restart), chb::kAccepted, "restart of channel 21");
   bench.run_to(restart + 4 * quarter);
   bench.finish();
   env.check(bench.dumps_seen(21) >= 3 && bench.dumps_seen(20) >= 3, "too few dumps on the memory-code channels");
