@@ -8,14 +8,19 @@ constexpr uint64_t seed_smp_reset_mid_traffic = 0x5E57'0201;
 constexpr uint64_t seed_core_reset_quiesce = 0xC0E5'0202;
 constexpr uint64_t seed_power_on_reset_order = 0x90E0'0203;
 
+// A C/A code truncated at 64 chips closes a period every 4,096 samples
+constexpr uint32_t SHORT_LENGTH = 64;
+
 void start_some(Bench& bench, int count, uint64_t at)
 {
   bench.hold(at);
   for (int k = 0; k < count; k++) {
     int ch = 3 + 9 * k;
     bench.config_ca(ch, 10 + k);
-    expect_outcome(bench.env, issue(bench, bench.start_for(ch, size_t(k), at + bench.env.rand(64), 1, k % NUM_STREAMS)),
-                   chb::kAccepted, "start");
+    chb::Command cmd = bench.start_for(ch, size_t(k), at + bench.env.rand(64), 1, k % NUM_STREAMS);
+    cmd.code_len = SHORT_LENGTH;
+    cmd.code_phase %= uint64_t(SHORT_LENGTH) << 32;
+    expect_outcome(bench.env, issue(bench, cmd), chb::kAccepted, "start");
   }
   bench.release(at);
 }
@@ -67,7 +72,8 @@ TB_TEST(smp_reset_mid_traffic, seed_smp_reset_mid_traffic, true)
   bench.bring_up();
   bench.run_to(4000);
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 70000);
+  // The sample ring fills and the first histogram window closes before the reset
+  bench.run_to(70000);
 
   // Reset asserted between two sample-clock edges, away from both
   env.wr(CHB_IRQ_STATUS, 0xFFFFFFFFu);
@@ -114,7 +120,7 @@ TB_TEST(smp_reset_mid_traffic, seed_smp_reset_mid_traffic, true)
   env.check(index < bench.now() + 64 && index + 64 > bench.now(),
             strf("TIME_NOW %llu after the restart, pins at %llu", (unsigned long long)index, (unsigned long long)bench.now()));
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 70000);
+  bench.run_to(bench.now() + 12000);
   bench.finish();
   env.note(strf("%llu dumps checked across the break", (unsigned long long)bench.dumps_checked()));
 }
@@ -129,12 +135,13 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   bench.bring_up();
   bench.run_to(4000);
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 70000);
+  // The sample ring fills and the first histogram window closes before the quiesce
+  bench.run_to(70000);
 
   env.wr(CHB_CTRL, CHB_CTRL_QUIESCE);
   env.sim().wait_until([&] { return (env.rd(CHB_STATUS) & CHB_STATUS_IDLE) != 0; }, 50000, "STATUS.idle");
   env.check(env.mem().outstanding() == 0, "memory port busy while STATUS.idle");
-  bench.run_cycles(400000);
+  bench.run_cycles(60000);
   env.check(env.mem().outstanding() == 0, "memory port used while quiesced");
   uint32_t drops = env.rd(CHB_RING_TRK + CHB_RING_DROPS);
   env.check(drops > 0, "no tracking record dropped while quiesced");
@@ -164,7 +171,7 @@ TB_TEST(core_reset_quiesce, seed_core_reset_quiesce, true)
   env.setup_rings();
   env.fe_start();
   start_some(bench, 4, bench.now() + 3000);
-  bench.run_to(bench.now() + 70000);
+  bench.run_to(bench.now() + 12000);
   bench.finish();
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
