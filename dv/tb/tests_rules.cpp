@@ -212,12 +212,12 @@ TB_TEST(stop_discards_updates, seed_stop_discards_updates, true)
     unsigned discarded;
   };
   const Round rounds[] = {
-      {+8000, +16000, 2},  // both after the stop
-      {-6000, +9000, 1},   // one before, one after
-      {0, +5000, 2},       // one at the stop sample
-      {-9000, -3000, 0},   // both applied before the stop
+      {+2000, +4000, 2},  // both after the stop
+      {-2000, +2500, 1},  // one before, one after
+      {0, +1500, 2},      // one at the stop sample
+      {-3000, -1000, 0},  // both applied before the stop
       {+100, +200, 2},
-      {+16, +3000, 2},     // the count saturates here
+      {+16, +3000, 2},    // the count saturates here
   };
   unsigned total = 0;
   for (const Round& round : rounds) {
@@ -228,8 +228,8 @@ TB_TEST(stop_discards_updates, seed_stop_discards_updates, true)
     bench.release(start);
     bench.run_to(start + 600);
 
-    uint64_t stop = block_align(bench.now() + 14000) + env.rand(16);
-    bench.hold(stop - 10000);
+    uint64_t stop = block_align(bench.now() + 4500) + env.rand(16);
+    bench.hold(stop - 3500);
     expect_outcome(env, issue(bench, rate_update(bench, ch, stop + round.first, SHORT_RATE - 64)), chb::kAccepted,
                    "first update");
     expect_outcome(env, issue(bench, rate_update(bench, ch, stop + round.second, SHORT_RATE - 32)), chb::kAccepted,
@@ -246,7 +246,7 @@ TB_TEST(stop_discards_updates, seed_stop_discards_updates, true)
     // Nothing may follow a pending stop
     expect_outcome(env, issue(bench, rate_update(bench, ch, stop + 100, SHORT_RATE)),
                    round.discarded == 0 ? chb::kQueueFull : chb::kOrder, "update after a pending stop");
-    bench.release(stop - 10000);
+    bench.release(stop - 3500);
     bench.run_to(stop + 200);
     wait_idle(bench, ch);
     bench.run_cycles(4000);
@@ -254,6 +254,9 @@ TB_TEST(stop_discards_updates, seed_stop_discards_updates, true)
   }
   env.wr(chb_ch_reg(ch, CHB_CH_STATUS), CHB_CH_STATUS_DISCARD_MASK << CHB_CH_STATUS_DISCARD_SHIFT);
   env.check(discarded_count(env, ch) == 0, "CH_STATUS.discarded not cleared by writing ones");
+
+  // Past sample 65,536 the sample ring is full and the first histogram window has closed
+  bench.run_to(std::max<uint64_t>(bench.now(), 70000));
   bench.finish();
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
 }
