@@ -3010,11 +3010,6 @@ compared with the model word by word.
      - 235
      - 7.45 and 5.95
      - first dump awaited for 2.5 ms
-   * - ``code_epoch_lane15``
-     - 294
-     - 202
-     - 6.21 and 4.71
-     - 1.5 ms after the lagging start
    * - ``l5_track``
      - 284
      - 250
@@ -3025,16 +3020,6 @@ compared with the model word by word.
      - 262
      - 6.88 and 6.18
      - first run 1 ms, restarts 1.25 ms
-   * - ``ring_fill``
-     - 229
-     - 176
-     - 5.49 and 4.44
-     - reader paused for 131,000 samples
-   * - ``data_bit_edge``
-     - 212
-     - 177
-     - 5.21 and 4.21
-     - 4 ms, data edge inside an integration
    * - ``loop_irq_causes``
      - 200
      - 130
@@ -3056,21 +3041,11 @@ compared with the model word by word.
      - 146
      - 4.82 and 3.32
      - first dump awaited for 1.5 ms
-   * - ``core_reset_quiesce``
-     - 171
-     - 121
-     - 3.76 and 3.30
-     - 70,000 samples before the quiesce and after the restart
    * - ``loop_drop_last``
      - 168
      - 155
      - 4.41 and 3.49
      - 12,000 to 16,096 samples before each break
-   * - ``smp_reset_mid_traffic``
-     - 136
-     - 113
-     - 2.96 and 2.35
-     - 70,000 samples before the reset and after the restart
    * - ``two_updates_one_block`` (minimal)
      - 135
      - 32
@@ -3086,31 +3061,10 @@ compared with the model word by word.
      - 24
      - 3.99 and 0.91
      - 64-chip Gold code, stops 600 and 800 blocks after the starts
-   * - ``core_reset_quiesce`` (minimal)
-     - 86
-     - 76
-     - 3.76 and 3.30
-     - 70,000 samples before the quiesce and after the restart
-   * - ``stop_discards_updates``
-     - 72
-     - 64
-     - 2.37 and 1.82
-     - each stop 14,000 samples ahead
-   * - ``smp_reset_mid_traffic`` (minimal)
-     - 66
-     - 53
-     - 2.96 and 2.35
-     - 70,000 samples before the reset and after the restart
 
-The 21 runs took 4,178 CPU seconds before and 2,613 after. In a complete
-``make ci`` on the tree before the change, the 140 top-level runs took 9,686
-CPU seconds, 3,440 of them in these runs. Scaled by the ratio of each pair,
-that is about 1,100 s less, an estimate that no complete run has measured
-yet. Six of the runs keep their coverage counters in CI
-(``loop_delay_fixed``, ``loop_drop_last``, ``loop_irq_causes``,
-``stop_discards_updates`` and the minimal build's ``core_reset_quiesce`` and
-``smp_reset_mid_traffic``), and what they reach after the change was not
-measured.
+The 13 runs took 2,912 CPU seconds before and 1,631 after. Three of them keep
+their coverage counters in CI (``loop_delay_fixed``, ``loop_drop_last`` and
+``loop_irq_causes``), and what they reach after the change was not measured.
 
 The checks still hold for these reasons:
 
@@ -3146,21 +3100,8 @@ The checks still hold for these reasons:
   handed-off channel closes at the ``int_len``-th code epoch after ``S_h``,
   which lies 200 and 150 words ahead of the writer. The waits are 2.5 ms for
   two periods and 1.5 ms for one.
-* In ``core_reset_quiesce`` and ``smp_reset_mid_traffic``, the C/A channels
-  start within 3,064 samples and close their first dump within one period, so
-  70,000 samples give each a dump before the reset and after the restart. The
-  quiesce of 400,000 cycles, which gives every channel a dropped record, is
-  unchanged.
-* In ``code_epoch_lane15``, the lagging channel closes its first dump and two
-  measurement epochs fall on lane 15 within 1.5 ms of its start, four in all
-  (three are needed).
 * ``l5_track`` accepted 90 updates, 44 on lane 15 (8 and 2 are needed), and
   the channels that integrate over two periods still close two dumps.
-* In ``stop_discards_updates``, with the stop 14,000 samples ahead, its earliest
-  update (9,000 samples before the stop) and the model's hold (10,000) are
-  still ahead of the writer in every round.
-* In ``ring_fill``, two code periods unread give the 32 channels 64 records
-  against the 51 slots of the ring, and 13 were dropped.
 * ``two_updates_one_block`` and ``start_stop_every_lane`` truncate the C/A
   code of their channels at 64 chips, as the command rules tests do. At the
   block-aligned rate or the satellite's, a period is 4,096 samples, so each
@@ -3173,4 +3114,137 @@ dumped integrations covered periods 0 and 1 and then 2 and 3, and the only
 edge among them fell on the boundary at period 2. Its bits now start at
 period 0, the edge at period 3 lies inside the second integration, and the
 test counts the edges inside its dumped integrations against the generator
-and fails without one. The run is 4 ms, which still closes both dumps.
+and fails without one.
+
+The tests below were measured another way. The old version of each was linked
+into the harness of the new one, built without the profile, with counters for
+the runs marked counting, which keep them in CI. The runs went one after the
+other on the loaded machine, so two runs of the same simulated length can
+differ by a third in CPU time, and the simulated time is the better measure.
+Every run passed, and each counting run reached every line, branch and cover
+point that its old version reached. Except for ``code_ram_in_use``, which has
+a 256-chip memory code, and ``stop_discards_updates``, which already had a
+64-chip code, every channel of these tests starts on the C/A code truncated
+at 64 chips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU seconds before
+     - CPU seconds after
+     - Simulated ms before and after
+     - Change
+   * - ``core_reset_quiesce`` (minimal, counting)
+     - 203
+     - 72
+     - 3.30 and 1.50
+     - quiesce of 60,000 cycles, 12,000 samples after the restart
+   * - ``code_epoch_lane15``
+     - 141
+     - 66
+     - 4.71 and 1.56
+     - epochs 16,384 samples apart, 0.3 ms after the
+       lagging start
+   * - ``smp_reset_mid_traffic`` (minimal, counting)
+     - 141
+     - 72
+     - 2.35 and 1.40
+     - 12,000 samples after the restart
+   * - ``ring_fill``
+     - 138
+     - 18
+     - 4.44 and 0.57
+     - reader paused for 8,200 samples
+   * - ``multi_channel``
+     - 137
+     - 47
+     - 4.40 and 1.40
+     - 1 ms, epochs 16,370 samples apart
+   * - ``gain_dc_under_traffic``
+     - 131
+     - 55
+     - 4.27 and 1.71
+     - 1.2 ms of applies
+   * - ``data_bit_edge``
+     - 129
+     - 32
+     - 4.21 and 0.96
+     - the satellite on the same 64 chips, 0.75 ms
+   * - ``code_ram_in_use``
+     - 122
+     - 37
+     - 4.10 and 1.06
+     - 256-chip memory code, restart 4,800 samples
+       after the stop
+   * - ``all64_random_updates``
+     - 118
+     - 62
+     - 3.33 and 1.33
+     - 1 ms of updates, epochs 16,370 samples apart
+   * - ``core_reset_quiesce``
+     - 118
+     - 53
+     - 3.30 and 1.50
+     - quiesce of 60,000 cycles, 12,000 samples after the restart
+   * - ``negative_doppler_wrap``
+     - 115
+     - 59
+     - 3.30 and 1.30
+     - 1 ms
+   * - ``stop_discards_updates`` (counting)
+     - 103
+     - 76
+     - 1.82 and 1.17
+     - each stop 4,500 samples ahead, run to sample 70,000
+   * - ``real_if_track``
+     - 94
+     - 30
+     - 3.17 and 0.92
+     - 0.75 ms
+   * - ``smp_reset_mid_traffic``
+     - 83
+     - 46
+     - 2.35 and 1.40
+     - 12,000 samples after the restart
+
+The 14 runs took 1,773 CPU seconds before and 724 after.
+
+The checks still hold for these reasons:
+
+* At the nominal rate a 64-chip period is 4,096 samples, so the shorter runs
+  close more dumps than the old ones (69 against 14 in ``multi_channel``,
+  where 8 are needed). In ``multi_channel`` and ``all64_random_updates`` the
+  measurement epochs come every 16,370 samples with the fraction 2/5, and
+  four epoch records were checked in each.
+* ``all64_random_updates`` accepted 121 updates, 47 of them on lane 15 (more
+  than 20 and 3 are needed).
+* ``negative_doppler_wrap`` checked five epoch records (four are needed).
+* ``gain_dc_under_traffic`` applies new front-end settings at least four
+  times in 1.2 ms, and its six channels dump every 4,096 samples between them.
+* In ``code_epoch_lane15``, a 64-chip period at the block-aligned rate is 256
+  blocks and the measurement epochs are 1,024 blocks apart, so both stay on
+  lane 15. The lagging channel starts about 11,500 samples behind the pins and
+  catches up across the wrap of the sample ring. Every dump of the lone
+  channel was on lane 15, and four epoch records were checked (three are
+  needed).
+* ``data_bit_edge`` gives the satellite the channel's 64 chips, so bits of
+  three periods and integrations of two keep their arrangement, and one data
+  edge fell inside a dumped integration, as in the old run.
+* In ``ring_fill``, two periods unread give the 32 channels 64 records against
+  the 51 slots of the ring, and 17 were dropped.
+* ``code_ram_in_use`` reads eight code RAM words per period, and each pass
+  still writes every word while the channels read them. Its memory-code
+  channels close three dumps or more, and 11 dumps were checked, as before.
+* ``core_reset_quiesce`` and ``smp_reset_mid_traffic`` still run to sample
+  70,000 before the quiesce or the reset, so the sample ring is full and the
+  first histogram window has closed, as in the old runs. The quiesce of
+  60,000 cycles (9,800 samples) spans two periods of every channel, whose
+  records are dropped, and 12,000 samples give each channel two dumps after
+  the restart.
+* ``stop_discards_updates`` keeps its six rounds and their counts with the
+  updates 1,000 to 4,000 samples from the stop. Its earliest update (3,000
+  samples before the stop) and the model's hold (3,500) are still ahead of
+  the writer in every round. The run to sample 70,000 at the end reaches the
+  full sample ring and the histogram window, which the counting run of the
+  old test reached.
