@@ -3016,7 +3016,10 @@ Each test ran before and after its change as ``tb_top --test <name>`` (with
 once without the profile. The two runs of a test went side by side on the
 shared machine, so the old one had the machine to itself after the new one
 ended and its figure is somewhat low. Every run passed, with every record
-compared with the model word by word.
+compared with the model word by word. A run marked counting kept its
+coverage counters when it was measured. Of those, only ``wide_overload`` and
+the minimal build's ``core_reset_quiesce`` and ``smp_reset_mid_traffic``
+still count (``COUNTING_TOPS`` in the Makefile, see `CI time`_).
 
 .. list-table::
    :header-rows: 1
