@@ -228,7 +228,8 @@ TB_TEST(loop_data_bit_edge, seed_loop_data_bit_edge, true)
 TB_TEST(loop_negative_doppler, seed_loop_negative_doppler, true)
 {
   Bench bench(env, gen_config(env));
-  chb::gen::Satellite sat = memory_sat(env, 256, 50.0);
+  const uint32_t length = 64;
+  chb::gen::Satellite sat = memory_sat(env, length, 50.0);
   sat.doppler_hz = -4321.5;
   sat.doppler_rate = -2.0;
   bench.gen.add(sat);
@@ -236,14 +237,14 @@ TB_TEST(loop_negative_doppler, seed_loop_negative_doppler, true)
   int ch = 40;
   config_loop_mem(bench, ch, sat.chips, 0x200);
   LoopSetup ls;
-  ls.code_period_s = 256.0 / 1.023e6;
+  ls.code_period_s = length / 1.023e6;
   ls.pll_hz = 40.0;
   setup_loop(bench, ch, ls);
   uint64_t start = bench.now() + 3000;
-  chb::Command cmd = start_code(bench, ch, 0, start, 1, 256);
+  chb::Command cmd = start_code(bench, ch, 0, start, 1, length);
   cmd.carr_phase = 0x00000400;  // a few samples before the phase crosses zero downwards
   expect_outcome(env, issue(bench, cmd), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 3.0));
+  bench.run_to(start + run_samples(env, 0.75));
   bench.finish();
   check_loops(env, bench, ch, 8);
   env.check(bench.track(ch).carrier(start + 100) >> 63, "carrier cycle count did not go negative");
@@ -256,7 +257,7 @@ TB_TEST(loop_negative_doppler, seed_loop_negative_doppler, true)
 TB_TEST(loop_bit_sync, seed_loop_bit_sync, true)
 {
   Bench bench(env, gen_config(env));
-  const uint32_t length = 128, period = 5;
+  const uint32_t length = 64, period = 5;
   chb::gen::Satellite sat = memory_sat(env, length, 50.0);
   sat.data = {0, 1};
   sat.bit_periods = period;
@@ -273,7 +274,7 @@ TB_TEST(loop_bit_sync, seed_loop_bit_sync, true)
   setup_loop(bench, ch, ls);
   uint64_t start = bench.now() + 3000;
   expect_outcome(env, issue(bench, start_code(bench, ch, 0, start, 1, length)), chb::kAccepted, "start");
-  bench.run_to(start + run_samples(env, 5.0));
+  bench.run_to(start + run_samples(env, 2.5));
   bench.finish();
   check_loops(env, bench, ch, 30);
 
@@ -432,7 +433,7 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
 {
   chb::gen::GenConfig cfg = gen_config(env);
   Bench bench(env, cfg);
-  const uint32_t length = 64;
+  const uint32_t length = 64, dump = 4 * length;
   std::vector<SyncChannel> channels(3);
   const uint32_t lengths[3] = {1024, 25, 20};
   for (size_t k = 0; k < channels.size(); k++) {
@@ -445,7 +446,8 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
     else
       for (uint32_t j = 0; j < sc.sl; j++) sc.code.push_back(uint8_t(env.rand(2)));
     chb::gen::Satellite sat = memory_sat(env, length, 50.0);
-    sat.chip_hz = cfg.fs / 5.0;  // a dump every 320 samples
+    // A dump every 256 samples, with the aided code rate just under its 2^30 limit
+    sat.chip_hz = cfg.fs / 4.0 * (1.0 - 1e-5);
     sat.amplitude = 12.0;
     sat.doppler_hz = k == 0 ? 0.0 : (k == 1 ? 1500.0 : -2500.0);
     sat.doppler_rate = 0.0;
@@ -469,7 +471,7 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
     write_secondary(bench, sc, c.sec_base);
     bench.config_channel(sc.ch, c);
     LoopSetup ls;
-    ls.code_period_s = 5.0 * length / cfg.fs;
+    ls.code_period_s = double(dump) / cfg.fs;
     setup_loop(bench, sc.ch, ls);
     for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * sc.ch + 4 * n, 0);
   }
@@ -490,13 +492,13 @@ TB_TEST(loop_secondary_sync, seed_loop_secondary_sync, true)
   // after the stop
   std::vector<SyncSearch> searches;
   const uint32_t early[3] = {300, 9, 6};
-  const uint32_t late[3] = {1100, 70, 64};
+  const uint32_t late[3] = {1040, 70, 64};
   for (size_t k = 3; k-- > 0;) {
-    bench.run_to(start + 320 * uint64_t(early[k]) + env.rand(320));
+    bench.run_to(start + dump * uint64_t(early[k]) + env.rand(dump));
     searches.push_back(start_search(bench, channels, k));
   }
   for (size_t k = 3; k-- > 0;) {
-    bench.run_to(std::max(bench.now(), start + 320 * uint64_t(late[k]) + env.rand(320)));
+    bench.run_to(std::max(bench.now(), start + dump * uint64_t(late[k]) + env.rand(dump)));
     searches.push_back(start_search(bench, channels, k));
   }
   bench.finish();
@@ -514,21 +516,32 @@ TB_TEST(loop_all64, seed_loop_all64, true)
 {
   Bench bench(env, gen_config(env));
   const int visible = 10;
-  for (int k = 0; k < visible; k++) bench.gen.add(satellite(env, 2 + 3 * k % 31, 44.0 + double(env.rand(8))));
+  const uint32_t length = 256;
+  for (int k = 0; k < visible; k++) {
+    chb::gen::Satellite sat = satellite(env, 2 + 3 * k % 31, 44.0 + double(env.rand(8)));
+    chb::ChannelConfig gold;
+    gold.set_gps_ca(sat.prn);
+    sat.chips = chb::gold_code(gold, length);
+    sat.prn = 0;
+    bench.gen.add(sat);
+  }
   loop_bring_up(bench);
+  LoopSetup ls;
+  ls.code_period_s = length / 1.023e6;
   bench.run_to(4000);
   uint64_t base = bench.now() + 8000;
   bench.hold(base);
   for (int ch = 0; ch < 64; ch++) {
     config_loop_ca(bench, ch, 2 + 3 * (ch % visible) % 31);
-    setup_loop(bench, ch, LoopSetup());
-    expect_outcome(env, issue(bench, bench.start_for(ch, ch % visible, base + env.rand(1024), 1, ch % NUM_STREAMS)),
+    setup_loop(bench, ch, ls);
+    expect_outcome(env,
+                   issue(bench, start_code(bench, ch, ch % visible, base + env.rand(1024), 1, length, ch % NUM_STREAMS)),
                    chb::kAccepted, "start");
   }
   bench.release(base);
   bench.run_to(base + 16 * 200);
   env.wr(CHB_STAT_CTRL, CHB_STAT_CTRL_CLEAR);
-  bench.run_to(base + run_samples(env, 2.2));
+  bench.run_to(base + run_samples(env, 0.6));
   uint32_t cycles = env.rd(CHB_STAT_CYCLES);
   uint32_t busy = env.rd(CHB_STAT_BUSY);
   double occupancy = cycles ? double(busy) / double(cycles) : 1.0;
@@ -746,7 +759,7 @@ TB_TEST(loop_lock_loss, seed_loop_lock_loss, true)
 TB_TEST(loop_configs, seed_loop_configs, true)
 {
   Bench bench(env, gen_config(env));
-  const uint32_t length = 256;
+  const uint32_t length = 128;
   const int count = 8;
   std::vector<chb::gen::Satellite> sats;
   for (int k = 0; k < count; k++) {
@@ -788,7 +801,7 @@ TB_TEST(loop_configs, seed_loop_configs, true)
                    chb::kAccepted, "start");
   }
   bench.release(start);
-  bench.run_to(start + run_samples(env, 3.0));
+  bench.run_to(start + run_samples(env, 1.5));
   bench.finish();
   for (int k = 0; k < count; k++) check_loops(env, bench, 8 * k + k % 8, 4);
   report(env, bench);
@@ -873,7 +886,7 @@ unsigned check_drops(Env& env, Bench& bench, int ch, size_t from, uint64_t event
 TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
 {
   Bench bench(env, gen_config(env));
-  const uint32_t length = 256;
+  const uint32_t length = 64;
   std::vector<chb::gen::Satellite> sats;
   for (int k = 0; k < 4; k++) {
     sats.push_back(memory_sat(env, length, 50.0));
@@ -898,14 +911,14 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   };
   env.wr(CHB_IRQ_STATUS, CHB_IRQ_ALL);
   start_all(bench.now() + 3000, "first start");
-  bench.run_to(bench.now() + run_samples(env, 1.0));
+  bench.run_to(bench.now() + run_samples(env, 0.25));
 
   // Stream break in the middle of the loop traffic, with the memory port held
   // for a dump interval first so that dumps wait in the engine
   std::array<size_t, 4> before{};
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   env.mem().set_hold(true);
-  bench.run_to(bench.now() + 18000);
+  bench.run_to(bench.now() + 4500);
   uint64_t event = bench.now();
   env.fe_stop();
   env.sim().wait_until([&] { return !(env.rd(CHB_STATUS) & CHB_STATUS_FE_RUNNING); }, 20000, "front end stopped");
@@ -925,7 +938,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   env.fe_start(0);
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the break");
-  bench.run_to(bench.now() + run_samples(env, 1.25));
+  bench.run_to(bench.now() + run_samples(env, 0.375));
   for (int k = 0; k < 4; k++) {
     auto& loops = bench.design_loops(kBreakChannels[k]);
     env.check(loops.size() > before[k] + 3 && loops[before[k]].first && !loops[before[k]].dropped,
@@ -938,7 +951,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   uint64_t held = bench.now();
   bench.hold(held);
   env.mem().set_hold(true);
-  bench.run_to(bench.now() + 16 * 4096 * 2);
+  bench.run_to(bench.now() + 16 * 4096 + 32768);
   env.mem().set_hold(false);
   bench.run_cycles(100000);
   unsigned overrun = 0;
@@ -961,7 +974,7 @@ TB_TEST(loop_break_overrun, seed_loop_break_overrun, true)
   // Restart right after the overrun stops
   for (int k = 0; k < 4; k++) before[k] = bench.design_loops(kBreakChannels[k]).size();
   start_all(bench.now() + 2000, "start after the overrun");
-  bench.run_to(bench.now() + run_samples(env, 1.25));
+  bench.run_to(bench.now() + run_samples(env, 0.375));
   bench.finish();
   for (int k = 0; k < 4; k++) {
     int ch = kBreakChannels[k];
@@ -1123,7 +1136,7 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
 {
   chb::gen::GenConfig cfg = gen_config(env);
   Bench bench(env, cfg);
-  const uint32_t length = 64;
+  const uint32_t length = 64, dump = 4 * length;
 
   // One chip, two chips (every offset ties), 1,024 chips under steady data,
   // and the 25-chip code over four periods per dump
@@ -1141,7 +1154,7 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
     else
       for (uint32_t j = 0; j < sc.sl; j++) sc.code.push_back(uint8_t(env.rand(2)));
     chb::gen::Satellite sat = memory_sat(env, length, 50.0);
-    sat.chip_hz = cfg.fs / 5.0;
+    sat.chip_hz = cfg.fs / 4.0 * (1.0 - 1e-5);
     sat.amplitude = 12.0;
     sat.doppler_hz = k == 2 ? 0.0 : 700.0 * double(k) - 1100.0;
     sat.doppler_rate = 0.0;
@@ -1161,7 +1174,7 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
     write_secondary(bench, sc, c.sec_base);
     bench.config_channel(sc.ch, c);
     LoopSetup ls;
-    ls.code_period_s = 5.0 * length / cfg.fs;
+    ls.code_period_s = double(dump) / cfg.fs;
     ls.int_len = periods[k];
     setup_loop(bench, sc.ch, ls);
     for (int n = 0; n < 8; n++) bench.loop_write(0x1000 + 0x20 * sc.ch + 4 * n, 0);
@@ -1202,7 +1215,7 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
   checks.push_back([&bench, &wide, status, info] {
     check_short_search(bench, wide.ch, wide.sl, status, info, "first dump");
   });
-  bench.run_to(first_dump + 2 * 1280 + 900);
+  bench.run_to(first_dump + 2 * 4 * dump + 900);
   run_search(env, wide.ch, wide.sl, status, info);
   checks.push_back([&bench, &wide, status, info] {
     check_short_search(bench, wide.ch, wide.sl, status, info, "third dump");
@@ -1210,7 +1223,7 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
 
   // One and two chips early in the history, with the generator's signs
   std::vector<SyncSearch> searches;
-  bench.run_to(start + 320 * 7 + env.rand(320));
+  bench.run_to(start + dump * 7 + env.rand(dump));
   searches.push_back(start_search(bench, channels, 0));
   searches.push_back(start_search(bench, channels, 1));
   for (size_t k = 0; k < 2; k++) {
@@ -1221,12 +1234,12 @@ TB_TEST(loop_ss_bounds, seed_loop_ss_bounds, true)
   }
 
   // 1,024 chips with fewer signs than chips
-  bench.run_to(start + 320 * 600 + env.rand(320));
+  bench.run_to(start + dump * 600 + env.rand(dump));
   searches.push_back(start_search(bench, channels, 2));
   env.check(!(searches.back().status & CHB_LOOP_SS_STATUS_VALID), "1,024 chips over about 600 signs is valid");
 
   // A full history, with a second start written while the search is busy
-  bench.run_to(start + 320 * 1090 + env.rand(320));
+  bench.run_to(start + dump * 1040 + env.rand(dump));
   {
     const SyncChannel& sc = channels[2];
     SyncSearch search;
@@ -1479,7 +1492,7 @@ TB_TEST(loop_delay_stop_edge, seed_loop_delay_stop_edge, true)
 
   // Host stops: A first, then B, the last loop-owned channel
   start_both("first start");
-  bench.run_to(bench.now() + run_samples(env, 0.8));
+  bench.run_to(bench.now() + run_samples(env, 0.5));
   uint64_t stop_a = bench.now() + 2500;
   expect_outcome(env, issue(bench, Bench::stop_at(loop_a, stop_a)), chb::kAccepted, "stop A");
   bench.run_to(stop_a + 600);
@@ -1498,7 +1511,7 @@ TB_TEST(loop_delay_stop_edge, seed_loop_delay_stop_edge, true)
 
   // The next run tracks with the delay in force
   start_both("start after the host stops");
-  bench.run_to(bench.now() + run_samples(env, 0.8));
+  bench.run_to(bench.now() + run_samples(env, 0.5));
 
   // A stream break stops both at once
   bench.sync();
@@ -1511,7 +1524,7 @@ TB_TEST(loop_delay_stop_edge, seed_loop_delay_stop_edge, true)
   bench.note_loop_delay(delay);
   env.fe_start(0);
   start_both("start after the break");
-  bench.run_to(bench.now() + run_samples(env, 0.8));
+  bench.run_to(bench.now() + run_samples(env, 0.5));
   bench.finish();
 
   // Records are compared with the model as they come, so only the lock and
