@@ -3020,21 +3020,26 @@ compared with the model word by word.
      - 250
      - 6.90 and 4.61
      - 2 ms of updates, 2.2 ms after the restart
-   * - ``loop_break_overrun``
-     - 279
-     - 262
-     - 6.88 and 6.18
-     - first run 1 ms, restarts 1.25 ms
    * - ``ring_fill``
      - 229
      - 176
      - 5.49 and 4.44
      - reader paused for 131,000 samples
+   * - ``loop_secondary_sync``
+     - 228
+     - 134
+     - 5.53 and 4.22
+     - dumps every 256 samples, the long code searched after 1,040
    * - ``data_bit_edge``
      - 212
      - 177
      - 5.21 and 4.21
      - 4 ms, data edge inside an integration
+   * - ``loop_break_overrun``
+     - 208
+     - 91
+     - 6.18 and 2.97
+     - 64-chip memory code, restarts 0.375 ms, overrun hold of 1.5 rings
    * - ``loop_irq_causes``
      - 200
      - 130
@@ -3051,6 +3056,11 @@ compared with the model word by word.
      - 38
      - 3.99 and 0.91
      - 64-chip Gold code, stops 600 and 800 blocks after the starts
+   * - ``loop_ss_bounds``
+     - 173
+     - 134
+     - 5.48 and 4.22
+     - dumps every 256 samples, the full search after 1,040
    * - ``acq_handoff_wrap``
      - 171
      - 146
@@ -3066,6 +3076,11 @@ compared with the model word by word.
      - 155
      - 4.41 and 3.49
      - 12,000 to 16,096 samples before each break
+   * - ``loop_bit_sync``
+     - 165
+     - 80
+     - 5.14 and 2.64
+     - 64-chip memory code, 2.5 ms
    * - ``smp_reset_mid_traffic``
      - 136
      - 113
@@ -3076,16 +3091,36 @@ compared with the model word by word.
      - 32
      - 3.65 and 0.84
      - 64-chip Gold code, pairs 4,096 samples apart
+   * - ``loop_configs``
+     - 129
+     - 47
+     - 3.16 and 1.66
+     - 128-chip memory code, 1.5 ms
+   * - ``loop_negative_doppler``
+     - 129
+     - 26
+     - 3.14 and 0.89
+     - 64-chip memory code, 0.75 ms
    * - ``two_updates_one_block``
      - 119
      - 28
      - 3.65 and 0.84
      - 64-chip Gold code, pairs 4,096 samples apart
+   * - ``loop_delay_stop_edge``
+     - 113
+     - 50
+     - 2.74 and 1.85
+     - three runs of 0.5 ms
    * - ``start_stop_every_lane`` (minimal)
      - 101
      - 24
      - 3.99 and 0.91
      - 64-chip Gold code, stops 600 and 800 blocks after the starts
+   * - ``loop_all64``
+     - 97
+     - 26
+     - 2.48 and 0.88
+     - C/A codes cut at 256 chips, 0.6 ms
    * - ``core_reset_quiesce`` (minimal)
      - 86
      - 76
@@ -3102,15 +3137,39 @@ compared with the model word by word.
      - 2.96 and 2.35
      - 70,000 samples before the reset and after the restart
 
-The 21 runs took 4,178 CPU seconds before and 2,613 after. In a complete
-``make ci`` on the tree before the change, the 140 top-level runs took 9,686
-CPU seconds, 3,440 of them in these runs. Scaled by the ratio of each pair,
-that is about 1,100 s less, an estimate that no complete run has measured
-yet. Six of the runs keep their coverage counters in CI
+Apart from the eight loop engine tests below, the 20 runs took 3,899 CPU
+seconds before and 2,351 after. In a complete ``make ci`` on the tree before
+them, the 140 top-level runs took 9,686 CPU seconds, and the saving, scaled
+by the ratio of each pair, is about 1,100 s, an estimate that no complete
+run has measured yet. Six of the runs keep their coverage counters in CI
 (``loop_delay_fixed``, ``loop_drop_last``, ``loop_irq_causes``,
 ``stop_discards_updates`` and the minimal build's ``core_reset_quiesce`` and
 ``smp_reset_mid_traffic``), and what they reach after the change was not
 measured.
+
+The eight loop engine tests that run without counters (``loop_break_overrun``,
+``loop_secondary_sync``, ``loop_ss_bounds``, ``loop_bit_sync``,
+``loop_configs``, ``loop_delay_stop_edge``, ``loop_negative_doppler`` and
+``loop_all64``) were measured the same way on a later tree, the old and the
+new test on harnesses compiled from the same objects, except that the two
+runs of a test did not go side by side. They took 1,242 CPU seconds before
+and 588 after. The machine was shared, and the CPU time per simulated
+millisecond varied by up to a third between runs, so the simulated times are
+the firmer comparison. The three loop engine tests that count in CI keep their
+lengths. Shortened versions of them passed, but each missed points that its
+old run reaches on the same RTL:
+
+* ``loop_drop_last`` with four breaks instead of six, and with six breaks
+  but 4,000 samples less before each, missed the correlator's branch for a
+  channel that a ring overwrite has stopped (``chb_corr``) and the branch of
+  ``chb_cover_buf`` that flags a failed correlator read.
+* ``loop_delay_fixed`` on a 64-chip code missed the cover point
+  ``rate_update_last_sample`` of ``chb_cover_nco`` and four read cases of the
+  global loop registers (``chb_loop_regs``).
+* ``loop_irq_causes`` on a 64-chip code missed ``rate_update_last_sample`` and
+  ``code_epoch_last_sample``, the shadow refill of a memory code
+  (``chb_code``), and the split and the wrap of a record burst at the ring
+  end (``chb_host_master``).
 
 The checks still hold for these reasons:
 
@@ -3139,9 +3198,13 @@ The checks still hold for these reasons:
   refused stop and the hold of the memory port. The fourth failing dump,
   which clears the lock and raises ``lock_lost``, closes 65,536 samples after
   the change, inside the 1.25 ms that follow it.
-* ``loop_break_overrun`` keeps the break and the overrun stop as they were.
-  The channels start within 2,192 samples, so 1.25 ms gives each at least
-  four loop records after a restart (more than three are needed).
+* ``loop_break_overrun`` runs on a 64-chip memory code, a dump every 4,096
+  samples. The hold before the break, 4,500 samples, is still about a dump
+  interval. The channels start within 2,192 samples, so 0.375 ms gives each
+  at least four loop records after a restart (more than three are needed).
+  The overrun hold is one ring of 65,536 samples and eight dump intervals,
+  and all four channels were still stopped by overrun, each with one
+  dropped update.
 * In ``acq_handoff`` and ``acq_handoff_wrap``, the first dump of the
   handed-off channel closes at the ``int_len``-th code epoch after ``S_h``,
   which lies 200 and 150 words ahead of the writer. The waits are 2.5 ms for
@@ -3166,6 +3229,30 @@ The checks still hold for these reasons:
   block-aligned rate or the satellite's, a period is 4,096 samples, so each
   update pair meets a code epoch on lane 6 (the test now checks that), and
   every channel dumps before its stop (61 dumps against 44).
+* ``loop_secondary_sync`` and ``loop_ss_bounds`` close a dump every 256
+  samples instead of 320. Their chip rate lies 10^-5 below a quarter of the
+  sample rate, so the aided code rate of the channel at +1,500 Hz stays
+  within the limit of 2^30. A full history of 1,024 signs needs 1,024
+  dumps, and the long code is searched after 1,040 dumps instead of 1,100
+  and 1,090, so neither run can be much shorter. In
+  ``loop_secondary_sync`` six of the nine searches were checked against the
+  newest dump's chip (two are needed).
+* ``loop_bit_sync`` runs on a 64-chip code, so 2.5 ms still closes 40 dumps
+  (30 are needed) over bits of five periods.
+* ``loop_negative_doppler`` runs on a 64-chip code, so 0.75 ms still closes
+  13 dumps (eight are needed). The carrier phase starts just above zero as
+  before.
+* ``loop_configs`` runs on a 128-chip code, a period of 8,192 samples, so
+  every channel still has the four loop records it needs after 1.5 ms, and
+  the weakest channel (44 dB-Hz) integrates for 125 µs.
+* ``loop_all64`` cuts the C/A codes of its channels at 256 chips, and the
+  generator sends the same 256 chips of each Gold code. A dump closes every
+  0.25 ms, so 0.6 ms gives every channel two loop records, and the
+  occupancy was 65.48% against 65.47% with the full codes (at most 70% is
+  allowed).
+* ``loop_delay_stop_edge`` runs 0.5 ms after each of its three starts
+  instead of 0.8 ms. Its two channels had 47 loop records, and each must
+  have 20, so the runs cannot be much shorter.
 
 ``data_bit_edge`` placed no data edge inside a dumped integration. Its bits
 were counted from one period before the code phase, so on its seed the two
