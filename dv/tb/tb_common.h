@@ -73,17 +73,19 @@ inline void program_sub_step(Env& env)
   env.wr(CHB_TIME_SUB_STEP, uint32_t(std::llround(std::ldexp(double(clocks.core_ps) / double(clocks.smp_ps), 32))));
 }
 
-// Measurement epochs every millisecond of the sample clock in use
-inline chb::EpochConfig epochs_1ms(Env& env, uint64_t first)
+// Measurement epochs every period_ms milliseconds of the sample clock in use
+inline chb::EpochConfig epochs_every(Env& env, uint64_t first, double period_ms)
 {
-  double per_ms = 1e9 / double(env.options().clocks.smp_ps);
+  double per_epoch = 1e9 / double(env.options().clocks.smp_ps) * period_ms;
   chb::EpochConfig cfg;
   cfg.first = first;
-  cfg.per_int = uint32_t(per_ms);
+  cfg.per_int = uint32_t(per_epoch);
   cfg.den = 1000;
-  cfg.num = uint32_t((per_ms - double(cfg.per_int)) * 1000.0);
+  cfg.num = uint32_t((per_epoch - double(cfg.per_int)) * 1000.0);
   return cfg;
 }
+
+inline chb::EpochConfig epochs_1ms(Env& env, uint64_t first) { return epochs_every(env, first, 1.0); }
 
 // Start one channel at a sample, with the model held there until it is judged. On the
 // wide stream (stream 2) the sample is a wide sample and sat a satellite of bench.wide.

@@ -36,15 +36,6 @@ inline chb::AcqRequest fast_gps(AcqDriver& acq, int prn, uint64_t c0, uint32_t s
 }
 
 // Measurement epochs once a fast code period
-inline chb::EpochConfig epochs_fast(Env& env, uint64_t first)
-{
-  double per_epoch = sample_rate(env) * 1e-3 / kFast;
-  chb::EpochConfig cfg;
-  cfg.first = first;
-  cfg.per_int = uint32_t(per_epoch);
-  cfg.den = 1000;
-  cfg.num = uint32_t((per_epoch - double(cfg.per_int)) * 1000.0);
-  return cfg;
-}
+inline chb::EpochConfig epochs_fast(Env& env, uint64_t first) { return epochs_every(env, first, 1.0 / kFast); }
 
 }  // namespace tb

@@ -696,12 +696,7 @@ module tb;
     if (epoch_done_vld !== 1'b1) fail("epoch done not valid");
 
     // short periods, random fractions, slow latches
-    reg_write(REG_TIME_CTRL, 32'h0);
-    do begin
-      repeat (100) @(posedge clk);
-      check_records();
-      reg_read(REG_TIME_STATUS, st);
-    end while (st[17:16] != 2'd0 || expect_e.size() != 0);
+    drain_epochs();
     repeat (300) @(posedge clk);
     check_records();
     expect_q.delete();
