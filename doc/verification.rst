@@ -2791,6 +2791,69 @@ model self-tests about 2,800 more, so the run needs about 150 minutes on
 this machine. That is over the 100 minutes held to two cores, and over the
 120 minutes that CI allows a run.
 
+Cuts for two cores
+~~~~~~~~~~~~~~~~~~
+
+We ran ``make -j6 ci`` on tree f7abba6 in a fresh clone with an empty HOME,
+every recipe line under GNU time, while other jobs kept the load of the
+eight-core machine between 10 and 14. The run passed in 67 minutes, and its
+recipes took 16,693 CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Recipes
+     - CPU seconds
+   * - Top-level runs, default build without counters
+     - 113
+     - 5,945
+   * - Proofs
+     - 14
+     - 2,091
+   * - Harness builds (four top-level, one loop)
+     - 5
+     - 2,467
+   * - Top-level runs, default build with counters
+     - 13
+     - 1,455
+   * - Unit testbench builds and shared runtime
+     - 14
+     - 1,244
+   * - Top-level runs, minimal build without counters
+     - 18
+     - 825
+   * - Loop harness cases
+     - 20
+     - 564
+   * - Mutant rows
+     - 59
+     - 633
+   * - Equivalence proofs of the surviving mutant rows
+     - 3
+     - 598
+   * - Top-level runs, minimal build with counters
+     - 6
+     - 518
+   * - Unit testbench runs, model self-tests, lint, elab and the rest
+     - 
+     - 353
+
+The cuts since, each with the same checks:
+
+* Six top-level runs keep the coverage counters in place of 19
+  (``COUNTING_TOPS``). From the coverage data of this run, the six with the
+  unit testbenches and the loop harness reach every cover point of both
+  builds and miss 17 lines and branches of the default build and 8 of the
+  minimal that the other 13 reached. The 13 runs cost about 1,430 CPU
+  seconds with the counters and would cost about 400 without.
+* Three proof tasks that repeat a case at another size left the proofs:
+  ``whole3`` of the whole scheduler (256 CPU seconds in this run), ``starve5``
+  of the candidate tree's wait (229) and ``wide4`` of the wide ring (472).
+* tb_fft, tb_det, tb_host and tb_code compile their own C++ at -O0, which
+  saves about 200 CPU seconds of build for 30 more of runs.
+* 30 top-level runs simulate less time at the same checks (`Test lengths`_).
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
