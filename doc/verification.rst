@@ -2375,18 +2375,18 @@ Every run in the table routed every net.
      - Proved
      - 220
    * - ``chb_time``
-     - c76f8c6
+     - 84fda6e
      - 30
-     - 19,923
-     - 3,151
-     - 183.5 / 0
-     - 26.2 / 0
-     - 19,634
+     - 20,132
+     - 3,173
+     - 136.5 / 0
+     - 26.1 / 0
+     - 19,838
      - 0
      - Proved
-     - 145
+     - 106
    * - ``chb_code``
-     - 4ebd287
+     - 84fda6e
      - 30
      - 112,525
      - 28,196
@@ -2395,7 +2395,7 @@ Every run in the table routed every net.
      - 107,726
      - 0
      - Proved
-     - 437
+     - 464
    * - ``chb_itf``
      - 4ebd287
      - 30
@@ -2430,16 +2430,16 @@ Every run in the table routed every net.
      - Proved
      - 168
    * - ``chb_acq``
-     - a036e03
+     - 84fda6e
      - 30
-     - 47,785
-     - 32,234
-     - 290.0 / 0
-     - 18.9 / 0
-     - 40,016
+     - 51,292
+     - 32,464
+     - 174.6 / 0
+     - 14.6 / 0
+     - 42,056
      - 0
      - Proved
-     - 323
+     - 209
    * - ``chb_fft``
      - c76f8c6
      - 30
@@ -2463,16 +2463,16 @@ Every run in the table routed every net.
      - Proved
      - 531
    * - ``chb_sched``
-     - a036e03
+     - 84fda6e
      - 30
-     - 276,223
-     - 34,321
-     - 27.1 / 0
-     - 20.3 / 0
-     - 273,957
+     - 274,903
+     - 34,243
+     - 42.4 / 0
+     - 23.1 / 0
+     - 273,426
      - 0
      - Proved
-     - 2,670
+     - 1,762
    * - ``chb_buf``
      - a036e03
      - 30
@@ -2510,12 +2510,13 @@ Every run in the table routed every net.
 Notes on the runs:
 
 * The runs on a036e03 and c76f8c6 were made on two cores, and those on
-  005a767 and 4ebd287 on three. ``chb_sched`` and ``chb_time`` have changed
-  since their runs (vector tracking) and were not laid out again. Since
-  a036e03 and c76f8c6 the package ``chb_pkg`` has gained the vector mode
-  type and two interrupt bits, which ``chb_acq``, ``chb_buf``, ``chb_corr``
-  and ``chb_fft`` do not use, so their rows hold for the RTL of this tree.
-  The constraints that syn/pnr.sdc writes for ``chb_fe`` are the same on
+  005a767, 4ebd287 and 84fda6e on three. Since a036e03 and c76f8c6 the
+  package ``chb_pkg`` has gained the vector mode type, two interrupt bits
+  and the depth of the prime queue, which ``chb_buf``, ``chb_corr`` and
+  ``chb_fft`` do not use, so their rows hold for the RTL of this tree. The
+  type of the acquisition result record is now declared in ``chb_acq_pkg``
+  with the same fields, so the row of ``chb_det`` holds as well. The
+  constraints that syn/pnr.sdc writes for ``chb_fe`` are the same on
   005a767 and 4ebd287.
 * The 32 wide pins of ``chb_fe`` (``i_wide_i``, ``i_wide_q``) go straight
   into sample-clock registers. Their worst setup slack is 9,220.8 ps at WC
@@ -2534,7 +2535,7 @@ Notes on the runs:
   the staging register, 5.8 ps to spare.
 * The worst setup paths of ``chb_code`` (input ``i_ss_chan`` to output
   ``o_ss_sec_base``, 30.3 ps), ``chb_sched`` (input ``i_overrun`` to output
-  ``o_overrun_stop``, 27.1 ps) and ``chb_host`` (input ``i_acq_rec`` to
+  ``o_overrun_stop``, 42.4 ps) and ``chb_host`` (input ``i_acq_rec`` to
   output ``o_acq_rec_ready``, 133.4 ps) run from port to port without a
   register, so the port delays take 80% of the period.
 * The worst setup path of ``chb_loop`` runs inside the vector unit, from
@@ -2542,9 +2543,15 @@ Notes on the runs:
 * ``chb_fft`` has 288,216 cells against 355,394 in release 1.0, nearly all
   of the difference in hold buffers. The earlier build was not kept, so the
   cause was not found.
-* ``chb_time`` is checked on both clocks, and its sample clock paths keep
-  701 ps of setup or more. Its equivalence and that of ``chb_fe`` run
-  without the control rule, so glitches and crossings are not checked there.
+* The worst setup path of ``chb_acq`` runs from input ``i_reg`` into the
+  response register ``u_regs.rsp_r``, 174.6 ps to spare. Its worst hold
+  path at the fast corner, 14.6 ps, runs between two registers of the row
+  stage (``u_rows.phase_r`` to ``u_rows.s1_phase_r``).
+* ``chb_time`` is checked on both clocks. Its worst sample clock path keeps
+  7,942.2 ps of setup and 702.7 ps of hold at the slow corner, and its worst
+  core clock path runs from input ``i_wr_word`` into ``u_epoch.past_r``,
+  136.5 ps to spare. Its equivalence and that of ``chb_fe`` run without the
+  control rule, so glitches and crossings are not checked there.
 
 Coverage
 --------
