@@ -1573,9 +1573,10 @@ models after 20 minutes at 9.2 GB, both on a shared machine. Flattening the
 netlist in Yosys first ran out of memory at 14.6 GB. The simulator's
 Verilator front end builds the same harness from the same options instead.
 
-The figures below were measured on the netlist of commit 5245516, on eight
-cores shared with other jobs, with ``make -j2 gate-test`` after ``make synth
-SYNTH_THREADS=3``. The harness build was the second on a changed netlist.
+The figures below were measured on the netlist of commit 84fda6e, on eight
+cores shared with other jobs, with ``make -j2 gate-test GATE_TOP_JOBS=2``
+after ``make synth SYNTH_THREADS=3``. The harness was built in an empty
+folder.
 
 .. list-table::
    :header-rows: 1
@@ -1585,22 +1586,25 @@ SYNTH_THREADS=3``. The harness build was the second on a changed netlist.
      - Result
    * - Synthesis of the default build, 3 threads
      - ``make synth``
-     - 790,510 cells, 358 s CPU, 2.8 GB peak
+     - 819,475 cells, 360 s CPU, 3.0 GB peak
    * - Harness build on the netlist, 2 jobs
      - ``make gate-test``
-     - 316 s CPU, 2.1 minutes wall, 8.2 GB peak. The first build on an
-       earlier netlist took 285 s CPU, 5.6 minutes wall, 8.8 GB
+     - 298 s CPU, 2.3 minutes wall, 9.1 GB peak
    * - ``watermark_irq`` on the netlist
      - ``make gate-test``
      - PASS, 102 dumps and 16 epoch records, 345.8 us simulated
-       (138,325 core cycles), 371 s CPU, 6.2 minutes wall, 41 MB peak
+       (138,325 core cycles), 311 s CPU, 5.4 minutes wall, 42 MB peak
    * - ``wide_rate_refused`` on the netlist
      - ``make gate-test``
-     - PASS, 3 dumps as in RTL, 619.1 us simulated, 649 s CPU, 10.9
-       minutes wall, 41 MB peak
+     - PASS, 3 dumps, 619.1 us simulated, 580 s CPU, 10.0 minutes wall,
+       42 MB peak
    * - Reset and register test
      - ``make gate-test``
-     - PASS
+     - FAIL. ``BUILD`` reads 0x0000407E where the test expects 0x0000403E.
+       The interface specification sets bit 6 (vector tracking present) in
+       the default build, so the value expected by dv/gate/tb_gate.sv is out
+       of date. Every other check of the test passed, and the same testbench
+       reads the same value on the RTL
 
 Release 1.0's netlist also passed ``quiesce_resume`` (eight channels, 685
 dumps, 20 epoch records and 469 drops as in RTL, 702.7 us simulated, 729 s
