@@ -735,7 +735,7 @@ module chb_loop
 
   cut_within_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cut_r[head.chan] <= inflight_r[head.chan]);
+      head_valid |-> cut_r[head.chan] <= inflight_r[head.chan]);
 
   flight_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,7 +12,7 @@ module tb;
   // Expected register values
   localparam logic [31:0] ID_VALUE = 32'h4348_4247;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] BUILD_VALUE = 32'h0000_403E;  // 64 channels, wide, acquisition, loop, notch, 2 streams
+  localparam logic [31:0] BUILD_VALUE = 32'h0000_407E;  // 64 channels, vector, wide, acquisition, loop, notch, 2 streams
   localparam logic [31:0] FE_GAIN_RESET = 32'd512;
   localparam logic [31:0] FE_DC_SHIFT_RESET = 32'h888;
   localparam logic [31:0] IRQ_PATTERN = 32'h0000_A5A5;
