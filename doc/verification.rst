@@ -2865,6 +2865,17 @@ The cuts since, each with the same checks:
   saves about 200 CPU seconds of build for 30 more of runs.
 * 30 top-level runs simulate less time at the same checks (`Test lengths`_).
 
+Summed from the figures of the f7abba6 run and the before and after runs of
+`Test lengths`_, the cuts take about 3,700 CPU seconds off, so a run of this
+tree needs about 13,000, or 108 minutes held to two cores. ``.ci/run`` of tree
+2fd7005 in a fresh clone with an empty HOME passed in 58 minutes held to six
+cores (``taskset -c 2-7``), beside the two-core run below and a layout on the
+same cores, so that time says little. ``taskset -c 0,1 .ci/run`` of tree
+0f33825, which has every cut but the shorter tests, ran beside those. Its
+top-level runs took about the CPU time per run of the f7abba6 run, also in
+the minutes when it had the machine to itself, so the machine gives a
+two-core run no more than the figures above.
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
