@@ -2871,8 +2871,10 @@ tree needs about 13,000, or 108 minutes held to two cores. ``.ci/run`` of tree
 2fd7005 in a fresh clone with an empty HOME passed in 58 minutes held to six
 cores (``taskset -c 2-7``), beside the two-core run below and a layout on the
 same cores, so that time says little. ``taskset -c 0,1 .ci/run`` of tree
-0f33825, which has every cut but the shorter tests, ran beside those. Its
-top-level runs took about the CPU time per run of the f7abba6 run, also in
+0f33825, which has every cut but the shorter tests, ran beside those. After
+119 minutes it had written all 154 top-level results, every one passing,
+with the unit testbenches and mutant rows still to run, so that tree needs
+more than 120 minutes on two cores. Its top-level runs took about the CPU time per run of the f7abba6 run, also in
 the minutes when it had the machine to itself, so the machine gives a
 two-core run no more than the figures above.
 
