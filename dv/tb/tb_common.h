@@ -109,6 +109,15 @@ inline uint32_t issue(Bench& bench, const chb::Command& cmd, uint32_t* discarded
   return outcome;
 }
 
+// Cancel of the pending start or stop of a channel
+inline chb::Command cancel_command(int ch)
+{
+  chb::Command cmd;
+  cmd.op = chb::kOpCancel;
+  cmd.channel = ch;
+  return cmd;
+}
+
 // Rates near the satellite's, so that the correlators still see it.
 inline chb::Command jittered_update(Bench& bench, int ch, size_t sat, uint64_t sample)
 {

@@ -31,14 +31,6 @@ uint32_t expect_refusal(Bench& bench, const chb::Command& cmd, uint32_t want, co
   return outcome;
 }
 
-chb::Command cancel(int ch)
-{
-  chb::Command cmd;
-  cmd.op = chb::kOpCancel;
-  cmd.channel = ch;
-  return cmd;
-}
-
 }  // namespace
 
 // REFUSED COMMANDS
@@ -74,7 +66,7 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
   bad.sec_len = 4;
   bad.sec_index = 4;
   if (expect_refusal(bench, bad, chb::kRange, "secondary index at SL") == chb::kAccepted)
-    issue(bench, cancel(1));  // keep the wrongly accepted start from running
+    issue(bench, cancel_command(1));  // keep the wrongly accepted start from running
 
   // stream
   if (NUM_STREAMS == 1) {
@@ -85,7 +77,7 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
   // state on an idle channel
   expect_refusal(bench, Bench::stop_at(2, ahead), chb::kState, "stop of an idle channel");
   expect_refusal(bench, bench.update_for(2, 0, ahead), chb::kState, "update of an idle channel");
-  expect_refusal(bench, cancel(2), chb::kState, "cancel with nothing pending");
+  expect_refusal(bench, cancel_command(2), chb::kState, "cancel with nothing pending");
 
   // start_old
   uint64_t wr = env.ring_wr_word();
@@ -103,7 +95,7 @@ TB_TEST(refused_reasons, seed_refused_reasons, true)
   expect_outcome(env, issue(bench, bench.update_for(4, 0, armed_at + 2000)), chb::kAccepted, "second update");
   expect_refusal(bench, bench.update_for(4, 0, armed_at + 3000), chb::kQueueFull, "third update");
   expect_refusal(bench, Bench::stop_at(4, armed_at), chb::kSlotFull, "second control command");
-  expect_outcome(env, issue(bench, cancel(4)), chb::kAccepted, "cancel of the pending start");
+  expect_outcome(env, issue(bench, cancel_command(4)), chb::kAccepted, "cancel of the pending start");
   env.check(ch_state(env, 4) == CHB_CH_STATE_IDLE, "cancelled channel not idle");
   bench.release(armed_at);
 

@@ -12,14 +12,6 @@ constexpr uint64_t seed_epoch_reenable_open = 0xE9E4'0702;
 constexpr uint64_t seed_epoch_break_held = 0xE9B4'0703;
 constexpr uint64_t seed_acq_late_end = 0xAC1E'0704;
 
-chb::Command cancel_of(int ch)
-{
-  chb::Command cmd;
-  cmd.op = chb::kOpCancel;
-  cmd.channel = ch;
-  return cmd;
-}
-
 void load_start(Env& env, const chb::Command& cmd)
 {
   CmdPayload payload;
@@ -79,6 +71,19 @@ struct EpochSeen {
   uint32_t number;
 };
 
+// At least min records, record k at sample first + k * per_int with number k. The samples go to
+// order for the report.
+bool epochs_in_order(const std::vector<EpochSeen>& seen, const chb::EpochConfig& cfg, size_t min,
+                     std::string& order)
+{
+  bool exact = seen.size() >= min;
+  for (size_t k = 0; k < seen.size(); k++) {
+    order += strf(" %llu", (unsigned long long)seen[k].sample);
+    exact = exact && seen[k].sample == cfg.first + k * cfg.per_int && seen[k].number == k;
+  }
+  return exact;
+}
+
 }  // namespace
 
 // PRIMES OF CANCELLED STARTS
@@ -130,7 +135,7 @@ TB_TEST(prime_cancel_burst, seed_prime_cancel_burst, true)
 
   for (unsigned k = 0; k < pairs; k++) {
     commit(bench, far, ctx, results[2 * k], strf("start %u of the burst", k + 1).c_str());
-    commit(bench, cancel_of(ch), ctx, results[2 * k + 1], strf("cancel %u of the burst", k + 1).c_str());
+    commit(bench, cancel_command(ch), ctx, results[2 * k + 1], strf("cancel %u of the burst", k + 1).c_str());
   }
   commit(bench, past, ctx, last, "start after the burst");
   bench.release_all();
@@ -198,11 +203,7 @@ TB_TEST(epoch_reenable_open, seed_epoch_reenable_open, true)
   env.meas().on_record = forward;
 
   std::string order;
-  bool exact = seen.size() >= 9;
-  for (size_t k = 0; k < seen.size(); k++) {
-    order += strf(" %llu", (unsigned long long)seen[k].sample);
-    exact = exact && seen[k].sample == cfg.first + k * cfg.per_int && seen[k].number == k;
-  }
+  bool exact = epochs_in_order(seen, cfg, 9, order);
   env.check(exact, strf("epoch records at%s, expected one for each of 555 + 400 k in order", order.c_str()));
   env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
@@ -308,11 +309,7 @@ TB_TEST(epoch_break_record_held, seed_epoch_break_held, true)
   bench.finish();
   env.meas().on_record = forward;
   std::string order;
-  bool exact = new_seen.size() >= 4;
-  for (size_t k = 0; k < new_seen.size(); k++) {
-    order += strf(" %llu", (unsigned long long)new_seen[k].sample);
-    exact = exact && new_seen[k].sample == cfg.first + k * cfg.per_int && new_seen[k].number == k;
-  }
+  bool exact = epochs_in_order(new_seen, cfg, 4, order);
   env.check(exact, strf("new run: epoch records at%s, expected %llu + %u k in order", order.c_str(),
                         (unsigned long long)cfg.first, cfg.per_int));
   env.check(meas_overruns(env) == overruns,

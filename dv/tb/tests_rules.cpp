@@ -19,14 +19,6 @@ constexpr uint32_t SHORT_RATE = 1u << 30;
 
 uint64_t block_align(uint64_t sample) { return sample & ~15ull; }
 
-chb::Command cancel(int ch)
-{
-  chb::Command cmd;
-  cmd.op = chb::kOpCancel;
-  cmd.channel = ch;
-  return cmd;
-}
-
 chb::Command short_start(Bench& bench, int ch, uint64_t sample, uint32_t int_len)
 {
   chb::Command cmd = bench.start_for(ch, 0, sample, int_len);
@@ -84,9 +76,9 @@ TB_TEST(cancel_pending, seed_cancel_pending, true)
   expect_outcome(env, issue(bench, jittered_update(bench, ch, 0, far + 1000)), chb::kAccepted, "first queued update");
   expect_outcome(env, issue(bench, jittered_update(bench, ch, 0, far + 2000)), chb::kAccepted, "second queued update");
   env.check(ch_state(env, ch) == CHB_CH_STATE_ARMED, "channel not armed with a start pending");
-  expect_outcome(env, issue(bench, cancel(ch)), chb::kAccepted, "cancel of the pending start");
+  expect_outcome(env, issue(bench, cancel_command(ch)), chb::kAccepted, "cancel of the pending start");
   env.check(ch_state(env, ch) == CHB_CH_STATE_IDLE, "channel not idle after its start was cancelled");
-  expect_outcome(env, issue(bench, cancel(ch)), chb::kState, "second cancel");
+  expect_outcome(env, issue(bench, cancel_command(ch)), chb::kState, "second cancel");
   bench.release(far);
 
   // The queue was emptied: two updates fit behind a new start
@@ -103,9 +95,9 @@ TB_TEST(cancel_pending, seed_cancel_pending, true)
   uint64_t stop = bench.now() + 20000;
   bench.hold(stop);
   expect_outcome(env, issue(bench, Bench::stop_at(ch, stop)), chb::kAccepted, "stop");
-  expect_outcome(env, issue(bench, cancel(ch)), chb::kAccepted, "cancel of the pending stop");
+  expect_outcome(env, issue(bench, cancel_command(ch)), chb::kAccepted, "cancel of the pending stop");
   expect_outcome(env, issue(bench, Bench::stop_at(ch, stop + 200000)), chb::kAccepted, "stop after the cancel");
-  expect_outcome(env, issue(bench, cancel(ch)), chb::kAccepted, "second cancel of a pending stop");
+  expect_outcome(env, issue(bench, cancel_command(ch)), chb::kAccepted, "second cancel of a pending stop");
   bench.release(stop);
   bench.run_to(stop + 70000);
   env.check(ch_state(env, ch) == CHB_CH_STATE_ACTIVE, "channel stopped by a cancelled stop");
@@ -115,7 +107,7 @@ TB_TEST(cancel_pending, seed_cancel_pending, true)
   uint64_t late = bench.now() + 2000;
   expect_outcome(env, issue(bench, Bench::stop_at(ch, late)), chb::kAccepted, "near stop");
   bench.run_to(late + 3000);
-  expect_outcome(env, issue(bench, cancel(ch)), chb::kState, "cancel after the stop was applied");
+  expect_outcome(env, issue(bench, cancel_command(ch)), chb::kState, "cancel after the stop was applied");
   wait_idle(bench, ch);
   bench.finish();
   env.note(strf("%llu dumps checked", (unsigned long long)bench.dumps_checked()));
@@ -156,7 +148,7 @@ TB_TEST(generation_restart, seed_generation_restart, true)
 
     // Every fourth start is cancelled, and still counts
     if (round % 4 == 3) {
-      expect_outcome(env, issue(bench, cancel(ch)), chb::kAccepted, "cancel");
+      expect_outcome(env, issue(bench, cancel_command(ch)), chb::kAccepted, "cancel");
       env.check(generation(env, ch) == expected, "a cancel changed the generation");
       bench.release(start);
       continue;
@@ -363,7 +355,7 @@ TB_TEST(sched_through_limits, seed_sched_through_limits, true)
   expect_outcome(env, issue(bench, rate_update(bench, other, far, SHORT_RATE)), chb::kOrder, "update at the start sample");
   expect_outcome(env, issue(bench, rate_update(bench, other, far + 1, SHORT_RATE - 8)), chb::kAccepted,
                  "update one sample after the start");
-  expect_outcome(env, issue(bench, cancel(other)), chb::kAccepted, "cancel");
+  expect_outcome(env, issue(bench, cancel_command(other)), chb::kAccepted, "cancel");
   bench.release(far);
 
   uint64_t start = bench.now() + 2500;
@@ -477,7 +469,7 @@ TB_TEST(start_old_margin, seed_start_old_margin, true)
     } else {
       expect_outcome(env, issue(bench, Bench::stop_at(ch, bench.now() + 3000)), chb::kAccepted, "stop");
     }
-    expect_outcome(env, issue(bench, cancel(slow)), chb::kAccepted, "cancel of the long start");
+    expect_outcome(env, issue(bench, cancel_command(slow)), chb::kAccepted, "cancel of the long start");
     bench.release(at);
     bench.release(later);
     served += strf(" %u:%s", behind[k], overrun ? "overrun" : "served");

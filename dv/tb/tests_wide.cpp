@@ -163,14 +163,6 @@ chb::Command wide_update(Bench& bench, int ch, size_t sat, uint64_t w)
   return cmd;
 }
 
-chb::Command cancel(int ch)
-{
-  chb::Command cmd;
-  cmd.op = chb::kOpCancel;
-  cmd.channel = ch;
-  return cmd;
-}
-
 bool refused_bit(Env& env, int ch, uint32_t code) { return env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & chb_ch_status_refused(code); }
 
 uint64_t last_dump_sample(Bench& bench, int ch)
