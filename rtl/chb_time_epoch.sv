@@ -95,11 +95,12 @@ module chb_time_epoch
   assign gen_ahead  = !widx_earlier(gen_idx_r[SIDX_W-1:LANE_W], i_wr_word);
 
   // Setting the enable again starts the generator from EPOCH_FIRST while epochs of this run may
-  // still be open, so every epoch up to the latest open one is skipped without an overrun. A slot
-  // carried over a break holds an index of the old run and is left out.
+  // still be open, so every epoch up to the block of the latest open one is skipped without an
+  // overrun. A block takes one latch a channel, which rules out two open epochs in one block. A
+  // slot carried over a break holds an index of the old run and is left out.
   for (genvar s = 0; s < 2; s++) begin : g_gen_held
-    assign gen_held[s] = slot_vld_r[s] && !slot_carried_r[s] && !sidx_later(
-        gen_idx_r, slot_idx_r[s]
+    assign gen_held[s] = slot_vld_r[s] && !slot_carried_r[s] && !widx_later(
+        gen_idx_r[SIDX_W-1:LANE_W], slot_idx_r[s][SIDX_W-1:LANE_W]
     );
   end
 
@@ -509,8 +510,8 @@ module chb_time_epoch
   // A slot carried over a break is the earlier whatever its index.
   slots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_vld_r == 2'b11 && !slot_carried_r[oldest_r] |-> sidx_earlier(
-      slot_idx_r[oldest_r], slot_idx_r[!oldest_r]
+      slot_vld_r == 2'b11 && !slot_carried_r[oldest_r] |-> widx_earlier(
+      slot_idx_r[oldest_r][SIDX_W-1:LANE_W], slot_idx_r[!oldest_r][SIDX_W-1:LANE_W]
   ));
 
   carried_is_oldest :
