@@ -558,9 +558,12 @@ Measurement epochs
 ------------------
 
 An epoch opens when a slot is free, its sample is beyond the ring writer and
-it is later than every open epoch of the run. Setting the enable starts the
-generator again from ``EPOCH_FIRST``, so epochs up to the latest open one are
-skipped there without an overrun. A break keeps only the slot whose record is
+its block is later than the block of every open epoch of the run. The
+scheduler's issue stage takes one latch a channel in a block, so two open
+epochs must never share one. Setting the enable starts the generator again
+from ``EPOCH_FIRST``, so epochs up to the block of the latest open one are
+skipped there without an overrun. Epoch ``E`` falls on wide sample ``2E``,
+so epochs in different main blocks also lie in different wide blocks. A break keeps only the slot whose record is
 already on its way. That slot holds an index of the old run, so it is left out
 of the comparison and stays the older slot until its record is written.
 An epoch completes when the writer has passed it, the progress minimum is past

@@ -1952,10 +1952,11 @@ lost: ``TIME_STATUS.meas_overruns`` increments (saturating at 0xFFFF) and
 writer when ``epoch_en`` is set, or after a restart, are skipped without an
 overrun until the first epoch opens.
 
-An epoch opens only when it falls after every epoch of the current run that
-is still open, so setting ``epoch_en`` again never opens an epoch twice or out
-of order. Epochs at or before an open epoch are skipped without an overrun,
-like those behind the ring writer. A slot that still holds an epoch of a run
+An epoch opens only when it falls in a later 16-sample block than every
+epoch of the current run that is still open, so setting ``epoch_en`` again
+never opens an epoch twice or out of order, and no block holds two open
+epochs. Epochs at or before an open epoch, or in its block, are skipped
+without an overrun, like those behind the ring writer. A slot that still holds an epoch of a run
 before the last stream break does not count here, but it stays busy until its
 record is written, and that record is written first. Clearing ``epoch_en`` opens no further epoch, and epochs already open
 complete with their records. ``TIME_EPOCH_DONE`` holds the sample of the last
