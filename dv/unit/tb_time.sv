@@ -354,6 +354,7 @@ module tb;
   // Checks every finished epoch record against the expected list, in epoch order.
   int lost_seen = 0;
   int records_checked = 0;
+  longint checked_e[$];  // epoch of every record checked, in order
   task automatic check_records();
     while (rec_done.size() != 0) begin
       logic [AXI_DW-1:0] got[$];
@@ -386,6 +387,7 @@ module tb;
           end
       end
       records_checked++;
+      checked_e.push_back(longint'(got[1][47:0]));
     end
   endtask
 
@@ -1068,6 +1070,128 @@ module tb;
     drain_epochs();
   endtask
 
+  // epoch_en is cleared while two epochs E0 and E1 are open, EPOCH_FIRST is written inside E1's
+  // block after E1 together with a new period, and epoch_en is set again at once. Every epoch of
+  // the new schedule up to E1's block is skipped without an overrun, and the first one in a later
+  // block opens in E0's slot once E0's record is written. The random cases vary E0's lane, the
+  // offset after E1 and NUM. The last two put the new first epoch on lane 15 of E1's block and on
+  // lane 0 of the block after it.
+  localparam int BLOCK_RANDOM_CASES = 6;
+
+  function automatic longint schedule_epoch(input longint k);
+    return cfg_first + k * cfg_int + (k * cfg_num) / cfg_den;
+  endfunction
+
+  task automatic wait_opens(input int count, input string what);
+    longint start = cycle;
+    while (opened_e.size() < count && cycle - start < 3000) begin
+      @(posedge clk);
+      check_records();
+    end
+    if (opened_e.size() < count) fail($sformatf("%s: no epoch opened", what));
+    repeat (20) @(posedge clk);
+    check_records();
+  endtask
+
+  // The two open epochs in TIME_STATUS and towards the scheduler, the number of epochs opened so
+  // far with the newer one last, and the overrun count and interrupts
+  task automatic expect_open(input longint older, input longint newer, input int opens,
+                             input int overruns, input int irqs, input string what);
+    logic [31:0] st;
+    reg_read(REG_TIME_STATUS, st);
+    if (st[17:16] != 2'd2) fail($sformatf("%s: %0d epochs open, expected 2", what, st[17:16]));
+    if (int'(st[15:0]) != overruns || overrun_irqs != irqs)
+      fail($sformatf("%s: %0d overruns and %0d interrupts, expected %0d and %0d", what, st[15:0],
+                     overrun_irqs, overruns, irqs));
+    if (epoch_vld != 2'b11
+        || !(longint'(epoch_idx[0]) == older && longint'(epoch_idx[1]) == newer
+             || longint'(epoch_idx[1]) == older && longint'(epoch_idx[0]) == newer))
+      fail($sformatf("%s: epochs %0d and %0d open (valid %02b), expected %0d and %0d", what,
+                     epoch_idx[0], epoch_idx[1], epoch_vld, older, newer));
+    if (opened_e.size() != opens || opened_e[opens-1] != newer)
+      fail($sformatf("%s: %0d epochs opened, the last %0d, expected %0d ending with %0d", what,
+                     opened_e.size(), opened_e[opened_e.size()-1], opens, newer));
+  endtask
+
+  task automatic reenable_in_block(input int lane0, input int lane1, input int offset,
+                                   input int num);
+    logic [31:0] st;
+    longint e0, e1, next;
+    longint expected[$];
+    longint k;
+    int opens, checked_before, overruns, irqs;
+    string what;
+    what = $sformatf("E0 lane %0d, E1 lane %0d, first at E1 + %0d, NUM %0d", lane0, lane1, offset,
+                     num);
+    reg_read(REG_TIME_STATUS, st);
+    overruns = int'(st[15:0]);
+    irqs = overrun_irqs;
+    checked_before = checked_e.size();
+
+    // two epochs open ahead of the writer
+    e0 = (longint'(wr_word) + 4) * 16 + lane0;
+    e1 = e0 + 16 * longint'(2 + rnd() % 3) + lane1 - lane0;
+    configure_epochs(e0, e1 - e0, num, 3);
+    opens = opened_e.size() + 2;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    wait_opens(opens, what);
+    reg_write(REG_TIME_CTRL, 32'h0);
+    expect_open(e0, e1, opens, overruns, irqs, {what, ", before the new settings"});
+
+    // new schedule, expected epochs from the block rule
+    configure_epochs(e1 + offset, 16 + longint'(rnd() % 40), num, 3);
+    k = 0;
+    while (schedule_epoch(k) >> LANE_W <= e1 >> LANE_W) k++;
+    next = schedule_epoch(k);
+    expected = '{e0, e1, next, schedule_epoch(k + 1)};
+    reg_write(REG_TIME_CTRL, 32'h1);
+    repeat (20) @(posedge clk);
+    expect_open(e0, e1, opens, overruns, irqs, {what, ", while E0 is open"});
+
+    // E0 completes and frees its slot
+    wr_word <= widx_t'(e0 >> LANE_W) + 1'b1;
+    wait_opens(opens + 1, what);
+    expect_open(e1, next, opens + 1, overruns, irqs, {what, ", after the record of E0"});
+
+    // E1 completes, the schedule goes on
+    wr_word <= widx_t'(e1 >> LANE_W) + 1'b1;
+    wait_opens(opens + 2, what);
+    expect_open(next, expected[3], opens + 2, overruns, irqs, {what, ", after the record of E1"});
+
+    // The enable is cleared before the writer moves on, so that no later epoch is lost.
+    reg_write(REG_TIME_CTRL, 32'h0);
+    wr_word <= widx_t'(expected[3] >> LANE_W) + 1'b1;
+    drain_epochs();
+    reg_read(REG_TIME_STATUS, st);
+    if (int'(st[15:0]) != overruns || overrun_irqs != irqs)
+      fail($sformatf("%s: epochs lost after the drain", what));
+    if (checked_e.size() != checked_before + expected.size())
+      fail($sformatf("%s: %0d records, expected %0d", what, checked_e.size() - checked_before,
+                     expected.size()));
+    foreach (expected[i])
+      if (checked_before + i < checked_e.size() && checked_e[checked_before+i] != expected[i])
+        fail($sformatf("%s: record %0d is for epoch %0d, expected %0d", what, i,
+                       checked_e[checked_before+i], expected[i]));
+  endtask
+
+  task automatic test_epoch_reenable_block();
+    writer_on = 0;
+    rec_ready_pct = 100;
+    for (int n = 0; n < BLOCK_RANDOM_CASES + 2; n++) begin
+      int lane0, lane1, offset;
+      lane0 = int'(rnd() % 14);
+      if (n < BLOCK_RANDOM_CASES) begin
+        offset = 1 + int'(rnd() % 15);
+        lane1  = int'(rnd() % (16 - offset));
+      end else begin
+        lane1  = int'(rnd() % 15);
+        offset = (n == BLOCK_RANDOM_CASES ? 15 : 16) - lane1;
+      end
+      reenable_in_block(lane0, lane1, offset, int'(rnd() % 3));
+    end
+    writer_on = 1;
+  endtask
+
   // A break while the completed epoch's record waits for the ring. That slot is kept and its
   // record goes first, and the new run opens its epochs from EPOCH_FIRST in the other slot,
   // although they are earlier than the kept one.
@@ -1237,6 +1361,7 @@ module tb;
     test_epoch_done_split();
     test_epoch_wide_progress();
     test_epoch_reenable();
+    test_epoch_reenable_block();
     test_epoch_break_held();
 
     start_stream();
