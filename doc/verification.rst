@@ -2569,23 +2569,16 @@ make a top-level run 2.7 times as slow (101 against 38 CPU seconds for
 runs miss keep them. The rest run on a second harness of their build without
 counters (``PLAIN_TOPS`` in the Makefile) and write no coverage data.
 
-We chose the counting runs from the data of a complete ``make ci`` on tree
-d642a3b with dv/coverage/choose_runs.py. It takes the points that the unit and loop
-harness runs leave unreached, covers them by a greedy choice of the runs that
-reach the most of them per second of run time, and then drops every chosen
-run whose points the others reach as well. Eleven runs of the default build
-and six of the minimal build were left, which together reached every line,
-branch and cover point that the 79 counting runs of that make ci reached. The 60 runs
-that were plain in that make ci had been chosen the same way on release 1.0,
-with every run counting. The cover points have not changed since d642a3b, but
-the RTL has: the main and wide streams share one front-end path and one
-interference unit, the scheduler judge registers the completed epoch, and the
-acquisition code generator clamps its step reads. The choice was not made
-again on this tree, so the coverage report of ``make ci`` shows what the
-counting runs reach now. A new test counts until it is added to
-``PLAIN_TOPS``. After a change to the RTL or to the cover points, the choice
-is made again with ``make test PLAIN_TOPS=`` and
-``make choose-coverage-runs PLAIN_TOPS=``. The minimal build runs 22 tests
+The counting runs (``COUNTING_TOPS`` in the Makefile) are six, chosen with
+dv/coverage/choose_runs.py from the data of the 19 runs that counted in a
+complete ``make ci`` of tree f7abba6 (see `Cuts for two cores`_). It takes
+the points that the unit and loop harness runs leave unreached, covers them
+by a greedy choice of the runs that reach the most of them per second of run
+time, and then drops every chosen run whose points the others reach as well.
+Every other top-level test, a new one included, runs plain until it is added
+to ``COUNTING_TOPS``. After a change to the RTL or to the cover points, the
+choice can be made again with ``make test COUNT_ALL=1`` and
+``make choose-coverage-runs COUNT_ALL=1``. The minimal build runs 24 tests
 (the README says which and why).
 
 ``make coverage`` reads those files and merges them over the files in rtl/
