@@ -2379,16 +2379,16 @@ Every run in the table routed every net.
      - Proved
      - 220
    * - ``chb_time``
-     - 84fda6e
+     - 16b16b2
      - 30
-     - 20,132
-     - 3,173
-     - 136.5 / 0
-     - 26.1 / 0
-     - 19,838
+     - 20,310
+     - 3,182
+     - 75.3 / 0
+     - 26.7 / 0
+     - 20,017
      - 0
      - Proved
-     - 106
+     - 48
    * - ``chb_code``
      - 84fda6e
      - 30
@@ -2513,8 +2513,9 @@ Every run in the table routed every net.
 
 Notes on the runs:
 
-* The runs on a036e03 and c76f8c6 were made on two cores, and those on
-  005a767, 4ebd287 and 84fda6e on three. Since a036e03 and c76f8c6 the
+* The runs on a036e03 and c76f8c6 were made on two cores, those on
+  005a767, 4ebd287 and 84fda6e on three, and the one on 16b16b2 on eight.
+  Since a036e03 and c76f8c6 the
   package ``chb_pkg`` has gained the vector mode type, two interrupt bits
   and the depth of the prime queue, which ``chb_buf``, ``chb_corr`` and
   ``chb_fft`` do not use, so their rows hold for the RTL of this tree. The
@@ -2552,10 +2553,13 @@ Notes on the runs:
   path at the fast corner, 14.6 ps, runs between two registers of the row
   stage (``u_rows.phase_r`` to ``u_rows.s1_phase_r``).
 * ``chb_time`` is checked on both clocks. Its worst sample clock path keeps
-  7,942.2 ps of setup and 702.7 ps of hold at the slow corner, and its worst
-  core clock path runs from input ``i_wr_word`` into ``u_epoch.past_r``,
-  136.5 ps to spare. Its equivalence and that of ``chb_fe`` run without the
-  control rule, so glitches and crossings are not checked there.
+  7,966.7 ps of setup at the slow corner and 704.0 ps of hold at the fast
+  corner. Its worst core clock path runs from input ``i_wr_word`` into
+  ``u_epoch.past_r`` with 75.3 ps to spare, and the four hold buffers at its
+  end add about 144 ps to it. Its worst hold path at the fast corner, 26.7 ps,
+  runs from a bit of ``u_epoch.completed_r`` back into itself. Its
+  equivalence and that of ``chb_fe`` run without the control rule, so
+  glitches and crossings are not checked there.
 
 Coverage
 --------
