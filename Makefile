@@ -56,7 +56,8 @@ TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reade
 TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
-TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_break_record_held acq_late_end
+TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_settings_same_block epoch_break_record_held \
+  acq_late_end
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -155,7 +156,7 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   itf_two_tones wide_epoch_real_if wide_index_wrap meas_overrun itf_registers itf_blank_index \
   quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent watermark_irq \
   time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst epoch_break_record_held \
-  epoch_reenable_open
+  epoch_reenable_open epoch_settings_same_block
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
@@ -346,7 +347,7 @@ build/tb/%/harness.status: FORCE
 # The same harness without the coverage counters, which run about 2.7 times as fast. The default
 # build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs the
 # profile runs and a second compile of the design's fast code, about 500 CPU seconds in all, which
-# its 126 runs repay (doc/verification.rst). The minimal build's 22 runs would not.
+# its 127 runs repay (doc/verification.rst). The minimal build's 22 runs would not.
 PLAIN_PROFILE_default := 1
 
 build/tb/%-plain/harness.status: FORCE

@@ -11,6 +11,7 @@ constexpr uint64_t seed_prime_cancel_burst = 0x9C4E'0701;
 constexpr uint64_t seed_epoch_reenable_open = 0xE9E4'0702;
 constexpr uint64_t seed_epoch_break_held = 0xE9B4'0703;
 constexpr uint64_t seed_acq_late_end = 0xAC1E'0704;
+constexpr uint64_t seed_epoch_settings_same_block = 0xE95B'0705;
 
 void load_start(Env& env, const chb::Command& cmd)
 {
@@ -208,6 +209,115 @@ TB_TEST(epoch_reenable_open, seed_epoch_reenable_open, true)
   env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
   env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
   env.note(strf("%zu epoch records,%s, %llu checked against the model", seen.size(), order.c_str(),
+                (unsigned long long)bench.epochs_checked()));
+}
+
+// Settings written while two epochs are open put the new first epoch after the later one but in
+// its 16-sample block. That epoch is skipped without an overrun, the next one opens in a later
+// block, and every record carries the latches of the four active channels.
+TB_TEST(epoch_settings_same_block, seed_epoch_settings_same_block, true)
+{
+  Bench bench(env, gen_config(env));
+  int prns[4];
+  for (int ch = 0; ch < 4; ch++) {
+    prns[ch] = 1 + int(env.rand(32));
+    bench.gen.add(satellite(env, prns[ch], 46.0));
+  }
+  std::vector<EpochSeen> seen;
+  std::vector<unsigned> entries;
+  auto forward = env.meas().on_record;
+  env.meas().on_record = [&](const Record& record) {
+    if (record.type == CHB_REC_EPOCH) {
+      seen.push_back({bench.record_sample(record), uint32_t(record.data[1] >> 48)});
+      entries.push_back(chb_rec_info(record.data[0]));
+    }
+    forward(record);
+  };
+  bench.bring_up();
+
+  // E0 on lanes 0 to 13, a period of whole blocks
+  const uint64_t lane = env.rand(14);
+  chb::EpochConfig initial;
+  initial.first = (bench.now() + 2000) / 16 * 16 + lane;
+  initial.per_int = 16 * uint32_t(20 + env.rand(31));
+  initial.num = 0;
+  initial.den = 1;
+  bench.set_epochs(initial, true);
+  const uint64_t e0 = initial.first;
+  const uint64_t e1 = e0 + initial.per_int;
+
+  // Gold codes of 64 to 300 chips at four samples a chip
+  uint64_t start = bench.now() + 400;
+  for (int ch = 0; ch < 4; ch++) {
+    bench.config_ca(ch, prns[ch]);
+    const uint32_t length = 64 + uint32_t(env.rand(237));
+    chb::Command cmd = bench.start_for(ch, size_t(ch), start + 30 * ch, 1 + uint32_t(env.rand(4)));
+    cmd.code_len = length;
+    cmd.code_rate = 1u << 30;
+    cmd.code_phase = env.rand(uint64_t(length) << 32);
+    expect_outcome(env, issue(bench, cmd), chb::kAccepted, strf("start %d", ch).c_str());
+  }
+  env.check(start + 90 < e0, strf("harness: channels start at %llu, E0 is %llu", (unsigned long long)start,
+                                  (unsigned long long)e0));
+
+  // ENABLE CLEARED WITH E0 AND E1 OPEN
+  bench.run_to(e0 - 200 - env.rand(300));
+  // Two open and none completed: E0 and E1
+  auto both_open = [&](uint32_t status) {
+    return CHB_FIELD_GET(status, CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK) == 2 &&
+           (status & CHB_TIME_STATUS_NO_EPOCH);
+  };
+  uint32_t status = env.rd(CHB_TIME_STATUS);
+  env.check(both_open(status), strf("harness: TIME_STATUS 0x%08x before the enable is cleared, E0 %llu and E1 %llu "
+                                    "open expected", status, (unsigned long long)e0, (unsigned long long)e1));
+  env.wr(CHB_TIME_CTRL, 0);
+  bench.model.open_epochs_through(e1);
+  bench.model.set_epochs(initial, false);
+
+  // NEW SETTINGS, FIRST EPOCH IN E1'S BLOCK
+  chb::EpochConfig rewritten;
+  rewritten.first = e1 + 1 + env.rand(15 - lane);
+  rewritten.per_int = 256 + uint32_t(env.rand(545));
+  rewritten.num = uint32_t(env.rand(3));
+  rewritten.den = 3;
+  bench.set_epochs(rewritten, true);
+  status = env.rd(CHB_TIME_STATUS);
+  env.check(both_open(status),
+            strf("harness: TIME_STATUS 0x%08x after the enable was set again, E0 and E1 still open expected", status));
+
+  const uint64_t end = chb::EpochStepper::sample_of(rewritten, 5) + 300;
+  bench.run_to(end);
+  bench.finish();
+  env.meas().on_record = forward;
+
+  // E0, E1, then the new settings from k = 1
+  std::vector<EpochSeen> want = {{e0, 0}, {e1, 1}};
+  for (uint32_t k = 1; want.size() < std::max<size_t>(seen.size(), 7); k++)
+    want.push_back({chb::EpochStepper::sample_of(rewritten, k), k});
+  std::string order;
+  bool exact = seen.size() >= 7;
+  uint64_t before_end = 0;
+  for (size_t j = 0; j < seen.size(); j++) {
+    order += strf(" %llu", (unsigned long long)seen[j].sample);
+    before_end += seen[j].sample < end;
+    exact = exact && seen[j].sample == want[j].sample && seen[j].number == want[j].number;
+    if (seen[j].sample == rewritten.first)
+      env.check(false, strf("record for the epoch at %llu in the block of E1", (unsigned long long)rewritten.first));
+    if (seen[j].sample < end)
+      env.check(entries[j] == 4, strf("epoch %llu: %u valid entries, 4 channels active",
+                                      (unsigned long long)seen[j].sample, entries[j]));
+  }
+  std::string expected;
+  for (size_t j = 0; j < 7; j++) expected += strf(" %llu", (unsigned long long)want[j].sample);
+  env.check(exact, strf("epoch records at%s, expected%s and on", order.c_str(), expected.c_str()));
+  env.check(bench.epochs_checked() >= before_end, strf("%llu epoch records checked against the model, %llu before %llu",
+                                                       (unsigned long long)bench.epochs_checked(),
+                                                       (unsigned long long)before_end, (unsigned long long)end));
+  env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
+  env.note(strf("E0 lane %llu, period %u, new first %llu, period %u + %u/3; %zu epoch records,%s, %llu checked "
+                "against the model", (unsigned long long)lane, initial.per_int, (unsigned long long)rewritten.first,
+                rewritten.per_int, rewritten.num, seen.size(), order.c_str(),
                 (unsigned long long)bench.epochs_checked()));
 }
 
