@@ -383,8 +383,9 @@ void Model::set_epochs(const EpochConfig& cfg, bool enable, uint64_t floor) {
   epoch_en_ = enable;
   epoch_step_ = EpochStepper(cfg);
   if (floor == kNever) floor = std::max(advanced_, epochs_to_);
-  // Epochs already opened stay, and an epoch opens only after every one of them
-  while (enable && (epoch_step_.sample() < floor || (epoch_opened_ && epoch_step_.sample() <= last_opened_)))
+  // Epochs already opened stay, and an epoch opens only in a later 16-sample block than every
+  // one of them, because the scheduler takes one latch a channel in a block
+  while (enable && (epoch_step_.sample() < floor || (epoch_opened_ && epoch_step_.sample() / 16 <= last_opened_ / 16)))
     epoch_step_.next();
 }
 

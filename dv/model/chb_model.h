@@ -554,9 +554,9 @@ class Model {
   void stream_break();
 
   // Measurement epochs, latched as the model advances. An enable skips the epochs before
-  // floor, which lie behind the ring writer (kNever: behind the model), and every epoch at
-  // or before the last one opened in this run. Epochs are kept by sample, because a
-  // settings change can give one number to two epochs of a run.
+  // floor, which lie behind the ring writer (kNever: behind the model), and every epoch up to
+  // the end of the 16-sample block of the last one opened in this run. Epochs are kept by
+  // sample, because a settings change can give one number to two epochs of a run.
   void set_epochs(const EpochConfig& cfg, bool enable, uint64_t floor = kNever);
   // The design has opened every epoch of the settings in force through this sample. A
   // harness calls it before it clears the enable, so that the open ones still complete.

@@ -673,6 +673,47 @@ void test_epoch_reenable() {
         "epoch_restart_after_break");
 }
 
+// New settings whose first epoch lies after the open one but in its 16-sample block: that epoch
+// is skipped without a number clash, and one in the next block opens.
+void test_epoch_reenable_block() {
+  auto run = [](uint64_t first) {
+    Model m(BuildConfig{1, false, false});
+    m.fe_start(false, 0);
+    int8_t in = 3;
+    for (int n = 0; n < 6000; ++n) m.fe_input(&in, &in);
+    EpochConfig ec;
+    ec.first = 555;
+    ec.per_int = 400;
+    ec.num = 0;
+    ec.den = 1;
+    m.set_epochs(ec, true);
+    m.open_epochs_through(2155);
+    m.set_epochs(ec, false);
+    EpochConfig other;
+    other.first = first;
+    other.per_int = 300;
+    other.num = 1;
+    other.den = 3;
+    m.set_epochs(other, true, 16 * 116);
+    m.advance_to(3999);
+    std::vector<std::pair<uint64_t, uint64_t>> seen;
+    for (const auto& kv : m.epochs()) seen.push_back({kv.second.sample, kv.second.k});
+    return seen;
+  };
+
+  // 2,155 is lane 11 of block 134, which ends at 2,159
+  std::vector<std::pair<uint64_t, uint64_t>> want = {{555, 0},  {955, 1},  {1355, 2}, {1755, 3}, {2155, 4},
+                                                     {2457, 1}, {2757, 2}, {3058, 3}, {3358, 4}, {3658, 5},
+                                                     {3959, 6}};
+  check(run(2157) == want, "epoch_reenable_same_block");
+  want = {{555, 0}, {955, 1}, {1355, 2}, {1755, 3}, {2155, 4}, {2459, 1}, {2759, 2}, {3060, 3}, {3360, 4},
+          {3660, 5}, {3961, 6}};
+  check(run(2159) == want, "epoch_reenable_block_end");
+  want = {{555, 0}, {955, 1}, {1355, 2}, {1755, 3}, {2155, 4}, {2160, 0}, {2460, 1}, {2760, 2}, {3061, 3},
+          {3361, 4}, {3661, 5}, {3962, 6}};
+  check(run(2160) == want, "epoch_reenable_next_block");
+}
+
 void test_update_on_epoch() {
   Model m(BuildConfig{1, false, false});
   m.fe_start(false, 0);
@@ -1981,6 +2022,7 @@ int main() {
   test_latch_validity();
   test_update_on_epoch();
   test_epoch_reenable();
+  test_epoch_reenable_block();
   test_channel_view();
   test_restart_before_stop(0);
   test_restart_before_stop(kStreamWide);
