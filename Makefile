@@ -56,7 +56,7 @@ TOP_NAMES += throughput_loaded_short acq_target_loaded acq_reader_load acq_reade
 TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
-TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_break_record_held acq_late_end
+TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_break_record_held acq_late_end epoch_settings_random
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -152,10 +152,10 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   start_stop_every_lane acq_start_step loop_catch_up index_wrap_loop index_wrap_loop_catch_up \
   wide_mixed_load throughput_short wide_starts_ahead wide_itf two_updates_one_block ring_end_bursts \
   acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
-  itf_two_tones wide_epoch_real_if wide_index_wrap meas_overrun itf_registers itf_blank_index \
-  quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent watermark_irq \
-  time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst epoch_break_record_held \
-  epoch_reenable_open
+  itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random meas_overrun itf_registers \
+  itf_blank_index quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent \
+  watermark_irq time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst \
+  epoch_break_record_held epoch_reenable_open
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
