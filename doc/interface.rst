@@ -2693,7 +2693,8 @@ Time (0x0300)
    * - 0x304
      - ``TIME_STATUS``
      - RO
-     - 15:0 ``meas_overruns``, 17:16 open epochs, 18 ``no_epoch`` (1 from
+     - 15:0 ``meas_overruns``, 17:16 open epochs (an epoch counts until its
+       record is written), 18 ``no_epoch`` (1 from
        reset and from each stream break until an epoch completes)
    * - 0x308
      - ``EPOCH_FIRST_LO``
