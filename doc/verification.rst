@@ -1573,10 +1573,9 @@ models after 20 minutes at 9.2 GB, both on a shared machine. Flattening the
 netlist in Yosys first ran out of memory at 14.6 GB. The simulator's
 Verilator front end builds the same harness from the same options instead.
 
-The figures below were measured on the netlist of commit 84fda6e, on eight
-cores shared with other jobs, with ``make -j2 gate-test GATE_TOP_JOBS=2``
-after ``make synth SYNTH_THREADS=3``. The harness was built in an empty
-folder.
+The figures below were measured on the netlist of commit 16b16b2, on eight
+cores shared with other jobs, with ``make synth`` and then
+``make gate-test``. The harness was built in an empty folder.
 
 .. list-table::
    :header-rows: 1
@@ -1584,27 +1583,22 @@ folder.
    * - Run
      - Target
      - Result
-   * - Synthesis of the default build, 3 threads
+   * - Synthesis of both builds
      - ``make synth``
-     - 819,475 cells, 360 s CPU, 3.0 GB peak
-   * - Harness build on the netlist, 2 jobs
+     - 819,712 and 532,683 cells, 331 s CPU, 2.3 minutes wall, 3.3 GB peak
+   * - Harness build on the netlist
      - ``make gate-test``
-     - 298 s CPU, 2.3 minutes wall, 9.1 GB peak
+     - 182 s CPU, 1.6 minutes wall, 8.7 GB peak
    * - ``watermark_irq`` on the netlist
      - ``make gate-test``
      - PASS, 102 dumps and 16 epoch records, 345.8 us simulated
-       (138,325 core cycles), 311 s CPU, 5.4 minutes wall, 42 MB peak
+       (138,325 core cycles), 230 s CPU, 42 MB peak
    * - ``wide_rate_refused`` on the netlist
      - ``make gate-test``
-     - PASS, 3 dumps, 619.1 us simulated, 580 s CPU, 10.0 minutes wall,
-       42 MB peak
-   * - Reset and register test
+     - PASS, 3 dumps, 619.1 us simulated, 415 s CPU, 42 MB peak
+   * - Reset and register test, from X
      - ``make gate-test``
-     - FAIL. ``BUILD`` reads 0x0000407E where the test expects 0x0000403E.
-       The interface specification sets bit 6 (vector tracking present) in
-       the default build, so the value expected by dv/gate/tb_gate.sv is out
-       of date. Every other check of the test passed, and the same testbench
-       reads the same value on the RTL
+     - PASS, 6.7 s CPU, 1.3 GB peak
 
 Release 1.0's netlist also passed ``quiesce_resume`` (eight channels, 685
 dumps, 20 epoch records and 469 drops as in RTL, 702.7 us simulated, 729 s
