@@ -38,9 +38,20 @@ The time base testbench (tb_time) clears and sets ``epoch_en`` while the
 newer of two epochs is open, once with the same settings and once with a
 schedule that has epochs exactly at both open epochs and one between them.
 After each, the first epoch to open must be the first one later than the open
-epoch. It also breaks the stream while a completed epoch's record waits for a
-held ring. The new run must open ``EPOCH_FIRST`` beside the kept slot, and the
+epoch. Eight further cases write the new ``EPOCH_FIRST`` inside the block of
+the newer open epoch and after it, two of them on lane 15 of that block and
+on lane 0 of the next. That epoch must be skipped without an overrun, and the
+next epoch of the new schedule in a later block must open. It also breaks the
+stream while a completed epoch's record waits for a held ring. The new run must open ``EPOCH_FIRST`` beside the kept slot, and the
 kept record must come first.
+
+At the top level, ``epoch_settings_same_block`` drives the same case with
+four active channels and checks every record against the model, and
+``epoch_settings_random`` rewrites the settings 16 times at random instants,
+with three main and two wide channels active. Its new first epochs fall in
+the block of an open epoch, at or before one, after both or behind the ring
+writer, and it sets ``epoch_en`` again at once, with one epoch still open or
+after both completed.
 
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 block floating-point transforms, detection, confirmation, handoff and spectrum
