@@ -614,21 +614,31 @@ void test_latch_validity() {
   check(fe_apply_index(0) == 64 && fe_apply_index(1) == 80 && fe_apply_index(16) == 80, "fe_apply_index");
 }
 
-// Setting the enable again while an epoch is open opens no epoch twice or out of order, and a
-// stream break lets the new run's epochs start again from EPOCH_FIRST.
-void test_epoch_reenable() {
-  Model m(BuildConfig{1, false, false});
-  m.fe_start(false, 0);
-  int8_t in = 3;
-  for (int n = 0; n < 6000; ++n) m.fe_input(&in, &in);
+// Epochs of 555 + 400 k opened through 2,155, then the enable cleared
+EpochConfig reenable_settings() {
   EpochConfig ec;
   ec.first = 555;
   ec.per_int = 400;
   ec.num = 0;
   ec.den = 1;
-  m.set_epochs(ec, true);
+  return ec;
+}
+
+void open_through_2155(Model& m) {
+  m.fe_start(false, 0);
+  int8_t in = 3;
+  for (int n = 0; n < 6000; ++n) m.fe_input(&in, &in);
+  m.set_epochs(reenable_settings(), true);
   m.open_epochs_through(2155);
-  m.set_epochs(ec, false);
+  m.set_epochs(reenable_settings(), false);
+}
+
+// Setting the enable again while an epoch is open opens no epoch twice or out of order, and a
+// stream break lets the new run's epochs start again from EPOCH_FIRST.
+void test_epoch_reenable() {
+  Model m(BuildConfig{1, false, false});
+  open_through_2155(m);
+  EpochConfig ec = reenable_settings();
   m.set_epochs(ec, true, 16 * 116);
   m.advance_to(3999);
   std::vector<uint64_t> samples, numbers;
@@ -642,11 +652,7 @@ void test_epoch_reenable() {
 
   // New settings that put an earlier epoch behind the open one: skipped, and no number clash
   Model n(BuildConfig{1, false, false});
-  n.fe_start(false, 0);
-  for (int k = 0; k < 6000; ++k) n.fe_input(&in, &in);
-  n.set_epochs(ec, true);
-  n.open_epochs_through(2155);
-  n.set_epochs(ec, false);
+  open_through_2155(n);
   EpochConfig other = ec;
   other.first = 1900;
   other.per_int = 300;
@@ -667,6 +673,7 @@ void test_epoch_reenable() {
   // After a break the new run opens from EPOCH_FIRST again
   n.stream_break();
   n.fe_start(false, 0);
+  int8_t in = 3;
   for (int k = 0; k < 3000; ++k) n.fe_input(&in, &in);
   n.advance_to(2999);
   check(!n.epochs().empty() && n.epochs().begin()->second.sample == 1900 && n.epochs().begin()->second.k == 0,
@@ -678,17 +685,7 @@ void test_epoch_reenable() {
 void test_epoch_reenable_block() {
   auto run = [](uint64_t first) {
     Model m(BuildConfig{1, false, false});
-    m.fe_start(false, 0);
-    int8_t in = 3;
-    for (int n = 0; n < 6000; ++n) m.fe_input(&in, &in);
-    EpochConfig ec;
-    ec.first = 555;
-    ec.per_int = 400;
-    ec.num = 0;
-    ec.den = 1;
-    m.set_epochs(ec, true);
-    m.open_epochs_through(2155);
-    m.set_epochs(ec, false);
+    open_through_2155(m);
     EpochConfig other;
     other.first = first;
     other.per_int = 300;
