@@ -2880,6 +2880,12 @@ more than 120 minutes on two cores. Its top-level runs took about the CPU time p
 the minutes when it had the machine to itself, so the machine gives a
 two-core run no more than the figures above.
 
+``taskset -c 0,1 .ci/run`` of tree d17ea40, in a fresh clone with an empty
+HOME, passed in 57 minutes (3,415 s, 204 test results, 6 of 6 steps), about
+half the estimate. The other six cores of the machine were nearly idle, and
+each core runs one thread. That run's CPU time per recipe was not recorded,
+so the gap between the estimate and the run was not traced.
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
