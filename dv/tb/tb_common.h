@@ -132,6 +132,16 @@ inline unsigned ch_state(Env& env, int ch)
   return env.rd(chb_ch_reg(ch, CHB_CH_STATUS)) & CHB_CH_STATUS_STATE_MASK;
 }
 
+// MEASUREMENT EPOCHS
+inline uint64_t epoch_done(Env& env) { return env.sample_of(env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI)); }
+
+inline unsigned epochs_open(Env& env)
+{
+  return CHB_FIELD_GET(env.rd(CHB_TIME_STATUS), CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK);
+}
+
+inline uint32_t meas_overruns(Env& env) { return env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK; }
+
 inline void expect_outcome(Env& env, uint32_t seen, uint32_t want, const char* what)
 {
   env.check(seen == want, strf("%s: outcome %u (%s), expected %u (%s)", what, seen, chb::outcome_name(seen), want,

@@ -48,15 +48,6 @@ void commit(Bench& bench, const chb::Command& cmd, const chb::JudgeContext& ctx,
   if (result.code == chb::kAccepted) bench.note_accepted(cmd);
 }
 
-uint64_t epoch_done(Env& env) { return env.sample_of(env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI)); }
-
-unsigned epochs_open(Env& env)
-{
-  return CHB_FIELD_GET(env.rd(CHB_TIME_STATUS), CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK);
-}
-
-uint32_t meas_overruns(Env& env) { return env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK; }
-
 // The last completed epoch and the number still open, read until a completion no longer falls between the reads
 std::pair<uint64_t, unsigned> epoch_state(Env& env)
 {

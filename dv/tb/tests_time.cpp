@@ -234,10 +234,9 @@ struct EpochState {
 EpochState read_epoch_state(Env& env)
 {
   for (;;) {
-    uint64_t before = env.sample_of(env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI));
+    uint64_t before = epoch_done(env);
     uint32_t status = env.rd(CHB_TIME_STATUS);
-    uint64_t after = env.sample_of(env.rd48(CHB_TIME_EPOCH_DONE_LO, CHB_TIME_EPOCH_DONE_HI));
-    if (after == before)
+    if (epoch_done(env) == before)
       return {!(status & CHB_TIME_STATUS_NO_EPOCH), before,
               CHB_FIELD_GET(status, CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK),
               status & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK};
@@ -333,7 +332,7 @@ TB_TEST(epoch_settings_random, seed_epoch_settings_random, true)
   auto watch = [&](uint64_t until) {
     while (bench.now() < until) {
       bench.run_to(std::min(until, bench.now() + 160));
-      note_open(CHB_FIELD_GET(env.rd(CHB_TIME_STATUS), CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK));
+      note_open(epochs_open(env));
     }
   };
   auto open_after = [&](const EpochState& state) {
