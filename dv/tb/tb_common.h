@@ -142,6 +142,26 @@ inline unsigned epochs_open(Env& env)
 
 inline uint32_t meas_overruns(Env& env) { return env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK; }
 
+struct EpochState {
+  bool valid;     // an epoch has completed in this run
+  uint64_t done;  // the last one
+  unsigned open;
+  uint32_t overruns;
+};
+
+// Read until no epoch completes between the two reads of TIME_EPOCH_DONE
+inline EpochState read_epoch_state(Env& env)
+{
+  for (;;) {
+    uint64_t before = epoch_done(env);
+    uint32_t status = env.rd(CHB_TIME_STATUS);
+    if (epoch_done(env) == before)
+      return {!(status & CHB_TIME_STATUS_NO_EPOCH), before,
+              CHB_FIELD_GET(status, CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK),
+              status & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK};
+  }
+}
+
 inline void expect_outcome(Env& env, uint32_t seen, uint32_t want, const char* what)
 {
   env.check(seen == want, strf("%s: outcome %u (%s), expected %u (%s)", what, seen, chb::outcome_name(seen), want,

@@ -48,16 +48,6 @@ void commit(Bench& bench, const chb::Command& cmd, const chb::JudgeContext& ctx,
   if (result.code == chb::kAccepted) bench.note_accepted(cmd);
 }
 
-// The last completed epoch and the number still open, read until a completion no longer falls between the reads
-std::pair<uint64_t, unsigned> epoch_state(Env& env)
-{
-  for (;;) {
-    uint64_t before = epoch_done(env);
-    unsigned open = epochs_open(env);
-    if (epoch_done(env) == before) return {before, open};
-  }
-}
-
 struct EpochSeen {
   uint64_t sample;
   uint32_t number;
@@ -172,13 +162,13 @@ TB_TEST(epoch_reenable_open, seed_epoch_reenable_open, true)
 
   // Clear the enable with the epochs at 1,755 and 2,155 open
   bench.run_to(1700 + env.rand(60));
-  auto state = epoch_state(env);
-  env.check(state.first == 1355 && state.second == 2,
-            strf("harness: last epoch %llu with %u open before the enable is cleared", (unsigned long long)state.first,
-                 state.second));
+  EpochState state = read_epoch_state(env);
+  env.check(state.done == 1355 && state.open == 2,
+            strf("harness: last epoch %llu with %u open before the enable is cleared", (unsigned long long)state.done,
+                 state.open));
   env.wr(CHB_TIME_CTRL, 0);
-  state = epoch_state(env);
-  uint64_t opened = state.first + uint64_t(state.second) * cfg.per_int;
+  state = read_epoch_state(env);
+  uint64_t opened = state.done + uint64_t(state.open) * cfg.per_int;
   env.check(opened == 2155, strf("harness: epochs open through %llu after the enable was cleared", (unsigned long long)opened));
   bench.model.open_epochs_through(opened);
   bench.model.set_epochs(cfg, false);
@@ -361,15 +351,15 @@ TB_TEST(epoch_break_record_held, seed_epoch_break_held, true)
   env.mem().set_hold(true);
   bench.run_cycles(8000 + env.rand(12001));
   bench.sync();
-  auto state = epoch_state(env);
-  env.check(last_seen < state.first, strf("harness: no completed epoch's record waits at the break (last record %llu, "
-                                          "last completed %llu)", (unsigned long long)last_seen,
-                                          (unsigned long long)state.first));
+  EpochState state = read_epoch_state(env);
+  env.check(last_seen < state.done, strf("harness: no completed epoch's record waits at the break (last record %llu, "
+                                         "last completed %llu)", (unsigned long long)last_seen,
+                                         (unsigned long long)state.done));
   env.fe_stop();
   env.sim().wait_until([&] { return (env.rd(CHB_FE_STATUS) & CHB_FE_STATUS_READY) != 0; }, 20000, "FE_STATUS.ready");
-  uint64_t done = std::max(state.first, epoch_done(env));
+  uint64_t done = std::max(state.done, epoch_done(env));
   env.note(strf("break at sample %llu: last record %llu, last completed epoch %llu, %u open", (unsigned long long)bench.now(),
-                (unsigned long long)last_seen, (unsigned long long)done, state.second));
+                (unsigned long long)last_seen, (unsigned long long)done, state.open));
   bench.note_break();
   uint64_t before_restart = bench.epochs_checked();
   std::map<uint64_t, chb::Epoch> old_epochs = bench.model.epochs();

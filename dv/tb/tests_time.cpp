@@ -223,26 +223,6 @@ const char* timing_name(Timing timing)
   }
 }
 
-struct EpochState {
-  bool valid;     // an epoch has completed in this run
-  uint64_t done;  // the last one
-  unsigned open;
-  uint32_t overruns;
-};
-
-// Read until no epoch completes between the two reads of TIME_EPOCH_DONE
-EpochState read_epoch_state(Env& env)
-{
-  for (;;) {
-    uint64_t before = epoch_done(env);
-    uint32_t status = env.rd(CHB_TIME_STATUS);
-    if (epoch_done(env) == before)
-      return {!(status & CHB_TIME_STATUS_NO_EPOCH), before,
-              CHB_FIELD_GET(status, CHB_TIME_STATUS_OPEN_SHIFT, CHB_TIME_STATUS_OPEN_MASK),
-              status & CHB_TIME_STATUS_MEAS_OVERRUNS_MASK};
-  }
-}
-
 // The epochs of the settings that may open, in order: at or after the floor, and in a later
 // block than the latest epoch opened in the run (none when latest is null)
 std::vector<uint64_t> eligible_epochs(const chb::EpochConfig& cfg, uint64_t floor, const uint64_t* latest,
