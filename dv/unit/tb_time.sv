@@ -253,16 +253,20 @@ module tb;
     return sidx_t'(longint'(main_index) * 2);
   endfunction
 
-  // epoch number of sample e under the current settings, -1 when e is no epoch
+  // sample of epoch k, and epoch number of sample e (-1 when e is no epoch), under the current
+  // settings
   longint cfg_first;
   longint cfg_int;
   longint cfg_num;
   longint cfg_den;
+  function automatic longint schedule_epoch(input longint k);
+    return cfg_first + k * cfg_int + (k * cfg_num) / cfg_den;
+  endfunction
+
   function automatic longint epoch_number(input longint e);
     longint k;
     k = (e - cfg_first) * cfg_den / (cfg_int * cfg_den + cfg_num);
-    for (longint kk = k - 1; kk <= k + 1; kk++)
-      if (kk >= 0 && cfg_first + kk * cfg_int + (kk * cfg_num) / cfg_den == e) return kk;
+    for (longint kk = k - 1; kk <= k + 1; kk++) if (kk >= 0 && schedule_epoch(kk) == e) return kk;
     return -1;
   endfunction
 
@@ -1077,10 +1081,6 @@ module tb;
   // offset after E1 and NUM. The last two put the new first epoch on lane 15 of E1's block and on
   // lane 0 of the block after it.
   localparam int BLOCK_RANDOM_CASES = 6;
-
-  function automatic longint schedule_epoch(input longint k);
-    return cfg_first + k * cfg_int + (k * cfg_num) / cfg_den;
-  endfunction
 
   task automatic wait_opens(input int count, input string what);
     longint start = cycle;
