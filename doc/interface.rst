@@ -241,6 +241,15 @@ or after. An index that lies more than ``2^47`` samples ahead of the live
 index therefore lies behind it, so a command, epoch, PPS time or capture
 start placed that far ahead is taken as in the past.
 
+Channel progress, measurement epochs and vector sets are compared in wide
+samples, where main sample ``n`` counts as ``2n`` modulo 2^48 (see `Wide
+stream`_). Three rules therefore use a window of ``2^45`` samples ahead in
+place of ``2^47``, in every build: a start that far ahead of its ring writer
+is refused as ``start_old`` (see `Commands`_), a vector commit that far ahead
+of ``TIME_NOW + LOOP_DELAY`` is refused as ``late`` (see `Commit`_), and an
+epoch that far ahead of ``RING_WR_WORD`` waits before it opens (see
+`Measurement epochs`_).
+
 
 Front end
 ---------
@@ -828,8 +837,10 @@ A command is judged by the first rule that fails, in this order:
    * - 2
      - ``start_old``
      - Start: ``CMD_IDX`` is at or after ``16 * (RING_WR_WORD - 4096 + 72)``
-       modulo ``2^48``, or on the wide stream at or after
-       ``16 * (RING2_WR_WORD - 8192 + 144)``.
+       and earlier than ``16 * (RING_WR_WORD + 2^41)`` modulo ``2^48``, or on
+       the wide stream at or after ``16 * (RING2_WR_WORD - 8192 + 144)`` and
+       earlier than ``16 * (RING2_WR_WORD + 2^41)``. A start ``2^45``
+       samples or more ahead of its ring writer is taken as in the past.
    * - 3
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch
@@ -1367,14 +1378,15 @@ and changes no set:
      - Fewer than four sets are held.
    * - 1
      - ``late``
-     - ``S`` is later than ``TIME_NOW + LOOP_DELAY`` (modulo 2^48, with
-       both taken in the cycle that the ``VEC_COMMIT_HI`` write reaches the
-       loop engine, one cycle before the judgment) and later than the ``S``
-       of every held set.
+     - ``S`` is later than ``TIME_NOW + LOOP_DELAY`` and less than ``2^45``
+       samples after it (modulo 2^48, with both taken in the cycle that the
+       ``VEC_COMMIT_HI`` write reaches the loop engine, one cycle before the
+       judgment), and later than the ``S`` of every held set.
 
 Outcome code 0 is ``accepted``. ``S`` equal to ``TIME_NOW + LOOP_DELAY`` is
-late, and so is an ``S`` that lies ``2^47`` or more samples ahead, which
-counts as behind (`Sample index`_). The compare is the modular one of every
+late, and so is an ``S`` that lies ``2^45`` or more samples ahead of it,
+which is taken as in the past because a wide channel compares ``2S``
+(`Sample index`_). The compare is the modular one of every
 index, so a commit across the wrap of the index is an ordinary one. The rule
 keeps the new set away from every update computed before the commit, whose
 ``Y`` is at or before ``TIME_NOW + LOOP_DELAY``, and earlier than ``2S`` on
@@ -1518,8 +1530,9 @@ Retirement and clearing
 
 A held set retires once the set committed after it is held and every
 channel has passed that later set's ``S``, by the rule with which a
-measurement epoch completes: the channel is idle, armed for a later start or
-has processed ``S`` (a wide channel ``2S``). The newest set stays held until
+measurement epoch completes: the channel has processed ``S`` (a wide channel
+``2S``), or it is idle or armed for a later start and every run chosen before
+that start has been issued. The newest set stays held until
 a later commit, and sets retire in the order of their commits.
 
 A retired set still counts as held. It is freed, and ``VEC_STATUS.held``
@@ -1939,10 +1952,16 @@ at ``k = 0`` from ``EPOCH_FIRST``. Legal settings are ``NUM < DEN``,
 to 2^26). The settings are written while ``epoch_en`` is 0.
 
 At most two epochs are open. An epoch opens when a slot is free and its
-word is at or after ``RING_WR_WORD``. An epoch completes when
-the ring writer has written the word that holds ``E``, every channel has
-passed it (idle, armed for a later start, or processed ``E``) and every latch
-for it has been written. A wide channel passes the epoch at wide sample
+word is at or after ``RING_WR_WORD`` and earlier than
+``RING_WR_WORD + 2^41``. An epoch ``2^45`` samples or more ahead waits,
+unopened and without an overrun, until the ring writer comes within that
+distance, so that ``2E`` on the wide stream lies ahead of the wide writer
+when it opens. An epoch completes when the ring writer has written the word
+that holds ``E``, every channel has passed it and every latch for it has been
+written. A channel has passed ``E`` when it has processed ``E``, or when it is
+idle or armed for a later start and every run chosen before that start has
+been issued: a start that takes over a stopping channel leaves the stopping
+run's latch at ``E`` to come first. A wide channel passes the epoch at wide sample
 ``2E``. Until the writer passes ``E`` a start before ``E``
 can still be armed, so an epoch never completes ahead of the samples. A complete epoch produces one
 measurement record in the measurement ring, in epoch order. An epoch that
