@@ -243,12 +243,13 @@ start placed that far ahead is taken as in the past.
 
 Channel progress, measurement epochs and vector sets are compared in wide
 samples, where main sample ``n`` counts as ``2n`` modulo 2^48 (see `Wide
-stream`_). Three rules therefore use a window of ``2^45`` samples ahead in
-place of ``2^47``, in every build: a start that far ahead of its ring writer
-is refused as ``start_old`` (see `Commands`_), a vector commit that far ahead
-of ``TIME_NOW + LOOP_DELAY`` is refused as ``late`` (see `Commit`_), and an
-epoch that far ahead of ``RING_WR_WORD`` waits before it opens (see
-`Measurement epochs`_).
+stream`_). Four rules therefore use a window of ``2^45`` samples in place of
+``2^47``, in every build: a start that far ahead of its ring writer is
+refused as ``start_old`` (see `Commands`_), a vector commit that far ahead of
+``TIME_NOW + LOOP_DELAY`` is refused as ``late`` (see `Commit`_), an epoch
+that far ahead of ``RING_WR_WORD`` waits before it opens (see `Measurement
+epochs`_), and the ``start_epoch`` rule no longer applies once the last
+completed epoch lies that far behind ``RING_WR_WORD``.
 
 
 Front end
@@ -845,7 +846,8 @@ A command is judged by the first rule that fails, in this order:
      - ``start_epoch``
      - Start: ``CMD_IDX`` is later than the last completed measurement epoch
        ``E``, or on the wide stream later than ``2E`` (no limit while
-       ``TIME_STATUS.no_epoch`` is set).
+       ``TIME_STATUS.no_epoch`` is set, or once the word of ``E`` lies
+       ``2^41`` words or more before ``RING_WR_WORD``).
 
 Outcome code 0 is ``accepted``. The control slot is free again once the
 run that contains its command's sample has been chosen (a start's first run
