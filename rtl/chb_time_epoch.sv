@@ -33,6 +33,7 @@ module chb_time_epoch
 );
 
   localparam int ENTRY_W = CODE_PH_W + STREAM_W + GEN_W + SEC_W + KCNT_W + CYC_W + CARR_W;
+  localparam int NEAR_W = 41;  // an epoch opens less than 2^41 words ahead of the writer
   localparam int GUARD_W = $clog2(GUARD + 1);
 
   typedef struct packed {
@@ -66,7 +67,12 @@ module chb_time_epoch
   logic       [15:0]               rem_wrap;
   logic       [32:0]               low_sum;
   logic                            gen_active;
+  widx_t                           gen_gap;
   logic                            gen_ahead;
+  logic       [15:0]               high_sum;
+  widx_t                           gen_next_word;
+  widx_t                           next_gap;
+  logic                            gen_far_r;
   logic       [ 1:0]               gen_held;
   logic                            gen_behind;
   logic                            gen_open;
@@ -92,7 +98,30 @@ module chb_time_epoch
   assign rem_wrap   = rem_sum[15:0] - i_per_den;
   assign low_sum    = {1'b0, gen_idx_r[31:0]} + gen_step_r;
   assign gen_active = gen_state_r == GEN_READY && i_en && i_fe_running && !i_break;
-  assign gen_ahead  = !widx_earlier(gen_idx_r[SIDX_W-1:LANE_W], i_wr_word);
+  assign gen_gap    = gen_idx_r[SIDX_W-1:LANE_W] - i_wr_word;
+  assign gen_ahead  = !gen_gap[WIDX_W-1];
+  assign high_sum   = gen_idx_r[SIDX_W-1:32] + 16'(gen_carry_r) + 16'(gen_step_r[32]);
+
+  // FAR EPOCH
+  // An epoch 2^41 words or more ahead of the writer waits. The compare is made a cycle early on
+  // the word that gen_idx_r takes next, to keep it off the path from i_wr_word into the open
+  // decision. The writer only moves on, so a gap found short in one cycle is short in the next.
+  // GEN_LOW leaves a half-updated index that only GEN_HIGH follows, so its result is not used.
+  always_comb begin
+    if (!i_en || i_break) gen_next_word = i_first[SIDX_W-1:LANE_W];
+    else if (gen_state_r == GEN_HIGH) gen_next_word = {high_sum, gen_idx_r[31:LANE_W]};
+    else gen_next_word = gen_idx_r[SIDX_W-1:LANE_W];
+  end
+
+  assign next_gap = gen_next_word - i_wr_word;
+
+  logic unused_gap;
+  assign unused_gap = ^next_gap[NEAR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gen_far_r <= 1'b1;
+    else gen_far_r <= next_gap[WIDX_W-1:NEAR_W] != '0;
+  end
 
   // Setting the enable again starts the generator from EPOCH_FIRST while epochs of this run may
   // still be open, so every epoch up to the block of the latest open one is skipped without an
@@ -105,7 +134,7 @@ module chb_time_epoch
   end
 
   assign gen_behind = |gen_held;
-  assign gen_open   = gen_active && gen_ahead && !gen_behind && any_free;
+  assign gen_open   = gen_active && gen_ahead && !gen_far_r && !gen_behind && any_free;
   assign gen_lost   = gen_active && !gen_ahead && !gen_behind && gen_caught_r;
   assign gen_skip   = gen_active && (gen_behind || (!gen_ahead && !gen_caught_r));
 
@@ -150,7 +179,7 @@ module chb_time_epoch
           gen_state_r     <= GEN_HIGH;
         end
         default: begin
-          gen_idx_r[SIDX_W-1:32] <= gen_idx_r[SIDX_W-1:32] + 16'(gen_carry_r) + 16'(gen_step_r[32]);
+          gen_idx_r[SIDX_W-1:32] <= high_sum;
           gen_k_r <= gen_k_r + 1'b1;
           gen_state_r <= GEN_READY;
         end
@@ -188,12 +217,13 @@ module chb_time_epoch
     if (!i_rst_n) begin
       past_r <= '0;
     end else begin
-      // A slot opened this cycle gets its compare from the next cycle on. Until the ring writer
-      // has passed the epoch a start before it can still be armed, even with every channel idle.
-      // The progress comes in time units, the wide index, so it is compared with 2E.
+      // A slot opened this cycle gets its compare from the next cycle on, which the valid bit of
+      // this cycle gives without the open decision on the path from i_wr_word. Until the ring
+      // writer has passed the epoch a start before it can still be armed, even with every
+      // channel idle. The progress comes in time units, the wide index, so it is compared with 2E.
       for (int s = 0; s < 2; s++) begin
-        past_r[s] <= (!i_progress_vld || sidx_later(i_progress_min, slot_time[s])) && widx_later(
-            i_wr_word, slot_idx_r[s][SIDX_W-1:LANE_W]) && !(gen_open && free_slot == s[0]);
+        past_r[s] <= (!i_progress_vld || sidx_later(i_progress_min, slot_time[s])) &&
+            widx_later(i_wr_word, slot_idx_r[s][SIDX_W-1:LANE_W]) && slot_vld_r[s];
       end
     end
   end
@@ -521,6 +551,10 @@ module chb_time_epoch
 
   open_only_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_open |-> !slot_vld_r[free_slot]);
+
+  open_near_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gen_open |-> gen_gap[WIDX_W-1:NEAR_W] == '0);
 `endif
 
 endmodule
