@@ -31,6 +31,7 @@ module chb_loop_vec
 );
 
   localparam int COUNT_W = VEC_SET_W + 1;
+  localparam int AHEAD_W = 45;  // S lies less than 2^45 samples after TIME_NOW + LOOP_DELAY
 
   // DECODE
   logic req_geom;
@@ -131,7 +132,7 @@ module chb_loop_vec
   end
 
   assign now_diff  = limit_r - now_r;
-  assign late_ok   = !now_diff[SIDX_W-1] && now_diff != '0 && later_sets_r;
+  assign late_ok   = now_diff[SIDX_W-1:AHEAD_W] == '0 && now_diff != '0 && later_sets_r;
   assign stream_ok = i_time_valid && !i_break && (cleared_r & held_r) == '0;
 
   always_comb begin
@@ -421,6 +422,10 @@ module chb_loop_vec
 
   one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_req |=> !i_reg.vld);
+
+  accepted_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> now_diff[SIDX_W-1:AHEAD_W] == '0 && now_diff != '0);
 `endif
 
 endmodule
