@@ -246,6 +246,8 @@ module tb;
   always @(posedge clk) if (rst_n && irq_overrun) overrun_irqs++;
   int tmark_lost_irqs = 0;
   always @(posedge clk) if (rst_n && irq_tmark_lost) tmark_lost_irqs++;
+  int open_pulses = 0;  // epochs opened, in either mode
+  always @(posedge clk) if (rst_n) open_pulses += $countones(epoch_open);
 
   // The scheduler reports progress in time units, the wide index, in which main sample p is
   // 2p modulo 2^48.
@@ -945,6 +947,15 @@ module tb;
     repeat (20) @(posedge clk);
   endtask
 
+  // Completes the epochs left open by an earlier case, with epoch_en clear, before the writer is
+  // moved far ahead. Otherwise complete_through moves the writer back to them, and the next
+  // case's first epoch then lies 2^45 samples or more ahead of it and waits.
+  task automatic close_open_epochs();
+    if (epoch_vld != '0)
+      complete_through(epoch_vld == 2'b11 ? (epoch_idx[0] < epoch_idx[1] ? epoch_idx[1] :
+                       epoch_idx[0]) : epoch_idx[epoch_vld[1]]);
+  endtask
+
   // An epoch E completes when the progress, in time units, is later than 2E modulo 2^48. A wide
   // channel at 2E or one sample before it holds the epoch, and so does a progress equal to E + 1,
   // which is earlier than 2E here. One wide sample past 2E completes it. The second epoch lies
@@ -964,6 +975,7 @@ module tb;
       latch_cnt <= '0;
       progress_min <= '0;
       fe_running <= 1'b1;
+      close_open_epochs();
       wr_word <= widx_t'((e - 3 * 65470) >> 4);
       repeat (50) @(posedge clk);
       rec_done.delete();
@@ -1280,6 +1292,220 @@ module tb;
     expect_reg_val(REG_TMARK_LOST, TMARK_MARKS - TMARK_WAITING);
   endtask
 
+  // FAR EPOCHS
+  // An epoch opens only while its word is less than 2^41 words ahead of the ring writer, and one
+  // further ahead waits without an overrun. The cases drive the writer and the scheduler side
+  // directly.
+  localparam longint WINDOW_WORDS = 64'd1 << 41;
+  int far_records = 0;
+
+  function automatic widx_t word_of(input sidx_t e);
+    return e[SIDX_W-1:LANE_W];
+  endfunction
+
+  task automatic far_setup();
+    directed = 1'b1;
+    rec_ready_pct = 100;
+    latch_vld <= 1'b0;
+    latch_cnt <= '0;
+    fe_running <= 1'b1;
+    reg_write(REG_TIME_CTRL, 32'h0);
+    close_open_epochs();
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+  endtask
+
+  task automatic far_teardown();
+    logic [31:0] st;
+    reg_write(REG_TIME_CTRL, 32'h0);
+    do reg_read(REG_TIME_STATUS, st); while (st[17:16] != 2'd0);
+    fe_running <= 1'b0;
+    progress_min <= '1;
+    repeat (50) @(posedge clk);
+    rec_done.delete();
+    directed = 1'b0;
+  endtask
+
+  // The open epochs must be exactly those listed, with no further open and no overrun since the
+  // counts given.
+  task automatic expect_far_state(input sidx_t open_e[$], input int opens, input int overruns,
+                                  input int irqs, input string what);
+    logic [31:0] st;
+    reg_read(REG_TIME_STATUS, st);
+    if (int'(st[17:16]) != open_e.size())
+      fail($sformatf("%s: TIME_STATUS counts %0d open epochs, expected %0d", what, st[17:16],
+                     open_e.size()));
+    if ($countones(epoch_vld) != open_e.size())
+      fail($sformatf("%s: %0d epochs open towards the scheduler, expected %0d", what,
+                     $countones(epoch_vld), open_e.size()));
+    foreach (open_e[i])
+      if (!(epoch_vld[0] && epoch_idx[0] == open_e[i]) && !(epoch_vld[1] && epoch_idx[1] == open_e[i]))
+        fail($sformatf("%s: epoch %0h not open", what, open_e[i]));
+    if (open_pulses != opens)
+      fail($sformatf("%s: %0d epochs opened, expected %0d", what, open_pulses, opens));
+    if (int'(st[15:0]) != overruns || overrun_irqs != irqs)
+      fail($sformatf("%s: %0d overruns and %0d interrupts, expected %0d and %0d", what, st[15:0],
+                     overrun_irqs, overruns, irqs));
+  endtask
+
+  // Latches epoch e on a few channels, moves the writer and the progress past it and checks its
+  // record and TIME_EPOCH_DONE.
+  task automatic latch_and_complete(input sidx_t e, input int k, input string what);
+    logic [AXI_DW-1:0] got[$];
+    latch_t latches[NUM_CHAN];
+    logic [NUM_CHAN-1:0] mask;
+    int s, n;
+    if (epoch_vld[0] && epoch_idx[0] == e) s = 0;
+    else if (epoch_vld[1] && epoch_idx[1] == e) s = 1;
+    else begin
+      fail($sformatf("%s: epoch %0h is not open to latch", what, e));
+      return;
+    end
+    mask = '0;
+    for (int i = 0; i < 4; i++) mask[rnd()%NUM_CHAN] = 1'b1;
+    n = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      latches[c] = random_latch(s, c);
+      if (mask[c]) begin
+        send_latch(latches[c]);
+        n++;
+      end
+    end
+    latch_cnt[s] <= 7'(n);
+    wr_word <= word_of(e) + 2'd2;
+    progress_min <= time_of(e + 100);
+    wait_record(what, got);
+    if (got.size() == 194) begin
+      far_records++;
+      if (got[0][63:48] != 16'(n))
+        fail($sformatf("%s: record header counts %0d entries, %0d valid", what, got[0][63:48], n));
+      if (got[1] != {16'(k), e})
+        fail($sformatf("%s: record index word %016h, expected epoch %0d at %0h", what, got[1], k, e));
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        logic [AXI_DW-1:0] w[3];
+        latch_t l = latches[c];
+        w[0] = {l.sec_idx, 2'b00, l.gen, l.stream[0], 1'b1, l.code_phase};
+        w[1] = {l.carr_cycles, l.kcnt};
+        w[2] = {31'h0, l.stream[1], l.carr_frac};
+        if (!mask[c]) w = '{'0, '0, '0};
+        if (got[2+3*c] != w[0] || got[3+3*c] != w[1] || got[4+3*c] != w[2])
+          fail($sformatf("%s: entry of channel %0d", what, c));
+      end
+    end else if (got.size() != 0) begin
+      fail($sformatf("%s: record length %0d", what, got.size()));
+    end
+    repeat (20) @(posedge clk);
+    check_epoch_done(longint'(e), what);
+    latch_cnt[s] <= '0;
+  endtask
+
+  // EPOCH_FIRST lies `ahead` samples past the writer's word `base`. Below 2^45 it opens at once,
+  // and the next epoch, beyond the line, waits. Otherwise it waits, also with the writer exactly
+  // 2^41 words short of it, and opens once the writer is one word nearer. Either way it then
+  // latches and completes as any epoch, and the next two open once the writer has passed it.
+  localparam longint FAR_PERIOD = 65470;
+
+  task automatic far_epoch(input widx_t base, input longint ahead, input string what);
+    logic [31:0] st;
+    sidx_t e, next, after;
+    sidx_t none[$];
+    int opens, overruns, irqs;
+    far_setup();
+    wr_word <= base;
+    progress_min <= time_of({base, 4'h0});
+    repeat (20) @(posedge clk);
+    e = sidx_t'({base, 4'h0} + ahead);
+    next = e + sidx_t'(FAR_PERIOD);
+    after = next + sidx_t'(FAR_PERIOD);
+    configure_epochs(longint'(e), FAR_PERIOD, 0, 1);
+    reg_read(REG_TIME_STATUS, st);
+    overruns = int'(st[15:0]);
+    irqs = overrun_irqs;
+    opens = open_pulses;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    repeat (200) @(posedge clk);
+    if (ahead < (64'd1 << 45)) begin
+      expect_far_state('{e}, opens + 1, overruns, irqs, {what, ", next epoch beyond the line"});
+      opens++;
+    end else begin
+      expect_far_state(none, opens, overruns, irqs, {what, ", writer far behind"});
+      wr_word <= word_of(e) - widx_t'(WINDOW_WORDS);
+      repeat (200) @(posedge clk);
+      expect_far_state(none, opens, overruns, irqs, {what, ", writer 2^41 words short"});
+      wr_word <= word_of(e) - widx_t'(WINDOW_WORDS) + 1'b1;
+      repeat (200) @(posedge clk);
+      expect_far_state('{e}, opens + 1, overruns, irqs, {what, ", writer within 2^41 words"});
+      opens++;
+    end
+
+    latch_and_complete(e, 0, what);
+    repeat (50) @(posedge clk);
+    expect_far_state('{next, after}, opens + 2, overruns, irqs, {what, ", after the record"});
+    reg_write(REG_TIME_CTRL, 32'h0);
+    complete_through(after);
+    far_teardown();
+  endtask
+
+  task automatic test_epoch_far();
+    // the writer at 2^47 + 2^46, so that the epoch 2^47 - 16 ahead lies across the index wrap
+    far_epoch(widx_t'(64'hC00_0000_0000), (64'd1 << 45) - 16, "2^45 - 16 ahead");
+    far_epoch(widx_t'(64'hC00_0000_0000), 64'd1 << 45, "2^45 ahead");
+    far_epoch(widx_t'(64'hC00_0000_0000) + 3'd5, (64'd1 << 45) + 9, "2^45 + 9 ahead");
+    far_epoch(widx_t'(64'hC00_0000_0000), (64'd1 << 47) - 16, "2^47 - 16 ahead");
+  endtask
+
+  // A schedule at the longest legal period whose first epoch lies inside the line and whose
+  // later ones lie beyond it. The second epoch waits with a slot free, opens beside the first
+  // once the writer comes within 2^41 words of it, and the rest open as the records free their
+  // slots, with no overrun. The first epoch lies just below a multiple of 2^32, so the first step
+  // carries into the upper word of the index.
+  localparam longint CROSS_PERIOD = 64'd1 << 26;
+
+  task automatic test_epoch_far_schedule();
+    logic [31:0] st;
+    widx_t base;
+    sidx_t e[4];
+    sidx_t none[$];
+    int opens, overruns, irqs;
+    string what;
+    what = "schedule across the line";
+    far_setup();
+    base = widx_t'(64'h0FF_FFF0_0000);
+    wr_word <= base;
+    progress_min <= time_of({base, 4'h0});
+    repeat (20) @(posedge clk);
+    e[0] = sidx_t'({base, 4'h0} + (64'd1 << 45) - 3 * 64'd16 - 64'd7);
+    configure_epochs(longint'(e[0]), CROSS_PERIOD, 2, 3);
+    for (int k = 1; k < 4; k++) e[k] = sidx_t'(schedule_epoch(k));
+    reg_read(REG_TIME_STATUS, st);
+    overruns = int'(st[15:0]);
+    irqs = overrun_irqs;
+    opens = open_pulses;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    repeat (200) @(posedge clk);
+    expect_far_state('{e[0]}, opens + 1, overruns, irqs, {what, ", second epoch beyond"});
+
+    wr_word <= word_of(e[1]) - widx_t'(WINDOW_WORDS);
+    repeat (200) @(posedge clk);
+    expect_far_state('{e[0]}, opens + 1, overruns, irqs, {what, ", second epoch 2^41 words ahead"});
+    wr_word <= word_of(e[1]) - widx_t'(WINDOW_WORDS) + 1'b1;
+    repeat (200) @(posedge clk);
+    expect_far_state('{e[0], e[1]}, opens + 2, overruns, irqs, {what, ", second epoch within"});
+
+    latch_and_complete(e[0], 0, {what, ", epoch 0"});
+    repeat (50) @(posedge clk);
+    expect_far_state('{e[1], e[2]}, opens + 3, overruns, irqs, {what, ", after epoch 0"});
+    latch_and_complete(e[1], 1, {what, ", epoch 1"});
+    repeat (50) @(posedge clk);
+    expect_far_state('{e[2], e[3]}, opens + 4, overruns, irqs, {what, ", after epoch 1"});
+    reg_write(REG_TIME_CTRL, 32'h0);
+    latch_and_complete(e[2], 2, {what, ", epoch 2"});
+    latch_and_complete(e[3], 3, {what, ", epoch 3"});
+    repeat (50) @(posedge clk);
+    expect_far_state(none, opens + 4, overruns, irqs, {what, ", at the end"});
+    far_teardown();
+  endtask
+
   task automatic expect_reg_val(input logic [AXIL_AW-1:0] addr, input logic [31:0] value);
     logic [31:0] data;
     reg_read(addr, data);
@@ -1366,6 +1592,9 @@ module tb;
 
     start_stream();
     test_time_mark_lost();
+    test_epoch_far();
+    test_epoch_far_schedule();
+    $display("%0d records of epochs placed near the 2^45 line checked", far_records);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
