@@ -1430,6 +1430,8 @@ void VectorRun::commits()
     if (rnd(6) == 0) commit(earliest, true);
     if (held && rnd(8) == 0) commit(newest, true);
     if (rnd(10) == 0) commit(earliest + (uint64_t(1) << 47), true);
+    if (rnd(10) == 0) commit(earliest + (uint64_t(1) << 45), true);
+    if (rnd(10) == 0) commit(earliest + (uint64_t(1) << 46) + 10, true);
     if (rnd(10) == 0) {
       block_.time_valid = false;
       engine_.set_block(block_);
