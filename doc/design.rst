@@ -368,7 +368,11 @@ Vector tracking
 the commit judge and four set slots in commit order. The request cycle of a
 ``VEC_COMMIT_HI`` write forms ``S``, ``S - LOOP_DELAY`` and the compare with
 every held ``S``, and the judge rules in the next cycle against ``TIME_NOW``
-of the request cycle, so no 48-bit sum sits in front of the judgment. An
+of the request cycle, so no 48-bit sum sits in front of the judgment. The
+judge takes the difference ``d = S - LOOP_DELAY - TIME_NOW`` modulo 2^48 and
+accepts only ``1 <= d < 2^45``. Wide channels compare ``2S``, which the
+window keeps less than 2^46 samples (plus twice ``LOOP_DELAY``) ahead of the
+wide index. An
 accepted commit copies the common state, every channel's generation and its
 wide flag, takes slot ``oldest + held`` and starts the sweep.
 
@@ -407,7 +411,8 @@ stage 11, so ``LOOP_LAT`` stays 41. The late state gains the residual flag
 and the last prediction.
 
 A set retires when a later set is held and the scheduler's progress has
-passed that set's ``S``. A channel's progress moves when a run is issued to
+passed that set's ``S``, compared in wide samples as ``2S``. The commit
+window keeps that compare within half the index range. A channel's progress moves when a run is issued to
 the correlator, so a run still inside it can hold a dump that needs the
 retiring set (a stopped channel's last run, for example). The retirement
 therefore waits until every channel that was busy in the correlator has
@@ -557,8 +562,14 @@ hold in place the engine keeps up with one dump every 16 cycles.
 Measurement epochs
 ------------------
 
-An epoch opens when a slot is free, its sample is beyond the ring writer and
-its block is later than the block of every open epoch of the run. The
+An epoch opens when a slot is free, its word is at or after the ring writer's
+and less than 2^41 words ahead of it, and its block is later than the block
+of every open epoch of the run. An epoch farther ahead waits in the
+generator without an overrun, so that ``2E`` still lies ahead of the wide
+writer when the epoch opens. The far compare comes from bits 43:41 of the
+word difference and is registered a cycle ahead on the index the generator
+takes next. The writer only moves towards the epoch, so a flag one cycle old
+can delay an open by a cycle and never lets a far epoch open. The
 scheduler's issue stage takes one latch a channel in a block, so two open
 epochs must never share one. Setting the enable starts the generator again
 from ``EPOCH_FIRST``, so epochs up to the block of the latest open one are
