@@ -391,6 +391,12 @@ void Model::set_epochs(const EpochConfig& cfg, bool enable, uint64_t floor) {
 
 void Model::open_epochs_through(uint64_t sample) { open_epochs(sample); }
 
+bool Model::next_epoch_may_open(uint64_t writer_word) const {
+  uint64_t word = (first_index_ + epoch_step_.sample()) / 16;
+  uint64_t writer = first_index_ / 16 + writer_word;
+  return epoch_en_ && word_within_ahead(word, writer);
+}
+
 bool Model::epoch(uint64_t k, Epoch& out) const {
   bool found = false;
   for (const auto& kv : epochs_)

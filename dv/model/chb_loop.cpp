@@ -612,7 +612,7 @@ uint32_t LoopEngine::vec_allowed(uint64_t s, const VecCommitContext& ctx) const 
     for (int busy = 0; busy <= int(sweeping); ++busy) {
       for (uint64_t now : {ctx.time_now_min, ctx.time_now_max}) {
         bool cleared = false;
-        bool behind = !index_later(s, (now + delay_) & kIndexMask);
+        bool behind = !index_within_ahead(s, (now + delay_) & kIndexMask);
         for (size_t k = freed; k < sets_.size(); ++k) {
           cleared |= sets_[k].cleared;
           behind |= !index_later(s, sets_[k].s);

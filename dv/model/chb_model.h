@@ -39,6 +39,19 @@ inline int64_t word_diff(uint64_t a, uint64_t b) {
   return d < (uint64_t(1) << 43) ? static_cast<int64_t>(d) : static_cast<int64_t>(d) - static_cast<int64_t>(kWordMask) - 1;
 }
 
+// Channel progress, epochs and vector sets compare in wide samples, where main sample n is 2n
+// modulo 2^48. An epoch or a commit therefore counts as ahead only up to 2^45 samples (2^41
+// words), and one that far or farther ahead is held back or refused.
+constexpr uint64_t kAheadWindow = uint64_t(1) << 45;
+constexpr uint64_t kAheadWindowWords = kAheadWindow / 16;
+// a is later than b and less than 2^45 samples after it
+inline bool index_within_ahead(uint64_t a, uint64_t b) {
+  uint64_t d = (a - b) & kIndexMask;
+  return d != 0 && d < kAheadWindow;
+}
+// Word a is at or after word b and earlier than b + 2^41
+inline bool word_within_ahead(uint64_t a, uint64_t b) { return ((a - b) & kWordMask) < kAheadWindowWords; }
+
 struct BuildConfig {
   int num_streams = 2;
   bool has_itf = true;
@@ -561,6 +574,11 @@ class Model {
   // The design has opened every epoch of the settings in force through this sample. A
   // harness calls it before it clears the enable, so that the open ones still complete.
   void open_epochs_through(uint64_t sample);
+  // With the ring writer at word writer_word, the next epoch of the settings in force may open:
+  // its word is at or after the writer's and earlier than writer_word + 2^41. One 2^45 samples
+  // or more ahead waits unopened, and one behind the writer is skipped. False without epoch_en.
+  bool next_epoch_may_open(uint64_t writer_word) const;
+  uint64_t next_epoch() const { return epoch_step_.sample(); }
   const std::map<uint64_t, Epoch>& epochs() const { return epochs_; }
   bool epoch(uint64_t k, Epoch& out) const;  // the latest epoch numbered k
 

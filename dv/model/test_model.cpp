@@ -711,6 +711,64 @@ void test_epoch_reenable_block() {
   check(run(2160) == want, "epoch_reenable_next_block");
 }
 
+// An epoch opens only while its word lies in the 2^41 words from the ring writer on. One 2^45
+// samples or more ahead waits, and the model never opens it before it is reached.
+void test_epoch_window() {
+  const uint64_t window = kAheadWindow;
+  auto may_open = [](uint64_t first, uint64_t writer_word, uint64_t first_index = 0) {
+    Model m(BuildConfig{1, false, false});
+    m.fe_start(false, 0, first_index);
+    EpochConfig ec;
+    ec.first = first;
+    ec.per_int = 65470;
+    ec.num = 0;
+    ec.den = 1;
+    m.set_epochs(ec, true, 0);
+    return m.next_epoch_may_open(writer_word);
+  };
+  const uint64_t writer = 1000;
+  check(may_open(16 * writer, writer) && may_open(16 * writer + window - 64, writer) &&
+            may_open(16 * writer + window - 1, writer),
+        "epoch_window_inside");
+  check(!may_open(16 * writer + window, writer) && !may_open(16 * writer + window + 64, writer) &&
+            !may_open(16 * writer + (window << 1) + 100, writer) &&
+            !may_open(16 * writer + (uint64_t(1) << 47) - 2000, writer),
+        "epoch_window_waits");
+  check(!may_open(16 * writer + window + 64, writer + 3) && may_open(16 * writer + window + 64, writer + 5),
+        "epoch_window_writer_comes_within");
+  check(!may_open(16 * writer - 16, writer) && !may_open(16 * writer - 1, writer), "epoch_window_behind_writer");
+  uint64_t late_start = kIndexMask + 1 - 16 * 40;
+  check(may_open(16 * writer + window - 16, writer, late_start) &&
+            !may_open(16 * writer + window, writer, late_start),
+        "epoch_window_across_wrap");
+  Model off(BuildConfig{1, false, false});
+  off.fe_start(false, 0);
+  check(!off.next_epoch_may_open(0), "epoch_window_disabled");
+
+  // A waiting epoch neither opens nor holds back one of later settings near the writer
+  Model m(BuildConfig{1, false, false});
+  m.fe_start(false, 0);
+  int8_t in = 3;
+  for (int k = 0; k < 3000; ++k) m.fe_input(&in, &in);
+  EpochConfig far;
+  far.first = 100 + (uint64_t(1) << 47) - 2000;
+  far.per_int = 1000;
+  far.num = 0;
+  far.den = 1;
+  m.set_epochs(far, true, 16 * 6);
+  m.advance_to(1499);
+  check(m.epochs().empty() && !m.next_epoch_may_open(90) && m.next_epoch() == far.first, "epoch_far_unopened");
+  m.set_epochs(far, false);
+  EpochConfig near = far;
+  near.first = 1700;
+  near.per_int = 400;
+  m.set_epochs(near, true, 16 * 94);
+  m.advance_to(2999);
+  std::vector<uint64_t> samples;
+  for (const auto& kv : m.epochs()) samples.push_back(kv.second.sample);
+  check(samples == std::vector<uint64_t>{1700, 2100, 2500, 2900}, "epoch_near_after_far");
+}
+
 void test_update_on_epoch() {
   Model m(BuildConfig{1, false, false});
   m.fe_start(false, 0);
@@ -1460,13 +1518,27 @@ void test_vector_commit() {
 
   // S at TIME_NOW + LOOP_DELAY, and half the index ahead, count as behind
   check(mask(100000 + d) == bit << kVecLate && mask(100000 + d + 1) == bit << kVecAccepted, "vec_late_at_delay");
-  check(mask(100000 + d + (uint64_t(1) << 47)) == bit << kVecLate &&
-            mask(100000 + d + (uint64_t(1) << 47) - 1) == bit << kVecAccepted,
-        "vec_late_half_range");
+  check(mask(100000 + d + kAheadWindow) == bit << kVecLate && mask(100000 + d + kAheadWindow - 1) == bit << kVecAccepted,
+        "vec_late_window_edge");
+  check(mask(100000 + d + (uint64_t(1) << 46) + 10) == bit << kVecLate &&
+            mask(100000 + d + (uint64_t(1) << 47) - 1) == bit << kVecLate &&
+            mask(100000 + d + (uint64_t(1) << 47)) == bit << kVecLate,
+        "vec_late_beyond_window");
+  VecCommitContext spread;
+  VecCommitContext near_wrap = commit_context(kIndexMask - 999);
+  uint64_t edge = (kIndexMask - 999 + d + kAheadWindow) & kIndexMask;
+  check(e.vec_allowed(edge, near_wrap) == bit << kVecLate &&
+            e.vec_allowed((edge - 1) & kIndexMask, near_wrap) == bit << kVecAccepted,
+        "vec_late_window_across_wrap");
+  spread = commit_context(100000);
+  spread.time_now_max = 100010;
+  check(e.vec_allowed(100000 + d + kAheadWindow + 5, spread) == ((bit << kVecLate) | (bit << kVecAccepted)) &&
+            e.vec_allowed(100010 + d + kAheadWindow, spread) == bit << kVecLate,
+        "vec_window_time_bounds");
   VecCommitContext wrap = commit_context(kIndexMask - 99);
   check(e.vec_allowed(1000, wrap) == bit << kVecAccepted && e.vec_allowed(924, wrap) == bit << kVecLate,
         "vec_commit_across_wrap");
-  VecCommitContext spread = commit_context(100000);
+  spread = commit_context(100000);
   spread.time_now_max = 100010;
   check(e.vec_allowed(100000 + d + 5, spread) == ((bit << kVecLate) | (bit << kVecAccepted)), "vec_late_time_bounds");
   VecCommitContext invalid = ctx;
@@ -2020,6 +2092,7 @@ int main() {
   test_update_on_epoch();
   test_epoch_reenable();
   test_epoch_reenable_block();
+  test_epoch_window();
   test_channel_view();
   test_restart_before_stop(0);
   test_restart_before_stop(kStreamWide);
