@@ -58,6 +58,7 @@ TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
 TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_settings_same_block epoch_break_record_held \
   acq_late_end epoch_settings_random
+TOP_NAMES += epoch_far_ahead
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -67,7 +68,7 @@ TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_reg
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
   acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
-  wide_absent vector_absent
+  wide_absent vector_absent epoch_far_ahead
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -81,7 +82,7 @@ TOP_NAMES_default += wide_track wide_epoch wide_epoch_real_if wide_index_wrap wi
   wide_mixed_load wide_overload wide_itf_wrap
 # Vector tracking tests, default build only
 TOP_NAMES_default += vector_commit_rules vector_commit_wrap vector_mode_entry vector_restart \
-  vector_stop_queued vector_wide vector_reset vector_loaded vector_handoff_entry
+  vector_stop_queued vector_wide vector_reset vector_loaded vector_handoff_entry vector_commit_far
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES_default))
 
 # The top-level tests in COUNTING_TOPS run on the harness with the coverage counters, and every
@@ -153,7 +154,8 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   start_stop_every_lane acq_start_step loop_catch_up index_wrap_loop index_wrap_loop_catch_up \
   wide_mixed_load throughput_short wide_starts_ahead wide_itf two_updates_one_block ring_end_bursts \
   acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
-  itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random meas_overrun itf_registers \
+  itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random vector_commit_far epoch_far_ahead \
+  meas_overrun itf_registers \
   itf_blank_index quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent \
   watermark_irq time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst \
   epoch_break_record_held epoch_reenable_open epoch_settings_same_block

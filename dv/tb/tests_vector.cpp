@@ -17,6 +17,7 @@ constexpr uint64_t seed_vector_mode_entry = 0x7EC7'0005;
 constexpr uint64_t seed_vector_stop_queued = 0x7EC7'0006;
 constexpr uint64_t seed_vector_wide = 0x7EC7'0007;
 constexpr uint64_t seed_vector_handoff_entry = 0x7EC7'0008;
+constexpr uint64_t seed_vector_commit_far = 0x7EC7'0009;
 
 // A 256-chip code at 10.23 Mcps on the L1 carrier dumps every 25 us
 constexpr uint32_t kCodeLength = 256;
@@ -720,5 +721,115 @@ TB_TEST(vector_wide, seed_vector_wide, true)
     for (const chb::LoopRecord& loop : bench.design_loops(ch)) stale += loop.stale;
   }
   env.check(stale > 0, "no stale update");
+  report(env, bench);
+}
+
+// COMMITS FAR AHEAD
+
+namespace {
+
+constexpr uint64_t FAR_GUARD = 48;  // samples past the window edge, more than a commit takes after the read
+
+}  // namespace
+
+// S that lies 2^45 samples or more after TIME_NOW + LOOP_DELAY is refused as late and changes
+// no set, with main and wide channels in vector mode. S walked down to the edge is accepted
+// just inside it, and that set is never used by an update before its S.
+TB_TEST(vector_commit_far, seed_vector_commit_far, true)
+{
+  Bench bench(env, gen_config(env));
+  chb::gen::Satellite main_sats[2] = {vec_sat(env, 1300.0), vec_sat(env, -2100.0)};
+  for (const auto& sat : main_sats) bench.gen.add(sat);
+  chb::gen::Satellite wide_sats[2];
+  for (int k = 0; k < 2; k++) {
+    wide_sats[k] = l5_memory_sat(env, 50.0, k ? -900.0 : 2200.0);
+    wide_sats[k].chips = chb::gen::SigGen::random_code(kWideLength, env.rand(1u << 30) + 1);
+    wide_sats[k].code_phase = double(env.rand(kWideLength * 64)) / 64.0;
+    bench.add_wide(wide_sats[k]);
+  }
+  vec_bring_up(bench);
+  const int main_chans[2] = {6, 7};
+  const int wide_chans[2] = {50, 51};
+  config_vec(bench, main_chans[0], main_sats[0], 0x600, CHB_CH_CFG_VEC_BOTH);
+  config_vec(bench, main_chans[1], main_sats[1], 0x680, CHB_CH_CFG_VEC_CODE);
+  config_vec(bench, wide_chans[0], wide_sats[0], 0xA00, CHB_CH_CFG_VEC_BOTH, true);
+  config_vec(bench, wide_chans[1], wide_sats[1], 0xA80, CHB_CH_CFG_VEC_CODE, true);
+  uint64_t start = bench.now() + 3000;
+  for (int k = 0; k < 2; k++) {
+    write_geometry(bench, main_chans[k], size_t(k), start);
+    write_geometry(bench, wide_chans[k], size_t(k), 2 * start, true);
+  }
+  write_common(bench);
+  for (int k = 0; k < 2; k++) {
+    expect_outcome(env, issue(bench, start_vec(bench, main_chans[k], size_t(k), start)), chb::kAccepted, "main start");
+    expect_outcome(env, issue(bench, start_wide(bench, wide_chans[k], size_t(k), 2 * start)), chb::kAccepted,
+                   "wide start");
+  }
+  bench.run_to(start + 4000);
+  const uint64_t delay = bench.loop_delay();
+
+  // One set in use
+  uint64_t near = bench.now() + delay + 2000;
+  bench.vec_commit(near, chb::kVecAccepted);
+  bench.vec_wait_sweep();
+  bench.run_to(near + 3000);
+  env.check(held(env) == 1, strf("VEC_STATUS.held %u with one set", held(env)));
+
+  auto refused_unchanged = [&](uint64_t s, const std::string& what) {
+    uint32_t before = held(env);
+    expect_refusal(bench, s, chb::kVecLate, what.c_str());
+    uint32_t status = env.rd(CHB_VEC_STATUS);
+    env.check((status & CHB_VEC_STATUS_HELD_MASK) == before && !(status & CHB_VEC_STATUS_BUSY),
+              strf("%s: VEC_STATUS 0x%08x after the refusal, %u sets held before", what.c_str(), status, before));
+    if (status & CHB_VEC_STATUS_BUSY) bench.vec_wait_sweep();
+  };
+
+  // Far refusals, each followed by dumps whose updates the model checks
+  refused_unchanged(env.now_index() + delay + chb::kAheadWindow + FAR_GUARD,
+                    strf("S 2^45 + %llu after TIME_NOW + LOOP_DELAY", (unsigned long long)FAR_GUARD));
+  bench.run_to(bench.now() + 1500);
+  refused_unchanged(env.now_index() + delay + (uint64_t(1) << 46) + 10, "S 2^46 + 10 after TIME_NOW + LOOP_DELAY");
+  bench.run_to(bench.now() + 2000);
+  size_t used_before_walk = 0;
+  for (int ch : {main_chans[0], main_chans[1], wide_chans[0], wide_chans[1]}) used_before_walk += sets_used(bench, ch);
+
+  // S walked down to the window edge from TIME_NOW as read, until a commit is accepted
+  uint32_t lates = 0;
+  uint32_t outcome = chb::kVecLate;
+  uint64_t offset = 0;
+  for (uint64_t k = 0; k < 2 * FAR_GUARD + 40 && outcome == chb::kVecLate; k++) {
+    uint32_t before = held(env);
+    env.wr(CHB_IRQ_STATUS, CHB_IRQ_VEC_REFUSED);
+    offset = chb::kAheadWindow + FAR_GUARD - k;
+    outcome = bench.vec_commit(env.now_index() + delay + offset);
+    env.check(refused_irq(env) == (outcome != chb::kVecAccepted), "IRQ_STATUS.vec_refused at the window edge");
+    if (outcome == chb::kVecLate)
+      env.check(held(env) == before, strf("VEC_STATUS.held %u after a late commit, %u before", held(env), before));
+    lates += outcome == chb::kVecLate;
+  }
+  std::string edge = strf("%u commits late, then outcome %u at 2^45 %+lld after the TIME_NOW read + LOOP_DELAY", lates,
+                          outcome, (long long)offset - (long long)chb::kAheadWindow);
+  env.check(outcome == chb::kVecAccepted && lates > 0, "window edge: " + edge);
+  env.note("window edge: " + edge);
+  if (outcome == chb::kVecAccepted) {
+    bench.vec_wait_sweep();
+    env.check(held(env) == 2, strf("VEC_STATUS.held %u with the far set", held(env)));
+  }
+
+  // A refusal with two sets held, the far one the newest
+  bench.run_to(bench.now() + 1500);
+  refused_unchanged(env.now_index() + delay + (uint64_t(1) << 46) + 10,
+                    "S 2^46 + 10 after TIME_NOW + LOOP_DELAY, far set held");
+  bench.run_to(bench.now() + 3000);
+  env.check(held(env) == (outcome == chb::kVecAccepted ? 2u : 1u),
+            strf("VEC_STATUS.held %u at the end, the far set never retires", held(env)));
+  bench.finish();
+
+  size_t used = 0;
+  for (int ch : {main_chans[0], main_chans[1], wide_chans[0], wide_chans[1]}) {
+    env.check(sets_used(bench, ch) > 2, strf("channel %d: %zu updates with a set", ch, sets_used(bench, ch)));
+    used += sets_used(bench, ch);
+  }
+  env.check(used > used_before_walk, strf("%zu updates with a set after the walk, %zu before", used, used_before_walk));
   report(env, bench);
 }
