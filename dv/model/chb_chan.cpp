@@ -466,6 +466,7 @@ ChannelView Model::channel(int ch) const {
   v.generation = m.generation;
   if (s) {
     v.stream = s->start.stream;
+    v.live_generation = s->generation;
     size_t index = static_cast<size_t>(s - m.sessions.data());
     if (s->forced || m.session_done(index))
       v.state = 0;

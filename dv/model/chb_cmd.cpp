@@ -84,6 +84,10 @@ uint32_t rules_after_stale(const Command& c, const Session* s, const Probe& p, b
                             : 16 * (static_cast<int64_t>(p.wr_word) - static_cast<int64_t>(kRingWords) +
                                     kStartOldWords);
     if (index_diff(c.idx, static_cast<uint64_t>(oldest)) < 0) return kStartOld;
+    // A start 2^45 or more ahead of the writer is taken as in the past, because a wide
+    // compare doubles it
+    uint64_t window_end = (16 * p.wr_word + kStartWindow) & kIndexMask;
+    if (index_diff(c.idx, window_end) >= 0) return kStartOld;
     uint64_t done = p.wide ? (2 * p.epoch_done) & kIndexMask : p.epoch_done;
     if (epoch_done_valid && !index_later(c.idx, done)) return kStartEpoch;
   }

@@ -235,6 +235,8 @@ enum Source : uint32_t { kSrcHost = 0, kSrcAcq = 1, kSrcLoop = 2 };
 constexpr int64_t kStartOldWords = 72;
 // The same for the wide ring, in wide words (64 main words of time are 128 wide words)
 constexpr int64_t kWideStartOldWords = 144;
+// A start at or beyond this many samples ahead of its ring writer is refused as start_old
+constexpr uint64_t kStartWindow = uint64_t(1) << 45;
 
 enum Outcome : uint32_t {
   kAccepted = 0,
@@ -467,6 +469,7 @@ std::vector<ReceiverTime> pps_times(ReceiverTime next, uint32_t period_int, uint
 struct ChannelView {
   uint32_t state = 0; // 0 idle, 1 armed, 2 active, as the model applies commands
   uint32_t generation = 0;
+  uint32_t live_generation = 0; // of the latest start not cancelled
   uint32_t stream = 0;
   uint64_t next_sample = 0; // next sample the model processes, in the channel's stream
   uint64_t carr_phase = 0;  // c[next_sample]

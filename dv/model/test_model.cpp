@@ -872,6 +872,160 @@ void test_restart_before_stop(uint32_t stream) {
   check(ordered && latch && m.errors().empty(), name + "_other_channel_and_latch");
 }
 
+// TAKEOVER OF A STOPPING CHANNEL
+
+// Channel 13 runs a 64-chip code of 256-sample periods from 1,200 and stops at 12,571, after the
+// epoch at 12,546. A start accepted while the stop's run is pending keeps the old run's latch at
+// 12,546 wherever it lies after that epoch, and a start before the epoch runs it again.
+void test_takeover_latch() {
+  const uint64_t seed_takeover = 0x7A4E0001;
+  const uint64_t edges = 20000;
+  const uint64_t e0 = 12546, e1 = 12546 + 1500;
+  std::mt19937_64 rng(seed_takeover);
+  std::vector<int8_t> in_i, in_q;
+  for (uint64_t n = 0; n < edges; ++n) {
+    in_i.push_back(int8_t(int(rng() % 81) - 40));
+    in_q.push_back(int8_t(int(rng() % 81) - 40));
+  }
+  auto make = [&](Model& m) {
+    m.fe_start(false, 0);
+    for (uint64_t n = 0; n < edges; ++n) m.fe_input(&in_i[n], &in_q[n]);
+    EpochConfig ec;
+    ec.first = e0;
+    ec.per_int = 1500;
+    ec.num = 0;
+    ec.den = 1;
+    m.set_epochs(ec, true);
+    m.open_epochs_through(e1);
+    m.set_epochs(ec, false);
+    ChannelConfig cfg;
+    cfg.set_gps_ca(9);
+    m.set_channel_config(13, cfg);
+  };
+  auto start = [](uint64_t idx) {
+    Command c = start_command(13, idx, 64);
+    c.code_rate = 1u << 30;
+    c.code_phase = 17ull << 32;
+    c.carr_phase = 0x40000000u;
+    c.carr_rate = 0x00765432;
+    return c;
+  };
+  Command stop;
+  stop.op = kOpStop;
+  stop.channel = 13;
+  stop.idx = 12571;
+  Command cancel;
+  cancel.op = kOpCancel;
+  cancel.channel = 13;
+
+  Model alone(BuildConfig{1, false, false});
+  make(alone);
+  alone.accept(start(1200));
+  alone.accept(stop);
+  alone.advance_to(edges - 1);
+  Epoch want;
+  bool have = alone.epoch(0, want) && want.entry[13].valid && want.entry[13].generation == 1;
+  check(have, "takeover_reference_latch");
+
+  // Judged once the stop's run is chosen, with the model behind the epoch
+  auto taken_over = [&](uint64_t at, bool cancelled, Epoch& first, Epoch& second) {
+    Model m(BuildConfig{1, false, false});
+    make(m);
+    m.accept(start(1200));
+    m.accept(stop);
+    m.advance_to(5000);
+    m.note_progress(13, 12575);
+    JudgeContext ctx = running_context(800);
+    Verdict v = m.judge(start(at), ctx);
+    std::string why;
+    bool ok = v.allowed == 1u << kAccepted && m.commit(start(at), ctx, kAccepted, 0, &why);
+    if (cancelled) ok = ok && m.commit(cancel, ctx, kAccepted, 0, &why);
+    m.advance_to(edges - 1);
+    return ok && m.epoch(0, first) && m.epoch(1, second) && m.errors().empty();
+  };
+  auto same_entry = [](const EpochEntry& a, const EpochEntry& b) {
+    return a.valid == b.valid && a.generation == b.generation && a.code_phase == b.code_phase &&
+           a.code_periods == b.code_periods && a.sec_index == b.sec_index && a.carr_phase == b.carr_phase;
+  };
+  struct Case {
+    uint64_t at;
+    bool cancelled;
+    bool second_valid;
+    const char* name;
+  };
+  const Case cases[] = {{12724, false, true, "takeover_after_stop"},
+                        {12560, false, true, "takeover_between_epoch_and_stop"},
+                        {e1 + 20 * 1500, false, false, "takeover_far_ahead"},
+                        {12724, true, false, "takeover_cancelled"}};
+  for (const Case& c : cases) {
+    Epoch first, second;
+    bool ok = taken_over(c.at, c.cancelled, first, second);
+    check(ok && same_entry(first.entry[13], want.entry[13]) && second.entry[13].valid == c.second_valid &&
+              (!c.second_valid || second.entry[13].generation == 2),
+          c.name, fmt("entry at %g valid %g", double(e0), first.entry[13].valid));
+  }
+
+  // A start before the epoch runs it again in the new generation, as on an idle channel
+  Model fresh(BuildConfig{1, false, false});
+  make(fresh);
+  fresh.accept(start(12300));
+  fresh.advance_to(edges - 1);
+  Epoch first, second, fresh_first;
+  bool ok = taken_over(12300, false, first, second) && fresh.epoch(0, fresh_first);
+  fresh_first.entry[13].generation = 2;
+  check(ok && same_entry(first.entry[13], fresh_first.entry[13]), "takeover_before_epoch_runs_it_again");
+}
+
+// START WINDOW
+
+// A start 2^45 samples or more ahead of its ring writer is refused as start_old, in either
+// build, on the wide stream against RING2_WR_WORD, and across the wrap of the word count.
+void test_start_window() {
+  const uint64_t window = uint64_t(1) << 45;
+  ChannelConfig cfg;
+  cfg.set_gps_ca(3);
+  for (int streams : {1, 2}) {
+    BuildConfig build{streams, false, false, streams == 2};
+    Model m(build);
+    m.fe_start(false, 0);
+    m.set_channel_config(5, cfg);
+    const std::string tag = streams == 2 ? "_default" : "_minimal";
+    for (uint64_t writer : {uint64_t(5000), (uint64_t(1) << 44) - 100}) {
+      JudgeContext ctx = running_context(writer);
+      const uint64_t base = 16 * writer;
+      struct Case {
+        uint64_t ahead;
+        uint32_t want;
+        const char* name;
+      };
+      const Case cases[] = {{window - 16, kAccepted, "start_window_inside"},
+                            {window - 1, kAccepted, "start_window_last_sample"},
+                            {window, kStartOld, "start_window_edge"},
+                            {window + 16, kStartOld, "start_window_beyond"},
+                            {uint64_t(1) << 46, kStartOld, "start_window_2_46"},
+                            {(uint64_t(1) << 47) - 16, kStartOld, "start_window_2_47"}};
+      for (const Case& c : cases) {
+        Command s = start_command(5, (base + c.ahead) & kIndexMask);
+        Verdict v = m.judge(s, ctx);
+        check(v.allowed == 1u << c.want, c.name + tag + (writer > 5000 ? "_wrap" : ""),
+              fmt("allowed %g", v.allowed));
+      }
+      if (streams == 2) {
+        JudgeContext wide = ctx;
+        wide.ring_wr_word_min = wide.ring_wr_word_max = writer / 2;
+        wide.ring2_wr_word_min = wide.ring2_wr_word_max = writer;
+        Command s = start_command(5, (base + window - 16) & kIndexMask);
+        s.stream = kStreamWide;
+        check(m.judge(s, wide).allowed == 1u << kAccepted, "start_window_wide_inside", fmt("allowed %g",
+              m.judge(s, wide).allowed));
+        s.idx = (base + window) & kIndexMask;
+        check(m.judge(s, wide).allowed == 1u << kStartOld, "start_window_wide_edge", fmt("allowed %g",
+              m.judge(s, wide).allowed));
+      }
+    }
+  }
+}
+
 // COMMAND JUDGE
 
 void test_judge() {
@@ -1032,7 +1186,8 @@ void test_index_wrap() {
   check(m.judge(up, ctx).allowed == 1u << kAccepted, "wrap_update_half_range_later");
   uint64_t oldest = 16 * (5000 - 4096 + 72);
   check(m.judge(start_command(4, oldest + half), ctx).allowed == 1u << kStartOld, "wrap_start_old_half_range");
-  check(m.judge(start_command(4, oldest + half - 1), ctx).allowed == 1u << kAccepted, "wrap_start_half_range_later");
+  check(m.judge(start_command(4, oldest + half - 1), ctx).allowed == 1u << kStartOld, "wrap_start_half_range_beyond_window");
+  check(m.judge(start_command(4, 16 * 5000 + kStartWindow - 1), ctx).allowed == 1u << kAccepted, "wrap_start_window_last");
 
   // Records carry the index, and histogram windows align to it
   Dump d;
@@ -2023,6 +2178,8 @@ int main() {
   test_channel_view();
   test_restart_before_stop(0);
   test_restart_before_stop(kStreamWide);
+  test_takeover_latch();
+  test_start_window();
   test_judge();
   test_index_wrap();
   test_records();
