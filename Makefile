@@ -57,7 +57,7 @@ TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
 TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_settings_same_block epoch_break_record_held \
-  acq_late_end epoch_settings_random
+  acq_late_end epoch_settings_random takeover_latch takeover_random start_window
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -67,7 +67,7 @@ TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_reg
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
   acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
-  wide_absent vector_absent
+  wide_absent vector_absent takeover_latch takeover_random start_window
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -156,7 +156,7 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random meas_overrun itf_registers \
   itf_blank_index quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent \
   watermark_irq time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst \
-  epoch_break_record_held epoch_reenable_open epoch_settings_same_block
+  epoch_break_record_held epoch_reenable_open epoch_settings_same_block takeover_random start_window takeover_latch
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 

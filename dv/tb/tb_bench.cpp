@@ -316,7 +316,9 @@ void Bench::note_accepted(const Command& cmd)
   {
     int ch = cmd.channel;
     if (cmd.op == chb::kOpStart) {
+      past_tracks_[ch].push_back({track_gen_[ch], track_[ch]});
       track_[ch].start(cmd);
+      track_gen_[ch] = model.channel(ch).generation;
       stream_[ch] = cmd.stream;
       active_[ch] = true;
       have_k_[ch] = false;
@@ -328,10 +330,20 @@ void Bench::note_accepted(const Command& cmd)
     } else if (cmd.op == chb::kOpStop) {
       track_[ch].stop(cmd.idx);
     } else if (cmd.op == chb::kOpCancel) {
-      if (model.channel(ch).state == 0)
-        active_[ch] = false;
-      else
+      // A start pending on a stopping channel has no stop of its own, so the stopping run's
+      // track comes back when it is cancelled
+      chb::ChannelView view = model.channel(ch);
+      if (track_[ch].stop_sample() != ~0ull) {
         track_[ch].stop(~0ull);  // a cancelled stop
+      } else {
+        auto& past = past_tracks_[ch];
+        for (auto it = past.rbegin(); it != past.rend() && view.live_generation != track_gen_[ch]; ++it)
+          if (it->first == view.live_generation) {
+            track_[ch] = it->second;
+            track_gen_[ch] = it->first;
+          }
+        if (view.state == 0) active_[ch] = false;
+      }
     }
   }
 }
@@ -638,7 +650,7 @@ void Bench::on_trk(const Record& record)
       cmd.idx = loop.dump_sample + loop_delay_;
       cmd.carr_rate = loop.carr_rate;
       cmd.code_rate = loop.code_rate;
-      track_[loop.channel].update(cmd);
+      track_for(loop.channel, loop.generation, loop.dump_sample).update(cmd);
     }
   } else {
     env.check(false, strf("tracking ring: unexpected record type 0x%02x", record.type));
@@ -741,9 +753,18 @@ void Bench::end_generation(int ch)
   drop_unexplained_[ch] = false;
 }
 
+PhaseTrack& Bench::track_for(int ch, uint32_t generation, uint64_t sample)
+{
+  if (generation == track_gen_[ch] && sample >= track_[ch].start_sample()) return track_[ch];
+  auto& past = past_tracks_[ch];
+  for (auto it = past.rbegin(); it != past.rend(); ++it)
+    if (it->first == generation && sample >= it->second.start_sample()) return it->second;
+  return track_[ch];
+}
+
 void Bench::check_invariants(int ch, const Record& record)
 {
-  const PhaseTrack& track = track_[ch];
+  const PhaseTrack& track = track_for(ch, uint32_t(record.data[0] >> 54) & 15, record_sample(record));
   uint64_t x = record_sample(record);
   uint32_t k = uint32_t(record.data[2]);
   uint32_t j = uint32_t(record.data[2] >> 32) & 0x3FF;
@@ -795,14 +816,16 @@ void Bench::compare_epoch(const Record& record)
   for (int ch = 0; ch < chb::kChannels; ch++) {
     uint64_t w0 = record.data[2 + 3 * ch], w1 = record.data[3 + 3 * ch], w2 = record.data[4 + 3 * ch];
     bool valid = (w0 >> 46) & 1;
-    const PhaseTrack& track = track_[ch];
+    if (!valid) continue;
     // A wide channel latches at 2E
-    uint64_t at = stream_[ch] == uint32_t(chb::kStreamWide) ? 2 * sample : sample;
-    // The track holds the latest start only
-    if (valid && at >= track.start_sample() && !track.active_at(at))
-      env.check(false, strf("epoch %llu: valid entry for channel %d, which is not active there",
-                            (unsigned long long)sample, ch));
-    if (!valid || !track.active_at(at)) continue;
+    uint64_t at = (w2 >> 32) & 1 ? 2 * sample : sample;
+    const PhaseTrack& track = track_for(ch, uint32_t(w0 >> 48) & 15, at);
+    if (!track.active_at(at)) {
+      env.check(false, strf("epoch %llu: valid entry for channel %d, generation %u, which is not active there "
+                            "(its start %llu, stop %llu)", (unsigned long long)sample, ch, uint32_t(w0 >> 48) & 15,
+                            (unsigned long long)track.start_sample(), (unsigned long long)track.stop_sample()));
+      continue;
+    }
     uint64_t carrier = (w1 & 0xFFFFFFFF00000000ull) | (w2 & 0xFFFFFFFFull);
     env.check((w0 & ((1ull << 46) - 1)) == track.code_phase(at) && uint32_t(w1) == track.periods(at) &&
                   carrier == track.carrier(at),
@@ -919,6 +942,7 @@ void Bench::note_break()
     active_[ch] = false;
     have_k_[ch] = false;
     track_[ch].stop(0);
+    past_tracks_[ch].clear();
   }
   epoch_q_.clear();
   model.stream_break();

@@ -85,6 +85,8 @@ class Bench {
 
   // Commands, judged by the model against the design's outcome
   uint32_t command(const chb::Command& cmd, uint32_t* discarded = nullptr);
+  // CMD_* registers written around command(), which then writes each of them again
+  void forget_cmd_regs() { cmd_shadow_.clear(); }
   // A command the model has taken in without this harness issuing it (acquisition handoff)
   void note_accepted(const chb::Command& cmd);
   chb::Command start_for(int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream = 0) const;
@@ -206,6 +208,12 @@ class Bench {
   std::array<std::vector<Record>, chb::kChannels> design_log_;
   std::array<uint64_t, chb::kChannels> dumps_seen_{};
   std::array<PhaseTrack, chb::kChannels> track_;
+  // Tracks of earlier starts with their generations, oldest first. Dumps and latches of a
+  // stopping run can trail a takeover start, and epoch records are matched after the 4-bit
+  // generation has wrapped.
+  std::array<std::vector<std::pair<uint32_t, PhaseTrack>>, chb::kChannels> past_tracks_;
+  std::array<uint32_t, chb::kChannels> track_gen_{};
+  PhaseTrack& track_for(int ch, uint32_t generation, uint64_t sample);
   std::array<bool, chb::kChannels> active_{};
   std::array<uint32_t, chb::kChannels> last_k_{};
   std::array<bool, chb::kChannels> have_k_{};

@@ -12,6 +12,8 @@ constexpr uint64_t seed_epoch_reenable_open = 0xE9E4'0702;
 constexpr uint64_t seed_epoch_break_held = 0xE9B4'0703;
 constexpr uint64_t seed_acq_late_end = 0xAC1E'0704;
 constexpr uint64_t seed_epoch_settings_same_block = 0xE95B'0705;
+constexpr uint64_t seed_takeover_latch = 0x7A4E'0706;
+constexpr uint64_t seed_takeover_random = 0x7A4E'0707;
 
 void load_start(Env& env, const chb::Command& cmd)
 {
@@ -46,6 +48,16 @@ void commit(Bench& bench, const chb::Command& cmd, const chb::JudgeContext& ctx,
                            chb::outcome_name(result.code), why.c_str()));
   expect_outcome(bench.env, result.code, chb::kAccepted, what);
   if (result.code == chb::kAccepted) bench.note_accepted(cmd);
+}
+
+// A 64-chip Gold code at four samples a chip, so a code period every 256 samples
+chb::Command short_gold_start(Bench& bench, int ch, size_t sat, uint64_t sample, uint32_t int_len, uint32_t stream = 0)
+{
+  chb::Command cmd = bench.start_for(ch, sat, sample, int_len, stream);
+  cmd.code_len = 64;
+  cmd.code_rate = 1u << 30;
+  cmd.code_phase = bench.env.rand(uint64_t(64) << 32);
+  return cmd;
 }
 
 struct EpochSeen {
@@ -517,4 +529,315 @@ TB_TEST(acq_late_end, seed_acq_late_end, true)
   bench.finish(300);
   env.note(strf("reference search %u cycles, ends waited %llu cycles, %llu dumps checked", reference.acq_cycles,
                 (unsigned long long)settle, (unsigned long long)bench.dumps_checked()));
+}
+
+// TAKEOVER OF A STOPPING CHANNEL
+
+// Channel 13 dumps every 256 samples while the memory holds, so its run that crosses the epoch
+// at 12,546 waits behind the full dump queue. A start accepted once the stop's run is chosen
+// must leave that latch to the stopping run.
+TB_TEST(takeover_latch, seed_takeover_latch, true)
+{
+  Bench bench(env, gen_config(env));
+  const int prn = 1 + int(env.rand(32));
+  bench.gen.add(satellite(env, prn, 46.0));
+  std::vector<Record> records;
+  auto forward = env.meas().on_record;
+  env.meas().on_record = [&](const Record& record) {
+    if (record.type == CHB_REC_EPOCH) records.push_back(record);
+    forward(record);
+  };
+  bench.bring_up();
+  env.wr(CHB_SCHED_MIN_RUN, 64);
+  const int ch = 13;
+  bench.config_ca(ch, prn);
+  bench.run_to(600);
+  chb::Command first = short_gold_start(bench, ch, 0, 1200, 1);
+  expect_outcome(env, issue(bench, first), chb::kAccepted, "start of channel 13 at 1,200");
+  const uint32_t old_generation = bench.model.channel(ch).generation;
+
+  // MEMORY HELD ONCE THE DUMPS FLOW
+  bench.run_to(3030);
+  env.check(bench.dumps_seen(ch) > 0, "harness: no dump of channel 13 read before sample 3,030");
+  env.mem().set_hold(true);
+
+  // TWO EPOCHS OPENED, THEN THE ENABLE CLEARED
+  const uint64_t e0 = 12546;
+  chb::EpochConfig cfg;
+  cfg.first = e0;
+  cfg.per_int = 1200 + uint32_t(env.rand(801));
+  cfg.num = 0;
+  cfg.den = 1;
+  const uint64_t e1 = e0 + cfg.per_int;
+  bench.set_epochs(cfg, true);
+  env.sim().wait_until([&] { return epochs_open(env) == 2; }, 2000, "two epochs open");
+  env.wr(CHB_TIME_CTRL, 0);
+  bench.model.open_epochs_through(e1);
+  bench.model.set_epochs(cfg, false);
+
+  const uint64_t stop = 12571;
+  expect_outcome(env, issue(bench, Bench::stop_at(ch, stop)), chb::kAccepted, "stop of channel 13 at 12,571");
+
+  // TAKEOVER START, RETRIED UNTIL THE STOP'S RUN IS CHOSEN
+  bench.run_to(12587);
+  chb::Command again = short_gold_start(bench, ch, 0, 12724, 1);
+  unsigned refused = 0;
+  uint32_t outcome = chb::kState;
+  const uint64_t give_up = env.sim().core_cycle() + 60000;
+  while (env.sim().core_cycle() < give_up) {
+    outcome = issue(bench, again);
+    if (outcome != chb::kState) break;
+    refused++;
+    bench.run_cycles(40 + env.rand(81));
+  }
+  const uint64_t judged = bench.now();
+  expect_outcome(env, outcome, chb::kAccepted, "start of channel 13 at 12,724 while it is stopping");
+  bench.run_cycles(3000);
+  env.mem().set_hold(false);
+
+  // Without a takeover under the hold, the start is tried again with the memory free, so that
+  // the record of 12,546 is still checked
+  unsigned retried = 0;
+  for (; outcome == chb::kState && retried < 400; retried++) {
+    outcome = issue(bench, again);
+    if (outcome == chb::kState) bench.run_cycles(40 + env.rand(81));
+  }
+  if (retried) env.note(strf("start accepted after %u further tries with the memory free: %s", retried,
+                             chb::outcome_name(outcome)));
+
+  bench.run_to(e1 + 800);
+  bench.finish();
+  env.meas().on_record = forward;
+
+  // THE RECORD OF 12,546
+  const Record* record = nullptr;
+  for (const Record& r : records)
+    if (bench.record_sample(r) == e0) record = &r;
+  auto modeled = bench.model.epochs().find(e0);
+  env.check(modeled != bench.model.epochs().end() && modeled->second.entry[ch].valid &&
+                modeled->second.entry[ch].generation == old_generation,
+            "model: no latch of the stopping run at 12,546");
+  env.check(record != nullptr, "no epoch record at 12,546");
+  if (record && modeled != bench.model.epochs().end()) {
+    std::vector<uint64_t> want = chb::epoch_record(modeled->second, record->seq, env.first_index());
+    std::string words;
+    bool same = true;
+    for (size_t k = 2 + 3 * ch; k < 5 + 3 * ch; k++) {
+      same = same && record->data[k] == want[k];
+      words += strf(" 0x%016llx/0x%016llx", (unsigned long long)want[k], (unsigned long long)record->data[k]);
+    }
+    env.check(same, strf("epoch 12,546, entry of channel 13 (expected/seen):%s", words.c_str()));
+  }
+  env.check(bench.epochs_checked() == records.size() && records.size() >= 2,
+            strf("%llu of %zu epoch records checked against the model", (unsigned long long)bench.epochs_checked(),
+                 records.size()));
+  env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
+  env.note(strf("period %u, start accepted at sample %llu after %u refusals as state, %zu epoch records, %llu dumps "
+                "checked", cfg.per_int, (unsigned long long)judged, refused, records.size(),
+                (unsigned long long)bench.dumps_checked()));
+}
+
+// Stops across epochs, each followed by a takeover start after the stop, before it or far
+// ahead, with the memory held at random so that the stopping runs lag. Every record matches
+// the model, and epochs complete on time while a start far ahead is armed.
+TB_TEST(takeover_random, seed_takeover_random, true)
+{
+  Bench bench(env, gen_config(env));
+  const int main_count = 4, wide_count = HAS_WIDE ? 2 : 0, count = main_count + wide_count;
+  std::vector<int> prns;
+  for (int k = 0; k < count; k++) prns.push_back(1 + int(env.rand(32)));
+  for (int k = 0; k < main_count; k++) bench.gen.add(satellite(env, prns[k], 46.0));
+  for (int k = 0; k < wide_count; k++) bench.add_wide(satellite(env, prns[main_count + k], 46.0));
+  bench.bring_up();
+  env.wr(CHB_SCHED_MIN_RUN, 8 + uint32_t(env.rand(57)));
+  bench.run_to(1500);
+
+  // CHANNELS
+  enum Phase { kRunning, kFar, kIdle };
+  struct Channel {
+    int ch;
+    uint32_t stream;
+    size_t sat;
+    Phase phase;
+    uint64_t start;  // main sample of the latest start
+  };
+  std::vector<Channel> channels;
+  while (channels.size() < size_t(count)) {
+    int ch = int(env.rand(chb::kChannels));
+    bool used = false;
+    for (const Channel& c : channels) used = used || c.ch == ch;
+    if (used) continue;
+    int k = int(channels.size());
+    bool wide = k >= main_count;
+    channels.push_back({ch, wide ? uint32_t(chb::kStreamWide) : uint32_t(k % NUM_STREAMS),
+                        size_t(wide ? k - main_count : k), kIdle, 0});
+    bench.config_ca(ch, prns[k]);
+  }
+  auto own = [](const Channel& c, uint64_t main) { return c.stream == uint32_t(chb::kStreamWide) ? 2 * main : main; };
+  auto start_near = [&](Channel& c, uint64_t at) {
+    chb::Command cmd = short_gold_start(bench, c.ch, c.sat, own(c, at), 1 + uint32_t(env.rand(3)), c.stream);
+    uint32_t outcome = issue(bench, cmd);
+    expect_outcome(env, outcome, chb::kAccepted, strf("start of channel %d", c.ch).c_str());
+    if (outcome == chb::kAccepted) {
+      c.phase = kRunning;
+      c.start = at;
+    }
+  };
+  for (Channel& c : channels) start_near(c, bench.now() + 300 + env.rand(400));
+
+  chb::EpochConfig cfg;
+  cfg.first = bench.now() + 2500;
+  cfg.per_int = 1200 + uint32_t(env.rand(801));
+  cfg.den = 1 + uint32_t(env.rand(7));
+  cfg.num = uint32_t(env.rand(cfg.den));
+  bench.set_epochs(cfg, true);
+  auto epoch_after = [&](uint64_t sample) {
+    chb::EpochStepper step(cfg);
+    while (step.sample() <= sample) step.next();
+    return step.sample();
+  };
+  auto epoch_before = [&](uint64_t sample) {
+    chb::EpochStepper step(cfg);
+    uint64_t last = 0;
+    while (step.sample() <= sample) {
+      last = step.sample();
+      step.next();
+    }
+    return last;
+  };
+
+  // Epochs behind the pins by a margin have completed once the memory has been free a while
+  uint64_t free_since = env.sim().core_cycle();
+  unsigned on_time_checks = 0, far_checks = 0;
+  auto check_on_time = [&]() {
+    if (env.sim().core_cycle() < free_since + 8000 || bench.now() < cfg.first + 2500) return;
+    uint64_t due = epoch_before(bench.now() - 2500);
+    EpochState state = read_epoch_state(env);
+    bool far = false;
+    for (const Channel& c : channels) far = far || c.phase == kFar;
+    env.check(state.valid && state.done >= due,
+              strf("sample %llu: last completed epoch %llu (%s), epoch %llu due%s", (unsigned long long)bench.now(),
+                   (unsigned long long)state.done, state.valid ? "valid" : "none", (unsigned long long)due,
+                   far ? ", a start far ahead armed" : ""));
+    env.check(state.overruns == 0, strf("TIME_STATUS.meas_overruns %u", state.overruns));
+    on_time_checks++;
+    far_checks += far;
+  };
+  auto run_checked = [&](uint64_t until) {
+    while (bench.now() < until) {
+      bench.run_to(std::min(until, bench.now() + 400));
+      check_on_time();
+    }
+  };
+
+  // ROUNDS
+  std::array<unsigned, 3> placed{};
+  unsigned cancels = 0, takeovers = 0;
+  for (int round = 0; round < 14; round++) {
+    Channel& c = channels[env.rand(channels.size())];
+    if (c.phase == kFar && c.start < bench.now() + 3 * cfg.per_int) c.phase = kRunning;
+    if (c.phase == kFar) {
+      // Cancelled after an epoch or more, then started near
+      run_checked(bench.now() + cfg.per_int + env.rand(cfg.per_int));
+      expect_outcome(env, issue(bench, cancel_command(c.ch)), chb::kAccepted,
+                     strf("cancel of the start far ahead on channel %d", c.ch).c_str());
+      cancels++;
+      c.phase = kIdle;
+    }
+    if (c.phase == kIdle) {
+      start_near(c, bench.now() + 300 + env.rand(600));
+      continue;
+    }
+
+    // A stop just after an epoch that the run crosses, once the start's first run is chosen
+    run_checked(c.start + 1200);
+    uint64_t e = epoch_after(bench.now() + 400);
+    uint64_t stop = e + 1 + env.rand(400);
+    uint32_t outcome = issue(bench, Bench::stop_at(c.ch, own(c, stop)));
+    if (outcome != chb::kAccepted) {
+      env.note(strf("round %d: stop of channel %d at %llu refused (%s)", round, c.ch, (unsigned long long)stop,
+                    chb::outcome_name(outcome)));
+      continue;
+    }
+
+    // The memory held across the epoch, so the stopping run lags
+    bool held = env.rand(3) != 0;
+    run_checked(e - 200 - env.rand(300));
+    if (held) env.mem().set_hold(true);
+    bench.run_to(stop + 16 + env.rand(200));
+
+    // Placement of the new start, judged once the stop's run is chosen
+    int place = int(env.rand(3));
+    chb::Command cmd;
+    uint32_t tries = 0;
+    for (outcome = chb::kState; outcome == chb::kState && tries < 600; tries++) {
+      uint64_t at;
+      EpochState state = read_epoch_state(env);
+      uint64_t writer = env.ring_wr_word();
+      uint64_t oldest = 16 * (writer > 4096 - 200 ? writer - (4096 - 200) : 0);
+      uint64_t floor = std::max(oldest, state.valid ? state.done + 1 : 0);
+      if (place == 1 && floor + 16 < stop)
+        at = floor + env.rand(stop - floor);
+      else if (place == 2)
+        at = bench.now() + uint64_t(6 + env.rand(15)) * cfg.per_int;
+      else {
+        place = 0;
+        at = std::max(stop, bench.now()) + 16 + env.rand(1500);
+      }
+      cmd = short_gold_start(bench, c.ch, c.sat, own(c, at) + (c.stream == uint32_t(chb::kStreamWide) ? env.rand(2) : 0),
+                             1 + uint32_t(env.rand(3)), c.stream);
+      outcome = issue(bench, cmd);
+      if (outcome == chb::kState) bench.run_cycles(40 + env.rand(81));
+      if (outcome == chb::kStartEpoch && place == 1) {
+        place = 0;
+        outcome = chb::kState;
+      }
+      if (outcome == chb::kAccepted) c.start = at;
+    }
+    if (held) {
+      bench.run_cycles(env.rand(3000));
+      env.mem().set_hold(false);
+      free_since = env.sim().core_cycle();
+    }
+    expect_outcome(env, outcome, chb::kAccepted, strf("round %d: takeover start of channel %d (%u tries)", round,
+                                                      c.ch, tries).c_str());
+    if (outcome != chb::kAccepted) {
+      c.phase = kIdle;
+      continue;
+    }
+    takeovers++;
+    placed[place]++;
+    c.phase = place == 2 ? kFar : kRunning;
+    if (env.rand(4) == 0) {
+      outcome = issue(bench, cancel_command(c.ch));
+      if (outcome == chb::kAccepted) {
+        cancels++;
+        c.phase = kIdle;
+      }
+    }
+    env.note(strf("round %d: channel %d stream %u stopped at %llu after the epoch at %llu, %s, start at %llu%s%s",
+                  round, c.ch, c.stream, (unsigned long long)stop, (unsigned long long)e,
+                  held ? "memory held" : "memory free",
+                  (unsigned long long)c.start, place == 0 ? " after the stop" : place == 1 ? " before the stop" : " far ahead",
+                  c.phase == kIdle ? ", cancelled" : ""));
+    run_checked(bench.now() + 200 + env.rand(cfg.per_int));
+  }
+
+  // Far starts are cancelled before the closing stops, which they would meet in the slot
+  for (int k = 0; k < 3; k++) run_checked(bench.now() + cfg.per_int);
+  for (Channel& c : channels)
+    if (c.phase == kFar && c.start > bench.now() + cfg.per_int)
+      expect_outcome(env, issue(bench, cancel_command(c.ch)), chb::kAccepted,
+                     strf("cancel of the start far ahead on channel %d", c.ch).c_str());
+  run_checked(bench.now() + 1000);
+  bench.finish();
+
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
+  env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
+  env.check(takeovers >= 6 && on_time_checks > 0,
+            strf("%u takeovers, %u on-time checks", takeovers, on_time_checks));
+  env.note(strf("%u takeovers (%u after the stop, %u before it, %u far ahead), %u cancels, %u on-time checks (%u with "
+                "a start far ahead), %llu epoch records and %llu dumps checked", takeovers, placed[0], placed[1],
+                placed[2], cancels, on_time_checks, far_checks, (unsigned long long)bench.epochs_checked(),
+                (unsigned long long)bench.dumps_checked()));
 }

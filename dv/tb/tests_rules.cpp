@@ -12,6 +12,7 @@ constexpr uint64_t seed_stop_discards_updates = 0x5D15'0503;
 constexpr uint64_t seed_start_limits = 0x571A'0504;
 constexpr uint64_t seed_sched_through_limits = 0x7470'0505;
 constexpr uint64_t seed_start_old_margin = 0x01D0'0506;
+constexpr uint64_t seed_start_window = 0x01D0'0507;
 
 // A 64-chip Gold code at a quarter chip per sample closes a period every 256 samples
 constexpr uint32_t SHORT_LENGTH = 64;
@@ -477,4 +478,169 @@ TB_TEST(start_old_margin, seed_start_old_margin, true)
   bench.finish();
   env.note("words inside the start_old limit:" + served);
   env.check(overruns == 0, strf("%u accepted starts overran the ring", overruns));
+}
+
+// START WINDOW
+
+namespace {
+
+constexpr uint64_t START_WINDOW = uint64_t(1) << 45;
+
+struct WindowTry {
+  uint32_t outcome;
+  bool exact;      // the writer did not move across the issue
+  uint64_t ahead;  // samples past the writer read just before the issue
+};
+
+// A start at ahead samples past the writer of its stream. The payload is loaded first with the
+// writer's advance guessed from the last try, so that only the issue lies between the reads
+// around it.
+WindowTry window_start(Bench& bench, int ch, uint32_t stream, uint64_t ahead, uint64_t& lead)
+{
+  Env& env = bench.env;
+  const bool wide = stream == uint32_t(chb::kStreamWide);
+  auto writer = [&] { return wide ? env.ring2_wr_word() : env.ring_wr_word(); };
+  chb::JudgeContext ctx;
+  ctx.loop_delay = bench.loop_delay();
+  ctx.epoch_done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
+  ctx.epoch_done_min = ctx.epoch_done_valid ? epoch_done(env) : 0;
+  ctx.ring_wr_word_min = env.ring_wr_word();
+
+  uint64_t read = writer();
+  chb::Command cmd = short_start(bench, ch, 0, 1);
+  if (wide) cmd.stream = stream;
+  cmd.idx = (16 * (read + lead) + ahead) & chb::kIndexMask;
+  CmdPayload payload;
+  payload.idx = env.index_in(stream, cmd.idx);
+  payload.carr_phase = cmd.carr_phase;
+  payload.carr_rate = cmd.carr_rate;
+  payload.code_phase_frac = uint32_t(cmd.code_phase);
+  payload.code_phase_int = uint32_t(cmd.code_phase >> 32);
+  payload.code_rate = cmd.code_rate;
+  payload.code_len = cmd.code_len;
+  payload.stream = stream;
+  payload.int_len = cmd.int_len;
+  env.load_payload(payload);
+  bench.forget_cmd_regs();
+  uint64_t before = writer();
+  CmdResult result = env.issue(unsigned(ch), chb::kOpStart);
+  uint64_t after = writer();
+  lead = std::min<uint64_t>(before - read, 8);
+
+  if (wide) {
+    ctx.ring2_wr_word_min = before;
+    ctx.ring2_wr_word_max = after;
+  } else {
+    ctx.ring_wr_word_min = before;
+  }
+  ctx.ring_wr_word_max = env.ring_wr_word();
+  bool done_valid = !(env.rd(CHB_TIME_STATUS) & CHB_TIME_STATUS_NO_EPOCH);
+  ctx.epoch_done_max = done_valid ? epoch_done(env) : 0;
+  if (done_valid && !ctx.epoch_done_valid) {
+    ctx.epoch_done_valid = true;
+    ctx.epoch_done_min = 0;
+  }
+  std::string why;
+  bool ok = bench.model.commit(cmd, ctx, result.code, result.discarded, &why);
+  env.check(ok, strf("start %llu samples past the writer of stream %u: outcome %u (%s); model: %s",
+                     (unsigned long long)((cmd.idx - 16 * before) & chb::kIndexMask), stream, result.code,
+                     chb::outcome_name(result.code), why.c_str()));
+  if (result.code == chb::kAccepted) bench.note_accepted(cmd);
+  return {result.code, before == after, (cmd.idx - 16 * before) & chb::kIndexMask};
+}
+
+}  // namespace
+
+// A start 2^45 samples or more past its ring writer is refused as start_old and one 2^45 - 16
+// past it is accepted, on a main stream and on the wide stream. A start accepted near the edge
+// stays armed while the epochs near the writer complete with their records.
+TB_TEST(start_window, seed_start_window, true)
+{
+  Bench bench(env, gen_config(env));
+  bench.gen.add(satellite(env, 3, 46.0));
+  if (HAS_WIDE) bench.add_wide(satellite(env, 8, 46.0));
+  bench.bring_up();
+  bench.run_to(2000);
+  const int active = 2, far = 9;
+  bench.config_ca(active, 3);
+  bench.config_ca(far, 7);
+  expect_outcome(env, issue(bench, short_start(bench, active, bench.now() + 400, 1)), chb::kAccepted,
+                 "start of the active channel");
+  chb::EpochConfig cfg;
+  cfg.first = bench.now() + 2000;
+  cfg.per_int = 1200 + uint32_t(env.rand(801));
+  cfg.num = 0;
+  cfg.den = 1;
+  bench.set_epochs(cfg, true);
+
+  std::vector<uint32_t> streams = {0};
+  if (HAS_WIDE) streams.push_back(uint32_t(chb::kStreamWide));
+  for (uint32_t stream : streams) {
+    const char* name = stream == uint32_t(chb::kStreamWide) ? "wide stream" : "stream 0";
+    uint64_t lead = 0;
+
+    // Far outside, then the edge and the word inside it with the writer still across the issue
+    for (uint64_t ahead : {uint64_t(1) << 46, (uint64_t(1) << 47) - 16, START_WINDOW + 16 * (1 + env.rand(1000))}) {
+      WindowTry t = window_start(bench, far, stream, ahead, lead);
+      expect_outcome(env, t.outcome, chb::kStartOld, strf("%s: start %llu samples ahead", name,
+                                                          (unsigned long long)t.ahead).c_str());
+      if (t.outcome == chb::kAccepted)
+        expect_outcome(env, issue(bench, cancel_command(far)), chb::kAccepted, "cancel of a start far ahead");
+    }
+    unsigned exact_edge = 0, exact_inside = 0, tries = 0;
+    for (; tries < 200 && (exact_edge < 2 || exact_inside < 1); tries++) {
+      bool inside = exact_edge >= 2;
+      WindowTry t = window_start(bench, far, stream, inside ? START_WINDOW - 16 : START_WINDOW, lead);
+      if (!t.exact || (t.ahead != START_WINDOW && t.ahead != START_WINDOW - 16)) {
+        if (t.outcome == chb::kAccepted)
+          expect_outcome(env, issue(bench, cancel_command(far)), chb::kAccepted, "cancel of a start far ahead");
+        continue;
+      }
+      uint32_t want = t.ahead >= START_WINDOW ? chb::kStartOld : chb::kAccepted;
+      expect_outcome(env, t.outcome, want, strf("%s: start %llu samples past RING%s_WR_WORD * 16", name,
+                                                (unsigned long long)t.ahead,
+                                                stream == uint32_t(chb::kStreamWide) ? "2" : "").c_str());
+      exact_edge += t.ahead == START_WINDOW;
+      exact_inside += t.ahead == START_WINDOW - 16;
+      if (t.outcome == chb::kAccepted)
+        expect_outcome(env, issue(bench, cancel_command(far)), chb::kAccepted, "cancel of a start far ahead");
+    }
+    env.check(exact_edge >= 2 && exact_inside >= 1,
+              strf("%s: %u starts at the edge and %u inside it judged with the writer still, in %u tries", name,
+                   exact_edge, exact_inside, tries));
+    env.note(strf("%s: edge judged %u times and the word inside %u times with the writer still, %u tries", name,
+                  exact_edge, exact_inside, tries));
+
+    // EPOCHS WITH THE START ARMED
+    // Three words inside the edge, so that the writer's advance across the issue keeps it inside
+    WindowTry kept = window_start(bench, far, stream, START_WINDOW - 48, lead);
+    expect_outcome(env, kept.outcome, chb::kAccepted, strf("%s: start %llu samples ahead kept armed", name,
+                                                           (unsigned long long)kept.ahead).c_str());
+    const bool armed = ch_state(env, far) == CHB_CH_STATE_ARMED;
+    env.check(armed, strf("%s: channel %d not armed after the start inside the window", name, far));
+    for (int k = 0; k < 4; k++) {
+      bench.run_to(bench.now() + cfg.per_int);
+      bench.run_cycles(4000);
+      chb::EpochStepper step(cfg);
+      uint64_t due = 0;
+      while (step.sample() + 2000 <= bench.now()) {
+        due = step.sample();
+        step.next();
+      }
+      EpochState state = read_epoch_state(env);
+      env.check(due == 0 || (state.valid && state.done >= due),
+                strf("%s: sample %llu with a start %llu ahead armed: last completed epoch %llu (%s), %llu due", name,
+                     (unsigned long long)bench.now(), (unsigned long long)(START_WINDOW - 16),
+                     (unsigned long long)state.done, state.valid ? "valid" : "none", (unsigned long long)due));
+    }
+    if (armed) expect_outcome(env, issue(bench, cancel_command(far)), chb::kAccepted, "cancel of a start far ahead");
+  }
+
+  bench.run_to(bench.now() + 1000);
+  bench.finish();
+  env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
+  env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), "IRQ_STATUS.epoch_lost set");
+  env.check(bench.epochs_checked() >= 4, strf("%llu epoch records checked", (unsigned long long)bench.epochs_checked()));
+  env.note(strf("%llu epoch records and %llu dumps checked", (unsigned long long)bench.epochs_checked(),
+                (unsigned long long)bench.dumps_checked()));
 }
