@@ -579,20 +579,59 @@ TB_TEST(takeover_latch, seed_takeover_latch, true)
   expect_outcome(env, issue(bench, Bench::stop_at(ch, stop)), chb::kAccepted, "stop of channel 13 at 12,571");
 
   // TAKEOVER START, RETRIED UNTIL THE STOP'S RUN IS CHOSEN
+  // The dump queue is full by now, so the stop's run is never chosen while the memory holds. After
+  // each refusal the memory is let go for a few cycles so that about one write drains, which
+  // moves the runs on one at a time until the stop's run is chosen and waits for room.
   bench.run_to(12587);
   chb::Command again = short_gold_start(bench, ch, 0, 12724, 1);
   unsigned refused = 0;
+  uint64_t released = 0;
+  const uint64_t bursts_before = env.mem().bursts();
   uint32_t outcome = chb::kState;
   const uint64_t give_up = env.sim().core_cycle() + 60000;
   while (env.sim().core_cycle() < give_up) {
     outcome = issue(bench, again);
     if (outcome != chb::kState) break;
     refused++;
-    bench.run_cycles(40 + env.rand(81));
+    const uint64_t window = 4 + env.rand(21);
+    env.mem().set_hold(false);
+    bench.run_cycles(window);
+    env.mem().set_hold(true);
+    released += window;
   }
+  const bool taken_under_hold = outcome == chb::kAccepted;
   const uint64_t judged = bench.now();
+  const uint64_t drained = env.mem().bursts() - bursts_before;
   expect_outcome(env, outcome, chb::kAccepted, "start of channel 13 at 12,724 while it is stopping");
-  bench.run_cycles(3000);
+  env.check(taken_under_hold, strf("takeover start not accepted while the memory held (%u refusals as state): "
+                                   "the stop's run was not seen chosen and waiting for the dump queue",
+                                   refused));
+  if (taken_under_hold)
+    env.note(strf("start accepted under the hold at sample %llu after %u refusals as state, memory let go for %llu "
+                  "cycles in all, %llu bursts written meanwhile",
+                  (unsigned long long)judged, refused, (unsigned long long)released, (unsigned long long)drained));
+
+  // HOLD KEPT FOR 3,000 CYCLES
+  // The epoch state is read during the hold for the log alone. The check is the record.
+  const uint64_t release_at = env.sim().core_cycle() + 3000;
+  EpochState held = read_epoch_state(env);
+  bool early = held.valid && held.done == e0;
+  uint64_t early_sample = early ? bench.now() : 0;
+  while (env.sim().core_cycle() < release_at) {
+    bench.run_cycles(std::min<uint64_t>(500, release_at - env.sim().core_cycle()));
+    held = read_epoch_state(env);
+    if (!early && held.valid && held.done == e0) {
+      early = true;
+      early_sample = bench.now();
+    }
+  }
+  if (early)
+    env.note(strf("TIME_EPOCH_DONE read %llu at sample %llu with the memory still held", (unsigned long long)e0,
+                  (unsigned long long)early_sample));
+  else
+    env.note(strf("TIME_EPOCH_DONE %s at the end of the hold, %u epochs open",
+                  held.valid ? strf("read %llu", (unsigned long long)held.done).c_str() : "without an epoch",
+                  held.open));
   env.mem().set_hold(false);
 
   // Without a takeover under the hold, the start is tried again with the memory free, so that
@@ -632,8 +671,7 @@ TB_TEST(takeover_latch, seed_takeover_latch, true)
             strf("%llu of %zu epoch records checked against the model", (unsigned long long)bench.epochs_checked(),
                  records.size()));
   env.check(meas_overruns(env) == 0, strf("TIME_STATUS.meas_overruns %u", meas_overruns(env)));
-  env.note(strf("period %u, start accepted at sample %llu after %u refusals as state, %zu epoch records, %llu dumps "
-                "checked", cfg.per_int, (unsigned long long)judged, refused, records.size(),
+  env.note(strf("period %u, %zu epoch records, %llu dumps checked", cfg.per_int, records.size(),
                 (unsigned long long)bench.dumps_checked()));
 }
 
