@@ -150,13 +150,14 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   acq_noise_only acq_strong_4096 generation_restart power_on_reset_order acq_noncoherent2 \
   loop_min_delay_all64 wide_short_cycle itf_cw_track loop_ss_after_reset itf_time_pps \
   start_old_margin wide_loop start_limits acq_reader_overrun itf_apply_traffic_16m \
-  start_stop_every_lane acq_start_step loop_catch_up index_wrap_loop index_wrap_loop_catch_up \
-  wide_mixed_load throughput_short wide_starts_ahead wide_itf two_updates_one_block ring_end_bursts \
+  start_stop_every_lane takeover_random start_window takeover_latch acq_start_step loop_catch_up \
+  index_wrap_loop index_wrap_loop_catch_up wide_mixed_load throughput_short wide_starts_ahead \
+  wide_itf two_updates_one_block ring_end_bursts \
   acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
   itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random meas_overrun itf_registers \
   itf_blank_index quiesce_resume sched_through_limits wide_rate_refused meas_ring_errors wide_absent \
   watermark_irq time_mark_16m time_mark time_mark_lost acq_late_end prime_cancel_burst \
-  epoch_break_record_held epoch_reenable_open epoch_settings_same_block takeover_random start_window takeover_latch
+  epoch_break_record_held epoch_reenable_open epoch_settings_same_block
 TOP_ORDER := $(foreach name,$(TOP_LONGEST),$(filter %.$(name),$(TOP_TESTS))) \
   $(filter-out $(foreach name,$(TOP_LONGEST),%.$(name)),$(TOP_TESTS))
 
