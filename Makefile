@@ -57,8 +57,7 @@ TOP_NAMES += l5_track l5_short_cycle l5_acq
 TOP_NAMES += index_wrap_track index_wrap_acq
 TOP_NAMES += wide_absent
 TOP_NAMES += prime_cancel_burst epoch_reenable_open epoch_settings_same_block epoch_break_record_held \
-  acq_late_end epoch_settings_random
-TOP_NAMES += epoch_far_ahead
+  acq_late_end epoch_settings_random takeover_latch takeover_random start_window epoch_far_ahead
 # The minimal build runs the tests that touch a build option (an absent stream, interference unit
 # or loop engine, the build register, the reset values, the latency compensation, the targets that
 # both builds must meet) and those that reach lines, branches or cover points of that build that
@@ -68,7 +67,7 @@ TOP_NAMES_minimal := ca_one_channel refused_reasons acq_refusals irq_w1c itf_reg
   itf_apply_traffic itf_latency itf_time_pps throughput_loaded_short acq_target acq_target_loaded \
   power_on_reset_order smp_reset_mid_traffic core_reset_quiesce pps_edges pps_edges_16m time_mark \
   acq_handoff_epoch acq_reader_overrun same_block_events two_updates_one_block start_stop_every_lane \
-  wide_absent vector_absent epoch_far_ahead
+  wide_absent vector_absent epoch_far_ahead takeover_latch takeover_random start_window
 TOP_TESTS += $(addprefix default.,$(TOP_NAMES)) $(addprefix minimal.,$(TOP_NAMES_minimal))
 # Loop engine tests, default build only
 TOP_NAMES_default := loop_phase_lock loop_data_bit_edge loop_negative_doppler loop_bit_sync \
@@ -151,8 +150,9 @@ TOP_LONGEST := loop_drop_last loop_delay_fixed loop_irq_causes core_reset_quiesc
   acq_noise_only acq_strong_4096 generation_restart power_on_reset_order acq_noncoherent2 \
   loop_min_delay_all64 wide_short_cycle itf_cw_track loop_ss_after_reset itf_time_pps \
   start_old_margin wide_loop start_limits acq_reader_overrun itf_apply_traffic_16m \
-  start_stop_every_lane acq_start_step loop_catch_up index_wrap_loop index_wrap_loop_catch_up \
-  wide_mixed_load throughput_short wide_starts_ahead wide_itf two_updates_one_block ring_end_bursts \
+  start_stop_every_lane takeover_random start_window takeover_latch acq_start_step loop_catch_up \
+  index_wrap_loop index_wrap_loop_catch_up wide_mixed_load throughput_short wide_starts_ahead \
+  wide_itf two_updates_one_block ring_end_bursts \
   acq_memory_code wide_epoch wide_track index_wrap_track itf_pulses epoch_not_ahead itf_moving_tone \
   itf_two_tones wide_epoch_real_if wide_index_wrap epoch_settings_random vector_commit_far epoch_far_ahead \
   meas_overrun itf_registers \
