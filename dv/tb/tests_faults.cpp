@@ -532,174 +532,6 @@ TB_TEST(acq_late_end, seed_acq_late_end, true)
                 (unsigned long long)settle, (unsigned long long)bench.dumps_checked()));
 }
 
-// EPOCHS FAR AHEAD
-
-namespace {
-
-constexpr uint64_t FAR_WATCH = 320;   // samples each far setting is polled
-constexpr uint32_t FAR_CODE = 64;     // chips
-constexpr int FAR_MAIN = 3;
-constexpr int FAR_WIDE_FIRST = 2;
-constexpr int FAR_WIDE_MOST = 30;
-constexpr int FAR_WIDE_BASE = 16;     // channel of the first wide start
-
-}  // namespace
-
-// EPOCH_FIRST 2^45 samples or more ahead of the live index waits unopened and without an
-// overrun, also where 2E modulo 2^48 falls just ahead of the wide channels. Near settings then
-// give records as the model's, wide entries at 2E included, and epochs inside the window open.
-TB_TEST(epoch_far_ahead, seed_epoch_far_ahead, true)
-{
-  Bench bench(env, gen_config(env));
-  const int wide_first = HAS_WIDE ? FAR_WIDE_FIRST : 0, wide_most = HAS_WIDE ? FAR_WIDE_MOST : 0;
-  for (int k = 0; k < FAR_MAIN; k++) bench.gen.add(satellite(env, 3 + 7 * k, 46.0));
-  for (int k = 0; k < 2 && HAS_WIDE; k++) bench.add_wide(satellite(env, 6 + 13 * k, 46.0));
-  std::vector<uint64_t> seen;
-  std::vector<unsigned> entries;
-  auto forward = env.meas().on_record;
-  env.meas().on_record = [&](const Record& record) {
-    if (record.type == CHB_REC_EPOCH) {
-      seen.push_back(bench.record_sample(record));
-      entries.push_back(chb_rec_info(record.data[0]));
-    }
-    forward(record);
-  };
-  bench.bring_up();
-  bench.run_to(2000);
-  env.wr(CHB_IRQ_STATUS, CHB_IRQ_EPOCH_LOST);
-
-  // CHANNELS
-  auto start = [&](int ch, bool wide, int sat, uint64_t at) {
-    bench.config_ca(ch, wide ? 6 + 13 * (sat % 2) : 3 + 7 * sat);
-    chb::Command cmd = wide ? bench.start_for(ch, size_t(sat % 2), at, 1, chb::kStreamWide)
-                            : bench.start_for(ch, size_t(sat), at, 1, uint32_t(ch % NUM_STREAMS));
-    cmd.code_len = FAR_CODE;
-    cmd.code_phase %= uint64_t(FAR_CODE) << 32;
-    expect_outcome(env, issue(bench, cmd), chb::kAccepted, strf("start of channel %d", ch).c_str());
-  };
-  uint64_t begin = bench.now() + 800;
-  for (int k = 0; k < FAR_MAIN; k++) start(k, false, k, begin + env.rand(200));
-  for (int k = 0; k < wide_first; k++) start(FAR_WIDE_BASE + k, true, k, 2 * (begin + env.rand(200)) + env.rand(2));
-  bench.run_to(begin + 400);
-
-  // FAR SETTINGS
-  // Epochs inside the window never complete in this run, and they stay open
-  unsigned inside = 0;
-  uint32_t overruns = meas_overruns(env);
-  auto far = [&](uint64_t first, const std::string& label) {
-    size_t records = seen.size();
-    chb::EpochConfig cfg;
-    cfg.first = first;
-    cfg.per_int = 1u << 26;  // the second epoch stays outside the window
-    cfg.num = 0;
-    cfg.den = 1;
-    uint64_t writer = env.ring_wr_word();
-    bench.set_epochs(cfg, true);
-    unsigned waiting = 0, open_polls = 0, wrong = 0;
-    std::string what;
-    for (uint64_t end = bench.now() + FAR_WATCH; bench.now() < end; bench.run_to(bench.now() + 24)) {
-      uint64_t before = env.ring_wr_word();
-      unsigned open = epochs_open(env);
-      uint64_t after = env.ring_wr_word();
-      // Allow two words for the opening to show
-      bool outside = !bench.model.next_epoch_may_open(after);
-      bool within = bench.model.next_epoch_may_open((before - 2) & chb::kWordMask);
-      if (!outside && !within) continue;
-      unsigned want = inside + (within ? 1 : 0);
-      (within ? open_polls : waiting)++;
-      if (open != want && wrong++ == 0)
-        what = strf("%u open with the writer at word %llu to %llu, expected %u", open, (unsigned long long)before,
-                    (unsigned long long)after, want);
-    }
-    uint64_t cleared = env.ring_wr_word();
-    env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
-    if (bench.model.next_epoch_may_open(cleared)) {
-      bench.model.open_epochs_through(cfg.first);
-      inside++;
-    }
-    bench.model.set_epochs(cfg, false);
-
-    uint64_t words = (cfg.first / 16 - writer) & chb::kWordMask;
-    uint64_t latch = (2 * env.index_of(cfg.first)) & chb::kIndexMask;
-    env.check(wrong == 0, strf("%s: TIME_STATUS wrong in %u of %u polls, first %s", label.c_str(), wrong,
-                               waiting + open_polls, what.c_str()));
-    env.check(seen.size() == records, strf("%s: %zu epoch records", label.c_str(), seen.size() - records));
-    uint32_t now_overruns = meas_overruns(env);
-    env.check(now_overruns == overruns, strf("%s: TIME_STATUS.meas_overruns went from %u to %u", label.c_str(),
-                                             overruns, now_overruns));
-    overruns = now_overruns;
-    env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), strf("%s: IRQ_STATUS.epoch_lost set", label.c_str()));
-    env.wr(CHB_IRQ_STATUS, CHB_IRQ_EPOCH_LOST);
-    env.note(strf("%s: EPOCH_FIRST 0x%012llx, %llu words after the writer at the enable, 2E 0x%012llx; %u polls "
-                  "waiting, %u open", label.c_str(), (unsigned long long)env.index_of(cfg.first),
-                  (unsigned long long)words, (unsigned long long)latch, waiting, open_polls));
-  };
-
-  // 2E behind the wide writer by gap wide samples, so that the wide channels, which trail the
-  // writer, are about to run it. The main epoch then lies just under 2^47 ahead.
-  auto behind_wide_writer = [&](uint64_t gap) {
-    uint64_t wide_writer = 16 * env.ring2_wr_word();
-    return (wide_writer - gap) / 2 + (uint64_t(1) << 47);
-  };
-  const uint64_t half = uint64_t(1) << 47;
-  auto far_round = [&](int wide_count, const std::vector<uint64_t>& gaps) {
-    std::string channels = strf("%d main, %d wide channels", FAR_MAIN, wide_count);
-    if (HAS_WIDE)
-      for (uint64_t gap : gaps) far(behind_wide_writer(gap), strf("2E %llu wide samples behind the wide writer, %s",
-                                                                  (unsigned long long)gap, channels.c_str()));
-    far(bench.now() + half - 2000, "2^47 - 2000 ahead, " + channels);
-    far(bench.now() + (uint64_t(1) << 46) + 100, "2^46 + 100 ahead, " + channels);
-  };
-  far_round(wide_first, {64, 160, 32});
-
-  // The further wide channels start in the past and catch up through the far rounds
-  if (HAS_WIDE) {
-    uint64_t past = 2 * bench.now() - 2000;
-    for (int k = wide_first; k < wide_most; k++) start(FAR_WIDE_BASE + k, true, k, past - env.rand(3000));
-    bench.run_to(bench.now() + 200);
-    far_round(wide_most, {320, 64, 640});
-  }
-
-  // NEAR SETTINGS
-  const int active = FAR_MAIN + wide_most;
-  size_t far_records = seen.size();
-  chb::EpochConfig near = epochs_every(env, bench.now() + 600 + env.rand(300), 0.012);
-  bench.set_epochs(near, true);
-  bench.run_to(chb::EpochStepper::sample_of(near, 3) + 200);
-  env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
-  EpochState state = read_epoch_state(env);
-  for (int tries = 0; state.open > inside && tries < 200; tries++) {
-    bench.run_to(bench.now() + 64);
-    state = read_epoch_state(env);
-  }
-  env.check(state.open == inside, strf("%u epochs open 12,800 samples after the near settings were cleared",
-                                       state.open));
-  bench.run_cycles(4000);
-  size_t near_records = seen.size() - far_records;
-  if (near_records) bench.model.open_epochs_through(seen.back());
-  bench.model.set_epochs(near, false);
-  env.check(near_records >= 4, strf("%zu records of the near settings", near_records));
-  for (size_t k = far_records; k < seen.size(); k++) {
-    env.check(seen[k] == chb::EpochStepper::sample_of(near, k - far_records),
-              strf("record %zu at %llu, near epoch %zu is at %llu", k, (unsigned long long)seen[k], k - far_records,
-                   (unsigned long long)chb::EpochStepper::sample_of(near, k - far_records)));
-    env.check(entries[k] == unsigned(active),
-              strf("epoch %llu: %u valid entries, %d channels active", (unsigned long long)seen[k], entries[k], active));
-  }
-
-  // INSIDE THE WINDOW
-  // These open and stay open, so that no later epoch of the run could open: they come last
-  far(bench.now() + chb::kAheadWindow + 64, "2^45 + 64 ahead");
-  bench.run_to(bench.now() + 200);
-  far(bench.now() + chb::kAheadWindow - 64, "2^45 - 64 ahead");
-  env.check(epochs_open(env) == 2, strf("TIME_STATUS shows %u open epochs after both epochs inside the window",
-                                        epochs_open(env)));
-
-  bench.finish();
-  env.meas().on_record = forward;
-  env.check(bench.epochs_checked() == seen.size(), strf("%llu of %zu epoch records checked against the model",
-                                                        (unsigned long long)bench.epochs_checked(), seen.size()));
-  env.note(strf("%zu near epoch records, %llu dumps checked", near_records, (unsigned long long)bench.dumps_checked()));
 // TAKEOVER OF A STOPPING CHANNEL
 
 // Channel 13 dumps every 256 samples while the memory holds, so its run that crosses the epoch
@@ -1047,4 +879,174 @@ TB_TEST(takeover_random, seed_takeover_random, true)
                 "a start far ahead), %llu epoch records and %llu dumps checked", takeovers, placed[0], placed[1],
                 placed[2], cancels, on_time_checks, far_checks, (unsigned long long)bench.epochs_checked(),
                 (unsigned long long)bench.dumps_checked()));
+}
+
+// EPOCHS FAR AHEAD
+
+namespace {
+
+constexpr uint64_t FAR_WATCH = 320;   // samples each far setting is polled
+constexpr uint32_t FAR_CODE = 64;     // chips
+constexpr int FAR_MAIN = 3;
+constexpr int FAR_WIDE_FIRST = 2;
+constexpr int FAR_WIDE_MOST = 30;
+constexpr int FAR_WIDE_BASE = 16;     // channel of the first wide start
+
+}  // namespace
+
+// EPOCH_FIRST 2^45 samples or more ahead of the live index waits unopened and without an
+// overrun, also where 2E modulo 2^48 falls just ahead of the wide channels. Near settings then
+// give records as the model's, wide entries at 2E included, and epochs inside the window open.
+TB_TEST(epoch_far_ahead, seed_epoch_far_ahead, true)
+{
+  Bench bench(env, gen_config(env));
+  const int wide_first = HAS_WIDE ? FAR_WIDE_FIRST : 0, wide_most = HAS_WIDE ? FAR_WIDE_MOST : 0;
+  for (int k = 0; k < FAR_MAIN; k++) bench.gen.add(satellite(env, 3 + 7 * k, 46.0));
+  for (int k = 0; k < 2 && HAS_WIDE; k++) bench.add_wide(satellite(env, 6 + 13 * k, 46.0));
+  std::vector<uint64_t> seen;
+  std::vector<unsigned> entries;
+  auto forward = env.meas().on_record;
+  env.meas().on_record = [&](const Record& record) {
+    if (record.type == CHB_REC_EPOCH) {
+      seen.push_back(bench.record_sample(record));
+      entries.push_back(chb_rec_info(record.data[0]));
+    }
+    forward(record);
+  };
+  bench.bring_up();
+  bench.run_to(2000);
+  env.wr(CHB_IRQ_STATUS, CHB_IRQ_EPOCH_LOST);
+
+  // CHANNELS
+  auto start = [&](int ch, bool wide, int sat, uint64_t at) {
+    bench.config_ca(ch, wide ? 6 + 13 * (sat % 2) : 3 + 7 * sat);
+    chb::Command cmd = wide ? bench.start_for(ch, size_t(sat % 2), at, 1, chb::kStreamWide)
+                            : bench.start_for(ch, size_t(sat), at, 1, uint32_t(ch % NUM_STREAMS));
+    cmd.code_len = FAR_CODE;
+    cmd.code_phase %= uint64_t(FAR_CODE) << 32;
+    expect_outcome(env, issue(bench, cmd), chb::kAccepted, strf("start of channel %d", ch).c_str());
+  };
+  uint64_t begin = bench.now() + 800;
+  for (int k = 0; k < FAR_MAIN; k++) start(k, false, k, begin + env.rand(200));
+  for (int k = 0; k < wide_first; k++) start(FAR_WIDE_BASE + k, true, k, 2 * (begin + env.rand(200)) + env.rand(2));
+  bench.run_to(begin + 400);
+
+  // FAR SETTINGS
+  // Epochs inside the window never complete in this run, and they stay open
+  unsigned inside = 0;
+  uint32_t overruns = meas_overruns(env);
+  auto far = [&](uint64_t first, const std::string& label) {
+    size_t records = seen.size();
+    chb::EpochConfig cfg;
+    cfg.first = first;
+    cfg.per_int = 1u << 26;  // the second epoch stays outside the window
+    cfg.num = 0;
+    cfg.den = 1;
+    uint64_t writer = env.ring_wr_word();
+    bench.set_epochs(cfg, true);
+    unsigned waiting = 0, open_polls = 0, wrong = 0;
+    std::string what;
+    for (uint64_t end = bench.now() + FAR_WATCH; bench.now() < end; bench.run_to(bench.now() + 24)) {
+      uint64_t before = env.ring_wr_word();
+      unsigned open = epochs_open(env);
+      uint64_t after = env.ring_wr_word();
+      // Allow two words for the opening to show
+      bool outside = !bench.model.next_epoch_may_open(after);
+      bool within = bench.model.next_epoch_may_open((before - 2) & chb::kWordMask);
+      if (!outside && !within) continue;
+      unsigned want = inside + (within ? 1 : 0);
+      (within ? open_polls : waiting)++;
+      if (open != want && wrong++ == 0)
+        what = strf("%u open with the writer at word %llu to %llu, expected %u", open, (unsigned long long)before,
+                    (unsigned long long)after, want);
+    }
+    uint64_t cleared = env.ring_wr_word();
+    env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
+    if (bench.model.next_epoch_may_open(cleared)) {
+      bench.model.open_epochs_through(cfg.first);
+      inside++;
+    }
+    bench.model.set_epochs(cfg, false);
+
+    uint64_t words = (cfg.first / 16 - writer) & chb::kWordMask;
+    uint64_t latch = (2 * env.index_of(cfg.first)) & chb::kIndexMask;
+    env.check(wrong == 0, strf("%s: TIME_STATUS wrong in %u of %u polls, first %s", label.c_str(), wrong,
+                               waiting + open_polls, what.c_str()));
+    env.check(seen.size() == records, strf("%s: %zu epoch records", label.c_str(), seen.size() - records));
+    uint32_t now_overruns = meas_overruns(env);
+    env.check(now_overruns == overruns, strf("%s: TIME_STATUS.meas_overruns went from %u to %u", label.c_str(),
+                                             overruns, now_overruns));
+    overruns = now_overruns;
+    env.check(!(env.rd(CHB_IRQ_STATUS) & CHB_IRQ_EPOCH_LOST), strf("%s: IRQ_STATUS.epoch_lost set", label.c_str()));
+    env.wr(CHB_IRQ_STATUS, CHB_IRQ_EPOCH_LOST);
+    env.note(strf("%s: EPOCH_FIRST 0x%012llx, %llu words after the writer at the enable, 2E 0x%012llx; %u polls "
+                  "waiting, %u open", label.c_str(), (unsigned long long)env.index_of(cfg.first),
+                  (unsigned long long)words, (unsigned long long)latch, waiting, open_polls));
+  };
+
+  // 2E behind the wide writer by gap wide samples, so that the wide channels, which trail the
+  // writer, are about to run it. The main epoch then lies just under 2^47 ahead.
+  auto behind_wide_writer = [&](uint64_t gap) {
+    uint64_t wide_writer = 16 * env.ring2_wr_word();
+    return (wide_writer - gap) / 2 + (uint64_t(1) << 47);
+  };
+  const uint64_t half = uint64_t(1) << 47;
+  auto far_round = [&](int wide_count, const std::vector<uint64_t>& gaps) {
+    std::string channels = strf("%d main, %d wide channels", FAR_MAIN, wide_count);
+    if (HAS_WIDE)
+      for (uint64_t gap : gaps) far(behind_wide_writer(gap), strf("2E %llu wide samples behind the wide writer, %s",
+                                                                  (unsigned long long)gap, channels.c_str()));
+    far(bench.now() + half - 2000, "2^47 - 2000 ahead, " + channels);
+    far(bench.now() + (uint64_t(1) << 46) + 100, "2^46 + 100 ahead, " + channels);
+  };
+  far_round(wide_first, {64, 160, 32});
+
+  // The further wide channels start in the past and catch up through the far rounds
+  if (HAS_WIDE) {
+    uint64_t past = 2 * bench.now() - 2000;
+    for (int k = wide_first; k < wide_most; k++) start(FAR_WIDE_BASE + k, true, k, past - env.rand(3000));
+    bench.run_to(bench.now() + 200);
+    far_round(wide_most, {320, 64, 640});
+  }
+
+  // NEAR SETTINGS
+  const int active = FAR_MAIN + wide_most;
+  size_t far_records = seen.size();
+  chb::EpochConfig near = epochs_every(env, bench.now() + 600 + env.rand(300), 0.012);
+  bench.set_epochs(near, true);
+  bench.run_to(chb::EpochStepper::sample_of(near, 3) + 200);
+  env.wr(CHB_TIME_CTRL, env.rd(CHB_TIME_CTRL) & ~CHB_TIME_CTRL_EPOCH_EN);
+  EpochState state = read_epoch_state(env);
+  for (int tries = 0; state.open > inside && tries < 200; tries++) {
+    bench.run_to(bench.now() + 64);
+    state = read_epoch_state(env);
+  }
+  env.check(state.open == inside, strf("%u epochs open 12,800 samples after the near settings were cleared",
+                                       state.open));
+  bench.run_cycles(4000);
+  size_t near_records = seen.size() - far_records;
+  if (near_records) bench.model.open_epochs_through(seen.back());
+  bench.model.set_epochs(near, false);
+  env.check(near_records >= 4, strf("%zu records of the near settings", near_records));
+  for (size_t k = far_records; k < seen.size(); k++) {
+    env.check(seen[k] == chb::EpochStepper::sample_of(near, k - far_records),
+              strf("record %zu at %llu, near epoch %zu is at %llu", k, (unsigned long long)seen[k], k - far_records,
+                   (unsigned long long)chb::EpochStepper::sample_of(near, k - far_records)));
+    env.check(entries[k] == unsigned(active),
+              strf("epoch %llu: %u valid entries, %d channels active", (unsigned long long)seen[k], entries[k], active));
+  }
+
+  // INSIDE THE WINDOW
+  // These open and stay open, so that no later epoch of the run could open: they come last
+  far(bench.now() + chb::kAheadWindow + 64, "2^45 + 64 ahead");
+  bench.run_to(bench.now() + 200);
+  far(bench.now() + chb::kAheadWindow - 64, "2^45 - 64 ahead");
+  env.check(epochs_open(env) == 2, strf("TIME_STATUS shows %u open epochs after both epochs inside the window",
+                                        epochs_open(env)));
+
+  bench.finish();
+  env.meas().on_record = forward;
+  env.check(bench.epochs_checked() == seen.size(), strf("%llu of %zu epoch records checked against the model",
+                                                        (unsigned long long)bench.epochs_checked(), seen.size()));
+  env.note(strf("%zu near epoch records, %llu dumps checked", near_records, (unsigned long long)bench.dumps_checked()));
 }
