@@ -64,6 +64,7 @@ module chb_sched
   chan_view_t [CHANNELS-1:0] view;
   sidx_t [CHANNELS-1:0] prog;
   logic [CHANNELS-1:0] prog_vld;
+  logic [CHANNELS-1:0] tail;
   logic [CHANNELS-1:0] prime_pend;
   logic [CHANNELS-1:0] overrun_set;
   logic [CHANNELS-1:0] break_set;
@@ -245,11 +246,13 @@ module chb_sched
       .o_view       (view),
       .o_prog       (prog),
       .o_prog_vld   (prog_vld),
+      .o_tail       (tail),
       .o_prime_pend (prime_pend),
       .o_overrun_set(overrun_set),
       .o_break_set  (break_set)
   );
 
+  // armed channels whose progress is their start, for the progress checks
   logic [CHANNELS-1:0] armed;
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -257,7 +260,7 @@ module chb_sched
       o_chan_gen[c] = view[c].gen;
       o_chan_wide[c] = view[c].stream == STREAM_WIDE;
       o_chan_busy[c] = view[c].busy;
-      armed[c] = view[c].st == CH_ARMED;
+      armed[c] = view[c].st == CH_ARMED && !tail[c];
     end
   end
 

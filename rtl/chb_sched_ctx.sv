@@ -27,6 +27,7 @@ module chb_sched_ctx
     output chan_view_t [  CHANNELS-1:0] o_view,
     output sidx_t      [  CHANNELS-1:0] o_prog,         // in wide samples
     output logic       [  CHANNELS-1:0] o_prog_vld,     // channel busy, o_prog holds its progress
+    output logic       [  CHANNELS-1:0] o_tail,         // stopping run still to issue
     output logic       [  CHANNELS-1:0] o_prime_pend,
     output logic       [  CHANNELS-1:0] o_overrun_set,
     output logic       [  CHANNELS-1:0] o_break_set
@@ -56,6 +57,7 @@ module chb_sched_ctx
   logic      [   CHANNELS-1:0]      code_busy_r;
   sidx_t                            prog_r         [CHANNELS];
   logic      [   CHANNELS-1:0]      prog_vld_r;
+  logic      [   CHANNELS-1:0]      tail_r;
 
   // DUMP HOLD
   // The sum is split at the width of the delay and the upper part is chosen by the carry, so
@@ -88,6 +90,36 @@ module chb_sched_ctx
     end
   end
 
+  // TAKEOVER
+  // A start judged on a stopping channel leaves the stopping run's blocks still to issue, and
+  // they can hold latches. The progress therefore stays at the earlier of its value and the new
+  // start until the run's stop block applies. The earlier of the two is written one cycle after
+  // the judge, from one compare behind a mux on the judge's channel. The progress minimum holds
+  // the start index through that cycle.
+  logic                   old_stop_now;
+  logic                   take_nxt;
+  logic                   take_vld_r;
+  logic  [CHAN_IDX_W-1:0] take_chan_r;
+  sidx_t                  take_start_r;
+  sidx_t                  take_prog_r;
+  sidx_t                  take_min;
+  assign old_stop_now = i_apply.vld && i_apply.stop && i_apply_chan == i_judge_chan
+      && (tail_r[i_judge_chan] || st_r[i_judge_chan] == CH_ACTIVE);
+  assign take_nxt = i_judge.vld && i_judge.start && !i_break && !old_stop_now
+      && (tail_r[i_judge_chan] || st_r[i_judge_chan] == CH_ACTIVE);
+  assign take_min = sidx_earlier(take_start_r, take_prog_r) ? take_start_r : take_prog_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_vld_r <= 1'b0;
+    end else begin
+      take_vld_r <= take_nxt;
+    end
+    take_chan_r  <= i_judge_chan;
+    take_start_r <= i_judge.stream == STREAM_WIDE ? i_judge.idx : wide_idx(i_judge.idx);
+    take_prog_r  <= prog_r[i_judge_chan];
+  end
+
   // UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,6 +136,7 @@ module chb_sched_ctx
         prog_r[c]      <= '0;
       end
       prog_vld_r     <= '0;
+      tail_r         <= '0;
       any_chosen_r   <= '0;
       start_chosen_r <= '0;
       stop_chosen_r  <= '0;
@@ -127,6 +160,22 @@ module chb_sched_ctx
         automatic logic stop_all = i_break || (overrun_stop[c] && !judge_start);
         automatic logic apply_start = apply_here && i_apply.start && start_chosen_r[c];
         automatic logic apply_stop = apply_here && i_apply.stop && stop_chosen_r[c] && !judge_start;
+        automatic logic stop_here = apply_here && i_apply.stop;
+        automatic logic tail_end = stop_here && tail_r[c];
+        automatic logic running = tail_r[c] || st_r[c] == CH_ACTIVE;
+        automatic logic take_here = judge_start && !stop_here && running;
+
+        // earlier of the frozen progress and the new start
+        if (take_vld_r && take_chan_r == CHAN_IDX_W'(c) && tail_r[c] && !tail_end)
+          prog_r[c] <= take_min;
+
+        // the stopping run has issued, so the progress moves on to the new start
+        if (tail_end) begin
+          tail_r[c] <= 1'b0;
+          if (st_r[c] == CH_ARMED)
+            prog_r[c] <= stream_r[c] == STREAM_WIDE ? slot_idx_r[c] : wide_idx(slot_idx_r[c]);
+          else prog_vld_r[c] <= 1'b0;
+        end
 
         // judge
         if (judge_start) begin
@@ -143,8 +192,12 @@ module chb_sched_ctx
           int_len_r[c]      <= i_judge.int_len;
           hold_vld_r[c]     <= 1'b0;
           prime_pend_r[c]   <= 1'b1;
-          prog_r[c]         <= i_judge.stream == STREAM_WIDE ? i_judge.idx : wide_idx(i_judge.idx);
-          prog_vld_r[c]     <= 1'b1;
+          if (take_here) begin
+            tail_r[c] <= 1'b1;
+          end else begin
+            prog_r[c]     <= i_judge.stream == STREAM_WIDE ? i_judge.idx : wide_idx(i_judge.idx);
+            prog_vld_r[c] <= 1'b1;
+          end
         end
         if (judge_here && i_judge.stop) begin
           slot_op_r[c]  <= SLOT_STOP;
@@ -159,7 +212,7 @@ module chb_sched_ctx
           if (i_judge.cancel_start) begin
             st_r[c]         <= CH_IDLE;
             prime_pend_r[c] <= 1'b0;
-            prog_vld_r[c]   <= 1'b0;
+            if (!tail_r[c] || tail_end) prog_vld_r[c] <= 1'b0;
           end
         end
         if (judge_here && i_judge.hold_release) hold_vld_r[c] <= 1'b0;
@@ -237,6 +290,7 @@ module chb_sched_ctx
           hold_vld_r[c]     <= 1'b0;
           prime_pend_r[c]   <= 1'b0;
           prog_vld_r[c]     <= 1'b0;
+          tail_r[c]         <= 1'b0;
         end
       end
     end
@@ -268,6 +322,7 @@ module chb_sched_ctx
     end
   end
   assign o_prime_pend = prime_pend_r;
+  assign o_tail = tail_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -319,6 +374,20 @@ module chb_sched_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_commit.vld && i_commit_chan == CHAN_IDX_W'(c) && (i_commit.start_chosen || i_commit.stop_chosen)
         |=> slot_op_r[c] == SLOT_NONE);
+    tail_not_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r[c] |-> st_r[c] != CH_ACTIVE);
+    tail_keeps_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r[c] |-> prog_vld_r[c]);
+    tail_before_new_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_r[c] |-> !start_chosen_r[c]
+        && !(i_apply.vld && i_apply_chan == CHAN_IDX_W'(c) && i_apply.start));
+    tail_progress_by_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_r[c] && st_r[c] == CH_ARMED && !(take_vld_r && take_chan_r == CHAN_IDX_W'(c))
+        |-> !sidx_later(
+        prog_r[c], stream_r[c] == STREAM_WIDE ? slot_idx_r[c] : wide_idx(slot_idx_r[c])
+    ));
     for (genvar e = 0; e < 2; e++) begin : g_entry
       chosen_update_leaves_by_issue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

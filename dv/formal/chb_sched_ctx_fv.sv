@@ -87,6 +87,7 @@ module chb_sched_ctx_fv
       .o_view       (view),
       .o_prog       (prog),
       .o_prog_vld   (prog_vld),
+      .o_tail       (),
       .o_prime_pend (prime_pend),
       .o_overrun_set(overrun_set),
       .o_break_set  (break_set)
@@ -116,6 +117,7 @@ module chb_sched_ctx_fv
       .o_view       (view),
       .o_prog       (prog),
       .o_prog_vld   (prog_vld),
+      .o_tail       (),
       .o_prime_pend (prime_pend),
       .o_overrun_set(overrun_set),
       .o_break_set  (break_set)
@@ -186,6 +188,27 @@ module chb_sched_ctx_fv
     end
   end
 
+  // SHADOW TAKEOVER
+  // A start judged on a stopping channel leaves the stopping run to issue up to its stop, and the
+  // run retires only after that.
+  logic [CHANNELS-1:0] tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      tail_r <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (judge.vld && judge.start && judge_chan == chan_t'(c) && view[c].stopping
+            && !(apply.vld && apply_chan == chan_t'(c) && apply.stop)) begin
+          tail_r[c] <= 1'b1;
+        end
+        if ((apply.vld && apply_chan == chan_t'(c) && apply.stop && tail_r[c]) || stop_all[c]) begin
+          tail_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // BUILDER
   // A run is chosen for a retired channel and takes the oldest updates in order. The first run
   // of an armed channel carries its start. A chosen stop takes every queued update, because the
@@ -219,7 +242,7 @@ module chb_sched_ctx_fv
 
   // ISSUE
   // Blocks issue while the run is out and apply chosen updates oldest first. The stop comes
-  // after every chosen update.
+  // after every chosen update, also in the stopping run of a channel taken over by a start.
   chan_view_t apply_view;
   logic [1:0] apply_clear;
 
@@ -238,7 +261,8 @@ module chb_sched_ctx_fv
     apply.q_clear = apply_clear;
     apply.q_toggle = ^apply_clear;
     apply.start = i_apply_start && start_chosen_r[i_apply_chan];
-    apply.stop = i_apply_stop && apply_view.stopping && (apply_view.q_chosen & ~apply_clear) == '0;
+    apply.stop = i_apply_stop && (apply_view.stopping || tail_r[i_apply_chan])
+        && (apply_view.q_chosen & ~apply_clear) == '0;
   end
 
   // RETIRE AND OVERRUN
@@ -248,6 +272,7 @@ module chb_sched_ctx_fv
   assign retire_view = view[i_retire_chan];
   assign retire.vld = i_retire_vld && CHANNELS > int'(i_retire_chan) && retire_view.busy
       && retire_view.q_chosen == 2'b00 && !retire_view.stopping && !start_chosen_r[i_retire_chan]
+      && !tail_r[i_retire_chan]
       && !(apply.vld && apply_chan == chan_t'(i_retire_chan));
   assign retire.chan = chan_t'(i_retire_chan);
   assign overrun.vld = i_overrun_vld && CHANNELS > int'(i_overrun_chan);
@@ -372,6 +397,10 @@ module chb_sched_ctx_fv
 
   pick_applied_with_stop :
   cover property (@(posedge i_clk) rst_n && pick_pending_r && pick_apply && apply.stop);
+
+  tail_stop_with_new_update :
+  cover property (@(posedge i_clk) rst_n && apply.vld && apply.stop && tail_r[i_apply_chan]
+      && view[i_apply_chan].q_vld != 2'b00);
 
   stop_chosen_with_updates :
   cover property (@(posedge i_clk) rst_n && commit.vld && commit.stop_chosen && commit.q_chosen == 2'b11);
