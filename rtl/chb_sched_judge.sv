@@ -151,6 +151,7 @@ module chb_sched_judge
   snap_t view_r;
   logic  owner_loop_r;
   widx_t old_limit_r;
+  widx_t ahead_r;  // start word less the writer word
   always_ff @(posedge i_clk) begin
     view_r <= '{
         st: i_view[arm_chan].st,
@@ -170,6 +171,8 @@ module chb_sched_judge
     owner_loop_r <= i_has_loop && i_owner[arm_chan];
     old_limit_r <= arm_r.start.stream == STREAM_WIDE ? i_wr_word2 - WIDX_W'(START_OLD_LAG_WIDE)
         : i_wr_word - WIDX_W'(START_OLD_LAG);
+    ahead_r <= arm_r.idx[SIDX_W-1:LANE_W]
+        - (arm_r.start.stream == STREAM_WIDE ? i_wr_word2 : i_wr_word);
   end
 
   // STAGE 2: COMPARES
@@ -248,7 +251,10 @@ module chb_sched_judge
         !sidx_later_prev(arm_r.idx, view_r.slot_idx);
     f_late = late_vs_t;
 
-    f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r);
+    // A start 2^41 words or more ahead of the writer counts as in the past, because a main
+    // start that far ahead would look earlier than every channel in the progress minimum.
+    f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r) ||
+        (!ahead_r[WIDX_W-1] && |ahead_r[WIDX_W-2:START_AHEAD_LOG2]);
 
     for (int e = 0; e < 2; e++) begin
       remove[e] = view_r.q_vld[e] && !sidx_earlier(view_r.q_idx[e], arm_r.idx);
