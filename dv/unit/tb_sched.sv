@@ -19,6 +19,7 @@ module tb;
   localparam int START_OLD_WORDS = 4096 - 72;  // start_old limit behind the writer
   localparam int START_OLD_WIDE = 8192 - 144;  // the same on the wide ring, in wide words
   localparam int OVERRUN_WIDE = 8192 - 16;  // overrun stop of an unchosen wide start
+  localparam longint START_AHEAD_WORDS = 64'd1 << 41;  // start_old limit ahead of the writer
   localparam int HOST_J1 = 4;  // register response to the judge's read of the channel
   localparam int PORT_J1 = 3;  // handoff and loop results to the judge's read
   localparam int MODEL_LAG = 4;
@@ -209,6 +210,13 @@ module tb;
   sidx_t m_start_idx[NUM_CHAN];
   int m_last_run[NUM_CHAN];
   int m_dead_run[NUM_CHAN];
+  // the stopping run of a channel taken over by a start, still to issue
+  bit m_tail[NUM_CHAN];
+  int m_tail_run[NUM_CHAN];
+  longint m_tail_word[NUM_CHAN];  // its next block
+  sidx_t m_tail_stop[NUM_CHAN];
+  int m_tail_stream[NUM_CHAN];
+  int tail_latches = 0;
   int m_refused[NUM_CHAN];
   int m_disc[NUM_CHAN];
   bit m_overrun_flag[NUM_CHAN];
@@ -361,6 +369,7 @@ module tb;
     bit t_known;
     bit late;
     longint old_limit;
+    longint wr_at;
     c = a.chan;
     defer = 1'b0;
     run_ref = -1;
@@ -445,9 +454,10 @@ module tb;
       if (late) return RES_LATE;
       return RES_ACCEPTED;
     end
-    if (a.start.stream == 2) old_limit = longint'(h_wr2[(j1-1)%HIST]) - START_OLD_WIDE;
-    else old_limit = longint'(h_wr[(j1-1)%HIST]) - START_OLD_WORDS;
+    wr_at = a.start.stream == 2 ? longint'(h_wr2[(j1-1)%HIST]) : longint'(h_wr[(j1-1)%HIST]);
+    old_limit = wr_at - (a.start.stream == 2 ? START_OLD_WIDE : START_OLD_WORDS);
     if (old_limit > 0 && longint'(a.idx >> 4) < old_limit) return RES_START_OLD;
+    if (longint'(a.idx >> 4) - wr_at >= START_AHEAD_WORDS) return RES_START_OLD;
     // a wide start compares with the wide sample of the epoch
     if (h_done_vld[(j1+1)%HIST] && longint'(a.idx)
         <= (a.start.stream == 2 ? 2 : 1) * longint'(h_done[(j1+1)%HIST]))
@@ -465,6 +475,11 @@ module tb;
       OP_START: begin
         // the rest of the stopping run belongs to the old generation
         if (stopping) begin
+          m_tail[c] = 1'b1;
+          m_tail_run[c] = stop_run;
+          m_tail_word[c] = m_next_word[c];
+          m_tail_stop[c] = m_slot_idx[c];
+          m_tail_stream[c] = m_stream[c];
           m_dead_run[c] = stop_run;
           m_q_idx[c].delete();
           m_q_pay[c].delete();
@@ -640,6 +655,42 @@ module tb;
     end
   endtask
 
+  // a block of the stopping run of a taken-over channel, which latches up to its stop
+  task automatic model_tail_block(input ev_t e);
+    blk_t b = e.blk;
+    int c = b.chan;
+    longint w = b.word;
+    longint f = m_tail_stream[c] == 2 ? 2 : 1;
+    bit exp_stop = (longint'(m_tail_stop[c]) >> 4) == w;
+    bit exp_latch = 1'b0;
+    int exp_slot = 0;
+    if (w != m_tail_word[c])
+      fail($sformatf("channel %0d stopping run: block %0d, position %0d", c, w, m_tail_word[c]));
+    for (int j = 0; j < 2; j++) begin
+      longint ex = f * longint'(e.ep_idx[j]);
+      if (e.ep_vld[j] && (ex >> 4) == w && !(exp_stop && lane_t'(ex) >= m_tail_stop[c][3:0])) begin
+        exp_latch = 1'b1;
+        exp_slot  = j;
+      end
+    end
+    if (b.stop_vld != exp_stop || (exp_stop && !b.last))
+      fail($sformatf("channel %0d stopping run word %0d: stop %0d last %0d, expected stop %0d", c, w,
+                     b.stop_vld, b.last, exp_stop));
+    if (b.start_vld) fail($sformatf("channel %0d: start in its stopping run", c));
+    if (b.latch_vld != exp_latch)
+      fail($sformatf("channel %0d stopping run word %0d: latch %0d expected %0d", c, w, b.latch_vld,
+                     exp_latch));
+    if (exp_latch) begin
+      tail_latches++;
+      foreach (done_log[k])
+      if (done_log[k].idx == e.ep_idx[exp_slot] && done_log[k].cyc <= e.cyc)
+        fail($sformatf("epoch %0d completed before the stopping run of channel %0d latched it",
+                       e.ep_idx[exp_slot], c));
+    end
+    m_tail_word[c] = w + 1;
+    if (exp_stop) m_tail[c] = 1'b0;
+  endtask
+
   // replay one issued block against the model
   task automatic model_block(input ev_t e);
     blk_t b = e.blk;
@@ -665,6 +716,7 @@ module tb;
     trunc = b.stop_vld && b.stop_lane == 0 && b.last && !b.start_vld && b.upd_vld == '0
         && m_st[c] == CH_IDLE;
     if (m_dead_run[c] == run_cur || trunc) begin
+      if (m_tail[c] && m_tail_run[c] == run_cur) model_tail_block(e);
       if (b.last) begin
         runs[run_cur].len  = int'(w - runs[run_cur].word) + 1;
         runs[run_cur].done = 1'b1;
@@ -782,6 +834,7 @@ module tb;
         end
         EV_BREAK: begin
           for (int c = 0; c < NUM_CHAN; c++) begin
+            m_tail[c] = 1'b0;
             if (m_st[c] != CH_IDLE) begin
               m_break_flag[c] = 1'b1;
               model_stop_all(c);
@@ -1078,6 +1131,17 @@ module tb;
       if (ep_open[j] && !ep_freeze && (!o_progress_vld || o_progress_min > 2 * ep_idx[j])
           && ep_written[j] == int'(o_latch_cnt[j])
           && sidx_t'(wr_word) * 16 > ep_idx[j]) begin
+        // the stopping run of a taken-over channel latches every epoch before its stop
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          longint ex;
+          ex = (m_tail_stream[c] == 2 ? 2 : 1) * longint'(ep_idx[j]);
+          if (model_on && m_tail[c] && ex >= m_tail_word[c] * 16 && ex < longint'(m_tail_stop[c]))
+            fail($sformatf(
+                 "epoch %0d completed before the stopping run of channel %0d latched it",
+                 ep_idx[j],
+                 c
+                 ));
+        end
         ep_open[j]  = 1'b0;
         ep_done_idx = ep_idx[j];
         ep_done_vld = 1'b1;
@@ -2094,12 +2158,228 @@ module tb;
     for (int k = 0; k < 3; k++) check_status(c + k);
   endtask
 
+  // TAKEOVER OF A STOPPING CHANNEL
+  function automatic longint wr_of(input int stream);
+    return stream == 2 ? longint'(wr_word2) : longint'(wr_word);
+  endfunction
+
+  function automatic longint scale_of(input int stream);
+    return stream == 2 ? 2 : 1;
+  endfunction
+
+  function automatic bit epoch_done(input sidx_t e);
+    foreach (done_log[k]) if (done_log[k].idx == e) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the earliest open epoch once it lies at most some words ahead of the writer, which runs in
+  // bursts up to it
+  task automatic near_epoch(input int words, output sidx_t e);
+    e = '0;
+    while (e == '0) begin
+      sidx_t first = '0;
+      longint ahead;
+      for (int j = 0; j < 2; j++) if (ep_open[j] && (first == '0 || ep_idx[j] < first)) first = ep_idx[j];
+      ahead = longint'(first) / 16 - longint'(wr_word);
+      if (first != '0 && ahead <= words && ahead >= 40) begin
+        e = first;
+      end else begin
+        ring_burst <= first != '0 && ahead > words;
+        @(posedge clk);
+      end
+    end
+    ring_burst <= 1'b0;
+  endtask
+
+  // A channel started shortly before an open epoch E and stopped at ofs samples past E (in its
+  // own samples), with the run that holds the stop chosen and held back by the dump credit
+  task automatic stop_held(input int c, input int stream, input int ofs, output sidx_t e,
+                           output longint x);
+    longint f = scale_of(stream);
+    near_epoch(60, e);
+    start_host(c, stream == 2 ? past_idx_wide(20, 3) : past_idx(10, 3), stream);
+    wait_active(c, 20000);
+    while ((f * longint'(e)) / 16 - wr_of(stream) > 8 * f) @(posedge clk);
+    reg_write(REG_SCHED_MIN_RUN, 32'd100);
+    wait_cycles(300);
+    x = f * longint'(e) + ofs;
+    host_cmd(c, OP_STOP, x, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "stop near the epoch");
+    while (!(o_pf.vld && o_pf.chan == c)) @(posedge clk);
+    dump_free_set <= 7'd0;
+    reg_write(REG_SCHED_MIN_RUN, 32'd8);
+  endtask
+
+  // the writer passes the epoch while the stopping run waits, then the run goes out
+  task automatic release_tail(input int c, input sidx_t e);
+    while (longint'(wr_word) * 16 <= longint'(e) + 64) @(posedge clk);
+    wait_cycles(600);
+    if (!m_tail[c]) fail($sformatf("channel %0d: the stopping run was not held", c));
+    dump_free_set <= 7'd32;
+    while (m_tail[c]) @(posedge clk);
+  endtask
+
+  task automatic expect_progress(input bit vld, input longint want, input string what);
+    wait_cycles(40);
+    if (o_progress_vld != vld || (vld && longint'(o_progress_min) != want))
+      fail($sformatf("%s: progress %0d valid %0b, expected %0d valid %0b", what, o_progress_min,
+                     o_progress_vld, want, vld));
+  endtask
+
+  task automatic end_channel(input int c);
+    if (m_st[c] == CH_ARMED) begin
+      host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+      if (res != RES_ACCEPTED) wait_active(c, 100000);
+    end
+    if (m_st[c] == CH_ACTIVE) begin
+      host_cmd(c, OP_STOP, pos_sample(c) + 2000, '0, '0, res);
+      wait_idle(c, 40000);
+    end
+  endtask
+
+  // directed cases: far start, start between the progress and the stop, start behind the
+  // progress, and a cancel of the new start while the stopping run waits
+  task automatic phase_takeover();
+    sidx_t e;
+    longint x, s, s2;
+    int latches = tail_latches;
+    for (int c = 0; c < NUM_CHAN; c++) end_channel(c);
+    for (int c = 0; c < NUM_CHAN; c++) if (m_st[c] != CH_IDLE) fail("takeover: a channel is busy");
+
+    // far start: the epoch past the stop completes before the new start runs
+    stop_held(40, 0, 20, e, x);
+    s = longint'(e) + EPOCH_PERIOD + 16 * 30 + 5;
+    host_cmd(40, OP_START, s, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "far start on the stopping channel");
+    release_tail(40, e);
+    expect_progress(1'b1, 2 * s, "far start after the stopping run");
+    while (!epoch_done(e)) @(posedge clk);
+    ring_burst <= 1'b1;
+    while (!epoch_done(sidx_t'(longint'(e) + EPOCH_PERIOD)) && m_st[40] != CH_ACTIVE) @(posedge clk);
+    ring_burst <= 1'b0;
+    if (!epoch_done(sidx_t'(longint'(e) + EPOCH_PERIOD)))
+      fail("the epoch between the stop and a far start waited for the start");
+    end_channel(40);
+
+    // start after the epoch and before the stop
+    stop_held(41, 0, 40, e, x);
+    host_cmd(41, OP_START, longint'(e) + 20, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "start between the epoch and the stop");
+    release_tail(41, e);
+    expect_progress(1'b1, 2 * (longint'(e) + 20), "start before the stop");
+    wait_active(41, 20000);
+    end_channel(41);
+
+    // wide start behind the progress, whose run latches the epoch once more
+    stop_held(42, 2, 30, e, x);
+    s = past_idx_wide(120, 9);
+    host_cmd(42, OP_START, s, good_start(2), '0, res);
+    expect_result(res, RES_ACCEPTED, "wide start behind the progress of the stopping channel");
+    expect_progress(1'b1, s, "wide start behind the progress");
+    release_tail(42, e);
+    wait_active(42, 20000);
+    end_channel(42);
+
+    // cancel and a second start while the stopping run waits
+    stop_held(43, 0, 24, e, x);
+    s = longint'(e) + EPOCH_PERIOD + 16 * 40 + 1;
+    host_cmd(43, OP_START, s, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "start on the stopping channel");
+    host_cmd(43, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of that start");
+    wait_cycles(300);
+    s2 = longint'(e) + 16 * 200 + 7;
+    host_cmd(43, OP_START, s2, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "second start while the stopping run waits");
+    release_tail(43, e);
+    expect_progress(1'b1, 2 * s2, "second start after the stopping run");
+    end_channel(43);
+
+    // cancel alone: the progress is released once the stopping run has gone out
+    stop_held(40, 0, 8, e, x);
+    host_cmd(40, OP_START, longint'(e) + 16 * 300, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "start on the stopping channel");
+    host_cmd(40, OP_CANCEL, 0, '0, '0, res);
+    expect_result(res, RES_ACCEPTED, "cancel of the start");
+    release_tail(40, e);
+    expect_progress(1'b0, 0, "cancelled start after the stopping run");
+    while (!epoch_done(e)) @(posedge clk);
+    if (tail_latches - latches < 5) fail("a stopping run missed its epoch");
+    $display("takeover: %0d latches of stopping runs", tail_latches - latches);
+  endtask
+
+  // random takeovers on a main and a wide channel
+  task automatic phase_takeover_random(input int count);
+    sidx_t e;
+    longint x, s, f;
+    int c, stream;
+    int latches = tail_latches;
+    for (int n = 0; n < count; n++) begin
+      c = 44 + pick(2);
+      stream = c == 45 ? 2 : 0;
+      f = scale_of(stream);
+      stop_held(c, stream, pick(100) - 40, e, x);
+      wait_cycles(pick(200));
+      for (int k = 0; k < 1 + pick(2); k++) begin
+        case (pick(4))
+          0: s = x + 1 + pick(16 * 40);
+          1: s = f * (longint'(e) + EPOCH_PERIOD) + pick(16 * 60);
+          2: s = x - 1 - pick(48);
+          default: s = stream == 2 ? past_idx_wide(20 + pick(200), pick(16)) : past_idx(10 + pick(100), pick(16));
+        endcase
+        host_cmd(c, OP_START, s, good_start(stream), '0, res);
+        if (res == RES_ACCEPTED && pick(3) == 0) begin
+          wait_cycles(pick(300));
+          host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+        end
+        wait_cycles(pick(300));
+      end
+      if (pick(2) == 0) begin
+        wait_cycles(pick(1500));
+        dump_free_set <= 7'd32;
+        while (m_tail[c]) @(posedge clk);
+      end else begin
+        release_tail(c, e);
+      end
+      wait_cycles(pick(400));
+      end_channel(c);
+    end
+    $display("random takeovers: %0d latches of stopping runs", tail_latches - latches);
+    if (tail_latches == latches) fail("no stopping run latched an epoch");
+  endtask
+
+  // starts up to 2^45 samples ahead of the ring writer, with the writer held
+  task automatic phase_start_window();
+    longint w;
+    ring_run <= 1'b0;
+    wait_cycles(4);
+    for (int k = 0; k < 2; k++) begin
+      int stream = k == 0 ? 0 : 2;
+      int c = 46 + k;
+      w = wr_of(stream) * 16;
+      host_cmd(c, OP_START, w + (64'd1 << 45) - 16, good_start(stream), '0, res);
+      expect_result(res, RES_ACCEPTED, "start 2^45 - 16 samples ahead");
+      host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+      host_cmd(c, OP_START, w + (64'd1 << 45) - 1, good_start(stream), '0, res);
+      expect_result(res, RES_ACCEPTED, "start 2^45 - 1 samples ahead");
+      host_cmd(c, OP_CANCEL, 0, '0, '0, res);
+      host_cmd(c, OP_START, w + (64'd1 << 45), good_start(stream), '0, res);
+      expect_result(res, RES_START_OLD, "start 2^45 samples ahead");
+      host_cmd(c, OP_START, w + (64'd1 << 47) - 16, good_start(stream), '0, res);
+      expect_result(res, RES_START_OLD, "start 2^47 - 16 samples ahead");
+      check_status(c);
+    end
+    ring_run <= 1'b1;
+  endtask
+
   task automatic model_reset();
     for (int c = 0; c < NUM_CHAN; c++) begin
       m_st[c] = CH_IDLE;
       m_gen[c] = '0;
       m_last_run[c] = -1;
       m_dead_run[c] = -2;
+      m_tail[c] = 1'b0;
+      m_tail_stream[c] = 0;
       m_slot_vld[c] = 1'b0;
       m_start_chosen[c] = 1'b0;
       m_q_idx[c].delete();
@@ -2381,6 +2661,10 @@ module tb;
     phase_lag_order();
     phase_wide_edges();
     $display("wide stream done at cycle %0d", cyc);
+    phase_start_window();
+    phase_takeover();
+    phase_takeover_random(12);
+    $display("takeovers and the start window done at cycle %0d", cyc);
     phase_reset();
     phase_no_loop();
     phase_wrap(6000, -3000, 1'b0);
