@@ -246,6 +246,16 @@ carries a valid bit beside each index, so idle channels and padding leaves
 never win. It holds back freshly armed starts so that it never runs ahead of
 the latch counts.
 
+A start accepted on a stopping channel takes the channel over while the
+stopping run may still wait to issue, and that run latches every epoch before
+its stop. The channel keeps a flag until the run's stop block applies. While
+the flag is set, its progress holds the earlier of the old progress and the
+new start (written one cycle after the judge, from one compare behind a mux on
+the judge's channel), and a cancel of the new start leaves it valid. The stop
+block then moves the progress to the new start, or clears it if the start was
+cancelled. The vector set retirement reads the same minimum, so it waits for
+the stopping run too.
+
 The run builder takes a snapshot of one channel and commits its run three or
 more cycles later, so nothing may empty that channel's update queue in
 between. The judge and the builder lock each other out per channel, the
@@ -281,6 +291,12 @@ counted in the channel's own words. The overrun limit is 4,088 words on a main
 stream and 8,176 words on the wide stream. The judge reads the wide count for
 the ``start_old`` limit of a wide start (``RING2_WR_WORD - 8048`` words) and
 compares a wide start with ``2E`` of the last completed epoch.
+
+A start ``2^41`` words or more ahead of its own ring writer is refused as
+``start_old`` as well, because a main start that far ahead would count as
+earlier than every other channel in the progress minimum. Stage 1 of the judge
+registers the start word less the writer word beside the old limit, and stage
+2 reads the top bits of that difference.
 
 The tree compares lag in time. The key of a wide channel is its lag in wide
 words, and the key of a main channel is twice its lag in main words. A main
