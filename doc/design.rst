@@ -255,6 +255,9 @@ the judge's channel), and a cancel of the new start leaves it valid. The stop
 block then moves the progress to the new start, or clears it if the start was
 cancelled. The vector set retirement reads the same minimum, so it waits for
 the stopping run too.
+A dump of the stopping run that arrives in the cycle of the judge's write of
+the start sets no loop hold, because only an update of the new generation
+could release it.
 
 The run builder takes a snapshot of one channel and commits its run three or
 more cycles later, so nothing may empty that channel's update queue in

@@ -275,8 +275,11 @@ module chb_sched_ctx
             - PRIME_OUT_W'(i_prime_done.vld && i_prime_done.chan == chan_t'(c));
 
         // dump hold of a loop-owned channel
+        // A dump of the old generation in the cycle of a start or a stop would set the hold
+        // again after the judge or the stop cleared it, so those cycles take no hold.
         if (i_dump_evt.vld && i_dump_evt.chan == chan_t'(c) && i_has_loop && i_owner[c]
-            && st_r[c] == CH_ACTIVE && i_dump_evt.gen == gen_r[c]) begin
+            && st_r[c] == CH_ACTIVE && i_dump_evt.gen == gen_r[c] && !judge_start && !apply_stop)
+        begin
           hold_vld_r[c]  <= 1'b1;
           hold_word_r[c] <= hold_word;
         end
@@ -374,6 +377,8 @@ module chb_sched_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_commit.vld && i_commit_chan == CHAN_IDX_W'(c) && (i_commit.start_chosen || i_commit.stop_chosen)
         |=> slot_op_r[c] == SLOT_NONE);
+    hold_only_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_vld_r[c] |-> st_r[c] == CH_ACTIVE);
     tail_not_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r[c] |-> st_r[c] != CH_ACTIVE);
     tail_keeps_progress :

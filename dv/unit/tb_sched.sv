@@ -156,6 +156,9 @@ module tb;
   int loop_wait_min = 100;
   int loop_wait_span = 500;
   logic [NUM_CHAN-1:0] dump_period_vld = '0;
+  int dump_at_start = -1;  // channel whose next judged start meets a dump
+  gen_t dump_at_gen;
+  sidx_t dump_at_idx;
   int dump_period[NUM_CHAN];
   logic ep_freeze = 1'b0;  // no epoch completes
   bit model_on = 1'b1;  // replay blocks and results into the model
@@ -485,6 +488,7 @@ module tb;
           m_q_pay[c].delete();
         end
         m_st[c] = CH_ARMED;
+        m_hold_vld[c] = 1'b0;
         m_slot_vld[c] = 1'b1;
         m_slot_start[c] = 1'b1;
         m_slot_idx[c] = a.idx;
@@ -1099,7 +1103,12 @@ module tb;
       void'(overrun_q.pop_front());
     end
     i_dump_evt <= '0;
-    if (dump_q.size() != 0 && dump_q[0].due <= t) begin
+    if (dump_at_start >= 0 && dut.u_judge.wr_nxt.vld && dut.u_judge.wr_nxt.start
+        && int'(dut.u_judge.arm2_r.chan) == dump_at_start) begin
+      i_dump_evt <= '{vld: 1'b1, chan: chan_t'(dump_at_start), gen: dump_at_gen,
+                      epoch_idx: dump_at_idx};
+      dump_at_start = -1;
+    end else if (dump_q.size() != 0 && dump_q[0].due <= t) begin
       timed_dump_t d;
       arm_t a;
       d = dump_q.pop_front();
@@ -2348,6 +2357,34 @@ module tb;
     if (tail_latches == latches) fail("no stopping run latched an epoch");
   endtask
 
+  // A dump of the stopping run on a loop-owned channel in the cycle that writes a takeover start.
+  // The new start lies past the hold that dump would set, so it must run once the writer is there.
+  task automatic phase_takeover_dump();
+    sidx_t e;
+    longint x, s;
+    int c = LOOP_A;
+    int n = 0;
+    end_channel(c);
+    stop_held(c, 0, 20, e, x);
+    dump_at_gen = m_gen[c];
+    dump_at_idx = sidx_t'(x - 16);
+    dump_at_start = c;
+    s = x + loop_delay + 16 * 40 + 3;
+    host_cmd(c, OP_START, s, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "takeover start on a stopping loop-owned channel");
+    if (dump_at_start >= 0) fail("takeover with a dump: no dump in the cycle of the start");
+    dump_at_start = -1;
+    release_tail(c, e);
+    while (longint'(wr_word) < s / 16 + 200 && n < 200000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (m_st[c] != CH_ACTIVE)
+      fail($sformatf("takeover with a dump: channel %0d not active 200 words past its start %0d",
+                     c, s));
+    end_channel(c);
+  endtask
+
   // starts up to 2^45 samples ahead of the ring writer, with the writer held
   task automatic phase_start_window();
     longint w;
@@ -2664,6 +2701,7 @@ module tb;
     phase_start_window();
     phase_takeover();
     phase_takeover_random(12);
+    phase_takeover_dump();
     $display("takeovers and the start window done at cycle %0d", cyc);
     phase_reset();
     phase_no_loop();
