@@ -301,6 +301,11 @@ earlier than every other channel in the progress minimum. Stage 1 of the judge
 registers the start word less the writer word beside the old limit, and stage
 2 reads the top bits of that difference.
 
+The ``start_epoch`` rule ends once the word of the epoch lies ``2^41`` words
+or more behind ``i_wr_word``. The judge registers that difference at its ports
+and sets a flag from it a cycle later, which holds until the epoch or its valid
+changes, because the difference wraps at ``2^44`` words.
+
 The tree compares lag in time. The key of a wide channel is its lag in wide
 words, and the key of a main channel is twice its lag in main words. A main
 key saturates at the 14-bit key width from a lag of 8,192 words, which is far

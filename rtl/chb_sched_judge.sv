@@ -356,8 +356,33 @@ module chb_sched_judge
     epoch_done_r <= i_epoch_done;
   end
 
+  // EPOCH AGE
+  // The rule ends once the word of the epoch lies 2^41 words or more before the writer. The
+  // difference is taken into flops at the ports and read a cycle later, and the flag it sets is
+  // sticky until the epoch or its valid changes, because the difference wraps at 2^44 words. In
+  // the cycle after a change the flag still belongs to the old epoch and is masked.
+  widx_t epoch_gap_r;  // writer word less the word of the epoch
+  sidx_t epoch_prev_r;
+  logic  epoch_prev_vld_r;
+  logic  epoch_new;
+  logic  epoch_far;
+  logic  epoch_stale_r;
+  assign epoch_new = epoch_done_r != epoch_prev_r || epoch_done_vld_r != epoch_prev_vld_r;
+  assign epoch_far = !epoch_gap_r[WIDX_W-1] && |epoch_gap_r[WIDX_W-2:EPOCH_AGE_LOG2];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_prev_vld_r <= 1'b0;
+      epoch_stale_r    <= 1'b0;
+    end else begin
+      epoch_prev_vld_r <= epoch_done_vld_r;
+      epoch_stale_r    <= epoch_far || (epoch_stale_r && !epoch_new);
+    end
+    epoch_gap_r  <= i_wr_word - i_epoch_done[SIDX_W-1:LANE_W];
+    epoch_prev_r <= epoch_done_r;
+  end
+
   // a wide start compares with the epoch's wide sample 2E
-  assign f_epoch = epoch_done_vld_r && !sidx_later(
+  assign f_epoch = epoch_done_vld_r && !(epoch_stale_r && !epoch_new) && !sidx_later(
       arm2_r.idx, arm2_r.start.stream == STREAM_WIDE ? wide_idx(epoch_done_r) : epoch_done_r
   );
 

@@ -15,6 +15,7 @@ package chb_sched_pkg;
   localparam int START_OLD_LAG = OVERRUN_LAG - START_PRIME_WORDS;
   localparam int START_OLD_LAG_WIDE = WRING_WORDS - START_MARGIN_WIDE;
   localparam int START_AHEAD_LOG2 = 41;  // a start this many words ahead of its writer is old
+  localparam int EPOCH_AGE_LOG2 = 41;  // an epoch this many words behind the writer sets no limit
   localparam int RUN_DUMPS_MAX = 4;  // dumps one run of 64 blocks can close
   // A cancel or a new start leaves the primes already taken running, so one channel can have a
   // prime in the hold register, the code generator's queue full and one more being built.

@@ -20,6 +20,7 @@ module tb;
   localparam int START_OLD_WIDE = 8192 - 144;  // the same on the wide ring, in wide words
   localparam int OVERRUN_WIDE = 8192 - 16;  // overrun stop of an unchosen wide start
   localparam longint START_AHEAD_WORDS = 64'd1 << 41;  // start_old limit ahead of the writer
+  localparam longint EPOCH_AGE_WORDS = 64'd1 << 41;  // the start_epoch rule ends this far back
   localparam int HOST_J1 = 4;  // register response to the judge's read of the channel
   localparam int PORT_J1 = 3;  // handoff and loop results to the judge's read
   localparam int MODEL_LAG = 4;
@@ -293,6 +294,8 @@ module tb;
   logic h_tv[HIST];
   sidx_t h_done[HIST];
   logic h_done_vld[HIST];
+  bit h_stale[HIST];  // the epoch lay 2^41 words or more behind the writer since it changed
+  bit epoch_stale = 1'b0;
   logic [NUM_CHAN-1:0] h_owner[HIST];
   logic [1:0] h_ep_vld[HIST];
   logic [6:0] h_free[HIST];
@@ -461,6 +464,10 @@ module tb;
     old_limit = wr_at - (a.start.stream == 2 ? START_OLD_WIDE : START_OLD_WORDS);
     if (old_limit > 0 && longint'(a.idx >> 4) < old_limit) return RES_START_OLD;
     if (longint'(a.idx >> 4) - wr_at >= START_AHEAD_WORDS) return RES_START_OLD;
+    // no limit once the epoch lay 2^41 words behind the writer, unless it changed since
+    if (h_stale[j1%HIST] && h_done[(j1+1)%HIST] == h_done[j1%HIST]
+        && h_done_vld[(j1+1)%HIST] == h_done_vld[j1%HIST])
+      return RES_ACCEPTED;
     // a wide start compares with the wide sample of the epoch
     if (h_done_vld[(j1+1)%HIST] && longint'(a.idx)
         <= (a.start.stream == 2 ? 2 : 1) * longint'(h_done[(j1+1)%HIST]))
@@ -862,6 +869,13 @@ module tb;
       h_wide[t%HIST] = i_has_wide;
       h_fe[t%HIST] = i_fe_running;
       h_tv[t%HIST] = i_time_valid;
+      begin
+        widx_t gap = i_wr_word - i_epoch_done[SIDX_W-1:LANE_W];
+        if (i_epoch_done != h_done[(t-1)%HIST] || i_epoch_done_vld != h_done_vld[(t-1)%HIST])
+          epoch_stale = 1'b0;
+        if (!gap[WIDX_W-1] && longint'(gap) >= EPOCH_AGE_WORDS) epoch_stale = 1'b1;
+        h_stale[t%HIST] = epoch_stale;
+      end
       h_done[t%HIST] = i_epoch_done;
       h_done_vld[t%HIST] = i_epoch_done_vld;
       h_owner[t%HIST] = i_has_loop ? i_owner : '0;
@@ -2409,6 +2423,72 @@ module tb;
     ring_run <= 1'b1;
   endtask
 
+  // START_EPOCH AGE
+  // The writer is moved on in jumps from a completed epoch E, with the model off because the
+  // wide index wraps. The rule ends 2^41 words after E, and a wide start at the writer would
+  // compare as earlier than 2E from 2^42 words, a main start from 2^43 words.
+  task automatic phase_epoch_age();
+    localparam longint WRAP = 64'd1 << SIDX_W;
+    longint e, w;
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    model_on = 1'b0;
+    dump_period_vld <= '0;
+    ring_run <= 1'b0;
+    e = 64'd5000 * 16 + 3;
+    wr_word = widx_t'(e / 16 + 3000);
+    wr_word2 = wr_word << 1;
+    wide_behind = 1'b0;
+    wait_cycles(4);
+    model_reset();
+    rst_n <= 1'b1;
+    wait_cycles(8);
+    ep_done_idx = sidx_t'(e);
+    ep_done_vld = 1'b1;
+    wait_cycles(8);
+    host_cmd(2, OP_START, e, good_start(0), '0, res);
+    expect_result(res, RES_START_EPOCH, "main start at the epoch");
+    host_cmd(3, OP_START, 2 * e, good_start(2), '0, res);
+    expect_result(res, RES_START_EPOCH, "wide start at the wide sample of the epoch");
+
+    for (int k = 0; k < 4; k++) begin
+      longint gap;
+      string what;
+      case (k)
+        0: gap = EPOCH_AGE_WORDS - 1;
+        1: gap = EPOCH_AGE_WORDS;
+        2: gap = 2 * EPOCH_AGE_WORDS + 64;
+        default: gap = 4 * EPOCH_AGE_WORDS + 64'd65536;
+      endcase
+      what = $sformatf("%0d words after the epoch", gap);
+      w = e / 16 + gap;
+      wr_word = widx_t'(w);
+      wr_word2 = widx_t'(2 * w);
+      wait_cycles(8);
+      host_cmd(2, OP_START, ((w + 40) * 16 + 5) % WRAP, good_start(0), '0, res);
+      expect_result(res, RES_ACCEPTED, {"main start at the writer ", what});
+      host_cmd(2, OP_CANCEL, 0, '0, '0, res);
+      expect_result(res, RES_ACCEPTED, {"cancel of the main start ", what});
+      host_cmd(3, OP_START, ((2 * w + 80) * 16 + 5) % WRAP, good_start(2), '0, res);
+      expect_result(res, RES_ACCEPTED, {"wide start at the writer ", what});
+      host_cmd(3, OP_CANCEL, 0, '0, '0, res);
+      expect_result(res, RES_ACCEPTED, {"cancel of the wide start ", what});
+    end
+
+    // a newer epoch just behind the writer brings the rule back
+    e = (w - 64) * 16 + 7;
+    ep_done_idx = sidx_t'(e % WRAP);
+    wait_cycles(8);
+    host_cmd(2, OP_START, e % WRAP, good_start(0), '0, res);
+    expect_result(res, RES_START_EPOCH, "main start at a newer epoch");
+    host_cmd(3, OP_START, (2 * e) % WRAP, good_start(2), '0, res);
+    expect_result(res, RES_START_EPOCH, "wide start at a newer epoch");
+    host_cmd(2, OP_START, (e + 1) % WRAP, good_start(0), '0, res);
+    expect_result(res, RES_ACCEPTED, "main start after a newer epoch");
+    host_cmd(2, OP_CANCEL, 0, '0, '0, res);
+    ring_run <= 1'b1;
+  endtask
+
   task automatic model_reset();
     for (int c = 0; c < NUM_CHAN; c++) begin
       m_st[c] = CH_IDLE;
@@ -2705,6 +2785,7 @@ module tb;
     $display("takeovers and the start window done at cycle %0d", cyc);
     phase_reset();
     phase_no_loop();
+    phase_epoch_age();
     phase_wrap(6000, -3000, 1'b0);
     phase_wrap(-4800, -6400, 1'b0);
     phase_wrap(12000, -6000, 1'b1);
