@@ -151,6 +151,7 @@ module chb_sched_judge
   snap_t view_r;
   logic  owner_loop_r;
   widx_t old_limit_r;
+  widx_t ahead_r;  // start word less the writer word
   always_ff @(posedge i_clk) begin
     view_r <= '{
         st: i_view[arm_chan].st,
@@ -170,6 +171,8 @@ module chb_sched_judge
     owner_loop_r <= i_has_loop && i_owner[arm_chan];
     old_limit_r <= arm_r.start.stream == STREAM_WIDE ? i_wr_word2 - WIDX_W'(START_OLD_LAG_WIDE)
         : i_wr_word - WIDX_W'(START_OLD_LAG);
+    ahead_r <= arm_r.idx[SIDX_W-1:LANE_W]
+        - (arm_r.start.stream == STREAM_WIDE ? i_wr_word2 : i_wr_word);
   end
 
   // STAGE 2: COMPARES
@@ -248,7 +251,10 @@ module chb_sched_judge
         !sidx_later_prev(arm_r.idx, view_r.slot_idx);
     f_late = late_vs_t;
 
-    f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r);
+    // A start 2^41 words or more ahead of the writer counts as in the past, because a main
+    // start that far ahead would look earlier than every channel in the progress minimum.
+    f_old = widx_earlier(arm_r.idx[SIDX_W-1:LANE_W], old_limit_r) ||
+        (!ahead_r[WIDX_W-1] && |ahead_r[WIDX_W-2:START_AHEAD_LOG2]);
 
     for (int e = 0; e < 2; e++) begin
       remove[e] = view_r.q_vld[e] && !sidx_earlier(view_r.q_idx[e], arm_r.idx);
@@ -350,8 +356,33 @@ module chb_sched_judge
     epoch_done_r <= i_epoch_done;
   end
 
+  // EPOCH AGE
+  // The rule ends once the word of the epoch lies 2^41 words or more before the writer. The
+  // difference is taken into flops at the ports and read a cycle later, and the flag it sets is
+  // sticky until the epoch or its valid changes, because the difference wraps at 2^44 words. In
+  // the cycle after a change the flag still belongs to the old epoch and is masked.
+  widx_t epoch_gap_r;  // writer word less the word of the epoch
+  sidx_t epoch_prev_r;
+  logic  epoch_prev_vld_r;
+  logic  epoch_new;
+  logic  epoch_far;
+  logic  epoch_stale_r;
+  assign epoch_new = epoch_done_r != epoch_prev_r || epoch_done_vld_r != epoch_prev_vld_r;
+  assign epoch_far = !epoch_gap_r[WIDX_W-1] && |epoch_gap_r[WIDX_W-2:EPOCH_AGE_LOG2];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_prev_vld_r <= 1'b0;
+      epoch_stale_r    <= 1'b0;
+    end else begin
+      epoch_prev_vld_r <= epoch_done_vld_r;
+      epoch_stale_r    <= epoch_far || (epoch_stale_r && !epoch_new);
+    end
+    epoch_gap_r  <= i_wr_word - i_epoch_done[SIDX_W-1:LANE_W];
+    epoch_prev_r <= epoch_done_r;
+  end
+
   // a wide start compares with the epoch's wide sample 2E
-  assign f_epoch = epoch_done_vld_r && !sidx_later(
+  assign f_epoch = epoch_done_vld_r && !(epoch_stale_r && !epoch_new) && !sidx_later(
       arm2_r.idx, arm2_r.start.stream == STREAM_WIDE ? wide_idx(epoch_done_r) : epoch_done_r
   );
 
