@@ -53,6 +53,37 @@ the block of an open epoch, at or before one, after both or behind the ring
 writer, and it sets ``epoch_en`` again at once, with one epoch still open or
 after both completed.
 
+A start that takes over a stopping channel is tested at both levels. In
+tb_sched the dump credit is held so that the stopping run waits, and a start
+is taken over after the stop, between an epoch and the stop, behind the
+progress and far ahead, once with a cancel and a second start while the run
+still waits. The progress minimum must not pass an epoch before the stopping
+run's block that holds it has issued, and must move on to the new start once
+the run has issued. A further case writes a dump of the old run in the cycle
+of the takeover start on a loop-owned channel, whose new start must still
+run. At the top level, ``takeover_latch`` stops channel 13 at 12,571 with the
+memory held and lets it go for a few cycles between tries of the takeover
+start, which is accepted while the memory holds, and the record of epoch
+12,546 must carry the channel's latch. ``takeover_random`` stops channels on
+every stream just after an epoch and starts them again after the stop,
+before it or 6 to 20 epoch periods ahead, some of the starts cancelled, with
+the memory held at random. Epochs must complete on time while a start far
+ahead is armed.
+
+The 2^45-sample windows of the interface note are tested at their edges.
+``start_window`` and tb_sched judge starts 2^45 - 16 and 2^45 samples past
+the ring writer on a main and on the wide stream. tb_time sets
+``EPOCH_FIRST`` 2^45 - 16, 2^45, 2^45 + 9 and 2^47 - 16 samples ahead of the
+writer it drives, and ``epoch_far_ahead`` sets it 2^45 - 64 to just under
+2^47 samples ahead with 2 to 30 wide channels active, some with ``2E`` 32
+to 640 wide samples behind the wide writer. A far epoch must wait unopened
+without an overrun, and in tb_time it must open once its writer comes within
+2^45 samples. ``vector_commit_far`` and the loop harness case ``vector_random``
+commit at 2^45 - 1, 2^45 and 2^46 + 10 samples after ``TIME_NOW +
+LOOP_DELAY``. tb_sched moves the writer 2^41 - 1, 2^41, 2^42 + 64 and 2^43 +
+2^16 words past the last completed epoch and judges a main and a wide start
+at each step against the ``start_epoch`` rule.
+
 The acquisition model (dv/model/chb_acq.cpp) follows the capture, rows,
 block floating-point transforms, detection, confirmation, handoff and spectrum
 cache of the interface note in integer arithmetic. It keeps every transform
