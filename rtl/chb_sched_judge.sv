@@ -358,9 +358,10 @@ module chb_sched_judge
 
   // EPOCH AGE
   // The rule ends once the word of the epoch lies 2^41 words or more before the writer. The
-  // difference is taken into flops at the ports and read a cycle later, and the flag it sets is
-  // sticky until the epoch or its valid changes, because the difference wraps at 2^44 words. In
-  // the cycle after a change the flag still belongs to the old epoch and is masked.
+  // difference is taken from the epoch's flops, not from its port, whose hold buffers left no
+  // time for the 44-bit subtract. The flag it sets is sticky until the epoch or its valid
+  // changes, because the difference wraps at 2^44 words. In the cycle after a change both the
+  // flag and the difference still belong to the old epoch, so neither is used.
   widx_t epoch_gap_r;  // writer word less the word of the epoch
   sidx_t epoch_prev_r;
   logic  epoch_prev_vld_r;
@@ -375,9 +376,9 @@ module chb_sched_judge
       epoch_stale_r    <= 1'b0;
     end else begin
       epoch_prev_vld_r <= epoch_done_vld_r;
-      epoch_stale_r    <= epoch_far || (epoch_stale_r && !epoch_new);
+      epoch_stale_r    <= (epoch_far || epoch_stale_r) && !epoch_new;
     end
-    epoch_gap_r  <= i_wr_word - i_epoch_done[SIDX_W-1:LANE_W];
+    epoch_gap_r  <= i_wr_word - epoch_done_r[SIDX_W-1:LANE_W];
     epoch_prev_r <= epoch_done_r;
   end
 

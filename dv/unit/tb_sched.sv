@@ -873,7 +873,7 @@ module tb;
         widx_t gap = i_wr_word - i_epoch_done[SIDX_W-1:LANE_W];
         if (i_epoch_done != h_done[(t-1)%HIST] || i_epoch_done_vld != h_done_vld[(t-1)%HIST])
           epoch_stale = 1'b0;
-        if (!gap[WIDX_W-1] && longint'(gap) >= EPOCH_AGE_WORDS) epoch_stale = 1'b1;
+        else if (!gap[WIDX_W-1] && longint'(gap) >= EPOCH_AGE_WORDS) epoch_stale = 1'b1;
         h_stale[t%HIST] = epoch_stale;
       end
       h_done[t%HIST] = i_epoch_done;
