@@ -302,9 +302,10 @@ registers the start word less the writer word beside the old limit, and stage
 2 reads the top bits of that difference.
 
 The ``start_epoch`` rule ends once the word of the epoch lies ``2^41`` words
-or more behind ``i_wr_word``. The judge registers that difference at its ports
-and sets a flag from it a cycle later, which holds until the epoch or its valid
-changes, because the difference wraps at ``2^44`` words.
+or more behind ``i_wr_word``. The judge takes that difference from the flops
+that hold the epoch, not from its port, whose hold buffers leave no time for
+the subtract, and sets a flag from it a cycle later. The flag holds until the
+epoch or its valid changes, because the difference wraps at ``2^44`` words.
 
 The tree compares lag in time. The key of a wide channel is its lag in wide
 words, and the key of a main channel is twice its lag in main words. A main
