@@ -276,13 +276,15 @@ module chb_sched_ctx
 
         // dump hold of a loop-owned channel
         // A dump of the old generation in the cycle of a start or a stop would set the hold
-        // again after the judge or the stop cleared it, so those cycles take no hold.
+        // again after the judge or the stop cleared it, so their clear comes after it. The hold
+        // word is written all the same, because it counts only with the valid bit, and its
+        // enable stays clear of those terms behind the late dump input.
         if (i_dump_evt.vld && i_dump_evt.chan == chan_t'(c) && i_has_loop && i_owner[c]
-            && st_r[c] == CH_ACTIVE && i_dump_evt.gen == gen_r[c] && !judge_start && !apply_stop)
-        begin
+            && st_r[c] == CH_ACTIVE && i_dump_evt.gen == gen_r[c]) begin
           hold_vld_r[c]  <= 1'b1;
           hold_word_r[c] <= hold_word;
         end
+        if (judge_start || apply_stop) hold_vld_r[c] <= 1'b0;
 
         // break and overrun stops win over everything above
         if (stop_all) begin
