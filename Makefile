@@ -676,6 +676,8 @@ PNR_TOP_chb_itf_wide := chb_itf
 PNR_PARAMS_chb_itf_wide := -GSAMPLES=2
 # The interference units run on the sample clock, so their i_clk is timed as that clock.
 pnr-unit-chb_itf pnr-unit-chb_itf_wide: export PNR_SAMPLE_UNIT := 1
+# The loop engine's input hold ends need more buffers than fit the repair's setup limit.
+pnr-unit-chb_loop: export PNR_HOLD_TAKES_SETUP := 1
 PNR_PARAMS_chb_buf := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_acq := -GNUM_STREAMS=2 -GHAS_WIDE=1
 PNR_PARAMS_chb_host := -GNUM_STREAMS=2 -GHAS_ITF=1 -GHAS_LOOP=1 -GHAS_WIDE=1
