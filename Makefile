@@ -349,7 +349,7 @@ build/tb/%/harness.status: FORCE
 # The same harness without the coverage counters, which run about 2.7 times as fast. The default
 # build's is compiled again from the profile of four short runs (dv/tb/tb.mk). That costs the
 # profile runs and a second compile of the design's fast code, about 500 CPU seconds in all, which
-# its 128 runs repay (doc/verification.rst). The minimal build's 22 runs would not.
+# its 133 runs repay (doc/verification.rst). The minimal build's 26 runs would not.
 PLAIN_PROFILE_default := 1
 
 build/tb/%-plain/harness.status: FORCE

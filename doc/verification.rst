@@ -2415,16 +2415,16 @@ Every run in the table routed every net.
      - Proved
      - 220
    * - ``chb_time``
-     - 16b16b2
+     - 5bf04c4
      - 30
-     - 20,310
+     - 20,146
      - 3,182
-     - 75.3 / 0
-     - 26.7 / 0
-     - 20,017
+     - 44.1 / 0
+     - 27.5 / 0
+     - 19,853
      - 0
      - Proved
-     - 48
+     - 76
    * - ``chb_code``
      - 84fda6e
      - 30
@@ -2503,16 +2503,16 @@ Every run in the table routed every net.
      - Proved
      - 531
    * - ``chb_sched``
-     - 84fda6e
+     - cf50def
      - 30
-     - 274,903
-     - 34,243
-     - 42.4 / 0
-     - 23.1 / 0
-     - 273,426
+     - 285,671
+     - 35,377
+     - 26.8 / 0
+     - 25.0 / 0
+     - 283,400
      - 0
      - Proved
-     - 1,762
+     - 528
    * - ``chb_buf``
      - a036e03
      - 30
@@ -2525,16 +2525,16 @@ Every run in the table routed every net.
      - Proved
      - 672
    * - ``chb_loop``
-     - 4ebd287
+     - 71b39ad
      - 30
-     - 245,543
-     - 47,779
-     - 69.4 / 0
-     - 22.7 / 0
-     - 247,696
+     - 256,177
+     - 48,502
+     - 63.7 / 0
+     - 12.7 / 0
+     - 257,796
      - 0
      - Proved
-     - 609
+     - 352
    * - ``chb_host``
      - 4ebd287
      - 30
@@ -2550,7 +2550,9 @@ Every run in the table routed every net.
 Notes on the runs:
 
 * The runs on a036e03 and c76f8c6 were made on two cores, those on
-  005a767, 4ebd287 and 84fda6e on three, and the one on 16b16b2 on eight.
+  005a767, 4ebd287 and 84fda6e on three, and those on 5bf04c4, cf50def and
+  71b39ad on eight, beside other jobs. The RTL of each of those
+  three units is the same on its tree and on this one.
   Since a036e03 and c76f8c6 the
   package ``chb_pkg`` has gained the vector mode type, two interrupt bits
   and the depth of the prime queue, which ``chb_buf``, ``chb_corr`` and
@@ -2575,12 +2577,28 @@ Notes on the runs:
   the slow corner. The worst setup path runs from input ``i_word_vld`` into
   the staging register, 5.8 ps to spare.
 * The worst setup paths of ``chb_code`` (input ``i_ss_chan`` to output
-  ``o_ss_sec_base``, 30.3 ps), ``chb_sched`` (input ``i_overrun`` to output
-  ``o_overrun_stop``, 42.4 ps) and ``chb_host`` (input ``i_acq_rec`` to
+  ``o_ss_sec_base``, 30.3 ps) and ``chb_host`` (input ``i_acq_rec`` to
   output ``o_acq_rec_ready``, 133.4 ps) run from port to port without a
   register, so the port delays take 80% of the period.
+* The worst setup path of ``chb_sched`` runs from input ``i_break`` into
+  ``u_issue.blk_r``, 26.8 ps to spare. Two earlier layouts of its takeover
+  and start rules missed setup, by 67.0 ps from input ``i_epoch_done``
+  through the hold buffers of that port into the epoch age difference, and
+  by 13.1 ps from input ``i_dump_evt`` into the enable of ``hold_word_r``.
+  The difference now starts at the epoch's flops, and the enable no longer
+  carries the start and stop terms.
 * The worst setup path of ``chb_loop`` runs inside the vector unit, from
-  ``u_vec.commit_lo_r`` to ``u_vec.later_sets_r``, 69.4 ps to spare.
+  ``u_vec.now_r`` to ``u_vec.gen_r``, 63.7 ps to spare, and its worst hold
+  path at the fast corner, 12.7 ps, between two registers of the C/N0
+  estimator (``u_cn0.value0_r`` to ``u_cn0.exp1_r``). Its clock tree puts
+  about 475 ps of latency in front of the registers that its inputs reach,
+  so hold at those inputs takes tens of thousands of buffers. The layout of
+  tree 4ccd6fb, run again here, met as recorded before (245,543 cells). With
+  the vector commit window the repair stopped short twice, with 24,838 ends failing
+  hold by up to 441 ps, because the buffers would have cost more than 5% of
+  the period in setup slack. syn/pnr_hold.tcl lets the hold repair of this
+  unit alone take setup slack (``PNR_HOLD_TAKES_SETUP`` in the Makefile),
+  and the setup repair after it won that back.
 * ``chb_fft`` has 288,216 cells against 355,394 in release 1.0, nearly all
   of the difference in hold buffers. The earlier build was not kept, so the
   cause was not found.
@@ -2588,12 +2606,10 @@ Notes on the runs:
   response register ``u_regs.rsp_r``, 174.6 ps to spare. Its worst hold
   path at the fast corner, 14.6 ps, runs between two registers of the row
   stage (``u_rows.phase_r`` to ``u_rows.s1_phase_r``).
-* ``chb_time`` is checked on both clocks. Its worst sample clock path keeps
-  7,966.7 ps of setup at the slow corner and 704.0 ps of hold at the fast
-  corner. Its worst core clock path runs from input ``i_wr_word`` into
-  ``u_epoch.past_r`` with 75.3 ps to spare, and the four hold buffers at its
-  end add about 144 ps to it. Its worst hold path at the fast corner, 26.7 ps,
-  runs from a bit of ``u_epoch.completed_r`` back into itself. Its
+* ``chb_time`` is checked on both clocks. Its worst core clock path runs
+  from input ``i_progress_min`` into ``u_epoch.past_r`` with 44.1 ps to
+  spare. Its worst hold path at the fast corner, 27.5 ps, runs from a bit of
+  ``u_mark.back_frac_r`` back into itself. Its
   equivalence and that of ``chb_fe`` run without the control rule, so
   glitches and crossings are not checked there.
 
@@ -2618,7 +2634,7 @@ time, and then drops every chosen run whose points the others reach as well.
 Every other top-level test, a new one included, runs plain until it is added
 to ``COUNTING_TOPS``. After a change to the RTL or to the cover points, the
 choice can be made again with ``make test COUNT_ALL=1`` and
-``make choose-coverage-runs COUNT_ALL=1``. The minimal build runs 24 tests
+``make choose-coverage-runs COUNT_ALL=1``. The minimal build runs 28 tests
 (the README says which and why).
 
 ``make coverage`` reads those files and merges them over the files in rtl/
