@@ -110,6 +110,22 @@ inline uint32_t issue(Bench& bench, const chb::Command& cmd, uint32_t* discarded
 }
 
 // Cancel of the pending start or stop of a channel
+// The payload registers of a start, written without issuing it
+inline void load_start(Env& env, const chb::Command& cmd)
+{
+  CmdPayload payload;
+  payload.idx = env.index_in(cmd.stream, cmd.idx);
+  payload.carr_phase = cmd.carr_phase;
+  payload.carr_rate = cmd.carr_rate;
+  payload.code_phase_frac = uint32_t(cmd.code_phase);
+  payload.code_phase_int = uint32_t(cmd.code_phase >> 32);
+  payload.code_rate = cmd.code_rate;
+  payload.code_len = cmd.code_len;
+  payload.stream = cmd.stream;
+  payload.int_len = cmd.int_len;
+  env.load_payload(payload);
+}
+
 inline chb::Command cancel_command(int ch)
 {
   chb::Command cmd;

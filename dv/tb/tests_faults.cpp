@@ -16,20 +16,6 @@ constexpr uint64_t seed_epoch_far_ahead = 0xE9FA'0706;
 constexpr uint64_t seed_takeover_latch = 0x7A4E'0706;
 constexpr uint64_t seed_takeover_random = 0x7A4E'0707;
 
-void load_start(Env& env, const chb::Command& cmd)
-{
-  CmdPayload payload;
-  payload.idx = env.index_of(cmd.idx);
-  payload.carr_phase = cmd.carr_phase;
-  payload.carr_rate = cmd.carr_rate;
-  payload.code_phase_frac = uint32_t(cmd.code_phase);
-  payload.code_phase_int = uint32_t(cmd.code_phase >> 32);
-  payload.code_rate = cmd.code_rate;
-  payload.code_len = cmd.code_len;
-  payload.int_len = cmd.int_len;
-  env.load_payload(payload);
-}
-
 // What the harness knows of the judge over a run of commands issued without reads between them
 chb::JudgeContext burst_context(Bench& bench)
 {

@@ -510,17 +510,7 @@ WindowTry window_start(Bench& bench, int ch, uint32_t stream, uint64_t ahead, ui
   chb::Command cmd = short_start(bench, ch, 0, 1);
   if (wide) cmd.stream = stream;
   cmd.idx = (16 * (read + lead) + ahead) & chb::kIndexMask;
-  CmdPayload payload;
-  payload.idx = env.index_in(stream, cmd.idx);
-  payload.carr_phase = cmd.carr_phase;
-  payload.carr_rate = cmd.carr_rate;
-  payload.code_phase_frac = uint32_t(cmd.code_phase);
-  payload.code_phase_int = uint32_t(cmd.code_phase >> 32);
-  payload.code_rate = cmd.code_rate;
-  payload.code_len = cmd.code_len;
-  payload.stream = stream;
-  payload.int_len = cmd.int_len;
-  env.load_payload(payload);
+  load_start(env, cmd);
   bench.forget_cmd_regs();
   uint64_t before = writer();
   CmdResult result = env.issue(unsigned(ch), chb::kOpStart);
