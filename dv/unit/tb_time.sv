@@ -887,11 +887,7 @@ module tb;
     check_epoch_done(longint'(e1), "second directed epoch");
 
     reg_write(REG_TIME_CTRL, 32'h0);
-    fe_running <= 1'b0;
-    progress_min <= '1;
-    repeat (50) @(posedge clk);
-    rec_done.delete();
-    directed = 1'b0;
+    end_directed();
   endtask
 
   // An epoch whose upper word differs completes between the two reads of TIME_EPOCH_DONE. The
@@ -922,11 +918,7 @@ module tb;
                      hi[15:0], lo, e0));
     check_epoch_done(longint'(e1), "epoch above 2^32");
     reg_write(REG_TIME_CTRL, 32'h0);
-    fe_running <= 1'b0;
-    progress_min <= '1;
-    repeat (50) @(posedge clk);
-    rec_done.delete();
-    directed = 1'b0;
+    end_directed();
   endtask
 
   // Moves the writer and the progress past the oldest open epoch, one epoch at a time, until
@@ -1315,15 +1307,20 @@ module tb;
     rec_done.delete();
   endtask
 
-  task automatic far_teardown();
-    logic [31:0] st;
-    reg_write(REG_TIME_CTRL, 32'h0);
-    do reg_read(REG_TIME_STATUS, st); while (st[17:16] != 2'd0);
+  // The front end stops and the directed part hands the epochs back to the random checks
+  task automatic end_directed();
     fe_running <= 1'b0;
     progress_min <= '1;
     repeat (50) @(posedge clk);
     rec_done.delete();
     directed = 1'b0;
+  endtask
+
+  task automatic far_teardown();
+    logic [31:0] st;
+    reg_write(REG_TIME_CTRL, 32'h0);
+    do reg_read(REG_TIME_STATUS, st); while (st[17:16] != 2'd0);
+    end_directed();
   endtask
 
   // The open epochs must be exactly those listed, with no further open and no overrun since the
