@@ -1316,6 +1316,17 @@ module tb;
     directed = 1'b0;
   endtask
 
+  // The counts before the enable, then 200 cycles with the epochs enabled
+  task automatic far_enable(output int overruns, output int irqs, output int opens);
+    logic [31:0] st;
+    reg_read(REG_TIME_STATUS, st);
+    overruns = int'(st[15:0]);
+    irqs = overrun_irqs;
+    opens = open_pulses;
+    reg_write(REG_TIME_CTRL, 32'h1);
+    repeat (200) @(posedge clk);
+  endtask
+
   task automatic far_teardown();
     logic [31:0] st;
     reg_write(REG_TIME_CTRL, 32'h0);
@@ -1403,7 +1414,6 @@ module tb;
   localparam longint FAR_PERIOD = 65470;
 
   task automatic far_epoch(input widx_t base, input longint ahead, input string what);
-    logic [31:0] st;
     sidx_t e, next, after;
     sidx_t none[$];
     int opens, overruns, irqs;
@@ -1415,12 +1425,7 @@ module tb;
     next = e + sidx_t'(FAR_PERIOD);
     after = next + sidx_t'(FAR_PERIOD);
     configure_epochs(longint'(e), FAR_PERIOD, 0, 1);
-    reg_read(REG_TIME_STATUS, st);
-    overruns = int'(st[15:0]);
-    irqs = overrun_irqs;
-    opens = open_pulses;
-    reg_write(REG_TIME_CTRL, 32'h1);
-    repeat (200) @(posedge clk);
+    far_enable(overruns, irqs, opens);
     if (ahead < (64'd1 << 45)) begin
       expect_far_state('{e}, opens + 1, overruns, irqs, {what, ", next epoch beyond the line"});
       opens++;
@@ -1459,7 +1464,6 @@ module tb;
   localparam longint CROSS_PERIOD = 64'd1 << 26;
 
   task automatic test_epoch_far_schedule();
-    logic [31:0] st;
     widx_t base;
     sidx_t e[4];
     sidx_t none[$];
@@ -1474,12 +1478,7 @@ module tb;
     e[0] = sidx_t'({base, 4'h0} + (64'd1 << 45) - 3 * 64'd16 - 64'd7);
     configure_epochs(longint'(e[0]), CROSS_PERIOD, 2, 3);
     for (int k = 1; k < 4; k++) e[k] = sidx_t'(schedule_epoch(k));
-    reg_read(REG_TIME_STATUS, st);
-    overruns = int'(st[15:0]);
-    irqs = overrun_irqs;
-    opens = open_pulses;
-    reg_write(REG_TIME_CTRL, 32'h1);
-    repeat (200) @(posedge clk);
+    far_enable(overruns, irqs, opens);
     expect_far_state('{e[0]}, opens + 1, overruns, irqs, {what, ", second epoch beyond"});
 
     wr_word <= word_of(e[1]) - widx_t'(WINDOW_WORDS);
