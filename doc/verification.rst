@@ -1615,9 +1615,10 @@ models after 20 minutes at 9.2 GB, both on a shared machine. Flattening the
 netlist in Yosys first ran out of memory at 14.6 GB. The simulator's
 Verilator front end builds the same harness from the same options instead.
 
-The figures below were measured on the netlist of commit 16b16b2, on eight
-cores shared with other jobs, with ``make synth`` and then
-``make gate-test``. The harness was built in an empty folder.
+The figures below were measured on the netlist of commit cf50def, on six
+cores while ``.ci/run`` held the other two, with ``make synth`` and then
+``make gate-test``. The harness was built in an empty folder. The CPU time
+of synthesis and of the reset test was not recorded on this run.
 
 .. list-table::
    :header-rows: 1
@@ -1627,20 +1628,20 @@ cores shared with other jobs, with ``make synth`` and then
      - Result
    * - Synthesis of both builds
      - ``make synth``
-     - 819,712 and 532,683 cells, 331 s CPU, 2.3 minutes wall, 3.3 GB peak
+     - 831,620 and 543,959 cells, about 2 minutes wall
    * - Harness build on the netlist
      - ``make gate-test``
-     - 182 s CPU, 1.6 minutes wall, 8.7 GB peak
+     - 191 s CPU, 1.4 minutes wall, 8.7 GB peak
    * - ``watermark_irq`` on the netlist
      - ``make gate-test``
      - PASS, 102 dumps and 16 epoch records, 345.8 us simulated
-       (138,325 core cycles), 230 s CPU, 42 MB peak
+       (138,325 core cycles), 286 s CPU, 42 MB peak
    * - ``wide_rate_refused`` on the netlist
      - ``make gate-test``
-     - PASS, 3 dumps, 619.1 us simulated, 415 s CPU, 42 MB peak
+     - PASS, 3 dumps, 619.1 us simulated, 436 s CPU, 42 MB peak
    * - Reset and register test, from X
      - ``make gate-test``
-     - PASS, 6.7 s CPU, 1.3 GB peak
+     - PASS
 
 Release 1.0's netlist also passed ``quiesce_resume`` (eight channels, 685
 dumps, 20 epoch records and 469 drops as in RTL, 702.7 us simulated, 729 s
