@@ -2934,6 +2934,11 @@ half the estimate. The other six cores of the machine were nearly idle, and
 each core runs one thread. That run's CPU time per recipe was not recorded,
 so the gap between the estimate and the run was not traced.
 
+The same command on tree 71b39ad passed in 66 minutes (3,933 s, 213 test
+results, 6 of 6 steps, 127 minutes of user CPU time), while synthesis, the
+gate-level tests and two harness builds ran on the other six cores for
+about 40 of those minutes.
+
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
