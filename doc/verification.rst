@@ -2935,9 +2935,9 @@ each core runs one thread. That run's CPU time per recipe was not recorded,
 so the gap between the estimate and the run was not traced.
 
 The same command on tree 71b39ad passed in 66 minutes (3,933 s, 213 test
-results, 6 of 6 steps, 127 minutes of user CPU time), while synthesis, the
-gate-level tests and two harness builds ran on the other six cores for
-about 40 of those minutes.
+results, 6 of 6 steps, 127 minutes of user CPU time), while the layouts of
+two units, synthesis, the gate-level tests and harness builds ran on the
+other six cores for most of those minutes.
 
 Where a run's time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
