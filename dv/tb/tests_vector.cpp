@@ -165,6 +165,18 @@ size_t sets_used(Bench& bench, int ch)
   return used;
 }
 
+// Two wide L5 satellites at 50 dB-Hz on random memory codes, added to the bench
+void add_wide_pair(Bench& bench, chb::gen::Satellite (&sats)[2], double doppler0, double doppler1)
+{
+  Env& env = bench.env;
+  for (int k = 0; k < 2; k++) {
+    sats[k] = l5_memory_sat(env, 50.0, k ? doppler1 : doppler0);
+    sats[k].chips = chb::gen::SigGen::random_code(kWideLength, env.rand(1u << 30) + 1);
+    sats[k].code_phase = double(env.rand(kWideLength * 64)) / 64.0;
+    bench.add_wide(sats[k]);
+  }
+}
+
 void report(Env& env, Bench& bench)
 {
   env.note(strf("%llu dumps and %llu loop records checked", (unsigned long long)bench.dumps_checked(),
@@ -680,12 +692,7 @@ TB_TEST(vector_wide, seed_vector_wide, true)
   chb::gen::Satellite main_sat = vec_sat(env, 900.0);
   bench.gen.add(main_sat);
   chb::gen::Satellite wide_sats[2];
-  for (int k = 0; k < 2; k++) {
-    wide_sats[k] = l5_memory_sat(env, 50.0, k ? -1700.0 : 2600.0);
-    wide_sats[k].chips = chb::gen::SigGen::random_code(kWideLength, env.rand(1u << 30) + 1);
-    wide_sats[k].code_phase = double(env.rand(kWideLength * 64)) / 64.0;
-    bench.add_wide(wide_sats[k]);
-  }
+  add_wide_pair(bench, wide_sats, 2600.0, -1700.0);
   vec_bring_up(bench);
   const int main_ch = 2;
   const int wide_chans[2] = {33, 34};
@@ -741,12 +748,7 @@ TB_TEST(vector_commit_far, seed_vector_commit_far, true)
   chb::gen::Satellite main_sats[2] = {vec_sat(env, 1300.0), vec_sat(env, -2100.0)};
   for (const auto& sat : main_sats) bench.gen.add(sat);
   chb::gen::Satellite wide_sats[2];
-  for (int k = 0; k < 2; k++) {
-    wide_sats[k] = l5_memory_sat(env, 50.0, k ? -900.0 : 2200.0);
-    wide_sats[k].chips = chb::gen::SigGen::random_code(kWideLength, env.rand(1u << 30) + 1);
-    wide_sats[k].code_phase = double(env.rand(kWideLength * 64)) / 64.0;
-    bench.add_wide(wide_sats[k]);
-  }
+  add_wide_pair(bench, wide_sats, 2200.0, -900.0);
   vec_bring_up(bench);
   const int main_chans[2] = {6, 7};
   const int wide_chans[2] = {50, 51};
